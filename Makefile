@@ -1,0 +1,271 @@
+# Mellen-OLT lint, test and elaboration
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD_DIR := build
+NPROC := $(shell nproc 2>/dev/null || echo 4)
+TOP := mo_top
+
+# Shipped builds and the macro models that stand in for the ASAP7 RAMs
+FILE_LISTS := $(wildcard rtl/mo_tdma.f rtl/mo_ofdma.f)
+MACRO_MODELS := $(sort $(wildcard rtl/macros/*.sv))
+MACROS := $(basename $(notdir $(MACRO_MODELS)))
+VERILATOR_CONFIG := rtl/lint/verilator.vlt
+KNOWN_ISSUES := dv/known_issues.txt
+
+# Simulation
+VERILATOR_JOBS ?= 2
+SIM_SEED ?= 1
+SIM_TIMEOUT ?= 600
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -j $(VERILATOR_JOBS)
+SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
+
+# Generated C++ goes through ccache when the machine has it
+OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
+export OBJCACHE
+
+SLANG_FLAGS := -q -Wextra -Wpedantic -Werror
+YOSYS_BLACKBOXES := $(foreach macro,$(MACROS),--blackboxed-module $(macro))
+
+# read_slang feeds bits that nothing assigns from an x constant instead of
+# leaving them without a driver, so check cannot see them. A buffer whose
+# input holds x marks such a net in the flattened netlist.
+X_DRIVEN_AWK = '/^ *cell \$$buf / { buffer = 1; driver = "" } \
+  buffer && /^ *connect \\A / { driver = $$0 } \
+  buffer && /^ *connect \\Y / { sink = $$3 " " $$4 } \
+  buffer && /^ *end$$/ { if (driver ~ /[0-9]+\047[01z]*x/) print "undriven: " sink; buffer = 0 }'
+
+# Sources of a file list, without options and comments
+list_sources = $(shell sed -e 's@//.*@@' $(1) | tr -s ' \t' '\n' | grep -v -e '^[-+]' -e '^$$')
+
+# Top modules of a list: mo_top once the list holds it, every module before that
+list_tops = $(if $(filter rtl/$(TOP).sv,$(call list_sources,$(1))),$(TOP),$(shell \
+  sed -n -E 's/^[[:space:]]*module[[:space:]]+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' \
+  $(wildcard $(call list_sources,$(1)))))
+
+build_name = $(basename $(notdir $(1)))
+
+.PHONY: help all lint test elab model clean check-lists lint-jobs elab-jobs test-jobs
+
+help:
+	@echo "Targets:"
+	@echo "  lint   Verilator -Wall and slang on every shipped file list"
+	@echo "  test   build and run every unit test and the top-level tests"
+	@echo "  elab   Yosys elaboration with latch, loop and driver checks"
+	@echo "  model  run the protocol models in model/ (outside CI)"
+	@echo "  all    lint, test and elab"
+	@echo "  clean  remove $(BUILD_DIR)/"
+	@echo "Variables: SIM_SEED=$(SIM_SEED) VERILATOR_JOBS=$(VERILATOR_JOBS)"
+
+all: lint test elab
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# File lists
+
+check-lists:
+	@test -n "$(FILE_LISTS)" || { echo "check-lists: rtl/mo_tdma.f is missing"; exit 1; }
+	@status=0; \
+	for list in $(FILE_LISTS); do \
+	  for dir in $$(sed -n -E 's@^[[:space:]]*\+incdir\+([^[:space:]]+).*@\1@p' $$list | tr '+' ' '); do \
+	    test -d "$$dir" || { echo "$$list: include folder $$dir is missing"; status=1; }; \
+	  done; \
+	  for file in $$(sed -e 's@//.*@@' $$list | tr -s ' \t' '\n' | grep -v -e '^[-+]' -e '^$$'); do \
+	    test -f "$$file" || { echo "$$list: $$file is missing"; status=1; }; \
+	  done; \
+	done; \
+	exit $$status
+
+# Lint
+
+define LINT_RULES
+LINT_JOBS += lint/$(2)/$(3)/verilator lint/$(2)/$(3)/slang lint/$(2)/$(3)/slang-synth
+
+.PHONY: lint/$(2)/$(3)/verilator lint/$(2)/$(3)/slang lint/$(2)/$(3)/slang-synth
+
+lint/$(2)/$(3)/verilator:
+	@mkdir -p $(BUILD_DIR)/lint/$(2)
+	@log=$(BUILD_DIR)/lint/$(2)/$(3).verilator.log; \
+	if verilator --lint-only -Wall $(VERILATOR_CONFIG) -f $(1) --top-module $(3) >$$$$log 2>&1; \
+	then echo "lint $(2) $(3): verilator -Wall clean"; \
+	else cat $$$$log; echo "lint $(2) $(3): verilator -Wall FAILED"; exit 1; fi
+
+lint/$(2)/$(3)/slang:
+	@mkdir -p $(BUILD_DIR)/lint/$(2)
+	@log=$(BUILD_DIR)/lint/$(2)/$(3).slang.log; \
+	if slang $(SLANG_FLAGS) -f $(1) --top $(3) >$$$$log 2>&1; \
+	then echo "lint $(2) $(3): slang clean"; \
+	else cat $$$$log; echo "lint $(2) $(3): slang FAILED"; exit 1; fi
+
+lint/$(2)/$(3)/slang-synth:
+	@mkdir -p $(BUILD_DIR)/lint/$(2)
+	@log=$(BUILD_DIR)/lint/$(2)/$(3).slang-synth.log; \
+	if slang $(SLANG_FLAGS) -D SYNTHESIS -f $(1) $(MACRO_MODELS) --top $(3) >$$$$log 2>&1; \
+	then echo "lint $(2) $(3): slang with SYNTHESIS clean"; \
+	else cat $$$$log; echo "lint $(2) $(3): slang with SYNTHESIS FAILED"; exit 1; fi
+endef
+
+$(foreach list,$(FILE_LISTS),$(foreach top,$(call list_tops,$(list)),\
+  $(eval $(call LINT_RULES,$(list),$(call build_name,$(list)),$(top)))))
+
+lint: check-lists
+	@$(MAKE) --no-print-directory -k -j$(NPROC) -O lint-jobs
+
+lint-jobs: $(LINT_JOBS)
+
+# Elaboration
+
+define ELAB_RULES
+ELAB_JOBS += elab/$(2)/$(3)
+
+.PHONY: elab/$(2)/$(3)
+
+elab/$(2)/$(3):
+	@mkdir -p $(BUILD_DIR)/elab/$(2)
+	@log=$(BUILD_DIR)/elab/$(2)/$(3).log; \
+	if yosys -q -l $$$$log -p "\
+	  read_slang -D SYNTHESIS -f $(1) $(MACRO_MODELS) $(YOSYS_BLACKBOXES) --top $(3); \
+	  hierarchy -check -top $(3); \
+	  proc; \
+	  flatten; \
+	  select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr; \
+	  check -assert -nolatches -force-detailed-loop-check; \
+	  write_rtlil $(BUILD_DIR)/elab/$(2)/$(3).il; \
+	  stat" >/dev/null 2>&1; \
+	then \
+	  if grep -q '^Warning:' $$$$log; then \
+	    grep '^Warning:' $$$$log; echo "elab $(2) $(3): FAILED on Yosys warnings"; exit 1; \
+	  fi; \
+	  undriven=$$$$(awk $$(X_DRIVEN_AWK) $(BUILD_DIR)/elab/$(2)/$(3).il); \
+	  if [ -n "$$$$undriven" ]; then \
+	    echo "$$$$undriven"; echo "elab $(2) $(3): FAILED on undriven nets"; exit 1; \
+	  fi; \
+	  cells=$$$$(awk '/^ +[0-9]+ +cells$$$$/ { print $$$$1; exit }' $$$$log); \
+	  echo "elab $(2) $(3) ($$$$cells cells): no latch, no combinational loop, no undriven or multiply driven net"; \
+	else \
+	  grep -E -A12 '^(ERROR|Warning):|error:' $$$$log | head -60; \
+	  echo "elab $(2) $(3): FAILED (log in $$$$log)"; exit 1; \
+	fi
+endef
+
+$(foreach list,$(FILE_LISTS),$(foreach top,$(call list_tops,$(list)),\
+  $(eval $(call ELAB_RULES,$(list),$(call build_name,$(list)),$(top)))))
+
+elab: check-lists
+	@$(MAKE) --no-print-directory -k -j$(NPROC) -O elab-jobs
+
+elab-jobs: $(ELAB_JOBS)
+
+# Tests
+# Each dv/unit/<name>/ holds tb.sv, whose last module is the top, and files.f,
+# which gets tb.sv added when it does not list it. An optional file named
+# variants lists one build a line, a suffix and extra Verilator arguments, and
+# each line becomes the test <name>_<suffix>.
+
+UNIT_DIRS := $(patsubst %/,%,$(sort $(wildcard dv/unit/*/)))
+
+unit_variants = $(if $(wildcard $(1)/variants),$(shell \
+  awk '!/^[[:space:]]*(#|$$)/ { print $$1 }' $(1)/variants))
+
+define UNIT_RULES
+TEST_RESULTS += $(BUILD_DIR)/unit/$(1)/result
+
+.PHONY: $(BUILD_DIR)/unit/$(1)/result
+
+$(BUILD_DIR)/unit/$(1)/result:
+	@dir=$(BUILD_DIR)/unit/$(1); rm -f $$$$dir/result; mkdir -p $$$$dir; \
+	args=""; \
+	grep -q -x '$(2)/tb.sv' $(2)/files.f 2>/dev/null || args=$(2)/tb.sv; \
+	if [ -n "$(3)" ]; then \
+	  args="$$$$args $$$$(awk -v variant=$(3) '$$$$1 == variant { $$$$1 = ""; print }' $(2)/variants)"; \
+	fi; \
+	if [ ! -f $(2)/files.f ] || [ ! -f $(2)/tb.sv ]; then \
+	  echo "FAIL $(1): $(2) needs tb.sv and files.f" >$$$$dir/result; \
+	elif ! top=$$$$(sed -n -E 's/^[[:space:]]*module[[:space:]]+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' \
+	      $(2)/tb.sv | tail -n 1) || [ -z "$$$$top" ]; then \
+	  echo "FAIL $(1): no module in $(2)/tb.sv" >$$$$dir/result; \
+	elif ! verilator $(VERILATOR_SIM_FLAGS) --top-module $$$$top --prefix Vtb -f $(2)/files.f \
+	    $$$$args -Mdir $$$$dir/obj >$$$$dir/build.log 2>&1; then \
+	  echo "FAIL $(1): build failed: $$$$(grep -m1 -E '%Error|error:' $$$$dir/build.log)" \
+	    >$$$$dir/result; \
+	else \
+	  status=0; \
+	  timeout $(SIM_TIMEOUT) $$$$dir/obj/Vtb $(SIM_FLAGS) +test_name=$(1) >$$$$dir/run.log 2>&1 \
+	    || status=$$$$?; \
+	  fail_line=$$$$(grep -m1 -E '^FAIL $(1): ' $$$$dir/run.log || true); \
+	  if [ $$$$status -eq 0 ] && [ -z "$$$$fail_line" ] && grep -q -E '^PASS $(1)( |$$$$)' $$$$dir/run.log; then \
+	    echo "PASS $(1)" >$$$$dir/result; \
+	  elif [ -n "$$$$fail_line" ]; then \
+	    echo "$$$$fail_line" >$$$$dir/result; \
+	  else \
+	    reason=$$$$(grep -m1 -E '%Error|%Fatal' $$$$dir/run.log || echo "exit status $$$$status, no result line"); \
+	    echo "FAIL $(1): $$$$reason" >$$$$dir/result; \
+	  fi; \
+	fi
+endef
+
+$(foreach dir,$(UNIT_DIRS),$(if $(call unit_variants,$(dir)),\
+  $(foreach variant,$(call unit_variants,$(dir)),\
+    $(eval $(call UNIT_RULES,$(notdir $(dir))_$(variant),$(dir),$(variant)))),\
+  $(eval $(call UNIT_RULES,$(notdir $(dir)),$(dir),))))
+
+# Top-level tests report PASS and FAIL lines of the same form. Anything after
+# the name on a PASS line is dropped from the summary.
+ifneq ($(wildcard dv/top/Makefile),)
+TEST_RESULTS += $(BUILD_DIR)/top/result
+
+.PHONY: $(BUILD_DIR)/top/result
+
+$(BUILD_DIR)/top/result:
+	@dir=$(BUILD_DIR)/top; rm -f $$dir/result; mkdir -p $$dir; \
+	status=0; \
+	$(MAKE) -C dv/top test >$$dir/test.log 2>&1 || status=$$?; \
+	grep -E '^(PASS [^ ]+( |$$)|FAIL [^ ]+: )' $$dir/test.log \
+	  | sed -E 's/^(PASS [^ ]+) .*/\1/' >$$dir/result || true; \
+	if [ ! -s $$dir/result ]; then \
+	  echo "FAIL top: dv/top reported no results (exit status $$status)" >$$dir/result; \
+	elif [ $$status -ne 0 ] && ! grep -q '^FAIL ' $$dir/result; then \
+	  echo "FAIL top: make -C dv/top test exited with status $$status" >>$$dir/result; \
+	fi
+endif
+
+test-jobs: $(TEST_RESULTS)
+
+# Results in a fixed order, with known issues turned into XFAIL or XPASS
+test:
+	@rm -f $(TEST_RESULTS)
+	@$(MAKE) --no-print-directory -j$(NPROC) test-jobs
+	@for result in $(TEST_RESULTS); do \
+	  if [ -s $$result ]; then cat $$result; \
+	  else echo "FAIL $$(basename $$(dirname $$result)): no result"; fi; \
+	done | awk -v known_file=$(KNOWN_ISSUES) ' \
+	  BEGIN { \
+	    while ((getline line < known_file) > 0) { \
+	      if (line ~ /^[[:space:]]*(#|$$)/) continue; \
+	      name = line; sub(/:.*/, "", name); gsub(/[[:space:]]/, "", name); known[name] = 1; \
+	    } \
+	  } \
+	  /^PASS / { \
+	    if ($$2 in known) { print "XPASS " $$2; failed++ } else { print; passed++ } \
+	    next; \
+	  } \
+	  /^FAIL / { \
+	    name = $$2; sub(/:$$/, "", name); \
+	    if (name in known) { print "XFAIL " name; xfailed++ } else { print; failed++ } \
+	    next; \
+	  } \
+	  END { \
+	    printf "%d xfailed\n%d passed, %d failed\n", xfailed, passed, failed; \
+	    exit failed > 0; \
+	  }'
+
+# Protocol models
+
+model:
+	@test -f model/Makefile || { echo "model: model/Makefile is missing, so the models cannot run"; exit 1; }
+	@$(MAKE) -C model

@@ -1,0 +1,3 @@
++incdir+rtl/pkg
+rtl/lib/mo_fifo.sv
+dv/unit/fifo/tb.sv

@@ -1,0 +1,9 @@
++incdir+rtl/pkg
+rtl/pkg/mo_pkg.sv
+rtl/pkg/mo_mpcp_pkg.sv
+rtl/pkg/mo_reg_pkg.sv
+rtl/lib/mo_crc32_pkg.sv
+rtl/lib/mo_ram_sp.sv
+rtl/lib/mo_fifo.sv
+rtl/lib/mo_reset_sync.sv
+rtl/lib/mo_crc32.sv
