@@ -53,6 +53,7 @@ package mo_mpcp_pkg;
   // REGISTER_REQ
   localparam int unsigned REQ_OFS_FLAGS = 20;
   localparam int unsigned REQ_OFS_PENDING_GRANTS = 21;
+  localparam int unsigned REQ_OFS_EPOCH = 22;
   localparam logic [7:0] REQ_FLAG_REGISTER = 8'h01;
   localparam logic [7:0] REQ_FLAG_DEREGISTER = 8'h03;
 

@@ -44,6 +44,15 @@ package mo_pkg;
   localparam int unsigned MPCPDU_BYTES = 64;
   localparam int unsigned MPCPDU_BEATS = MPCPDU_BYTES / 4;
 
+  // Every grant carries one REPORT: 64 bytes, preamble and inter-frame gap
+  localparam int unsigned REPORT_WIRE_BYTES = 84;
+
+  // Upstream payload latency from us_in to us_out
+  localparam int unsigned US_PASS_LATENCY = 5;
+
+  // A GATE this close to its latest egress time is offered first
+  localparam int unsigned URGENCY_MARGIN_TQ = 64;
+
   typedef enum logic {
     VARIANT_TDMA  = 1'b0,
     VARIANT_OFDMA = 1'b1

@@ -1,0 +1,637 @@
+// Unit testbench of mo_ds_mux
+module tb_ds_mux;
+  import mo_pkg::*;
+
+  localparam string NAME = "ds_mux";
+  localparam int unsigned SEED = 32'hD5_0C0DE;
+  localparam int unsigned LATENCY_OFFERS = 40;
+  localparam int unsigned MIXED_DATA_FRAMES = 700;
+  localparam int unsigned WITHDRAW_DATA_FRAMES = 200;
+  localparam int unsigned MID_RESETS = 4;
+  localparam longint MAX_CYCLES = 6_000_000;
+  localparam longint STALL_LIMIT = 20_000;
+
+  // Specification values, typed in rather than taken from the packages
+  localparam int unsigned TX_LATENCY_TQ = 8;
+  localparam int unsigned CONTROL_LATENCY_MAX = 8;
+  localparam int unsigned CTL_BEATS = 15;
+  localparam int unsigned STAMP_BEAT = 4;
+  localparam int unsigned WAIT_BEAT = 6;
+  localparam int unsigned LAST_PHASE_VALUE = 4;
+  localparam int unsigned MAX_DATA_BYTES = 9600;
+  localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
+
+  class frame_c;
+    int                id;
+    bit                control;
+    logic       [31:0] beats       [$];
+    logic       [ 3:0] keeps       [$];
+    wire_llid_t        llid;
+    bit                wait_fill;
+    tq_t               wait_target;
+    longint            offer_cycle;
+    bit                timed;
+  endclass
+
+  typedef enum int {
+    BUILDER_IDLE,
+    BUILDER_OFFER,
+    BUILDER_SEND
+  } builder_state_e;
+
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b1;
+  time_t                 now;
+  longint                cycle = 0;
+
+  logic                  ds_in_valid = 1'b0;
+  logic                  ds_in_ready;
+  logic           [31:0] ds_in_data = '0;
+  logic           [ 3:0] ds_in_keep = '0;
+  logic                  ds_in_sof = 1'b0;
+  logic                  ds_in_eof = 1'b0;
+  wire_llid_t            ds_in_llid = '0;
+  logic                  ctl_valid = 1'b0;
+  logic                  ctl_ready;
+  logic           [31:0] ctl_data = '0;
+  logic                  ctl_sof = 1'b0;
+  logic                  ctl_eof = 1'b0;
+  wire_llid_t            ctl_llid = '0;
+  logic                  ctl_wait_fill = 1'b0;
+  tq_t                   ctl_wait_target = '0;
+  logic                  ds_out_valid;
+  logic                  ds_out_ready = 1'b0;
+  logic           [31:0] ds_out_data;
+  logic           [ 3:0] ds_out_keep;
+  logic                  ds_out_sof;
+  logic                  ds_out_eof;
+  wire_llid_t            ds_out_llid;
+
+  // Test knobs
+  bit                    data_enable = 1'b0;
+  bit                    control_enable = 1'b0;
+  int unsigned           data_gap_percent = 0;
+  int unsigned           data_start_percent = 0;
+  int unsigned           control_start_percent = 0;
+  int unsigned           withdraw_percent = 0;
+  int unsigned           ready_percent = 100;
+  int unsigned           stall_start_percent = 0;
+
+  // Model state
+  int unsigned           rng_state = SEED;
+  logic           [31:0] crc_table                 [               256];
+  int                    next_id = 0;
+  frame_c                mac_frame;
+  int                    mac_beat;
+  frame_c                builder_frame;
+  builder_state_e        builder_state;
+  int                    builder_beat;
+  int unsigned           stall_cycles;
+
+  // Scoreboard state
+  frame_c                order                     [                 $];
+  frame_c                out_frame;
+  logic           [31:0] out_expected              [                 $];
+  int                    out_beat;
+  bit                    data_in_flight;
+  bit                    control_in_flight;
+  bit                    held_last;
+  logic           [31:0] held_data;
+  logic           [ 3:0] held_keep;
+  logic                  held_sof;
+  logic                  held_eof;
+  wire_llid_t            held_llid;
+  longint                last_progress;
+  bit                    done = 1'b0;
+
+  // Coverage and measurements
+  int unsigned           data_frames_out;
+  int unsigned           control_frames_out;
+  int unsigned           data_frames_started;
+  int unsigned           withdrawals;
+  int unsigned           wait_fills;
+  int unsigned           first_beat_refused;
+  int unsigned           stamp_wraps;
+  int unsigned           resets_done;
+  int unsigned           headless_beats;
+  bit                    keep_mac_frame;
+  int unsigned           timed_offers;
+  int unsigned           timed_phases              [LAST_PHASE_VALUE+1];
+  longint                control_latency_max = 0;
+
+  always #1.6ns clk = ~clk;
+
+  mo_ds_mux u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .now_i            (now),
+    .ds_in_valid_i    (ds_in_valid),
+    .ds_in_ready_o    (ds_in_ready),
+    .ds_in_data_i     (ds_in_data),
+    .ds_in_keep_i     (ds_in_keep),
+    .ds_in_sof_i      (ds_in_sof),
+    .ds_in_eof_i      (ds_in_eof),
+    .ds_in_llid_i     (ds_in_llid),
+    .ctl_valid_i      (ctl_valid),
+    .ctl_ready_o      (ctl_ready),
+    .ctl_data_i       (ctl_data),
+    .ctl_sof_i        (ctl_sof),
+    .ctl_eof_i        (ctl_eof),
+    .ctl_llid_i       (ctl_llid),
+    .ctl_wait_fill_i  (ctl_wait_fill),
+    .ctl_wait_target_i(ctl_wait_target),
+    .ds_out_valid_o   (ds_out_valid),
+    .ds_out_ready_i   (ds_out_ready),
+    .ds_out_data_o    (ds_out_data),
+    .ds_out_keep_o    (ds_out_keep),
+    .ds_out_sof_o     (ds_out_sof),
+    .ds_out_eof_o     (ds_out_eof),
+    .ds_out_llid_o    (ds_out_llid)
+  );
+
+  function automatic void fail(string reason);
+    $display("FAIL %s: %s", NAME, reason);
+    $fatal(1, reason);
+  endfunction
+
+  // Random numbers, fixed sequence for a given seed
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + rand32() % (high - low + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rand32() % 100 < percent;
+  endfunction
+
+  // Reference CRC-32, table driven, one byte at a time
+  function automatic void build_crc_table();
+    for (int unsigned index = 0; index < 256; index++) begin
+      logic [31:0] value;
+      value = index;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        value = value[0] ? (value >> 1) ^ CRC_POLY_REFLECTED : value >> 1;
+      end
+      crc_table[index] = value;
+    end
+  endfunction
+
+  function automatic logic [31:0] crc32_of(byte unsigned bytes[$]);
+    logic [31:0] value;
+    value = '1;
+    foreach (bytes[index]) value = (value >> 8) ^ crc_table[(value[7:0]^bytes[index])];
+    return ~value;
+  endfunction
+
+  function automatic void check_crc_reference();
+    byte unsigned text[$];
+    string check_string;
+    check_string = "123456789";
+    for (int index = 0; index < check_string.len(); index++) begin
+      text.push_back(check_string[index]);
+    end
+    if (crc32_of(text) != 32'hCBF4_3926) fail("CRC reference self-check");
+  endfunction
+
+  // A 32-bit field as it sits in a beat, most significant byte first on the wire
+  function automatic logic [31:0] network_order(logic [31:0] value);
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
+  endfunction
+
+  // Frame builders
+  function automatic frame_c new_data_frame();
+    frame_c frame_object;
+    int length;
+    int pick;
+    frame_object = new();
+    frame_object.id = next_id++;
+    frame_object.control = 1'b0;
+    frame_object.llid = wire_llid_t'(rand32());
+    pick = rand_range(0, 99);
+    if (pick < 55) length = rand_range(1, 256);
+    else if (pick < 90) length = rand_range(257, 1518);
+    else length = rand_range(1519, MAX_DATA_BYTES);
+    for (int beat = 0; beat < (length + 3) / 4; beat++) begin
+      int bytes_left;
+      bytes_left = length - 4 * beat;
+      frame_object.beats.push_back(rand32());
+      frame_object.keeps.push_back(bytes_left >= 4 ? 4'hF : 4'((1 << bytes_left) - 1));
+    end
+    return frame_object;
+  endfunction
+
+  function automatic frame_c new_control_frame();
+    frame_c frame_object;
+    frame_object = new();
+    frame_object.id = next_id++;
+    frame_object.control = 1'b1;
+    frame_object.llid = chance(30) ? 16'h7FFF : wire_llid_t'(rand_range(0, 255));
+    for (int beat = 0; beat < CTL_BEATS; beat++) begin
+      frame_object.beats.push_back(rand32());
+      frame_object.keeps.push_back(4'hF);
+    end
+    frame_object.beats[STAMP_BEAT] = chance(50) ? 32'h0 : rand32();
+    frame_object.wait_fill = chance(40);
+    frame_object.wait_target = rand32();
+    frame_object.offer_cycle = cycle + 1;
+    return frame_object;
+  endfunction
+
+  // Everything the PCS must see for a control frame, given the TQ its first beat went out in
+  function automatic void expect_control(frame_c frame_object, tq_t first_beat_tq);
+    byte unsigned bytes[$];
+    tq_t stamp;
+    out_expected.delete();
+    stamp = first_beat_tq + TX_LATENCY_TQ;
+    foreach (frame_object.beats[beat]) out_expected.push_back(frame_object.beats[beat]);
+    out_expected[STAMP_BEAT] = network_order(stamp);
+    if (frame_object.wait_fill) begin
+      out_expected[WAIT_BEAT] = network_order(frame_object.wait_target - stamp);
+    end
+    foreach (out_expected[beat]) begin
+      for (int lane = 0; lane < 4; lane++) bytes.push_back(out_expected[beat][8*lane+:8]);
+    end
+    out_expected.push_back(crc32_of(bytes));
+  endfunction
+
+  function automatic bit output_drained();
+    return order.size() == 0 && out_frame == null && !data_in_flight && !control_in_flight &&
+        builder_state != BUILDER_SEND;
+  endfunction
+
+  // Checks on the cycle that ends at this edge
+  function automatic void check_cycle();
+    bit data_take;
+    bit control_take;
+    bit sent;
+
+    data_take = ds_in_valid && ds_in_ready;
+    control_take = ctl_valid && ctl_ready;
+    sent = ds_out_valid && ds_out_ready;
+
+    // Priority and blocking of data
+    if (control_in_flight && ds_in_ready) begin
+      fail($sformatf("cycle %0d: ds_in_ready_o high while a control frame goes out", cycle));
+    end
+    if (ctl_valid && !data_in_flight && ds_in_ready) begin
+      fail($sformatf("cycle %0d: ds_in_ready_o high while a control frame waits", cycle));
+    end
+    if (data_take && ds_in_sof && data_in_flight) begin
+      fail($sformatf("cycle %0d: testbench data framing lost", cycle));
+    end
+
+    // PCS side hold rule, except for a first control beat, which waits for the next phase 0
+    if (held_last) begin
+      if (!ds_out_valid) fail($sformatf("cycle %0d: ds_out_valid_o dropped before ready", cycle));
+      if ({ds_out_data, ds_out_keep, ds_out_sof, ds_out_eof, ds_out_llid} !=
+          {held_data, held_keep, held_sof, held_eof, held_llid}) begin
+        fail($sformatf("cycle %0d: ds_out beat changed before ready", cycle));
+      end
+    end
+
+    if (ds_out_valid && ds_out_sof && out_frame == null) begin
+      if (order.size() == 0)
+        fail($sformatf("cycle %0d: frame on ds_out that was never taken in", cycle));
+      if (order[0].control && now.phase != 0) begin
+        fail($sformatf("cycle %0d: control frame offered at phase %0d", cycle, now.phase));
+      end
+      if (order[0].control && !ds_out_ready) first_beat_refused++;
+    end
+
+    if (sent) begin
+      last_progress = cycle;
+      if (out_frame == null) begin
+        if (!ds_out_sof) fail($sformatf("cycle %0d: beat outside a frame on ds_out", cycle));
+        out_frame = order.pop_front();
+        out_beat  = 0;
+        if (out_frame.control) begin
+          expect_control(out_frame, now.tq);
+          if (now.tq + TX_LATENCY_TQ < now.tq) stamp_wraps++;
+          if (out_frame.timed) begin
+            if (cycle - out_frame.offer_cycle > longint'(CONTROL_LATENCY_MAX)) begin
+              fail($sformatf(
+                   "cycle %0d: control frame took %0d cycles from an idle offer",
+                   cycle,
+                   cycle - out_frame.offer_cycle
+                   ));
+            end
+            if (cycle - out_frame.offer_cycle > control_latency_max) begin
+              control_latency_max = cycle - out_frame.offer_cycle;
+            end
+          end
+        end
+      end
+      begin
+        logic [31:0] data;
+        logic [3:0] keep;
+        int last_beat;
+        if (out_frame.control) begin
+          data = out_expected[out_beat];
+          keep = 4'hF;
+          last_beat = CTL_BEATS;
+        end else begin
+          data = out_frame.beats[out_beat];
+          keep = out_frame.keeps[out_beat];
+          last_beat = out_frame.beats.size() - 1;
+        end
+        if (ds_out_data != data || ds_out_keep != keep || ds_out_llid != out_frame.llid ||
+            ds_out_sof != (out_beat == 0) || ds_out_eof != (out_beat == last_beat)) begin
+          fail($sformatf(
+               "cycle %0d: %s frame %0d beat %0d is %h/%h llid %h sof %0d eof %0d, expected %h/%h llid %h sof %0d eof %0d",
+               cycle,
+               out_frame.control ? "control" : "data",
+               out_frame.id,
+               out_beat,
+               ds_out_data,
+               ds_out_keep,
+               ds_out_llid,
+               ds_out_sof,
+               ds_out_eof,
+               data,
+               keep,
+               out_frame.llid,
+               out_beat == 0,
+               out_beat == last_beat
+               ));
+        end
+        if (out_beat == last_beat) begin
+          if (out_frame.control) begin
+            control_frames_out++;
+            control_in_flight = 1'b0;
+          end else begin
+            data_frames_out++;
+          end
+          out_frame = null;
+        end else begin
+          out_beat++;
+        end
+      end
+    end
+
+    held_last = ds_out_valid && !ds_out_ready && !(ds_out_sof && order.size() != 0 &&
+                                                   out_frame == null && order[0].control);
+    {held_data, held_keep, held_sof, held_eof, held_llid} = {
+      ds_out_data, ds_out_keep, ds_out_sof, ds_out_eof, ds_out_llid
+    };
+
+    // Inputs taken this cycle
+    // A beat outside a frame is the tail of one cut by reset and must not come out
+    if (data_take) begin
+      if (ds_in_sof) order.push_back(mac_frame);
+      if (!ds_in_sof && !data_in_flight) headless_beats++;
+      data_in_flight = (ds_in_sof || data_in_flight) && !ds_in_eof;
+    end
+    if (control_take && builder_state == BUILDER_OFFER) begin
+      if (!ctl_sof) fail($sformatf("cycle %0d: testbench control framing lost", cycle));
+      order.push_back(builder_frame);
+      control_in_flight = 1'b1;
+      if (builder_frame.wait_fill) wait_fills++;
+    end
+  endfunction
+
+  // Source and sink models, next cycle
+  task automatic drive_models();
+    bit data_take;
+    bit control_take;
+    data_take = ds_in_valid && ds_in_ready;
+    control_take = ctl_valid && ctl_ready;
+
+    // MAC
+    if (data_take) begin
+      mac_beat++;
+      if (mac_beat == mac_frame.beats.size()) mac_frame = null;
+    end
+    if (!(ds_in_valid && !ds_in_ready)) begin
+      ds_in_valid <= 1'b0;
+      ds_in_data  <= rand32();
+      ds_in_sof   <= 1'(rand32());
+      if (mac_frame == null && data_enable && chance(data_start_percent)) begin
+        mac_frame = new_data_frame();
+        mac_beat  = 0;
+        data_frames_started++;
+      end
+      if (mac_frame != null && !chance(data_gap_percent)) begin
+        ds_in_valid <= 1'b1;
+        ds_in_data  <= mac_frame.beats[mac_beat];
+        ds_in_keep  <= mac_frame.keeps[mac_beat];
+        ds_in_sof   <= mac_beat == 0;
+        ds_in_eof   <= mac_beat == mac_frame.beats.size() - 1;
+        ds_in_llid  <= mac_frame.llid;
+      end
+    end
+
+    // GATE builder
+    case (builder_state)
+      BUILDER_OFFER: begin
+        if (control_take) begin
+          builder_state = BUILDER_SEND;
+          builder_beat  = 1;
+        end else if (chance(withdraw_percent)) begin
+          withdrawals++;
+          if (chance(50)) begin
+            builder_state = BUILDER_IDLE;
+            ctl_valid <= 1'b0;
+          end else begin
+            builder_frame = new_control_frame();
+          end
+        end
+      end
+      BUILDER_SEND: begin
+        if (control_take) begin
+          builder_beat++;
+          if (builder_beat == CTL_BEATS) begin
+            builder_state = BUILDER_IDLE;
+            ctl_valid <= 1'b0;
+          end
+        end
+      end
+      default: begin
+        ctl_valid <= 1'b0;
+        if (control_enable && chance(control_start_percent)) begin
+          builder_frame = new_control_frame();
+          builder_frame.timed = output_drained() && ready_percent == 100 && !data_enable;
+          if (builder_frame.timed) begin
+            timed_offers++;
+            timed_phases[(now.phase+1)%(LAST_PHASE_VALUE+1)]++;
+          end
+          builder_state = BUILDER_OFFER;
+        end
+      end
+    endcase
+    if (builder_state == BUILDER_OFFER) begin
+      ctl_valid       <= 1'b1;
+      ctl_data        <= builder_frame.beats[0];
+      ctl_sof         <= 1'b1;
+      ctl_eof         <= 1'b0;
+      ctl_llid        <= builder_frame.llid;
+      ctl_wait_fill   <= builder_frame.wait_fill;
+      ctl_wait_target <= builder_frame.wait_target;
+    end else if (builder_state == BUILDER_SEND) begin
+      ctl_valid <= 1'b1;
+      ctl_data  <= builder_frame.beats[builder_beat];
+      ctl_sof   <= 1'b0;
+      ctl_eof   <= builder_beat == CTL_BEATS - 1;
+    end
+
+    // PCS
+    if (stall_cycles != 0) begin
+      stall_cycles--;
+      ds_out_ready <= 1'b0;
+    end else if (chance(stall_start_percent)) begin
+      stall_cycles = rand_range(4, 40);
+      ds_out_ready <= 1'b0;
+    end else begin
+      ds_out_ready <= chance(ready_percent);
+    end
+  endtask
+
+  // The MAC is not reset with the block, and every other time it goes on with its frame
+  function automatic void reset_models();
+    if (!keep_mac_frame) begin
+      mac_frame = null;
+      ds_in_valid <= 1'b0;
+    end
+    builder_frame = null;
+    builder_state = BUILDER_IDLE;
+    stall_cycles  = 0;
+    order.delete();
+    out_frame = null;
+    data_in_flight = 1'b0;
+    control_in_flight = 1'b0;
+    held_last = 1'b0;
+    ctl_valid <= 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!done) begin
+      if (!rst_n) begin
+        if (ds_in_ready || ctl_ready || ds_out_valid) begin
+          fail($sformatf("cycle %0d: port active in reset", cycle));
+        end
+        reset_models();
+        last_progress = cycle;
+      end else begin
+        check_cycle();
+        drive_models();
+      end
+      if (cycle > MAX_CYCLES) fail("watchdog: cycle limit reached");
+      if (cycle - last_progress > STALL_LIMIT) fail("watchdog: ds_out made no progress");
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Time base model
+  always @(posedge clk) begin
+    if (now.phase == phase_t'(LAST_PHASE_VALUE)) begin
+      now <= '{tq: now.tq + 1, phase: '0};
+    end else begin
+      now.phase <= now.phase + 1'b1;
+    end
+  end
+
+  task automatic wait_drained();
+    while (!output_drained() || mac_frame != null || builder_state != BUILDER_IDLE) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic reset_in_traffic();
+    repeat (rand_range(50, 3000)) @(posedge clk);
+    if (resets_done % 2 == 1) begin
+      // Land the reset inside a control frame
+      while (!control_in_flight) @(posedge clk);
+      repeat (rand_range(0, 12)) @(posedge clk);
+    end
+    keep_mac_frame = resets_done % 2 == 0;
+    rst_n <= 1'b0;
+    repeat (rand_range(1, 6)) @(posedge clk);
+    rst_n <= 1'b1;
+    resets_done++;
+  endtask
+
+  initial begin
+    int unsigned seed_argument;
+    if ($value$plusargs("seed=%d", seed_argument))
+      rng_state = SEED ^ (seed_argument * 32'h9E37_79B9);
+    if (rng_state == 0) rng_state = SEED;
+    build_crc_table();
+    check_crc_reference();
+    now = '{tq: 32'hFFFF_FF80, phase: 3'd2};
+    last_progress = 0;
+    #100ps rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Control frames alone on an idle port, offered at every phase
+    control_enable = 1'b1;
+    ready_percent  = 100;
+    for (int offer = 0; offer < LATENCY_OFFERS; offer++) begin
+      control_start_percent = 100;
+      @(posedge clk);
+      control_start_percent = 0;
+      wait_drained();
+      repeat (rand_range(0, 6)) @(posedge clk);
+    end
+
+    // Mixed traffic with backpressure, withdrawals and resets in mid-traffic
+    data_enable = 1'b1;
+    data_start_percent = 30;
+    data_gap_percent = 10;
+    control_start_percent = 3;
+    withdraw_percent = 15;
+    ready_percent = 75;
+    stall_start_percent = 1;
+    fork
+      begin
+        while (data_frames_out < MIXED_DATA_FRAMES) @(posedge clk);
+      end
+      begin
+        for (int reset = 0; reset < MID_RESETS; reset++) reset_in_traffic();
+      end
+    join
+
+    // Many withdrawals, control frames often waiting at a boundary
+    withdraw_percent = 30;
+    control_start_percent = 20;
+    data_gap_percent = 30;
+    while (data_frames_out < MIXED_DATA_FRAMES + WITHDRAW_DATA_FRAMES) @(posedge clk);
+
+    // Drain
+    data_enable = 1'b0;
+    control_enable = 1'b0;
+    withdraw_percent = 0;
+    wait_drained();
+    repeat (20) @(posedge clk);
+
+    if (order.size() != 0) fail("frames taken in but never sent");
+    if (timed_offers < LATENCY_OFFERS / 2) fail("too few control frames offered to an idle port");
+    foreach (timed_phases[phase]) begin
+      if (timed_phases[phase] == 0) fail($sformatf("no idle offer made in phase %0d", phase));
+    end
+    if (withdrawals == 0 || wait_fills == 0 || first_beat_refused == 0 || stamp_wraps == 0) begin
+      fail("withdrawal, wait fill, refused first beat or timestamp wrap never seen");
+    end
+    if (resets_done != MID_RESETS) fail("resets in traffic not all done");
+    if (headless_beats == 0) fail("no headless MAC beats after a reset");
+
+    $display("%s: %0d data frames and %0d control frames out, %0d resets in traffic", NAME,
+             data_frames_out, control_frames_out, resets_done);
+    $display("%s: %0d headless MAC beats dropped after reset", NAME, headless_beats);
+    $display("%s: %0d withdrawals, %0d wait fills, %0d first beats refused at phase 0", NAME,
+             withdrawals, wait_fills, first_beat_refused);
+    $display("%s: ctl_valid_i at an idle boundary to first beat at ds_out: at most %0d cycles",
+             NAME, control_latency_max);
+    done = 1'b1;
+    $display("PASS %s", NAME);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl/pkg
+rtl/pkg/mo_pkg.sv
+rtl/pkg/mo_mpcp_pkg.sv
+rtl/lib/mo_crc32_pkg.sv
+rtl/mo_us_parser.sv
