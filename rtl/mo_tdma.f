@@ -9,3 +9,6 @@ rtl/lib/mo_reset_sync.sv
 rtl/lib/mo_crc32.sv
 rtl/mo_us_parser.sv
 rtl/mo_ds_mux.sv
+rtl/mo_time_base.sv
+rtl/mo_ranging.sv
+rtl/mo_timeline.sv

@@ -1,0 +1,4 @@
++incdir+rtl/pkg
+rtl/pkg/mo_pkg.sv
+rtl/pkg/mo_reg_pkg.sv
+rtl/mo_time_base.sv

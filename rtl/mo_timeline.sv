@@ -1,0 +1,565 @@
+// Upstream timeline: turns grant requests into burst placements.
+// A request is taken at the input by priority, its RTT is looked up while its
+// wire bytes go through a pipelined multiply to TQ, and the placement stage
+// puts it at the tail or at now + RTT + lead, whichever is later. Each stage
+// moves only into an empty stage, so the pipeline carries one request every 2
+// cycles, the rate of the placement recurrence on the tail.
+module mo_timeline
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+(
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  time_t             now_i,
+  input  cfg_t              cfg_i,
+  // requests
+  input  logic              grant_valid_i,
+  output logic              grant_ready_o,
+  input  grant_req_t        grant_i,
+  input  logic              ack_grant_valid_i,
+  output logic              ack_grant_ready_o,
+  input  grant_req_t        ack_grant_i,
+  input  logic              disc_req_valid_i,
+  output logic              disc_req_ready_o,
+  input  discovery_req_t    disc_req_i,
+  input  logic              move_valid_i,
+  output logic              move_ready_o,
+  input  gate_desc_t        move_i,
+  // placed discovery window to registration
+  output logic              disc_window_valid_o,
+  output discovery_window_t disc_window_o,
+  // RTT look-up
+  output logic              rtt_req_valid_o,
+  input  logic              rtt_req_ready_i,
+  output llid_t             rtt_req_llid_o,
+  input  logic              rtt_rsp_valid_i,
+  input  rtt_t              rtt_rsp_i,
+  // expected bursts to burst monitor
+  output logic              expect_valid_o,
+  input  logic              expect_ready_i,
+  output expect_t           expect_o,
+  input  exp_index_t        expect_index_i,
+  // GATE descriptors to GATE builder
+  output logic              gate_valid_o,
+  input  logic              gate_ready_i,
+  output gate_desc_t        gate_o,
+  // trimmed bytes back to DBA
+  output logic              refund_valid_o,
+  input  logic              refund_ready_i,
+  output refund_t           refund_o
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned MOVE_EXTRA_TQ = MAX_FRAME_CYCLES / CYCLES_PER_TQ;
+  localparam int unsigned WIRE_BYTES_W = BYTES_W + 1;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned WIRE_HIGH_W = WIRE_BYTES_W - HALF_W;
+  localparam int unsigned MULT_W = $bits(cfg_i.coding_mult);
+  localparam int unsigned MULT_HIGH_W = MULT_W - HALF_W;
+  localparam int unsigned LOW_W = 2 * HALF_W;
+  localparam int unsigned CARRY_W = LOW_W - HALF_W + 1;
+  localparam int unsigned CROSS_A_W = HALF_W + MULT_HIGH_W;
+  localparam int unsigned CROSS_B_W = WIRE_HIGH_W + HALF_W;
+  localparam int unsigned HIGH_W = WIRE_HIGH_W + MULT_HIGH_W;
+  localparam int unsigned MIDDLE_W = HIGH_W + HALF_W + 1;
+  localparam int unsigned PAYLOAD_W = MIDDLE_W + 1;
+  localparam int unsigned OVERHEAD_W = 10;
+  localparam int unsigned LENGTH_SUM_W = PAYLOAD_W + 1;
+  localparam int unsigned SPAN_W = DUR_TQ_W + 1;
+  localparam int unsigned RTT_W = $bits(rtt_t);
+  localparam int unsigned RESPONSE_DEPTH = 4;
+  localparam int unsigned RESPONSE_COUNT_W = $clog2(RESPONSE_DEPTH + 1);
+  localparam logic [DUR_TQ_W-1:0] LENGTH_MAX = '1;
+  localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
+
+  // Placement from one earliest time
+  typedef struct packed {
+    time_t arrival;
+    tq_t   start;
+    tq_t   egress;
+    time_t tail;
+  } candidate_t;
+
+  // The ONU start is rounded up to a whole TQ, so the arrival keeps the RTT's
+  // phase and lies less than one TQ after the earliest time.
+  function automatic candidate_t place_from(time_t earliest, phase_t rtt_phase,
+                                            logic [SPAN_W-1:0] span, tq_t start_offset,
+                                            tq_t egress_offset);
+    candidate_t result;
+    logic       carry;
+    carry                = earliest.phase > rtt_phase;
+    result.arrival.tq    = earliest.tq + TQ_W'(carry);
+    result.arrival.phase = rtt_phase;
+    result.start         = earliest.tq + start_offset + TQ_W'(carry);
+    result.egress        = earliest.tq + egress_offset + TQ_W'(carry);
+    result.tail.tq       = earliest.tq + TQ_W'(span) + TQ_W'(carry);
+    result.tail.phase    = rtt_phase;
+    return result;
+  endfunction
+
+  // Configuration terms
+  // They are registered in a chain so that each one holds a single add.
+  logic                  accepting_q;
+  tq_t                   egress_margin_q;
+  tq_t                   egress_complement_q;
+  tq_t                   lead_q;
+  tq_t                   lead_move_q;
+  logic [OVERHEAD_W-1:0] overhead;
+  logic [OVERHEAD_W-1:0] overhead_q;
+
+  assign overhead = OVERHEAD_W'(cfg_i.laser_on_tq) + OVERHEAD_W'(cfg_i.sync_tq) +
+                    OVERHEAD_W'(cfg_i.laser_off_tq);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepting_q         <= 1'b0;
+      egress_margin_q     <= '0;
+      egress_complement_q <= '0;
+      lead_q              <= '0;
+      lead_move_q         <= '0;
+      overhead_q          <= '0;
+    end else begin
+      accepting_q         <= 1'b1;
+      egress_margin_q     <= TQ_W'(cfg_i.proc_margin_tq) + PCS_TX_LATENCY_TQ;
+      egress_complement_q <= 1 - egress_margin_q;
+      lead_q              <= egress_margin_q + TQ_W'(cfg_i.gate_lead_tq);
+      lead_move_q         <= lead_q + MOVE_EXTRA_TQ;
+      overhead_q          <= overhead;
+    end
+  end
+
+  // Input arbitration
+  logic       s1_valid_q;
+  logic       input_free;
+  logic       take_move;
+  logic       take_grant;
+  logic       take_ack;
+  logic       take_disc;
+  logic       take_any;
+  grant_req_t taken_grant;
+  gate_desc_t taken_desc;
+
+  assign input_free        = accepting_q && !s1_valid_q;
+
+  assign move_ready_o      = input_free;
+  assign grant_ready_o     = input_free && !move_valid_i;
+  assign ack_grant_ready_o = input_free && !move_valid_i && !grant_valid_i;
+  assign disc_req_ready_o  = input_free && !move_valid_i && !grant_valid_i && !ack_grant_valid_i;
+
+  assign take_move         = move_valid_i && move_ready_o;
+  assign take_grant        = grant_valid_i && grant_ready_o;
+  assign take_ack          = ack_grant_valid_i && ack_grant_ready_o;
+  assign take_disc         = disc_req_valid_i && disc_req_ready_o;
+  assign take_any          = take_move || take_grant || take_ack || take_disc;
+
+  assign taken_grant       = grant_valid_i ? grant_i : ack_grant_i;
+
+  always_comb begin
+    taken_desc = '0;
+    if (move_valid_i) begin
+      taken_desc.kind         = move_i.kind;
+      taken_desc.llid         = move_i.llid;
+      taken_desc.epoch        = move_i.epoch;
+      taken_desc.tag          = move_i.tag;
+      taken_desc.bitmap       = move_i.bitmap;
+      taken_desc.force_report = move_i.force_report;
+      taken_desc.lengths      = move_i.lengths;
+      taken_desc.total_bytes  = move_i.total_bytes;
+      taken_desc.length_tq    = move_i.length_tq;
+      taken_desc.moved        = 1'b1;
+    end else if (grant_valid_i || ack_grant_valid_i) begin
+      taken_desc.kind         = taken_grant.kind;
+      taken_desc.llid         = taken_grant.llid;
+      taken_desc.epoch        = taken_grant.epoch;
+      taken_desc.tag          = taken_grant.tag;
+      taken_desc.bitmap       = taken_grant.bitmap;
+      taken_desc.force_report = taken_grant.force_report;
+      taken_desc.lengths      = taken_grant.lengths;
+      taken_desc.total_bytes  = taken_grant.total_bytes;
+    end else begin
+      taken_desc.kind      = GRANT_DISCOVERY;
+      taken_desc.length_tq = disc_req_i.length_tq;
+    end
+  end
+
+  // Stage 1, RTT look-up
+  gate_desc_t                    s1_desc_q;
+  logic       [WIRE_BYTES_W-1:0] s1_wire_bytes_q;
+  logic                          s1_lookup_done_q;
+  logic                          s1_needs_rtt;
+  logic                          s1_go;
+  logic                          lookup_accept;
+  logic                          s2_valid_q;
+
+  assign s1_needs_rtt = s1_desc_q.kind != GRANT_DISCOVERY;
+  assign rtt_req_valid_o = s1_valid_q && s1_needs_rtt && !s1_lookup_done_q;
+  assign rtt_req_llid_o = s1_desc_q.llid;
+  assign lookup_accept = rtt_req_valid_o && rtt_req_ready_i;
+  assign s1_go = s1_valid_q && !s2_valid_q && (!s1_needs_rtt || s1_lookup_done_q || lookup_accept);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q       <= 1'b0;
+      s1_lookup_done_q <= 1'b0;
+    end else if (take_any) begin
+      s1_valid_q       <= 1'b1;
+      s1_lookup_done_q <= 1'b0;
+    end else if (s1_go) begin
+      s1_valid_q <= 1'b0;
+    end else if (lookup_accept) begin
+      s1_lookup_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_any) begin
+      s1_desc_q       <= taken_desc;
+      s1_wire_bytes_q <= WIRE_BYTES_W'(taken_desc.total_bytes) + WIRE_BYTES_W'(REPORT_WIRE_BYTES);
+    end
+  end
+
+  // Stages 2 to 4, wire bytes times TQ per byte
+  // The multiply is split at bit 16 of both operands. Rounding the low
+  // product up at bit 16 makes the sum of the upper pieces the ceiling of the
+  // whole product over 2^16.
+  gate_desc_t                 s2_desc_q;
+  logic       [    LOW_W-1:0] s2_low_q;
+  logic       [CROSS_A_W-1:0] s2_cross_a_q;
+  logic       [CROSS_B_W-1:0] s2_cross_b_q;
+  logic       [   HIGH_W-1:0] s2_high_q;
+  logic                       s2_go;
+  logic                       s3_valid_q;
+  gate_desc_t                 s3_desc_q;
+  logic       [  CARRY_W-1:0] s3_low_carry_q;
+  logic       [ MIDDLE_W-1:0] s3_middle_q;
+  logic                       s3_go;
+  logic                       s4_valid_q;
+  gate_desc_t                 s4_desc_q;
+  logic       [PAYLOAD_W-1:0] s4_payload_q;
+  logic                       s4_go;
+
+  assign s2_go = s2_valid_q && !s3_valid_q;
+  assign s3_go = s3_valid_q && !s4_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      if (s1_go) begin
+        s2_valid_q <= 1'b1;
+      end else if (s2_go) begin
+        s2_valid_q <= 1'b0;
+      end
+
+      if (s2_go) begin
+        s3_valid_q <= 1'b1;
+      end else if (s3_go) begin
+        s3_valid_q <= 1'b0;
+      end
+
+      if (s3_go) begin
+        s4_valid_q <= 1'b1;
+      end else if (s4_go) begin
+        s4_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_go) begin
+      s2_desc_q    <= s1_desc_q;
+      s2_low_q     <= s1_wire_bytes_q[HALF_W-1:0] * cfg_i.coding_mult[HALF_W-1:0];
+      s2_cross_a_q <= s1_wire_bytes_q[HALF_W-1:0] * cfg_i.coding_mult[MULT_W-1:HALF_W];
+      s2_cross_b_q <= s1_wire_bytes_q[WIRE_BYTES_W-1:HALF_W] * cfg_i.coding_mult[HALF_W-1:0];
+      s2_high_q    <= s1_wire_bytes_q[WIRE_BYTES_W-1:HALF_W] * cfg_i.coding_mult[MULT_W-1:HALF_W];
+    end
+
+    if (s2_go) begin
+      s3_desc_q <= s2_desc_q;
+      s3_low_carry_q <= CARRY_W'(s2_low_q[LOW_W-1:HALF_W]) + CARRY_W'(s2_low_q[HALF_W-1:0] != '0);
+      s3_middle_q    <= MIDDLE_W'(s2_cross_a_q) + MIDDLE_W'(s2_cross_b_q) +
+                        (MIDDLE_W'(s2_high_q) << HALF_W);
+    end
+
+    if (s3_go) begin
+      s4_desc_q    <= s3_desc_q;
+      s4_payload_q <= PAYLOAD_W'(s3_middle_q) + PAYLOAD_W'(s3_low_carry_q);
+    end
+  end
+
+  // RTT responses, in request order
+  // Only stages 1 to 4 can hold a request whose look-up was made, so four
+  // entries always have room and look-ups need no credit.
+  logic                        response_ready;
+  logic                        response_valid;
+  logic                        response_pop;
+  logic [           RTT_W-1:0] response_data;
+  logic [RESPONSE_COUNT_W-1:0] response_count;
+
+  mo_fifo #(
+    .WIDTH(RTT_W),
+    .DEPTH(RESPONSE_DEPTH)
+  ) u_responses (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(rtt_rsp_valid_i),
+    .push_ready_o(response_ready),
+    .push_data_i (rtt_rsp_i),
+    .pop_valid_o (response_valid),
+    .pop_ready_i (response_pop),
+    .pop_data_o  (response_data),
+    .count_o     (response_count)
+  );
+
+  // Stage 4, length, RTT and lead terms
+  logic                          s4_needs_rtt;
+  logic       [LENGTH_SUM_W-1:0] s4_length_sum;
+  rtt_t                          s4_rtt;
+  tq_t                           s4_lead;
+  logic                          s5_valid_q;
+  gate_desc_t                    s5_desc_q;
+  phase_t                        s5_rtt_phase_q;
+  time_t                         s5_lead_q;
+  tq_t                           s5_start_offset_q;
+  tq_t                           s5_egress_offset_q;
+  logic                          s5_go;
+
+  assign s4_needs_rtt  = s4_desc_q.kind != GRANT_DISCOVERY;
+  assign s4_go         = s4_valid_q && !s5_valid_q && (!s4_needs_rtt || response_valid);
+  assign response_pop  = s4_go && s4_needs_rtt;
+  assign s4_rtt        = s4_needs_rtt ? rtt_t'(response_data) : '0;
+  assign s4_lead       = s4_desc_q.moved ? lead_move_q : lead_q;
+  assign s4_length_sum = LENGTH_SUM_W'(s4_payload_q) + LENGTH_SUM_W'(overhead_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+    end else if (s4_go) begin
+      s5_valid_q <= 1'b1;
+    end else if (s5_go) begin
+      s5_valid_q <= 1'b0;
+    end
+  end
+
+  // Moves and discovery windows arrive with their length. A computed length
+  // past 16 bits is held at the largest value rather than wrapped.
+  always_ff @(posedge clk_i) begin
+    if (s4_go) begin
+      s5_desc_q <= s4_desc_q;
+      if (!s4_desc_q.moved && s4_desc_q.kind != GRANT_DISCOVERY) begin
+        if (s4_length_sum > LENGTH_SUM_W'(LENGTH_MAX)) begin
+          s5_desc_q.length_tq <= LENGTH_MAX;
+        end else begin
+          s5_desc_q.length_tq <= DUR_TQ_W'(s4_length_sum);
+        end
+      end
+
+      s5_rtt_phase_q <= s4_rtt.phase;
+      if (s4_rtt.phase == LAST_PHASE) begin
+        s5_lead_q.tq    <= TQ_W'(s4_rtt.tq) + s4_lead + 1;
+        s5_lead_q.phase <= '0;
+      end else begin
+        s5_lead_q.tq    <= TQ_W'(s4_rtt.tq) + s4_lead;
+        s5_lead_q.phase <= s4_rtt.phase + 1'b1;
+      end
+
+      s5_start_offset_q  <= '0 - TQ_W'(s4_rtt.tq);
+      s5_egress_offset_q <= ~TQ_W'(s4_rtt.tq) + egress_complement_q;
+    end
+  end
+
+  // Placement stage
+  // earliest_now_q is now + RTT + lead for the request held here, computed a
+  // cycle ahead from the previous now (s5_lead_q carries one extra cycle). A
+  // descriptor therefore carries the placement made in the cycle before its push.
+  logic                    push;
+  logic                    place_valid_q;
+  gate_desc_t              place_desc_q;
+  phase_t                  place_rtt_phase_q;
+  time_t                   place_lead_q;
+  logic       [SPAN_W-1:0] place_span_q;
+  tq_t                     place_start_offset_q;
+  tq_t                     place_egress_offset_q;
+  time_t                   earliest_now_q;
+  time_t                   tail_q;
+  logic                    tail_valid_q;
+  logic                    use_now;
+  candidate_t              from_tail;
+  candidate_t              from_now;
+  candidate_t              chosen;
+
+  assign s5_go = s5_valid_q && (!place_valid_q || push);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_valid_q <= 1'b0;
+    end else if (s5_go) begin
+      place_valid_q <= 1'b1;
+    end else if (push) begin
+      place_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s5_go) begin
+      place_desc_q          <= s5_desc_q;
+      place_rtt_phase_q     <= s5_rtt_phase_q;
+      place_lead_q          <= s5_lead_q;
+      place_span_q          <= SPAN_W'(s5_desc_q.length_tq) + SPAN_W'(cfg_i.guard_tq);
+      place_start_offset_q  <= s5_start_offset_q;
+      place_egress_offset_q <= s5_egress_offset_q;
+    end
+    earliest_now_q <= time_add(now_i, s5_go ? s5_lead_q : place_lead_q);
+  end
+
+  assign use_now = !tail_valid_q || time_before(tail_q, earliest_now_q);
+  assign from_tail = place_from(
+    tail_q, place_rtt_phase_q, place_span_q, place_start_offset_q, place_egress_offset_q
+  );
+  assign from_now = place_from(
+    earliest_now_q, place_rtt_phase_q, place_span_q, place_start_offset_q, place_egress_offset_q
+  );
+  assign chosen = use_now ? from_now : from_tail;
+
+  // Output stage, placed again every cycle until it is pushed
+  logic       out_valid_q;
+  gate_desc_t out_desc_q;
+  time_t      out_tail_q;
+  time_t      out_earliest_q;
+
+  assign push = out_valid_q && expect_ready_i && gate_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= place_valid_q && !push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_desc_q                  <= place_desc_q;
+    out_desc_q.start_tq         <= chosen.start;
+    out_desc_q.arrival          <= chosen.arrival;
+    out_desc_q.latest_egress_tq <= chosen.egress;
+    out_tail_q                  <= chosen.tail;
+    out_earliest_q              <= use_now ? earliest_now_q : tail_q;
+  end
+
+  // Tail
+  // The tail is dropped once now passes it and after any jump of now (a time
+  // load), so an old tail can never look up to 2^31 TQ ahead.
+  time_t next_now_q;
+  logic  time_jump;
+
+  assign time_jump = now_i != next_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q       <= '0;
+      tail_valid_q <= 1'b0;
+      next_now_q   <= '0;
+    end else begin
+      next_now_q <= time_add(now_i, ONE_CYCLE);
+      if (push) begin
+        tail_q       <= out_tail_q;
+        tail_valid_q <= 1'b1;
+      end else if (time_jump || time_before(tail_q, now_i)) begin
+        tail_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Expected burst and GATE descriptor
+  // Both valids are raised only in the cycle both receivers are ready, so the
+  // two pushes always happen together.
+  assign expect_valid_o     = push;
+  assign expect_o.kind      = out_desc_q.kind;
+  assign expect_o.llid      = out_desc_q.llid;
+  assign expect_o.epoch     = out_desc_q.epoch;
+  assign expect_o.tag       = out_desc_q.tag;
+  assign expect_o.arrival   = out_desc_q.arrival;
+  assign expect_o.length_tq = out_desc_q.length_tq;
+
+  assign gate_valid_o       = push;
+
+  always_comb begin
+    gate_o              = out_desc_q;
+    gate_o.expect_index = expect_index_i;
+  end
+
+  // Discovery window at the receiver
+  logic              disc_push;
+  logic              disc_window_valid_q;
+  discovery_window_t disc_window_q;
+  time_t             disc_length;
+
+  assign disc_push   = push && out_desc_q.kind == GRANT_DISCOVERY;
+  assign disc_length = tq_to_time(TQ_W'(out_desc_q.length_tq));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disc_window_valid_q <= 1'b0;
+      disc_window_q       <= '0;
+    end else begin
+      disc_window_valid_q <= disc_push;
+      if (disc_push) begin
+        disc_window_q.open_time  <= out_desc_q.arrival;
+        disc_window_q.close_time <= time_add(out_desc_q.arrival, disc_length);
+      end
+    end
+  end
+
+  assign disc_window_valid_o = disc_window_valid_q;
+  assign disc_window_o       = disc_window_q;
+
+  // No trimming in this build
+  logic unused_inputs;
+
+  assign refund_valid_o = 1'b0;
+  assign refund_o       = '0;
+  assign unused_inputs  = ^{cfg_i, refund_ready_i, response_ready, response_count, move_i};
+
+  // Assertions
+  tq_t arrival_offset;
+  tq_t start_to_arrival;
+  tq_t egress_to_start;
+
+  assign arrival_offset   = time_sub(out_desc_q.arrival, out_earliest_q).tq;
+  assign start_to_arrival = time_sub(out_desc_q.arrival, tq_to_time(out_desc_q.start_tq)).tq;
+  assign egress_to_start  = out_desc_q.start_tq - out_desc_q.latest_egress_tq;
+
+  `MO_ASSERT_KNOWN(grant_valid_known_a, grant_valid_i)
+  `MO_ASSERT_KNOWN(ack_valid_known_a, ack_grant_valid_i)
+  `MO_ASSERT_KNOWN(disc_valid_known_a, disc_req_valid_i)
+  `MO_ASSERT_KNOWN(move_valid_known_a, move_valid_i)
+  `MO_ASSERT_KNOWN(ready_known_a, {expect_ready_i, gate_ready_i, rtt_req_ready_i})
+  `MO_ASSERT_KNOWN(response_known_a, rtt_rsp_i, rtt_rsp_valid_i)
+  `MO_ASSERT_HANDSHAKE(grant_handshake_a, grant_valid_i, grant_ready_o, grant_i)
+  `MO_ASSERT_HANDSHAKE(ack_handshake_a, ack_grant_valid_i, ack_grant_ready_o, ack_grant_i)
+  `MO_ASSERT_HANDSHAKE(disc_handshake_a, disc_req_valid_i, disc_req_ready_o, disc_req_i)
+  `MO_ASSERT_HANDSHAKE(move_handshake_a, move_valid_i, move_ready_o, move_i)
+  `MO_ASSERT_HANDSHAKE(lookup_handshake_a, rtt_req_valid_o, rtt_req_ready_i, rtt_req_llid_o)
+  `MO_ASSERT(one_input_taken_a, $onehot0({take_move, take_grant, take_ack, take_disc}))
+  `MO_ASSERT(ack_kind_a, ack_grant_valid_i |-> ack_grant_i.kind == GRANT_REG_ACK)
+  `MO_ASSERT(grant_kind_a, grant_valid_i |-> grant_i.kind != GRANT_DISCOVERY)
+  `MO_ASSERT(response_room_a, rtt_rsp_valid_i |-> response_ready)
+  `MO_ASSERT(response_in_order_a, response_pop |-> response_valid)
+  `MO_ASSERT(push_together_a, expect_valid_o == gate_valid_o)
+  `MO_ASSERT(push_when_ready_a, push |-> expect_ready_i && gate_ready_i)
+  `MO_ASSERT(tail_forward_a, push && tail_valid_q |-> !time_before(out_tail_q, tail_q))
+  `MO_ASSERT(after_tail_a, push && tail_valid_q |-> !time_before(out_desc_q.arrival, tail_q))
+  `MO_ASSERT(arrival_late_a, push |-> !time_before(out_desc_q.arrival, out_earliest_q))
+  `MO_ASSERT(arrival_within_tq_a, push |-> arrival_offset == '0)
+  `MO_ASSERT(start_on_arrival_a, push |-> start_to_arrival < tq_t'(1 << RTT_TQ_W))
+  // Holds while proc_margin_tq is steady
+  `MO_ASSERT(egress_rule_a, push |-> egress_to_start == egress_margin_q)
+  `MO_ASSERT(phase_range_a, place_valid_q |-> earliest_now_q.phase <= LAST_PHASE)
+  `MO_COVER(placed_at_tail_c, push && tail_valid_q && out_earliest_q == tail_q)
+  `MO_COVER(placed_at_now_c, push && time_before(tail_q, out_earliest_q))
+  `MO_COVER(output_stall_c, out_valid_q && !(expect_ready_i && gate_ready_i))
+
+endmodule
