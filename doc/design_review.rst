@@ -1,0 +1,164 @@
+=============
+Design review
+=============
+
+Before any design work the architecture plan was reviewed independently,
+against the requirements alone. The review worked concrete cases through the
+plan and reported only faults it could show. A second review of the plan
+later added six cases. The table keeps each
+failing case, its severity, the fix now in the specification (or the reason
+for none) and the test or run that covers it. A test marked planned is not
+written yet. Which tests run and pass is stated in the README's results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 35 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - At a swap the walker is in mid-period on the old calendar bank. The
+       refresh copies the new calendar into that bank, and the walker's
+       next entry lands behind the tail, overlapping placed bursts or
+       losing fixed grants.
+     - critical
+     - The old bank is neither refreshed nor open to software until the
+       release walker has started a period on the new bank. Both walkers
+       use one bank for one period, and the change applies from the first
+       period not yet scheduled.
+     - ``calendar_swap_mid_period`` (planned)
+   * - DR-2
+     - A GATE made late by a jumbo frame is moved. The cancelled entry
+       completes and frees the grant, a pending REPORT is granted, and the
+       moved entry completes again, so the ONU holds two grants and a count
+       underflows.
+     - critical
+     - Every grant carries a tag that its entry keeps. A cancel caused by
+       a move gives no completion, and the moved grant keeps its tag. A
+       grant leaves service only at its own entry's completion.
+     - ``jumbo_move``, ``move_with_pending_report`` (planned), the DBA
+       pipeline model
+   * - DR-3
+     - Many idle LLIDs fall due in one sweep pass, and tens of poll GATEs
+       queue ahead of a REPORT-driven GATE, which leaves hundreds of
+       cycles late.
+     - critical
+     - Every arbiter serves REPORT-driven work first, then fixed grants,
+       then polls, discovery and REGISTER_ACK grants. The sweep and
+       discovery each have one request in the path at most, so at most
+       nine frames are ahead. The internal path is budgeted at 86 cycles.
+     - ``fast_grant_idle``, ``poll_flood`` (planned)
+   * - DR-4
+     - With whole-TQ timestamps an ONU's RTT reads as n or n+1 TQ. Gaps
+       vary by 1.7 TQ, fixed grants land over 1 TQ off, the receiver strobe
+       is up to 4 cycles off, and no whole-TQ drift threshold both catches
+       40 ns and ignores quantization.
+     - critical
+     - MPCPDUs start on TQ edges at both ends, and stamps, RTTs, the tail
+       and arrivals are kept in cycles. ONU starts are rounded up to a TQ
+       (to nearest for reservations). The drift threshold is in cycles,
+       default 10.
+     - ``sub_tq_distances`` (planned), ``drift_alarm`` (planned)
+   * - DR-5
+     - A discovery window for 0 to 20 km needs over 12,500 TQ, longer
+       than every gap of a 125 us calendar. Every window would be skipped
+       and no ONU could register while a fixed LLID exists.
+     - critical
+     - A discovery window spans reservations, which keep their slots. The
+       burst monitor matches in-window bursts to reservations first. A
+       REGISTER_REQ that lands on a reserved burst is a collision and
+       counts a damaged fixed burst.
+     - ``discovery_fixed_collision`` (planned)
+   * - DR-6
+     - Timed GATEs released by ONU start time leave queue order. A near
+       ONU's GATE ahead of a far ONU's is released later than the far one
+       needs, and the far ONU misses its slot every period.
+     - critical
+     - A fixed GATE is released at ``A - release_lead_tq``, keyed on the
+       arrival time, so the queue stays in order. The release lead has a
+       minimum that the enable check enforces.
+     - ``fixed_near_far`` (planned)
+   * - DR-7
+     - With 20 evenly spread fixed entries every gap is under 391 TQ, and
+       a full window of 480 TQ or more fits none. Placement passes one
+       reservation after another and stops serving every dynamic LLID.
+     - critical
+     - A request is trimmed to the room before the next block, lowest
+       priority queues first, with a refund. Reservations too close for a
+       minimum grant are merged into one block, so a placement passes at
+       most one. A calendar with overlapping entries or no gap for a
+       minimum grant is refused at swap.
+     - ``dense_calendar`` (planned)
+   * - DR-8
+     - A fixed reservation at 20 km is released over 13,000 TQ before its
+       arrival, more than a 125 us period, so an ONU that declared one
+       pending grant could never receive its next one in time.
+     - major
+     - Only a non-fixed LLID's one dynamic or poll grant is tracked in
+       service. Fixed grants are bounded by the release lead, and
+       registration checks the declared pending grants against them.
+     - ``fixed_20km`` (planned)
+   * - DR-9
+     - The OLT deregisters an LLID while its GATEs are out, the ONU sends
+       in them before it hears of it, and the unmatched bursts raise rogue
+       alarms.
+     - major
+     - An entry keeps its window whatever the epoch. A burst in a stale
+       entry is counted as stale, not rogue, and gives no completion and
+       no missing alarm.
+     - ``dereg_outstanding_grants`` (planned)
+   * - R2-1
+     - With 255 saturated LLIDs the tail runs about 2 ms ahead, but the
+       walker looks only two periods ahead. Grants beyond it take the
+       fixed slots, or REPORTs wait over 1 ms for a GATE.
+     - critical
+     - The placement walker always presents the next block not yet
+       released or passed, however far ahead. A separate release walker
+       releases each reservation at its release time, so the timed queue
+       and the reservation list hold only what lies within the release
+       lead, and the swap check keeps that within the list.
+     - ``fixed_grants_loaded`` (planned)
+   * - R2-2
+     - A 10 Mb/s assured LLID with an empty bucket is granted 312 bytes per
+       REPORT, too little for a frame, spends them, and never sends data.
+     - major
+     - Until the tokens cover ``min(request, min_grant_bytes)`` the DBA
+       issues a REPORT-only grant and deducts nothing. Depths and windows
+       below the minimum grant are refused at swap.
+     - ``low_rate_tokens`` (planned)
+   * - R2-3
+     - Two REPORTs in one burst. The second releases the next grant before
+       it is used, and grants double every round.
+     - critical
+     - A REPORT never releases a grant. A grant leaves service only at its
+       own entry's completion, which the monitor sends at burst start, and
+       a REPORT during service becomes the pending request.
+     - ``two_reports_one_burst``
+   * - R2-4
+     - In the OFDMA build two grants share one burst. Per-grant entries
+       report one as missing, and a move cancels the whole frame's entry,
+       so the other member's burst looks rogue.
+     - critical
+     - One expected entry per frame with a member list. Members complete
+       and cancel one by one, and a moved grant goes back through the
+       allocator to a later frame.
+     - ``ofdma_shared_frame_move`` (planned)
+   * - R2-5
+     - At the plan's minimum release lead a 9,600-byte frame started just
+       before a fixed GATE's release makes it late, and it is dropped.
+     - critical
+     - The minimum adds the PCS latency and gap, TQ alignment, the RTT's
+       phase, nine control frames ahead, the timeline and builder latency
+       and the GATE lead. Enabling the scheduler with less is refused.
+     - ``release_lead_minimum`` (planned)
+   * - R2-6
+     - A second swap while the walker still reads the old calendar bank
+       makes the never-refreshed old calendar active again, silently.
+     - major
+     - A swap stays pending until the release walker runs on the active
+       calendar bank and every shadow bank is refreshed. A swap command
+       while one is pending is merged.
+     - ``second_swap_calendar`` (planned)

@@ -1,0 +1,979 @@
+======================
+Mellen-OLT interface
+======================
+
+The block has five interfaces: a 32-bit frame stream from the MAC and one to
+the PCS on the downstream side, one from the PCS and one to the MAC on the
+upstream side, and an AXI4-Lite slave with one interrupt for software. A
+one-cycle strobe resets the burst-mode receiver. This document gives what is
+seen at those ports and what every control frame carries, fully enough to
+verify the block from them. The design behind it is in the specification.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``NUM_LLIDS``
+     - 1 to 256, default 256
+     - number of LLIDs. The formal runs use 4.
+   * - ``VARIANT``
+     - ``VARIANT_TDMA`` (default), ``VARIANT_OFDMA``
+     - selects the TDMA or OFDMA build
+
+Ports
+=====
+
+Every signal is synchronous to the rising edge of ``clk_i``. Inputs are
+sampled at the edge, and outputs change only after it. No output depends
+combinationally on an input. All handshakes are valid/ready, and a
+transfer happens at an edge where both are high.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Timing
+   * - ``clk_i``
+     - in
+     - 1
+     - 312.5 MHz, one TQ (16 ns) is five cycles
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active low. Asserted asynchronously, its release is synchronized
+       inside, and the internal reset ends on the second rising edge after
+       ``rst_ni`` rises. The cycle after that edge is the first cycle
+       after reset.
+
+Downstream from the MAC
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Timing
+   * - ``ds_in_valid_i``
+     - in
+     - 1
+     - a beat is offered
+   * - ``ds_in_ready_o``
+     - out
+     - 1
+     - Low in reset and possibly in the first cycle after it. Low at a
+       frame boundary while a control frame is waiting or going out.
+   * - ``ds_in_data_i``
+     - in
+     - 32
+     - beat data, first byte on the wire in bits 7:0
+   * - ``ds_in_keep_i``
+     - in
+     - 4
+     - byte enables
+   * - ``ds_in_sof_i``
+     - in
+     - 1
+     - first beat of a frame
+   * - ``ds_in_eof_i``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``ds_in_llid_i``
+     - in
+     - 16
+     - sideband LLID of the frame, passed through
+
+Downstream to the PCS
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Timing
+   * - ``ds_out_valid_o``
+     - out
+     - 1
+     - Low in reset. Held until accepted, except on the first beat of a
+       control frame (see the stream rules).
+   * - ``ds_out_ready_i``
+     - in
+     - 1
+     - may be low in any cycle, inside a frame too
+   * - ``ds_out_data_o``
+     - out
+     - 32
+     - beat data
+   * - ``ds_out_keep_o``
+     - out
+     - 4
+     - byte enables, 4'hF on every beat of a control frame
+   * - ``ds_out_sof_o``
+     - out
+     - 1
+     - first beat
+   * - ``ds_out_eof_o``
+     - out
+     - 1
+     - last beat
+   * - ``ds_out_llid_o``
+     - out
+     - 16
+     - sideband LLID (see the messages for control frames)
+
+Upstream from the PCS
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Timing
+   * - ``us_in_valid_i``
+     - in
+     - 1
+     - a beat is present, no backpressure
+   * - ``us_in_data_i``
+     - in
+     - 32
+     - beat data
+   * - ``us_in_keep_i``
+     - in
+     - 4
+     - byte enables
+   * - ``us_in_sof_i``
+     - in
+     - 1
+     - first beat of a frame
+   * - ``us_in_eof_i``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``us_in_llid_i``
+     - in
+     - 16
+     - sideband LLID, sampled with the first beat
+   * - ``us_burst_start_i``
+     - in
+     - 1
+     - One-cycle pulse at a burst's start, ``PCS_RX_LATENCY_CYCLES`` (37)
+       after the burst reaches the OLT, before its first beat.
+   * - ``us_burst_end_i``
+     - in
+     - 1
+     - One-cycle pulse in the cycle of the burst's last beat or the cycle
+       after it, before the next burst start.
+
+Upstream to the MAC
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Timing
+   * - ``us_out_valid_o``
+     - out
+     - 1
+     - Low in reset. Every beat of a payload frame appears exactly 5
+       cycles (``US_PASS_LATENCY``) after it was on ``us_in``. No beat of
+       an MPCPDU ever appears. No backpressure.
+   * - ``us_out_data_o``
+     - out
+     - 32
+     - beat data, unchanged
+   * - ``us_out_keep_o``
+     - out
+     - 4
+     - byte enables, unchanged
+   * - ``us_out_sof_o``
+     - out
+     - 1
+     - first beat
+   * - ``us_out_eof_o``
+     - out
+     - 1
+     - last beat, also forced on the last beat of a truncated frame
+   * - ``us_out_llid_o``
+     - out
+     - 16
+     - sideband LLID, unchanged
+   * - ``us_out_fcs_err_o``
+     - out
+     - 1
+     - on the last beat, high when the FCS is bad or the frame was
+       truncated
+
+Burst receiver and interrupt
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Timing
+   * - ``brx_reset_o``
+     - out
+     - 1
+     - One-cycle strobe ``brx_lead_cycles`` before the predicted
+       ``us_burst_start_i`` of each expected burst, exact to one cycle.
+       Low in reset.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level, active high, registered from the interrupt cause and mask
+       registers. Low in reset.
+
+AXI4-Lite
+---------
+
+The AXI signals follow AXI4-Lite with 12-bit byte addresses and 32-bit
+data. ``s_axil_awprot_i`` and ``s_axil_arprot_i`` are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Timing
+   * - ``s_axil_awvalid_i``
+     - in
+     - 1
+     - write address valid
+   * - ``s_axil_awready_o``
+     - out
+     - 1
+     - low in reset, high from the first cycle after reset when no write
+       is in progress
+   * - ``s_axil_awaddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``s_axil_awprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_wvalid_i``
+     - in
+     - 1
+     - write data valid
+   * - ``s_axil_wready_o``
+     - out
+     - 1
+     - as ``s_axil_awready_o``
+   * - ``s_axil_wdata_i``
+     - in
+     - 32
+     - write data
+   * - ``s_axil_wstrb_i``
+     - in
+     - 4
+     - byte strobes, honoured byte by byte
+   * - ``s_axil_bvalid_o``
+     - out
+     - 1
+     - write response valid, held until accepted
+   * - ``s_axil_bready_i``
+     - in
+     - 1
+     - write response ready
+   * - ``s_axil_bresp_o``
+     - out
+     - 2
+     - OKAY, or SLVERR for an unmapped address
+   * - ``s_axil_arvalid_i``
+     - in
+     - 1
+     - read address valid
+   * - ``s_axil_arready_o``
+     - out
+     - 1
+     - low in reset, high from the first cycle after reset when no read is
+       in progress
+   * - ``s_axil_araddr_i``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``s_axil_arprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_rvalid_o``
+     - out
+     - 1
+     - read data valid, held until accepted
+   * - ``s_axil_rready_i``
+     - in
+     - 1
+     - read data ready
+   * - ``s_axil_rdata_o``
+     - out
+     - 32
+     - read data, zero for an unmapped address
+   * - ``s_axil_rresp_o``
+     - out
+     - 2
+     - OKAY, or SLVERR for an unmapped address
+
+Frame streams
+=============
+
+All four streams carry Ethernet frames as 32-bit beats.
+
+* The first byte on the wire is in bits 7:0 of the first beat. There is no
+  preamble on the streams.
+* ``sof`` marks the first beat and ``eof`` the last, and a one-beat frame
+  has both. Every beat but the last has ``keep`` 4'hF. The last beat's
+  enabled bytes are contiguous from byte 0.
+* The sideband LLID is constant over a frame.
+* A frame's FCS is carried in its last four bytes, in the usual Ethernet
+  order.
+
+Downstream
+----------
+
+Payload frames from the MAC pass to the PCS unchanged and in order, each
+with its own FCS. Frames up to 9,600 bytes are supported. The MAC does not
+send MPCPDUs, and any frame it sends is passed as data.
+
+The mux inserts control frames only between data frames. A control frame is
+16 beats with ``keep`` 4'hF on all of them. Its first beat is offered only in
+a cycle whose cycle phase is 0 (the MPCP clock's TQ edge). If the PCS does
+not accept it in that cycle, valid drops and the first beat is offered again
+at the next phase 0, because the timestamp must name the TQ in which the
+frame starts. From the first beat on, the frame's beats follow with valid
+held until each is accepted. The PCS sends the first byte onto the fiber
+exactly ``PCS_TX_LATENCY_TQ`` (8 TQ) after it accepts the first beat, and
+the testbench's PCS model must keep that latency.
+
+After reset the mux discards MAC beats until a start of frame.
+
+Upstream
+--------
+
+Within a burst the PCS delivers each frame's beats in consecutive cycles,
+from the first beat to the last. A frame is cut short only by the end of
+its burst or by a new start of frame, and such a frame is truncated. Frames
+may be separated by idle cycles.
+
+A burst is framed by ``us_burst_start_i`` and ``us_burst_end_i``. The start
+pulse comes 37 cycles after the burst reaches the OLT, which is the same
+latency the PCS applies to data. The end pulse comes in the cycle of the
+burst's last beat or in the next cycle. If it comes with the last beat, that
+beat still belongs to the burst. A burst start before the previous burst's
+end ends the previous burst.
+
+Beats received in reset are ignored, and after reset the parser waits for a
+start of frame.
+
+MPCP messages
+=============
+
+Every MPCPDU of the house dialect is 64 bytes including the FCS, 16 beats.
+Multi-byte fields are sent most significant byte first. Bytes not listed are
+sent as zero and ignored on receipt. All times are in TQ.
+
+Common header
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 0 to 5
+     - destination address
+     - 01-80-C2-00-00-01, except REGISTER, which goes to the ONU's MAC
+   * - 6 to 11
+     - source address
+     - the OLT's MAC (``REG_OLT_MAC_LOW``, ``REG_OLT_MAC_HIGH``), or the
+       ONU's MAC
+   * - 12 to 13
+     - EtherType
+     - 0x8808
+   * - 14 to 15
+     - opcode
+     - 0x0002 GATE, 0x0003 REPORT, 0x0004 REGISTER_REQ, 0x0005 REGISTER,
+       0x0006 REGISTER_ACK
+   * - 16 to 19
+     - timestamp
+     - sender's MPCP time in TQ when the first byte leaves it
+   * - 60 to 63
+     - FCS
+     - CRC-32 over bytes 0 to 59
+
+The OLT's timestamp is the TQ in which the PCS accepted the first beat plus
+8. An ONU's timestamp is the TQ of its own clock at which it starts sending
+the frame. The parser does not check the destination address.
+
+GATE, TDMA build
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 20
+     - grant count
+     - number of bits set in the grant bitmap
+   * - 21
+     - grant bitmap
+     - bit n set when queue n is granted a nonzero length
+   * - 22
+     - force-report flags
+     - bit n set asks the ONU to report queue n
+   * - 23
+     - flags
+     - 0x00
+   * - 24 to 27
+     - start time
+     - ONU start time S
+   * - 28 to 29
+     - length
+     - burst length L, including laser on and off, sync and the REPORT
+   * - 30
+     - epoch
+     - the LLID's epoch
+   * - 31
+     - reserved
+     - 0
+   * - 32 to 47
+     - queue lengths
+     - eight 16-bit lengths in bytes, queue n at bytes ``32 + 2n`` and
+       ``33 + 2n``, zero where the bitmap bit is clear
+   * - 48 to 59
+     - pad
+     - 0
+
+A REPORT-only grant (a poll, a REGISTER_ACK grant, or a grant the DBA could
+not cover with tokens) has bitmap 0 and grant count 0, and its length covers
+the REPORT or REGISTER_ACK alone.
+
+GATE, OFDMA build
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 20 to 23
+     - count, bitmap, force-report, flags
+     - as in the TDMA build
+   * - 24 to 27
+     - wait time
+     - TQ the ONU waits after the GATE's timestamp before it starts sending
+   * - 28 to 29
+     - grant time
+     - N symbol times, in TQ (N x ``ofdma_symbol_tq``)
+   * - 30
+     - epoch
+     - the LLID's epoch
+   * - 31
+     - reserved
+     - 0
+   * - 32 to 47
+     - queue lengths
+     - as in the TDMA build
+   * - 48
+     - SC-INI
+     - first subcarrier block, 0 to 63
+   * - 49
+     - SC-FIN
+     - last subcarrier block, inclusive, SC-INI to 63
+   * - 50 to 59
+     - pad
+     - 0
+
+The wait time is written by the mux at egress as the target S minus the
+timestamp. The ONU starts sending when its clock reaches timestamp plus wait
+time.
+
+Discovery GATE
+--------------
+
+The discovery GATE has the same layout in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 20
+     - grant count
+     - 0x01
+   * - 21
+     - grant bitmap
+     - 0x00
+   * - 22
+     - force-report flags
+     - 0x00
+   * - 23
+     - flags
+     - 0x01, discovery
+   * - 24 to 27
+     - start time
+     - start of the window S
+   * - 28 to 29
+     - length
+     - window length L
+   * - 30
+     - epoch
+     - 0
+   * - 32 to 33
+     - random range
+     - an unregistered ONU delays its REGISTER_REQ burst by a uniformly
+       chosen whole number of TQ below this value
+   * - 34 to 35
+     - sync time
+     - sync time the ONU sends at the start of its burst
+   * - 36 to 59
+     - pad
+     - 0
+
+REPORT
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 20
+     - queue count
+     - number of bits set in the report bitmap
+   * - 21
+     - report bitmap
+     - bit n set when queue n is reported
+   * - 22
+     - epoch
+     - the epoch the ONU received in its REGISTER
+   * - 23
+     - reserved
+     - 0
+   * - 24 to 39
+     - queue reports
+     - eight 16-bit lengths in bytes on the wire (preamble and
+       inter-frame gap included), queue n at bytes ``24 + 2n`` and
+       ``25 + 2n``, zero where the bitmap bit is clear
+   * - 40 to 59
+     - pad
+     - 0
+
+A REPORT with all lengths zero, whatever its bitmap, says the ONU has
+nothing to send.
+
+REGISTER_REQ
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 20
+     - flags
+     - 0x01 register, 0x03 deregister
+   * - 21
+     - pending grants
+     - how many grants the ONU can hold at once, at least 1 with the
+       register flag
+   * - 22
+     - epoch
+     - with the deregister flag, the ONU's epoch. With the register flag, 0.
+   * - 23 to 59
+     - pad
+     - 0
+
+The source address is the ONU's MAC.
+
+REGISTER
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 20 to 21
+     - LLID
+     - the assigned LLID, or 0x7FFF in a refusal
+   * - 22
+     - flag
+     - 0x02 deregister, 0x03 accept, 0x04 refuse
+   * - 23
+     - pending grants
+     - echoed from the REGISTER_REQ
+   * - 24 to 25
+     - sync time
+     - ``sync_tq``
+   * - 26
+     - epoch
+     - the LLID's epoch after the change, 0 in a refusal
+   * - 27 to 59
+     - pad
+     - 0
+
+The destination address is the ONU's MAC from its REGISTER_REQ.
+
+REGISTER_ACK
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Bytes
+     - Field
+     - Value
+   * - 20
+     - flag
+     - 0x01 ack, 0x00 nack
+   * - 21
+     - epoch
+     - echoed from the REGISTER
+   * - 22 to 23
+     - LLID
+     - echoed from the REGISTER, equal to the sideband LLID
+   * - 24 to 25
+     - sync time
+     - echoed from the REGISTER
+   * - 26 to 59
+     - pad
+     - 0
+
+Sideband LLID
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Message
+     - Sideband LLID
+   * - GATE to one LLID (dynamic, poll, fixed, REGISTER_ACK grant)
+     - the LLID
+   * - discovery GATE
+     - 0x7FFF
+   * - REGISTER (accept, refuse, deregister)
+     - 0x7FFF
+   * - REPORT
+     - the ONU's LLID
+   * - REGISTER_REQ with the register flag
+     - 0x7FFF
+   * - REGISTER_REQ with the deregister flag
+     - the ONU's LLID
+   * - REGISTER_ACK
+     - the ONU's LLID
+
+ONU behaviour
+-------------
+
+The house dialect asks the following of an ONU. The testbench's ONU model
+follows it, and the block depends on it.
+
+* The ONU loads its MPCP clock from the timestamp of every MPCPDU it
+  receives, at the moment the first byte arrives.
+* The ONU starts each MPCPDU on a TQ edge of its own clock and writes that
+  TQ into the timestamp.
+* In the TDMA build the ONU starts its burst (laser on) at its time S and
+  sends within the granted length. In the OFDMA build it sends on the
+  granted blocks from timestamp plus wait time for the grant time.
+* After laser on and sync, the first frame of every burst is a REPORT that
+  gives each queue's bytes left after this burst's granted frames, and
+  includes at least the queues whose force-report flag is set. The ONU then
+  sends whole frames from each granted queue that fit its queue length.
+* The first unicast GATE after a REGISTER is the REGISTER_ACK grant, and the
+  ONU sends its REGISTER_ACK in it instead of a REPORT.
+* The ONU acts on a unicast GATE only if its epoch equals its own.
+* A REGISTER with the deregister flag, its own MAC and its own LLID
+  deregisters the ONU, whatever the epoch.
+
+Registers
+=========
+
+The register map is given in full in the register section. Here we describe
+the access rules and the three protocols that software follows.
+
+Access rules
+------------
+
+* One write and one read can be in progress at a time. A write's address
+  and data may arrive in either order, and the write takes effect when both
+  have arrived.
+* Read-only bits ignore writes, and writes to a locked register while
+  ``STATUS.SCHED_RUNNING`` is set are ignored. Both get OKAY.
+* An unmapped address gets SLVERR. A write to it has no effect and a read
+  returns zero.
+* Global counters are 32 bits and wrap, and a read of one in the cycle of
+  an increment returns the value before the increment.
+
+Interrupts
+----------
+
+``IRQ_CAUSE`` has one bit per cause (``irq_cause_e``). A cause bit is set by
+its event and stays set until software writes a one to it. ``IRQ_MASK``
+enables each cause, and ``irq_o`` is the OR of the enabled cause bits,
+registered, so it follows a change one cycle later. Software reads
+``IRQ_CAUSE``, handles the causes it finds, writes the same value back to
+clear them, and reads the global counters for how many events there were.
+Several events of one cause while its bit is set leave one bit set. An event
+in the cycle its bit is cleared leaves the bit set, so no event is lost.
+
+Indirect table access
+---------------------
+
+The service-level, LLID and calendar tables are reached through
+``TABLE_CTRL`` and ``TABLE_DATA0`` to ``TABLE_DATA3``. An entry is the packed
+struct of ``mo_pkg`` (``sla_entry_t`` 128 bits, ``llid_entry_t`` 64 bits,
+``calendar_entry_t`` 48 bits), with bits 31:0 in ``TABLE_DATA0``, bits 63:32
+in ``TABLE_DATA1`` and so on. Unused data bits read zero.
+
+1. For a write, software writes the entry into the data registers.
+2. Software writes ``TABLE_CTRL`` with the index, the table select, the
+   write bit and GO set.
+3. GO reads 1 while the access is busy. Software polls ``TABLE_CTRL`` until
+   GO reads 0.
+4. For a read, software then reads the entry from the data registers.
+
+Writes go to the shadow bank and reads come from the shadow bank. An access
+waits while the reset walk runs, while a swap is pending and while a shadow
+bank is being refreshed, and then goes to the new shadow bank. A write to
+``TABLE_CTRL`` while GO reads 1 is ignored. An index beyond the table (32 or
+more for the calendar, ``NUM_LLIDS`` or more for the LLID table) completes
+with no effect and reads zero. Software then writes ``COMMAND.TABLE_SWAP``
+and waits for ``STATUS.SWAP_PENDING`` to clear. A refused swap clears it too
+and raises the configuration error cause.
+
+Counter access
+--------------
+
+A per-LLID counter is read through ``STAT_CTRL`` and ``STAT_DATA``.
+
+1. Software writes ``STAT_CTRL`` with the LLID, the counter
+   (``stat_counter_e``) and GO set.
+2. GO reads 1 until the value is captured. Software polls until GO reads 0.
+3. Software reads ``STAT_DATA``.
+
+The value is the counter before or after any concurrent update, never a
+mix. A write to ``STAT_CTRL`` while GO reads 1 is ignored. A request during
+the reset walk waits until the walk is done and returns zero.
+
+Requests that meet
+==================
+
+Wherever two requests can meet on one address or resource, the table gives
+the outcome or says that the order is free. Where the order is free, every
+outcome listed is correct, and the reference model accepts each.
+
+Software and the block
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - AXI read and write of one register in one cycle
+     - The read returns the value before the write.
+   * - any access in the first cycle after reset
+     - Accepted. A register read returns its reset value. A table or
+       counter access stays busy until the reset walks are done.
+   * - software write or read of a shadow table during a swap or a refresh
+     - Waits (GO reads 1) until the swap and every refresh are done, then
+       goes to the new shadow bank.
+   * - swap command while a swap is pending
+     - Merged with the pending swap.
+   * - swap command in the cycle of a service-cycle boundary
+     - That boundary does not take it. The swap happens at the first
+       boundary after its checks pass.
+   * - DBA look-up in the cycle of a swap
+     - A look-up issued before the swap uses the old banks and one issued
+       after it the new banks, because the bank select travels with the
+       look-up.
+   * - swap and the calendar walkers
+     - The walkers keep the old calendar to the end of their current
+       periods. The old bank is refreshed only after the release walker
+       has left it, and the swap stays pending until then.
+   * - swap pending when the scheduler is stopped
+     - Completes at the next boundary, followed by its refresh.
+   * - ``TABLE_CTRL`` or ``STAT_CTRL`` written while GO reads 1
+     - Ignored.
+   * - data register written while a table access is busy
+     - A write access uses the data captured when GO was set. A read
+       access overwrites the data registers when it completes.
+   * - counter read during an update of that counter
+     - Returns the value before or after the update, never a mix.
+   * - counter read during the reset walk
+     - Waits until the walk is done and returns zero.
+   * - global counter read in the cycle it increments
+     - Returns the value before the increment.
+   * - interrupt cause cleared in the cycle a new event sets it
+     - The bit stays set.
+   * - ``IRQ_MASK`` written in the cycle a cause is set
+     - ``irq_o`` follows the new mask and the new cause one cycle later.
+   * - write to a locked register while the scheduler runs
+     - Ignored, with an OKAY response.
+   * - time load command while the scheduler runs
+     - Ignored.
+   * - time load in the cycle of a service-cycle boundary
+     - The boundary fires. The next cycle ``now`` is the loaded value and
+       the boundary origin restarts there.
+   * - enable written while its checks run, then cleared
+     - The checks stop and the scheduler stays stopped.
+
+Registration
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - software deregistration meets a REGISTER_ACK for the same LLID
+     - Order free. If the ACK is applied first, the LLID becomes active and
+       is then deregistered (a registration and a deregistration event).
+       If the command is applied first, the LLID is deregistered from
+       ``REGISTERING`` and the ACK is dropped as unregistered. Either way
+       the LLID ends ``FREE`` with exactly one deregistration.
+   * - software deregistration meets a watchdog expiry, a drift alarm, an
+       ACK timeout or an ONU's deregistering REGISTER_REQ
+     - Order free. The first cause applied deregisters the LLID and the
+       others find it ``FREE`` and are ignored. Exactly one deregistration
+       event and one deregistering REGISTER.
+   * - two causes in one cycle
+     - Applied one after the other, with the same result.
+   * - software deregistration of a ``FREE`` LLID or of an LLID at or
+       above ``NUM_LLIDS``
+     - Ignored, with no event.
+   * - REPORT meets the watchdog check of its LLID
+     - Order free. Either the REPORT refreshes the last-seen time and the
+       LLID stays, or the LLID expires and the REPORT is dropped as
+       unregistered.
+   * - REGISTER_ACK after the ACK timeout
+     - The LLID is already ``FREE``, and the ACK is dropped as
+       unregistered.
+   * - two REGISTER_REQs for the last free LLID
+     - They are handled in arrival order. The first gets the LLID and the
+       second is refused.
+   * - REGISTER_REQ at a window's edge
+     - Its arrival stamp decides. The open time is inside the window and
+       the close time is not.
+   * - drift alarm for an epoch that has since changed
+     - Ignored.
+
+DBA, timeline and builder
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - completion meets deregistration in the DBA
+     - Deregistration is served first when both wait. A completion of the
+       old epoch is then ignored. If the completion was served first and
+       issued a grant from the pending request, that grant carries the old
+       epoch, the builder drops its GATE and cancels its entry. No GATE is
+       ever sent for the old epoch.
+   * - REPORT meets completion for one LLID
+     - Order free, serialized by the same-LLID stall. If the REPORT comes
+       first it becomes pending and the completion serves it. If the
+       completion comes first the grant leaves service and the REPORT is
+       sized. Either way one grant is in service after both.
+   * - REPORT meets a sweep visit of one LLID
+     - Order free. If the sweep comes first it may issue a poll, and the
+       REPORT then becomes pending.
+   * - refund meets completion or REPORT for one LLID
+     - Order free. The buckets differ only by the clamp at the depth.
+   * - activation meets a REPORT of the new epoch
+     - The activation is applied first, because it has priority at the DBA
+       and the REPORT passes through ranging.
+   * - move meets deregistration
+     - The move is placed, and its new GATE is dropped by the builder's
+       epoch check and its new entry cancelled with ``drop`` set. No GATE
+       is sent.
+   * - move meets a full expected list
+     - The move waits at the timeline. The builder's queue slot is already
+       free, so nothing waits on it.
+   * - fixed release meets a placement
+     - Serialized in the timeline, the release first.
+   * - GATE selected in the cycle its LLID is deregistered
+     - The builder checks ``epoch_i`` in the selection cycle. If the change
+       is already visible the GATE is dropped, otherwise it is sent and a
+       burst in it is counted as stale.
+   * - cancel meets its entry's burst
+     - Cannot happen. A GATE is late at its latest egress time, at least
+       the processing margin before its burst can start, and an assertion
+       checks it.
+   * - burst start in the windows of both list heads
+     - The head it is on time for wins, and otherwise the earlier head.
+
+Frame streams
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Meeting
+     - Outcome
+   * - data frame from the MAC while a control frame waits
+     - The data frame in flight finishes. No new data frame starts until
+       the control frame is out.
+   * - PCS not ready at phase 0 for a control frame
+     - The first beat is withdrawn and offered again at the next phase 0.
+   * - ``us_burst_end_i`` in the cycle of a frame's last beat
+     - The frame is complete.
+   * - ``us_burst_end_i`` or a new start of frame before a frame's last
+       beat
+     - The frame is truncated.
+   * - ``us_burst_start_i`` before the previous burst's end
+     - The previous burst ends.

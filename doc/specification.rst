@@ -1,0 +1,1737 @@
+=========================
+Mellen-OLT specification
+=========================
+
+Mellen-OLT is the upstream scheduling and control plane of one 10 Gb/s PON
+port of an OLT. It sits between the port's MAC-side frame streams and the
+PCS, passes payload frames through in both directions, and inserts and
+extracts the MPCP control frames of our house dialect. Every REPORT that
+arrives from an ONU is turned into a grant size, a place on the upstream
+timeline and a GATE on the downstream stream within a few hundred cycles,
+with no firmware in the loop. The block also runs discovery and
+registration, keeps every ONU's round-trip time, watches the upstream bursts
+and keeps per-LLID statistics.
+
+Two variants are built from one source tree and selected by the top-level
+parameter ``VARIANT``. The TDMA build gives every grant a slot of time on the
+upstream. The OFDMA build gives every grant a range of subcarrier blocks for
+a number of symbol times and tells each ONU how long to wait so that the
+symbols of all ONUs in a frame arrive together. What follows applies to both
+builds unless a section says otherwise.
+
+The ports, the message formats and the outcome of every pair of requests
+that can meet are in the interface document. The register map is in the
+register section. This document says what the block does and why, and it
+rules over any other description of the design.
+
+Units and what passes between them
+==================================
+
+The block is one clock domain. Each unit below is one module (or a few)
+under ``rtl/``, and the shared definitions are in ``mo_pkg``,
+``mo_mpcp_pkg`` and ``mo_reg_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Unit
+     - Module
+     - Job
+   * - Time base
+     - ``mo_time_base``
+     - MPCP clock in TQ and cycle phase, software time load, service-cycle
+       boundary
+   * - Upstream parser
+     - ``mo_us_parser``
+     - payload pass-through to the MAC, MPCPDU removal, FCS check, decode,
+       drops by reason, ingress stamp
+   * - Registration
+     - ``mo_registration``
+     - discovery windows and backoff, registration handshake, LLID pool,
+       epochs, deregistration, watchdog, REGISTER frames
+   * - Ranging
+     - ``mo_ranging``
+     - RTT from every accepted MPCPDU, RTT table, drift alarm, RTT look-up
+   * - DBA engine
+     - ``mo_dba``
+     - grant sizes from service levels and token buckets, limited service,
+       excess pool, grants in service, pending requests, idle polling
+   * - Timeline scheduler
+     - ``mo_timeline``
+     - bytes to TQ, placement on the upstream, the fixed-grant walkers,
+       reservations, trimming, discovery windows, moves
+   * - GATE builder
+     - ``mo_gate_builder``
+     - GATE and REGISTER frames, descriptor queues, epoch and deadline
+       checks, moves and cancels
+   * - Downstream mux
+     - ``mo_ds_mux``
+     - control frames into the data stream at frame boundaries, timestamp
+       and wait-time fill, FCS
+   * - Burst monitor
+     - ``mo_burst_monitor``
+     - expected-burst lists, burst classification, receiver reset strobe,
+       completions, discovery window results
+   * - Statistics
+     - ``mo_statistics``
+     - per-LLID counters in RAM
+   * - Registers and tables
+     - ``mo_registers``, ``mo_config_tables``
+     - AXI4-Lite slave, configuration, enable checks, interrupt, global
+       counters, shadowed tables and their swap
+   * - OFDMA allocator
+     - ``mo_ofdma_allocator``
+     - OFDMA build only: frames, block ranges, member lists, wait-time
+       targets
+
+Inside the block an LLID is an index from 0 to ``NUM_LLIDS``-1 (``llid_t``).
+On the wire the sideband LLID is 16 bits, a registered LLID is sent as its
+index, and 0x7FFF is the broadcast LLID.
+
+The structs of ``mo_pkg`` carry everything that passes between units. A path
+marked as a pulse has no ready, and the flow-control section gives the
+handshake, rate and buffering of every path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Struct
+     - From, to
+     - What it carries
+   * - ``mpcp_rx_t``
+     - parser to registration (pulse)
+     - one decoded MPCPDU that passed every parser check, with its arrival
+       stamp, wire timestamp, sideband LLID, source MAC and message fields
+   * - ``rx_frame_t``
+     - parser to burst monitor (pulse)
+     - one per received frame at its end, good or not, MPCPDU or not
+   * - ``range_event_t``
+     - registration to ranging
+     - an accepted MPCPDU with its LLID resolved, and ``set_reference`` for
+       a REGISTER_REQ
+   * - ``report_t``
+     - ranging to DBA
+     - a REPORT after its RTT update
+   * - ``drift_alarm_t``
+     - ranging to registration (pulse)
+     - an LLID whose RTT drifted by the threshold or more
+   * - ``llid_ctrl_t``
+     - registration to DBA
+     - activation or deregistration of an LLID with its new epoch
+   * - ``grant_req_t``
+     - DBA and registration to timeline
+     - a grant to place, with kind, epoch, tag, bitmap, force-report flags,
+       per-queue lengths and total bytes
+   * - ``refund_t``
+     - timeline to DBA
+     - bytes trimmed off a grant, returned with their tokens
+   * - ``discovery_req_t``, ``discovery_window_t``
+     - registration to timeline and back
+     - a discovery window to place, and where it landed at the receiver
+   * - ``gate_desc_t``
+     - timeline to GATE builder, and builder to timeline as a move
+     - a placed grant, with its ONU start time, burst length, arrival,
+       latest egress time and expected-burst index
+   * - ``expect_t``
+     - timeline to burst monitor
+     - an expected burst at the receiver
+   * - ``cancel_t``
+     - GATE builder to burst monitor (pulse)
+     - an expected entry whose GATE will not be sent
+   * - ``completion_t``
+     - burst monitor to DBA
+     - the result of an expected entry, with its tag
+   * - ``discovery_result_t``
+     - burst monitor to registration (pulse)
+     - collision and activity of a discovery window, at its close
+   * - ``register_desc_t``
+     - registration to GATE builder
+     - a REGISTER frame to send
+   * - ``stat_event_t``
+     - every unit to statistics (pulse)
+     - one counter update for one LLID
+   * - ``sla_entry_t``, ``llid_entry_t``, ``calendar_entry_t``
+     - tables to DBA and timeline
+     - the active service-level, LLID and calendar entries
+
+Besides these, registration drives two flop vectors that every unit reads in
+the same cycle: ``active`` (one bit per LLID) and ``epoch`` (eight bits per
+LLID). The configuration struct ``cfg_t`` comes from the registers.
+
+Timing reference
+================
+
+MPCP clock
+----------
+
+There is one clock, ``clk_i`` at 312.5 MHz (3.2 ns). The 32-bit streams
+carry 10 Gb/s at this clock, and a time quantum (TQ) of 16 ns is five
+cycles. The time base holds ``now`` as a 32-bit TQ count and a
+cycle phase from 0 to 4 (``time_t``). The phase advances every cycle and the
+TQ count advances when the phase wraps from 4 to 0.
+
+All time arithmetic is modulo 2^32 TQ and every comparison uses the signed
+difference (``time_add``, ``time_sub`` and ``time_before`` in ``mo_pkg``), so
+the design runs across a wrap of the clock, including a wrap inside a grant,
+as long as no interval it compares reaches 2^31 TQ (34 s). The longest
+intervals it compares are the watchdog and ACK timeouts and the discovery
+period, which software keeps below 2^31 TQ.
+
+Software can load the clock (``REG_TIME_LOAD``, then ``COMMAND.TIME_LOAD``)
+only while the scheduler is stopped. The cycle after the command, ``now`` is
+the loaded value with phase 0. A load while the scheduler runs is ignored.
+Software should load the clock before any LLID registers, because the token
+and poll times that the DBA keeps for registered LLIDs are not adjusted by a
+load.
+
+Service-cycle boundary
+----------------------
+
+``REG_CYCLE_PERIOD`` holds the service-cycle period in TQ as 16.8 fixed point
+(125 us is 7,812.5 TQ, 0x1E8480). The time base accumulates the period in
+cycles with the fraction kept, so boundary k falls in the cycle
+``floor(5 * k * period)`` after the origin, which is within one cycle of the
+exact time. The origin is reset or the last time load. ``cycle_boundary_o``
+is a one-cycle pulse, and it runs whether or not the scheduler is enabled.
+At a boundary a pending table swap takes place and the DBA's excess pool is
+cleared. The fixed-grant walkers number the periods by the same
+accumulation, so their period k starts at boundary k.
+
+Downstream timestamps
+---------------------
+
+Every downstream MPCPDU starts on a TQ edge. The mux presents the first beat
+of a control frame only in a cycle with phase 0, so the PCS accepts it
+(``ds_out_valid_o``, ``ds_out_ready_i`` and ``ds_out_sof_o`` high together)
+only in such a cycle. The timestamp field (bytes 16 to 19) is the TQ count
+of that cycle plus ``PCS_TX_LATENCY_TQ`` (8). The PCS sends the first byte
+onto the fiber that long after acceptance, so the timestamp is the
+OLT time at which the frame leaves the OLT. An ONU loads its clock from the
+timestamp when the first byte reaches it, so its clock runs behind the OLT's
+by exactly its downstream propagation delay.
+
+Upstream stamps and RTT
+-----------------------
+
+The house dialect requires every ONU to start each of its MPCPDUs on a TQ
+edge of its own clock, and to write that TQ into the timestamp field. The
+parser stamps each incoming frame with ``now`` in the cycle its first beat
+is on ``us_in`` minus ``PCS_RX_LATENCY_CYCLES`` (37). That stamp is the
+frame's arrival time at the OLT, in cycles.
+
+The round-trip time of an ONU is its MPCPDU's arrival stamp minus the
+timestamp the ONU wrote into it, taken as (timestamp, phase 0). It is kept in
+cycles as ``rtt_t`` (14 bits of TQ and a phase), and it is exact to one
+cycle because both ends work on TQ edges and the only rounding is the
+arrival's cycle. The range of 0 to 20 km gives RTTs of at most 12,500 TQ.
+The RTT does not include the ONU's processing time, because the ONU stamps
+its MPCPDU when it sends it.
+
+Arrival times at the receiver (the tail of the timeline, expected bursts,
+reservations and discovery windows) are kept in cycles. ONU start times on
+the wire are whole TQ of the ONU's clock.
+
+A burst that an ONU starts at its time S arrives at the OLT at
+``A = (S, 0) + RTT``. The PCS asserts ``us_burst_start_i`` at port time
+``A + PCS_RX_LATENCY_CYCLES``, with the same latency as data.
+
+Start times, leads and deadlines
+--------------------------------
+
+A grant is placed by choosing its arrival at the receiver first and deriving
+the ONU start time from it. For a dynamic grant the ONU start time S is the
+earliest arrival minus the RTT, rounded up to a whole TQ, so the burst
+arrives at most one TQ after the earliest arrival and never before it. For a
+fixed reservation S is rounded to the nearest TQ, so the burst arrives within
+two cycles of its scheduled time.
+
+Three configured leads govern the downstream side.
+
+``gate_lead_tq``
+   The time the timeline allows between placing a grant and the GATE's
+   latest egress, on top of the ONU's processing margin. It covers the path
+   through the builder and mux and the control frames that may be ahead.
+
+``latest_egress_tq``
+   The last TQ in which a GATE's first beat may be accepted by the PCS,
+   ``S - proc_margin_tq - PCS_TX_LATENCY_TQ``. A GATE sent at or before it
+   reaches its ONU at least ``proc_margin_tq`` before S. A GATE that would
+   leave later is late (see moves).
+
+``release_lead_tq``
+   How far ahead of its arrival a fixed grant is released. A reservation
+   with arrival A is released when ``now >= A - release_lead_tq``.
+
+Example. An ONU at 10 km has an RTT of 6,250 TQ. With ``proc_margin_tq`` of
+2,188 and ``gate_lead_tq`` of 64, a REPORT placed at ``now = 1000`` (phase 0)
+on an idle upstream gets the earliest arrival
+``1000 + 6250 + 2188 + 64 + 8 = 9510`` TQ. S is 3,260, the burst arrives at
+9,510, and the latest egress is ``3260 - 2188 - 8 = 1064``, which leaves 64
+TQ (320 cycles) for the GATE to reach the PCS.
+
+The REPORT-to-GATE path
+=======================
+
+The main job of the block is the path from a REPORT to its GATE. We follow
+one REPORT through the units here, and the later sections give each unit's
+rules in full.
+
+1. The parser sees the REPORT's last beat, checks its FCS and fields, and
+   hands one ``mpcp_rx_t`` to registration. The frame never shows on the
+   upstream MAC output.
+2. Registration checks that the sideband LLID is active with the epoch the
+   REPORT carries, updates the LLID's last-seen time and passes a
+   ``range_event_t`` to ranging.
+3. Ranging computes the RTT, updates the RTT table, checks drift and passes
+   the REPORT to the DBA as ``report_t``.
+4. The DBA reads the LLID's context and active table entries, refills the
+   token buckets, sizes the grant, splits it over the queues and sends a
+   ``grant_req_t`` to the timeline. If a grant is still in service, the
+   REPORT is kept as the pending request instead.
+5. The timeline converts the bytes to a burst length, looks up the RTT,
+   places the burst after the tail and around the fixed reservations, and
+   writes an expected entry to the burst monitor and a descriptor to the GATE
+   builder.
+6. The builder formats the GATE and offers it to the mux ahead of
+   everything else. The mux takes it at the next frame boundary and phase 0,
+   fills in the timestamp and appends the FCS.
+
+Cycle budget
+------------
+
+Requirement: at most 300 cycles from the REPORT's last beat at ``us_in`` to
+the GATE's first beat accepted at ``ds_out``, with 256 LLIDs active and an
+idle downstream. The internal path may take at most 100 cycles. The rest is
+for control frames already on the wire or queued ahead of the GATE, at most
+nine of them at 21 cycles each (189 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Unit
+     - Cycles
+     - Measured from, to, and what is included
+   * - Parser
+     - 6
+     - last beat at ``us_in`` to ``mpcp_valid``, including the FCS check
+   * - Registration
+     - 4
+     - ``mpcp_valid`` to ``range_valid``
+   * - Ranging
+     - 6
+     - event accepted to ``report_valid``, one RTT read and write
+   * - DBA
+     - 16
+     - REPORT accepted to ``grant_valid``, including one operation already
+       issued, a same-LLID stall, the table look-up (4 cycles), refill and
+       sizing
+   * - Timeline
+     - 18
+     - grant accepted to ``gate_valid``, including one release or placement
+       ahead, the RTT look-up, the bytes-to-TQ multiply and the placement
+   * - GATE builder
+     - 8
+     - descriptor accepted to the first beat offered on the control stream
+   * - Downstream mux
+     - 8
+     - first control beat offered to its acceptance at ``ds_out``, including
+       up to 4 cycles of waiting for phase 0
+   * - Timeline, lower-priority work in progress
+     - 20
+     - a discovery window placement already started, which advances the
+       placement walker by up to 17 calendar periods (see discovery windows)
+   * - Total
+     - 86
+     - limit 100
+
+With the internal path at 86 cycles and nine frames ahead at 189 cycles, a
+REPORT-driven GATE reaches the PCS within 275 cycles. Under downstream load
+it also waits for the data frame in flight, at most 9,600 bytes
+(2,400 cycles), because the mux switches only at frame boundaries.
+
+Flow control and arbitration
+============================
+
+One MPCPDU arrives on the upstream at most every 16 cycles (a 64-byte frame
+is 16 beats). Every unit on the path from the parser to the DBA accepts one
+event every 16 cycles without loss, and the DBA and the timeline each accept
+one request every 2 cycles. Every arbiter on the path serves REPORT-driven
+work first, then timed fixed grants, then polls, discovery and REGISTER_ACK
+grants. The sweep and discovery may each have only one request in the path
+at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Path
+     - Handshake
+     - Rate, buffering and order
+   * - PCS to parser
+     - none
+     - The upstream cannot be held. Payload frames reach the MAC at a fixed
+       latency of 5 cycles (``US_PASS_LATENCY``).
+   * - Parser to registration
+     - pulse
+     - at most one MPCPDU every 16 cycles. Registration keeps up to four
+       events waiting for ranging.
+   * - Registration to ranging
+     - valid/ready
+     - Ranging accepts an event at least every 4 cycles while the timeline
+       looks up RTTs at full rate, because a look-up uses one RAM cycle and
+       has priority over event updates.
+   * - Ranging to DBA
+     - valid/ready
+     - REPORTs in arrival order.
+   * - Registration to DBA
+     - valid/ready
+     - activations and deregistrations, highest priority at the DBA.
+   * - Burst monitor to DBA
+     - valid/ready
+     - completions in list order. The monitor keeps up to eight waiting.
+   * - Timeline to DBA
+     - valid/ready
+     - refunds, at most one per placement.
+   * - DBA issue
+     - internal
+     - one context operation every 2 cycles, in the order
+       deregistration/activation, REPORT, completion, refund, sweep.
+   * - DBA to timeline
+     - valid/ready
+     - A grant from a REPORT or a completion is never queued behind more
+       than one poll.
+   * - Timeline input
+     - internal
+     - releases of fixed reservations, then moves, then DBA grants, then
+       REGISTER_ACK grants, then discovery windows.
+   * - Timeline to burst monitor, to GATE builder
+     - valid/ready
+     - The timeline stalls while either is not ready, and requests then
+       wait in the DBA.
+   * - Timeline to ranging
+     - request/response
+     - RTT look-up, response 2 cycles after acceptance.
+   * - Registration to GATE builder
+     - valid/ready
+     - REGISTER descriptors, queue depth 2.
+   * - GATE builder to mux
+     - valid/ready
+     - One frame at a time. The first beat may be withdrawn before it is
+       accepted, because the builder picks its head again every cycle.
+       From the first beat on, the beats follow with valid held.
+   * - GATE builder to timeline
+     - valid/ready
+     - moves, served first at the timeline.
+   * - GATE builder to burst monitor
+     - pulse
+     - cancels, always accepted.
+   * - MAC to mux, mux to PCS
+     - valid/ready
+     - control frames before data, switching only at frame boundaries.
+   * - Units to statistics
+     - pulse
+     - one FIFO of depth 4 per source, served one event every 2 cycles.
+   * - DBA to tables
+     - fixed latency
+     - look-up of the active banks, data after ``TABLE_READ_LATENCY``
+       (4) cycles, one look-up per cycle at most.
+   * - Registers to tables and statistics
+     - valid/ready, done
+     - software table and counter access, served in cycles the DBA and
+       the update pipeline leave free.
+
+Grant sizing
+============
+
+The DBA keeps one 256-bit context word per LLID in a one-port RAM
+(256 x 256) and runs one read-compute-write operation on it at most every 2
+cycles. An operation whose LLID is still between its read and its write is
+stalled until the write is done. There is no bypass.
+
+Service classes
+---------------
+
+Each LLID has an entry in the LLID table that names its service-level entry
+(``sla_index``), and the service-level entry gives its class.
+
+``CLASS_DISABLED``
+   The LLID gets no grant. A disabled LLID entry (``enable`` clear) is
+   treated the same way.
+
+``CLASS_FIXED``
+   The LLID gets only its calendar grants. Its REPORTs are accepted (they
+   keep the watchdog and the RTT fresh) but size no grant. It is polled only
+   while the calendar has no entry for it.
+
+``CLASS_ASSURED``
+   The LLID is granted what it reports, up to its maximum window and its
+   committed (CIR) tokens.
+
+``CLASS_BEST_EFFORT``
+   The LLID is granted what it reports, up to its maximum window. The part
+   above its committed tokens comes from the cycle's excess pool, and every
+   byte is capped by its peak (PIR) tokens.
+
+Queue reports and grant lengths are bytes on the wire, including each
+frame's preamble and inter-frame gap. Every grant also carries one REPORT,
+which the timeline adds as ``REPORT_WIRE_BYTES`` (84).
+
+Token buckets
+-------------
+
+Each assured or best-effort LLID has a committed and a peak bucket. A rate
+(``cir_rate``, ``pir_rate``) is 24 bits, in bytes per TQ as 8.16 fixed point,
+so one unit is 2^-16 bytes per TQ (about 7.63 kb/s) and the line rate of
+20 bytes per TQ is 0x140000. A depth (``cir_depth``, ``pir_depth``) is 20
+bits of whole bytes.
+
+Refill is lazy. At every operation on an active LLID the DBA computes the
+time since the LLID's last refill, multiplies it by each rate and adds the
+product to the bucket, clamped at the depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Quantity
+     - Width
+     - Format
+   * - rate R
+     - 24
+     - unsigned integer, bytes per TQ times 2^16
+   * - elapsed time e
+     - 22
+     - whole TQ, ``(now.tq - last_refill) mod 2^22``
+   * - product e x R
+     - 46
+     - bytes times 2^16, exact
+   * - tokens held
+     - 36
+     - 20.16 fixed point bytes
+   * - sum before the clamp
+     - 47
+     - at most (2^36 - 1) + (2^46 - 1), below 2^47
+
+The refill is exact for every legal rate. Any 24-bit value is a legal rate,
+the elapsed time is a whole number of TQ below 2^22, and their product is an
+integer below 2^46 that the 46-bit product holds without rounding. Because
+the bucket keeps the same 16 fraction bits as the rate, the sum loses
+nothing either, and the clamp at ``depth x 2^16`` is a compare. Nothing is
+rounded anywhere, so a bucket filled in a hundred small refills holds exactly
+what one refill over the same time would give. For example, 10 Mb/s is 0.02
+bytes per TQ and software programs R = 1,311 (10.002 Mb/s). After 1,000 TQ
+the bucket has gained 1,311,000 units, 20.004 bytes, whether that
+took one refill or a thousand.
+
+The elapsed time is kept modulo 2^22 TQ (67 ms). This is exact because the
+sweep visits every active LLID at least once per pass, and a pass takes at
+most ``NUM_LLIDS`` x 4,096 cycles with the largest legal sweep step, about
+210,000 TQ, far below 2^22. An assertion checks that no active LLID goes
+unvisited for 2^21 TQ. The multiply is split into four 16 x 16 partial
+products in one stage and summed in the next.
+
+A bucket starts full when its LLID is activated. A grant deducts its bytes
+from the buckets at the moment it is sized, so no grant ever exceeds the
+tokens available then.
+
+Sizing a grant
+--------------
+
+A grant is sized from a REPORT, or from the pending request when a
+completion takes the previous grant out of service. Let Q be the sum of the
+reported lengths, W the LLID's ``max_window``, C and P the whole bytes in the
+committed and peak buckets after refill, X the ``excess_cap`` and E the
+excess pool.
+
+* Window part: ``Gw = min(Q, W)``.
+* Assured: ``G = min(Gw, C)``. Nothing is drawn from the pool.
+* Best effort: ``Gc = min(Gw, C, P)``, then the pool part
+  ``Ge = min(Gw - Gc, X, E, P - Gc)``, and ``G = Gc + Ge``.
+* Minimum grant: if G is less than ``min(Q, min_grant_bytes)``, the DBA
+  issues a REPORT-only grant instead (zero bytes), deducts nothing and draws
+  nothing.
+* Otherwise the assured LLID loses G committed tokens, and the best-effort
+  LLID loses Gc committed tokens, G peak tokens and Ge from the pool.
+* Contribution: for an assured or best-effort LLID with Q less than W,
+  ``W - Q`` is added to the pool (saturating at 2^24 - 1), whether or not a
+  grant is issued.
+
+``min_grant_bytes`` is one longest upstream frame plus a REPORT, for example
+1,538 + 84 = 1,622 bytes. The minimum-grant rule keeps a low-rate LLID from
+spending its tokens on grants too small to carry a frame. The LLID keeps
+sending REPORTs in REPORT-only grants until its buckets cover a frame, and
+then gets one grant for it. A service-level entry whose depths or window are
+below ``min_grant_bytes`` is refused at swap.
+
+The granted bytes are split over the reported queues in strict priority,
+queue 0 first. Queue n gets ``min(q_n, what is left)``. The grant bitmap has
+a bit for each queue given a nonzero length, and the force-report flags are
+the LLID entry's ``force_report``, or 0xFF if that is zero. A REPORT-only
+grant has an empty bitmap. A REPORT with Q of zero (including one with all
+eight bitmap bits set and zero lengths) marks the LLID idle and sizes no
+grant.
+
+Excess pool
+-----------
+
+The pool counts bytes of window that LLIDs did not ask for in the current
+service cycle. It is cleared at every cycle boundary, between two DBA
+operations, and it is served first come first served. Only best-effort LLIDs
+draw from it, each at most ``excess_cap`` per grant.
+
+Grants in service
+-----------------
+
+A non-fixed LLID has at most one dynamic or poll grant in service, so an ONU
+holds at most one such grant. Each grant carries a 2-bit tag, which the DBA
+increments at every grant it issues for the LLID and which the expected
+entry keeps.
+
+* A grant leaves service only at the completion of its own expected entry,
+  that is, a completion whose epoch and tag match the context. The results
+  that count are on time, early, late, missing and dropped.
+* A REPORT never takes a grant out of service. A REPORT that arrives while a
+  grant is in service becomes the LLID's pending request, and a newer REPORT
+  replaces it. No REPORT is dropped for lack of room.
+* A completion that takes the grant out of service serves the pending
+  request at once, in the same operation.
+* A cancel caused by a move produces no completion, and the moved grant
+  keeps its tag, so it completes exactly once.
+
+The burst monitor completes an entry when its burst starts, so a REPORT
+carried in that burst always finds the grant already out of service, or is
+kept as the pending request and served by the completion. Two REPORTs in one
+burst therefore give exactly one new grant.
+
+The DBA acts only on completions of ``GRANT_DYNAMIC`` and ``GRANT_POLL``
+entries. A completion whose epoch differs from the LLID's current epoch, or
+whose tag differs from the context's, is ignored.
+
+Operations
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Operation
+     - Effect on the context
+   * - Activation
+     - epoch set, active, nothing in service or pending, tag 0, both
+       buckets full, last refill now, poll due at once
+   * - Deregistration
+     - epoch set, inactive, nothing in service or pending
+   * - REPORT
+     - Dropped if the LLID is not active or the epoch differs from
+       ``epoch_i``. Otherwise refill, then store it as pending if a grant
+       is in service, or size it and issue a grant unless Q is zero or the
+       class gives none.
+   * - Completion
+     - If epoch and tag match and a grant is in service, refill, take it
+       out of service, and size the pending request if there is one.
+   * - Refund
+     - If the epoch matches, refill, then add the bytes to the committed
+       bucket (assured) or to both buckets (best effort), clamped at the
+       depths.
+   * - Sweep visit
+     - If active, refill, mark the poll due when
+       ``now - last_grant >= poll_interval x 64`` TQ, and issue a poll when
+       it is due, nothing is in service or pending, the LLID entry is
+       enabled, and the class is assured, best effort, or fixed with no
+       calendar entry.
+
+Issuing any grant sets the LLID in service, increments the tag, clears the
+poll-due mark and sets the last-grant time. Every issued grant also sends
+``STAT_GRANT_BYTES`` with its total bytes, saturated at 16 bits.
+
+A refund may add bytes that came from the pool to the committed bucket. We
+accept this, because the bytes were never sent and the buckets stay bounded
+by their depths.
+
+Context word
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Field
+     - Bits
+     - Meaning
+   * - epoch
+     - 8
+     - the epoch of the last activation or deregistration
+   * - active
+     - 1
+     - LLID active in the DBA
+   * - in_service
+     - 1
+     - a dynamic or poll grant is in service
+   * - tag
+     - 2
+     - tag of the last grant issued
+   * - pending_valid
+     - 1
+     - a pending request is held
+   * - pending lengths
+     - 128
+     - eight 16-bit queue reports of the pending request
+   * - poll_due
+     - 1
+     - the poll interval has passed since the last grant
+   * - last_grant
+     - 16
+     - TQ bits 21:6 of the last grant time
+   * - cir tokens, pir tokens
+     - 36 each
+     - 20.16 fixed point bytes
+   * - last_refill
+     - 22
+     - TQ bits 21:0 of the last refill
+   * - spare
+     - 4
+     - zero
+
+The poll-due mark is set by the sweep, so the 16-bit last-grant time cannot
+hide a due LLID after it wraps (every 67 ms).
+
+Idle polling
+------------
+
+The sweep visits one LLID every ``sweep_step_cycles`` (2 to 4,096) in the
+DBA slots the other operations leave free, and a pass covers every LLID.
+It issues a REPORT-only poll grant (``GRANT_POLL``, zero bytes,
+force-report 0xFF) to an active LLID that has nothing in service, nothing
+pending and no grant for its poll interval (``poll_interval`` x 64 TQ).
+Only one poll can be in the path at a time. The next poll waits until the
+timeline has accepted the previous one.
+
+A fixed LLID is not polled while the active calendar has an entry for it,
+because each of its calendar grants carries a REPORT. Idle LLIDs are polled
+slower than busy ones are served, and an LLID whose REPORT or burst was lost
+is never stranded, because its grant completes as missing and the sweep then
+polls it.
+
+Software keeps ``poll_interval`` below ``service_interval`` and the service
+interval below the watchdog timeout, and the swap check refuses an LLID
+entry that breaks this. The service interval is the bound within which every
+registered LLID must be granted. The hardware does not act on it, and the
+testbench checks it.
+
+Fixed-grant calendar
+--------------------
+
+The calendar has up to 32 entries (``calendar_entry_t``), each an LLID, a
+phase in whole TQ within the service cycle and a length in bytes. Valid
+entries are sorted by phase, and every phase is below the period. A
+reservation is one entry in one period. Period k starts at service-cycle
+boundary k (in cycles, as the time base computes it), and the reservation's
+scheduled arrival is ``A* = boundary k + 5 x phase`` cycles.
+
+A fixed grant gives all its bytes to queue 0 (bitmap 0x01) and takes the
+force-report flags of the LLID entry. Its burst length is computed like any
+other grant's, including the REPORT.
+
+The timeline runs two walkers over the calendar. Both step through
+reservations in time order and compute period starts by the same
+accumulation as the time base.
+
+Placement walker
+   presents the next block of reservations that has been neither released
+   nor passed by the tail, however far ahead of ``now`` the tail is. It
+   never looks a fixed number of periods ahead. After a discovery window it
+   steps forward one period per cycle until it reaches the window's end.
+
+Release walker
+   releases each reservation when ``now + release_lead_tq`` reaches its
+   scheduled arrival. It looks up the LLID's RTT, sets
+   ``S = round_nearest(A* - RTT)`` and the arrival ``A = (S, 0) + RTT``,
+   writes the expected entry and sends a timed GATE descriptor, and moves
+   the tail past the reservation if it is not already past. A reservation
+   whose LLID is not active at release keeps its slot but sends nothing.
+
+Because every reservation is released at its release time and not when a
+placement passes it, the timed GATE queue and the reservation list only hold
+what lies between ``now`` and ``now + release_lead_tq``.
+
+A fixed burst arrives within two cycles of A* because of the rounding, A*
+is within one cycle of the exact schedule, and the RTT is exact to one
+cycle, so the burst starts within four cycles, less than 1 TQ, of its
+schedule.
+
+Reservations whose gap is too small to hold a minimum grant are merged into
+one block, so two fixed LLIDs can have adjacent phases. A gap holds a
+minimum grant when it is at least the burst length of ``min_grant_bytes``
+plus two guard times plus 2 TQ of rounding. A placement passes at most one
+block.
+
+Calendar bank hand-over
+-----------------------
+
+The calendar has an active and a shadow bank in flops, like the other
+tables, and software writes the shadow bank. At a swap the banks trade
+roles, but the walkers keep reading the old bank to the end of the period
+they are in.
+
+* The placement walker takes the new bank when it starts its next period.
+  The change therefore applies from the first period that was not yet
+  scheduled at the swap, and the timeline records that period's number.
+* The release walker takes the new bank when it reaches that same period,
+  so both walkers always use one bank for one period.
+* Until the release walker has started a period on the new bank, the old
+  bank is neither refreshed nor open to software writes. Then it is
+  refreshed from the new active bank.
+* A swap request stays pending (``STATUS.SWAP_PENDING``) until the release
+  walker has started a period on the active bank and every shadow bank has
+  been refreshed. Only then can another swap happen, and a swap command
+  while one is pending is merged with it.
+
+Without the last rule, a second swap could make the old calendar active
+again before the walkers had ever used the new one.
+
+While the scheduler is stopped the walkers do not run, and a swap completes
+at the next boundary followed by its refresh. On enable both walkers start
+at the first period that begins after ``now + release_lead_tq``.
+
+Timeline
+========
+
+The timeline owns the tail, the earliest arrival at the receiver at which
+the next dynamic burst may start. Placement is one recurrence on the tail,
+so the timeline runs one request at a time, with the RTT look-up and the
+multiply in stages ahead of it.
+
+Bytes to TQ
+-----------
+
+The burst length of a TDMA grant in whole TQ is::
+
+   L = laser_on_tq + sync_tq + ceil((total_bytes + 84) * coding_mult / 2^16)
+       + laser_off_tq
+
+``coding_mult`` is TQ per byte in 2.16 fixed point, including line coding
+and FEC (for example 0x0D33 for about 19.4 bytes per TQ with 64b/66b and
+RS(255,223)). A poll or REGISTER_ACK grant has ``total_bytes`` of zero. For
+trimming, the timeline needs the inverse, bytes per TQ, which it computes
+once at enable as ``floor(2^32 / coding_mult)`` by shift and subtract. The
+floor guarantees that a trimmed grant always fits its room.
+
+Placement
+---------
+
+For a request of LLID with RTT R (in cycles)::
+
+   t0 = now + R + (proc_margin_tq + gate_lead_tq + PCS_TX_LATENCY_TQ) TQ
+   E  = max(tail, t0)
+   S  = ceil_tq(E - R)                   whole TQ
+   A  = (S, 0) + R                       so E <= A < E + 1 TQ
+   tail' = A + (L + guard_tq) TQ
+   latest_egress_tq = S - proc_margin_tq - PCS_TX_LATENCY_TQ
+
+The GATE carries S and L, and the expected entry has arrival A and length L.
+The gap between consecutive dynamic bursts at the receiver is therefore at
+least the guard time and less than the guard time plus one TQ, and an ONU
+whose GATE leaves at or before ``latest_egress_tq`` receives it at least
+``proc_margin_tq`` before S.
+
+The recurrence sustains one request every 2 cycles. A differs from E by 0 to
+4 cycles, and the difference depends only on the two phases, so
+``tail'`` can be computed for both candidates (tail and t0) in parallel and
+selected with one compare.
+
+For placement a reservation with scheduled arrival A* and length L occupies
+the receiver from ``A* - 2`` cycles to ``A* + L + 2`` cycles, and it needs
+the guard time before and after it. A dynamic burst placed before a block
+must end, guard time included, by the block's start.
+
+Trimming and refunds
+--------------------
+
+If a request's burst would reach the next block, the timeline compares the
+request with the room left before the block.
+
+* If the whole request fits, it is placed.
+* If the room holds at least ``min(total_bytes, min_grant_bytes)``, the
+  request is trimmed to the room. Bytes come off the lowest-priority queues
+  first (queue 7 first), and the trimmed bytes go back to the DBA as a
+  refund with the LLID and epoch.
+* Otherwise the request is placed after the block, which passes it. The
+  tail moves past the block, and the placement walker moves to the next
+  block.
+
+A gap that holds a minimum grant always follows a block, so a placement
+passes at most one block and a trimmed grant is never below the minimum
+grant unless the request itself was smaller.
+
+Reservations and the tail
+-------------------------
+
+Two invariants hold at every cycle. Every reservation whose scheduled
+arrival is before ``now + release_lead_tq`` has been released, and every
+reservation that has been neither released nor passed lies at or after the
+tail. The minimum release lead (see the enable checks) keeps ``t0`` below
+``now + release_lead_tq`` for every LLID, moves included, so a placement
+never lands before an unreleased reservation it has not seen.
+
+When the upstream is idle, releasing a reservation moves the tail past it,
+and the idle time before it is not used by later placements. This costs
+nothing under load, where the tail is already ahead.
+
+Discovery windows
+-----------------
+
+A discovery window is placed like a request with R = 0 and a length
+``disc_rtt_range_tq + disc_req_length_tq`` plus the current random range,
+saturated at 65,535 TQ. The window at the receiver runs from A = (S, 0) for
+L TQ, and the tail becomes ``A + L + guard``. The timeline reports the
+window's open and close times to registration.
+
+A window spans reservations instead of avoiding them. The reservations
+inside it are released as usual and keep their exact slots, the burst
+monitor matches in-window bursts to them first, and no dynamic grant is
+placed inside the window. If a reservation starts before the window's close
+plus the guard and ends after it, the tail becomes the end of that
+reservation plus the guard. After placing a window the placement walker
+steps forward one calendar period per cycle until it is past the window. A
+window of at most 65,535 TQ spans at most 17 periods of the smallest legal
+period (4,096 TQ), which bounds the time a REPORT can wait behind it.
+
+Other requests
+--------------
+
+A REGISTER_ACK grant and a poll grant carry zero bytes. A REGISTER_ACK grant
+uses the reference RTT that registration set for the new LLID.
+
+A move from the GATE builder is placed again with the GATE lead extended by
+``MAX_FRAME_CYCLES`` (480 TQ). It keeps its size, tag and epoch, has
+``moved`` set and gets a new expected entry. Moves are served first, so the
+builder's freed queue slot is always usable.
+
+The timeline stalls while the burst monitor or the GATE builder is not
+ready, and requests then wait in the DBA. In the OFDMA build the allocator
+sits between the DBA and the timeline (see the OFDMA section).
+
+GATE builder and downstream mux
+===============================
+
+Builder queues
+--------------
+
+The builder keeps four descriptor queues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 10 50
+
+   * - Queue
+     - Kinds
+     - Depth
+     - Offered
+   * - immediate
+     - ``GRANT_DYNAMIC``
+     - 8
+     - first
+   * - timed
+     - ``GRANT_FIXED``
+     - 8
+     - second, once ``now >= A - release_lead_tq``
+   * - small
+     - ``GRANT_POLL``, ``GRANT_REG_ACK``, ``GRANT_DISCOVERY``
+     - 4
+     - third
+   * - register
+     - REGISTER frames
+     - 2
+     - last
+
+A queue head within the urgency margin (64 TQ) of its latest egress time is
+offered before everything else, the earliest deadline first. The builder
+accepts a descriptor when its target queue has room. The timed queue keeps
+the order of arrival, because release is keyed on the arrival time A and not
+on the ONU start time, so a near ONU's fixed GATE never holds up a far
+ONU's. Because the release walker sends a fixed descriptor at its release
+time, the timed queue only holds GATEs waiting for the mux.
+
+Checks at selection
+-------------------
+
+Every cycle the builder checks the head it is about to offer.
+
+* Stale: if ``epoch_i[llid]`` differs from the descriptor's epoch, or the
+  LLID is not active (for every kind except REGISTER_ACK and discovery
+  grants), the descriptor is dropped and its expected entry cancelled with
+  ``drop`` set.
+* Late: if the frame's first beat could not be accepted at a TQ at or before
+  ``latest_egress_tq`` (the next phase-0 cycle is already after it), the
+  action depends on the kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Late descriptor
+     - Action
+   * - dynamic, poll or REGISTER_ACK, not moved
+     - issue a move to the timeline, cancel the entry with ``drop`` clear,
+       free the queue slot, count ``gate_move``
+   * - dynamic, poll or REGISTER_ACK, already moved
+     - drop, cancel with ``drop`` set
+   * - fixed
+     - drop, cancel with ``drop`` set, count ``fixed_gate_drop``
+   * - discovery
+     - drop, cancel with ``drop`` set
+
+A grant moves at most once. A late fixed GATE is dropped and not moved,
+because a moved fixed grant would be off its schedule.
+
+Frame format and sending
+------------------------
+
+The builder formats each frame from the field offsets of ``mo_mpcp_pkg`` and
+sends beats 0 to 14 (bytes 0 to 59) to the mux. The mux overwrites beat 4
+with the timestamp and appends the FCS as beat 15. Beat 4 is sent as zero
+by the builder. The interface document gives every field.
+
+``register_sent_o`` pulses when the last beat of a REGISTER is accepted.
+Each unicast GATE accepted by the mux adds one to the LLID's
+``STAT_TX_GATES``.
+
+Downstream mux
+--------------
+
+The mux switches only at frame boundaries and serves control frames before
+data. A control frame can start only when no data frame is in flight and
+``now.phase`` is 0 with ``ds_out_ready_i`` high. While a control frame is
+waiting or going out, ``ds_in_ready_o`` is low, so no data frame starts.
+Data frames pass unchanged with their own FCS. For a control frame the mux
+writes the timestamp into beat 4, in the OFDMA build writes
+``wait target - timestamp`` into beat 6 when the descriptor asks for it,
+computes the CRC-32 over beats 0 to 14 as sent and appends it as beat 15.
+``ds_out_ready_i`` may be low in any cycle, inside a frame too.
+
+Upstream parser
+===============
+
+The parser classifies a frame with EtherType 0x8808 and an opcode from
+0x0002 to 0x0006 as an MPCPDU and removes it from the MAC stream, whatever
+its FCS or length. Every other frame passes to the MAC, beat for beat, at a
+fixed latency of 5 cycles, with ``us_out_fcs_err_o`` set on its last beat
+when its FCS is bad. A payload frame cut short by the end of its burst or by
+a new start of frame is delivered with its last beat marked as the end and
+``us_out_fcs_err_o`` set.
+
+An MPCPDU is dropped for the first reason that applies, in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reason
+     - Condition
+   * - ``DROP_TRUNCATED``
+     - the burst ended, or a new frame started, before its last beat
+   * - ``DROP_LENGTH``
+     - not 64 bytes
+   * - ``DROP_FCS``
+     - bad FCS
+   * - ``DROP_OPCODE``
+     - GATE or REGISTER, which only the OLT sends
+   * - ``DROP_LLID``
+     - REPORT and REGISTER_ACK need a sideband LLID below ``NUM_LLIDS``. A
+       REGISTER_REQ with the register flag needs 0x7FFF, and one with the
+       deregister flag needs an LLID below ``NUM_LLIDS``.
+   * - ``DROP_FIELDS``
+     - REPORT: queue count not equal to the bitmap's population count, or a
+       nonzero length in a slot whose bit is clear. REGISTER_REQ: flags
+       other than 0x01 or 0x03, or zero pending grants with the register
+       flag. REGISTER_ACK: flags other than 0x00 or 0x01, or an echoed LLID
+       that differs from the sideband LLID.
+
+A decoded MPCPDU (``mpcp_rx_t``) is valid within 4 cycles of its last beat.
+The parser also reports every frame at its end to the burst monitor (good
+means FCS correct, not truncated and, for an MPCPDU, not dropped).
+
+Counters from the parser are a good payload frame to ``STAT_RX_FRAMES`` of
+its sideband LLID with its byte count as the amount (the statistics unit
+adds one frame and the bytes), a good MPCPDU to ``STAT_RX_MPCPDUS``, and a
+dropped MPCPDU or bad payload frame to ``STAT_ERRORS``. A per-LLID counter
+is only updated when the sideband LLID is below ``NUM_LLIDS``.
+
+Ranging
+=======
+
+The RTT table holds two RTTs per LLID, the current one and the reference
+set at registration, 17 bits each, in a 256 x 34 one-port RAM.
+
+* An event with ``set_reference`` (a REGISTER_REQ) writes both.
+* Any other event (a REPORT or a REGISTER_ACK) reads the entry, compares
+  the measured RTT with the reference, and writes the current RTT. When
+  ``|measured - reference|`` is ``drift_threshold_cycles`` or more, ranging
+  raises one drift alarm for the LLID and epoch.
+* REPORT events go on to the DBA after the update.
+
+Ranging keeps one alarmed bit per LLID in flops, set by an alarm and cleared
+by ``set_reference``, so an LLID raises at most one alarm per registration
+even if MPCPDUs are still in flight when registration deregisters it.
+
+The threshold is in cycles with a default of 10 (32 ns). A 40 ns drift is
+12.5 cycles and raises the alarm, and the one-cycle quantization of the
+stamps never does.
+
+The timeline's RTT look-up returns the current RTT 2 cycles after the
+request is accepted. Look-ups have priority over event updates.
+
+Burst monitor
+=============
+
+Expected-burst lists
+--------------------
+
+The monitor keeps two expected-burst lists, each a FIFO of 256 entries in
+one 256 x 64 RAM, with a cancel bit per entry in flops. The timeline writes
+dynamic, poll, REGISTER_ACK and discovery entries to the main list in
+arrival order, and the release walker's fixed entries to the reservation
+list in arrival order. ``expect_index_o`` is the index that the entry
+offered on ``expect_i`` will get (bit 8 selects the list), so the timeline
+can put it in the GATE descriptor before the GATE exists.
+
+The monitor keeps the head of each list in registers with its windows
+already computed, so it classifies a burst start in the cycle after
+``us_burst_start_i``. When a start falls in the windows of both heads, the
+head it is on time for wins, and otherwise the earlier head.
+
+Classification
+--------------
+
+A burst start at ``t = now - PCS_RX_LATENCY_CYCLES`` is compared with a
+head's arrival A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Result
+   * - ``|t - A| <= on_time_tol``
+     - on time
+   * - ``A - early_window <= t < A - on_time_tol``
+     - early
+   * - ``A + on_time_tol < t <= A + late_window``
+     - late
+   * - anything else, outside a discovery window
+     - rogue, with ``rogue_burst_o`` pulsing in the cycle after
+       ``us_burst_start_i``, and no head is consumed
+
+A head whose late window passes without a start is missing. Every consumed
+entry that was not cancelled gives a completion (on time, early, late or
+missing) with its tag, and a statistics event (``STAT_BURSTS_OK`` for on
+time, ``STAT_BURSTS_BAD`` otherwise). An entry with ``drop`` set in its
+cancel is consumed as soon as it reaches the head, with the completion
+``BURST_DROPPED``. An entry cancelled with ``drop`` clear is consumed
+silently. The completion for a burst is sent when the burst starts.
+
+The on-time tolerance is at most each window, and the early plus late
+windows are less than the guard time, so the windows of consecutive entries
+never overlap (the enable check refuses other values).
+
+Stale entries
+-------------
+
+An entry whose epoch differs from ``epoch_i[llid]`` when its burst starts or
+its window ends keeps its window. A burst in it is counted as a stale burst
+and is not flagged as rogue. A stale entry gives no completion and no
+missing-burst alarm. The ONU of a deregistered LLID can still send in GATEs
+it received before it heard the deregistration, and those bursts land in
+such windows.
+
+Discovery windows
+-----------------
+
+A discovery entry covers ``[A, A + length)``. Inside it, a burst start is
+first matched to the reservation list's head, and is otherwise a discovery
+burst. A bad frame in the window, or a discovery burst with no good frame
+before its end, is a collision. A reserved burst in the window that carries
+a bad frame is a collision and a damaged fixed burst. At the window's close
+the monitor sends ``{collision, any_burst}`` to registration.
+
+Receiver reset strobe
+---------------------
+
+``brx_reset_o`` is a one-cycle strobe for each expected entry that is not
+cancelled, asserted exactly ``brx_lead_cycles`` before the entry's predicted
+``us_burst_start_i``, that is in the cycle where
+``now - PCS_RX_LATENCY_CYCLES + brx_lead_cycles == A``. For a discovery
+window the strobe is at its open. The lead must be less than the guard time
+in cycles, so strobes never collide. The predicted arrival differs from the
+real one by at most one cycle of RTT quantization, so the strobe is exact to
+one cycle.
+
+Discovery and registration
+==========================
+
+Each LLID is ``FREE``, ``REGISTERING`` or ``ACTIVE``. The state, the active
+bit and the epoch are flops. The registration table (256 x 128 RAM) holds
+each LLID's MAC address, declared pending-grant count, last-seen time and
+REGISTER_ACK deadline.
+
+Discovery windows
+-----------------
+
+While ``discovery_enable`` is set and the scheduler runs, registration asks
+the timeline for a discovery window every ``disc_period_tq``. Only one
+request is in the path at a time, and the next waits until the previous
+window has closed. The random range advertised in the discovery GATE is
+``disc_random_base_tq << E``, saturated at 16 bits. The backoff exponent E
+rises by one after a window with a collision, up to ``disc_max_exponent``,
+and falls by one after a window without one, down to 0.
+
+Registration handshake
+----------------------
+
+1. An unregistered ONU receives the discovery GATE, waits a random delay
+   below the advertised range and sends a REGISTER_REQ (register flag, its
+   MAC as source, its pending-grant count) with sideband LLID 0x7FFF.
+2. A REGISTER_REQ whose arrival lies in ``[open, close)`` of the current or
+   last placed window takes the lowest free LLID from the pool, increments
+   its epoch, sets it ``REGISTERING``, records the MAC and the pending-grant
+   count, sends a range event with ``set_reference`` and queues a REGISTER
+   (accept, LLID, epoch, pending grants echoed, sync time).
+3. When ``register_sent_i`` pulses, registration asks the timeline for a
+   ``GRANT_REG_ACK`` grant for the LLID and epoch and starts the ACK
+   timeout.
+4. The ONU sends its REGISTER_ACK in that grant. An ACK (flag 0x01) from a
+   ``REGISTERING`` LLID with the right epoch makes it ``ACTIVE``, sends an
+   activation to the DBA and raises the registration event.
+
+With no free LLID the OLT answers with a REGISTER that refuses (LLID field
+0x7FFF) and counts a refusal. A REGISTER_REQ outside a window is dropped and
+counted. A rebooted ONU that registers again is not matched by its MAC, and
+its old LLID ages out through the watchdog.
+
+At registration the declared pending-grant count is checked against the
+fixed grants the ONU will hold. An ONU holds at most
+``ceil(release_lead_tq / period)`` fixed grants per calendar entry for its
+LLID, plus one dynamic or poll grant. A count below
+``entries x ceil(release_lead_tq / period) + 1`` raises a configuration
+error, and the LLID is still registered. The ratio is computed at enable.
+
+Accepted MPCPDUs
+----------------
+
+A REPORT or REGISTER_ACK is accepted only from an LLID in the right state
+with the epoch it carries equal to the LLID's epoch. Otherwise it is dropped
+as unregistered (LLID not in the right state) or stale (epoch differs). A
+deregistering REGISTER_REQ is checked the same way against an active LLID.
+An accepted MPCPDU updates the LLID's last-seen time and goes to ranging.
+
+Deregistration
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cause
+     - Trigger
+   * - ``DEREG_ONU_REQUEST``
+     - an accepted REGISTER_REQ with the deregister flag
+   * - ``DEREG_SOFTWARE``
+     - a write to ``REG_DEREG_COMMAND`` with the LLID
+   * - ``DEREG_WATCHDOG``
+     - an ``ACTIVE`` LLID with no accepted MPCPDU for
+       ``watchdog_timeout_tq``
+   * - ``DEREG_DRIFT``
+     - a drift alarm for the LLID's current epoch
+   * - ``DEREG_ACK_TIMEOUT``
+     - no REGISTER_ACK within ``ack_timeout_tq`` after the REGISTER was sent
+   * - ``DEREG_ACK_NACK``
+     - a REGISTER_ACK with flag 0x00
+
+The watchdog and the ACK timeout are checked by a walk that visits one LLID
+every 4 cycles, so an expiry is found at most ``NUM_LLIDS x 4`` cycles
+(1,024 at 256 LLIDs) after the timeout.
+
+Deregistration, whatever its cause, moves the LLID from ``ACTIVE`` or
+``REGISTERING`` to ``FREE``, clears the active bit and increments the epoch
+in the same cycle, queues a REGISTER with the deregister flag (DA the stored
+MAC, the LLID, the new epoch), sends a deregistration with the new epoch to
+the DBA, returns the LLID to the pool and raises the deregistration event. A
+cause that finds the LLID ``FREE`` is ignored. Causes that meet in one cycle
+are applied one after another, so the first wins and the others find the
+LLID ``FREE``.
+
+Epochs
+------
+
+An LLID's epoch increments at allocation and at deregistration. Every item
+in flight carries the epoch it was created for, and each unit that could act
+on it checks it against ``epoch_i``.
+
+* The DBA drops REPORTs, completions and refunds of another epoch.
+* The GATE builder drops a GATE of another epoch and cancels its entry.
+* The burst monitor counts a burst in an entry of another epoch as stale.
+
+So a GATE is never sent and a missing burst is never alarmed for an LLID
+that has gone. The epoch is 8 bits and wraps. An item would have to stay in
+flight across 128 registrations of its LLID to be mistaken, which the
+watchdog and ACK timeouts rule out.
+
+OFDMA variant
+=============
+
+In the OFDMA build the upstream is a sequence of OFDMA frames. A frame is 64
+subcarrier blocks held for N symbol times (``ofdma_frame_symbols``), and its
+length at the receiver is ``N x ofdma_symbol_tq`` with no laser on or off
+time and no sync time. The timeline places frames like bursts, with the
+guard time after each. Each grant in a frame is a contiguous block range
+from SC-INI to SC-FIN, and all the ONUs of a frame send at the same time.
+
+Allocation
+----------
+
+The allocator sits between the DBA and the timeline and keeps one open
+frame. REGISTER_ACK grants from registration pass through it too, because a
+newly registered ONU already sends in OFDMA frames.
+
+* A grant needs ``ceil((total_bytes + 84) x ofdma_block_recip / 2^16)``
+  blocks. ``ofdma_block_recip`` is 2^16 divided by the bytes one block
+  carries in one frame, rounded up, so a grant never gets too few blocks.
+* If the open frame has enough free blocks the grant takes the next range.
+  Otherwise the allocator asks the timeline for a new frame and allocates
+  there. A grant larger than 64 blocks is trimmed to 64 blocks, lowest
+  priority queues first, with a refund, using the bytes per block that the
+  enable computes from the reciprocal.
+* A new frame is placed at ``E = max(tail, now + frame lead)`` with
+  ``frame lead = disc_rtt_range_tq + 1 + proc_margin_tq + eq_margin_tq +
+  PCS_TX_LATENCY_TQ + gate_lead_tq``, and its arrival A is E. The tail
+  becomes ``A + L + guard + 1 TQ``, the extra TQ covering the rounding of
+  the members' start times.
+* The open frame stops taking grants when ``now`` reaches
+  ``A - frame lead``, the deadline of a member with the largest RTT.
+
+Each member's GATE carries SC-INI, SC-FIN, the grant time ``N x
+ofdma_symbol_tq`` and a wait-time target ``S = round_nearest(A - RTT)``. The
+mux turns the target into the wait time at egress by subtracting the
+timestamp. The ONU starts sending when the wait time has passed after the
+GATE's arrival, which is at its own time S, so its symbols arrive at
+``(S, 0) + RTT``, within two cycles (6.4 ns) of A.
+
+A member's latest egress is ``S - proc_margin_tq - eq_margin_tq -
+PCS_TX_LATENCY_TQ``, so every wait time is at least the nominal processing
+time plus the equalization margin. Software must set ``eq_margin_tq`` no
+smaller than the largest variation of the ONUs' processing time, as the
+reference method requires (OFDMA PON MAC proposal, control mechanism and
+ONU registration, section 4.3.1).
+
+Two ONUs with equal RTTs in one frame get the same target S. Their GATEs
+leave at different TQ, so their wait times differ by exactly the spacing of
+their GATEs.
+
+Shared frames, completions and moves
+------------------------------------
+
+A frame has one expected entry in the main list, and the allocator keeps
+the frame's member list (LLID, epoch, tag and a cancel bit for each). The
+burst start of the frame completes every member that is not cancelled, each
+with its own tag, and the allocator sends those completions to the DBA one
+per cycle. A frame with no start completes its members as missing.
+
+A late member GATE cancels that member only, and the frame's entry stays.
+The moved grant goes back through the allocator, which places it in a later
+frame with the same tag, so the other members of the frame are not
+affected. A member dropped by the builder completes at once as dropped. The
+allocator holds up to 256 frame records and 512 members, and allocation
+stalls while either is full.
+
+Fixed reservations
+------------------
+
+Calendar entries with equal phases form one frame in the OFDMA build, with
+blocks given in entry order from block 0, and a calendar whose group needs
+more than 64 blocks is refused at swap. Dynamic grants do not join
+reservation frames. Each member's wait-time target is computed at release
+like a TDMA reservation's start time.
+
+Discovery windows are placed as in TDMA. The discovery GATE carries a start
+time and no wait time, because an unregistered ONU's RTT is not known.
+
+Worked example
+--------------
+
+The reference method's example (OFDMA PON MAC proposal, control mechanism
+and ONU registration, section 4.3.1) has three ONUs on drops of 0, 5 and 10
+km after a 10 km feeder. Their propagation round trips are 100, 150 and 200
+us, and each ONU takes 35 us +/- 10 us to process a GATE. The reference
+counts the processing time in the RTT, which gives 135, 185 and 235 us, a
+largest RTT of 235 us and differences of 100 and 50 us. Our RTT is measured
+from timestamps and leaves the processing time out, which changes no
+difference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Quantity (TQ)
+     - ONU 1
+     - ONU 2
+     - ONU 3
+   * - RTT as the block measures it
+     - 6,250
+     - 9,375
+     - 12,500
+   * - target S = A - RTT
+     - 9,136
+     - 6,011
+     - 2,886
+   * - GATE egress TQ
+     - 30
+     - 25
+     - 20
+   * - timestamp T = egress + 8
+     - 38
+     - 33
+     - 28
+   * - wait time S - T
+     - 9,098
+     - 5,978
+     - 2,858
+   * - arrival S + RTT
+     - 15,386
+     - 15,386
+     - 15,386
+
+The settings are ``proc_margin_tq`` 2,188 (35 us), ``eq_margin_tq`` 625
+(10 us, the largest variation), ``gate_lead_tq`` 64 and
+``disc_rtt_range_tq`` 12,500. A frame opened at ``now = 0`` has a frame
+lead of ``12,501 + 2,188 + 625 + 8 + 64 = 15,386`` TQ, so A is 15,386. The
+three GATEs leave back to back, ONU 3 first, 5 TQ apart (16 beats plus the
+PCS gap, aligned to the next TQ edge).
+
+The wait times differ by 3,120 and 6,240 TQ, which is 50 and 100 us less
+one and two GATE spacings. The reference method would instead hold back ONU
+2's GATE by 50 us and ONU 1's by 100 us. The smallest wait, ONU 3's 2,858
+TQ (45.7 us), is above the 2,813 TQ (45 us) of nominal processing plus
+margin, and ONU 3's latest egress is TQ ``2,886 - 2,813 - 8 = 65``, so its
+GATE at TQ 20 is in time. Every ONU starts at its own time S and every
+arrival is 15,386 TQ, within the two cycles of rounding that an RTT with a
+sub-TQ part adds, far inside the cyclic prefix.
+
+If ONU 2 and a fourth ONU both had an RTT of 9,375 TQ and their GATEs left
+at TQ 25 and 30, both targets would be 6,011 and the wait times 5,978 and
+5,973, differing by exactly the 5 TQ between the GATEs.
+
+Configuration, tables and statistics
+====================================
+
+Enable checks
+-------------
+
+Software starts the scheduler by setting ``CTRL.SCHED_ENABLE``. The block
+then checks the configuration and computes three values it keeps while the
+scheduler runs: the bytes per TQ for trimming, ``ceil(release_lead_tq /
+period)`` by repeated addition, and in the OFDMA build the bytes per block.
+This takes at most 1,024 cycles. If every check passes,
+``STATUS.SCHED_RUNNING`` rises. If one fails, ``CTRL.SCHED_ENABLE`` is
+cleared again and a configuration error is raised. The checks are:
+
+* ``release_lead_tq >= disc_rtt_range_tq + proc_margin_tq + gate_lead_tq +
+  540`` TQ, and in the OFDMA build also plus ``eq_margin_tq``. The 540 TQ
+  is the longest downstream frame (480), nine control frames ahead (38),
+  the timeline and builder latency (10), the PCS transmit latency (8), the
+  PCS gap (2), alignment to a TQ edge (1) and the phase part of the RTT
+  (1). At this lead a fixed GATE released next to a 9,600-byte frame still
+  leaves in time, and a moved grant's earliest arrival stays below
+  ``now + release_lead_tq``.
+* ``sweep_step_cycles`` from 2 to 4,096.
+* ``brx_lead_cycles`` less than five times ``guard_tq``.
+* ``on_time_tol_cycles`` at most each window, and
+  ``early_window_cycles + late_window_cycles`` less than five times
+  ``guard_tq``.
+* A cycle period of at least 4,096 TQ and a nonzero ``coding_mult``.
+* The active tables pass the swap checks below.
+* OFDMA build: a nonzero symbol time, frame length and block reciprocal.
+
+Registers that the running scheduler depends on are locked while
+``STATUS.SCHED_RUNNING`` is set, and writes to them are ignored. They are
+the cycle period, burst overheads, processing margin, GATE lead, coding
+multiplier, release lead, minimum grant, receiver lead and burst windows,
+discovery RTT range, sweep step and the OFDMA settings. Clearing
+``CTRL.SCHED_ENABLE`` stops the scheduler at once. Grants already accepted
+by the timeline are still placed and sent, but the DBA issues no new grant,
+the sweep and discovery stop and the walkers release nothing. REPORTs that
+reach the DBA while the scheduler is stopped are discarded, and after a
+restart the sweep polls every LLID within one pass.
+
+Tables and the swap
+-------------------
+
+The service-level table (two banks of 256 x 128) and the LLID table (two
+banks of 256 x 64) are one-port RAMs, and the calendar (two banks of 32
+entries) is in flops. Software reads and writes the shadow banks through
+the indirect access registers, and the DBA and the walkers read the active
+banks.
+
+1. ``COMMAND.TABLE_SWAP`` sets ``STATUS.SWAP_PENDING`` and starts the swap
+   checks on the shadow banks.
+2. At the first service-cycle boundary after the checks pass, the
+   service-level and LLID banks trade places between two DBA look-ups. The
+   bank select travels with each look-up, so every grant sized before the
+   boundary uses the old entries and every grant after it the new ones. The
+   calendar banks trade places at the same boundary and are handed over to
+   the walkers as described above.
+3. The new shadow banks are refreshed from the new active banks, in cycles
+   the DBA leaves free. The calendar's refresh waits until the release
+   walker has left the old bank.
+4. ``STATUS.SWAP_PENDING`` clears when the release walker runs on the
+   active calendar bank and every refresh is done.
+
+While a swap is pending, software table accesses wait (the access stays
+busy) and then go to the new shadow bank. A swap command while one is
+pending is merged with it.
+
+The swap checks refuse the whole swap, clear ``STATUS.SWAP_PENDING`` and
+raise a configuration error, leaving every bank as it was, when any of these
+holds:
+
+* an assured or best-effort service-level entry with a bucket depth or a
+  maximum window below ``min_grant_bytes``
+* an enabled LLID entry whose poll interval is not below its service
+  interval, or whose service interval times 64 is not below the watchdog
+  timeout
+* valid calendar entries out of phase order, a phase not below the period,
+  or two reservations (within the period or across its end) closer than
+  the first one's burst length plus the guard time plus 1 TQ
+* a calendar in which no gap, the one across the period's end included,
+  holds a minimum grant
+* more reservations within the release lead than the reservation list
+  holds, that is ``valid entries x (ceil(release_lead_tq / period) + 1)``
+  above 256, checked while the scheduler runs
+* in the OFDMA build, an equal-phase group that needs more than 64 blocks.
+
+Statistics
+----------
+
+Each LLID has one 256-bit word in the counter RAM, eight 32-bit counters in
+the order of ``stat_counter_e``. ``STAT_RX_FRAMES`` adds one to the frame
+count and the amount to ``STAT_RX_BYTES``, and every other counter adds its
+amount. Counters wrap. Six sources (parser, registration, ranging, DBA,
+builder, burst monitor) each feed a FIFO of depth 4, and one
+read-modify-write pipeline applies one event every 2 cycles, forwarding the
+result when two events for one LLID follow each other. The source rates keep
+the FIFOs from filling. If one ever does, the event is lost, the sticky
+overflow flag is set and an assertion fires. A software read returns the
+counter's value before or after a concurrent update, never a mix.
+
+Errors and counters
+===================
+
+Every error below is counted, and most raise an interrupt cause. The global
+counters (``global_counter_e``) are 32 bits and wrap. Per-LLID counters are
+updated only for an LLID below ``NUM_LLIDS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 20 18 18
+
+   * - Condition
+     - Action
+     - Global counter
+     - Per-LLID counter
+     - Interrupt cause
+   * - MPCPDU with bad FCS
+     - dropped
+     - ``COUNT_DROP_FCS``
+     - ``STAT_ERRORS``
+     - ``IRQ_MALFORMED``
+   * - MPCPDU not 64 bytes
+     - dropped
+     - ``COUNT_DROP_LENGTH``
+     - ``STAT_ERRORS``
+     - ``IRQ_MALFORMED``
+   * - MPCPDU truncated
+     - dropped
+     - ``COUNT_DROP_TRUNCATED``
+     - ``STAT_ERRORS``
+     - ``IRQ_MALFORMED``
+   * - GATE or REGISTER received
+     - dropped
+     - ``COUNT_DROP_OPCODE``
+     - ``STAT_ERRORS``
+     - ``IRQ_MALFORMED``
+   * - sideband LLID unsuitable
+     - dropped
+     - ``COUNT_DROP_LLID``
+     - ``STAT_ERRORS``
+     - ``IRQ_MALFORMED``
+   * - inconsistent fields
+     - dropped
+     - ``COUNT_DROP_FIELDS``
+     - ``STAT_ERRORS``
+     - ``IRQ_MALFORMED``
+   * - payload frame with bad FCS
+     - passed, flagged
+     - none
+     - ``STAT_ERRORS``
+     - none
+   * - MPCPDU from an LLID in the wrong state
+     - dropped
+     - ``COUNT_UNREGISTERED``
+     - none
+     - none
+   * - MPCPDU with a stale epoch
+     - dropped
+     - ``COUNT_STALE_MPCPDUS``
+     - none
+     - none
+   * - REGISTER_REQ outside a window
+     - dropped
+     - ``COUNT_REQ_OUTSIDE_WINDOW``
+     - none
+     - none
+   * - empty LLID pool
+     - REGISTER refuses
+     - ``COUNT_REGISTER_REFUSALS``
+     - none
+     - ``IRQ_POOL_EMPTY``
+   * - collision in a discovery window
+     - backoff raised
+     - ``COUNT_COLLISIONS``
+     - none
+     - ``IRQ_COLLISION``
+   * - reserved burst damaged in a window
+     - counted
+     - ``COUNT_DAMAGED_FIXED``
+     - ``STAT_BURSTS_BAD``
+     - none
+   * - drift at or above threshold
+     - deregistration
+     - ``COUNT_DRIFT_ALARMS``
+     - none
+     - ``IRQ_DRIFT``
+   * - any deregistration
+     - LLID freed
+     - ``COUNT_DEREGISTRATIONS``
+     - none
+     - ``IRQ_DEREGISTERED``
+   * - registration completed
+     - LLID active
+     - ``COUNT_REGISTRATIONS``
+     - none
+     - ``IRQ_REGISTERED``
+   * - dynamic GATE late
+     - moved once
+     - ``COUNT_GATE_MOVES``
+     - none
+     - ``IRQ_GATE_LATE``
+   * - moved GATE late again
+     - dropped
+     - none
+     - ``STAT_BURSTS_BAD``
+     - ``IRQ_GATE_LATE``
+   * - fixed GATE late
+     - dropped
+     - ``COUNT_FIXED_GATE_DROPS``
+     - ``STAT_BURSTS_BAD``
+     - ``IRQ_GATE_LATE``
+   * - early or late burst
+     - completed
+     - none
+     - ``STAT_BURSTS_BAD``
+     - ``IRQ_EARLY_LATE``
+   * - missing burst
+     - completed
+     - ``COUNT_MISSING_BURSTS``
+     - ``STAT_BURSTS_BAD``
+     - ``IRQ_MISSING_BURST``
+   * - rogue burst
+     - flagged
+     - ``COUNT_ROGUE_BURSTS``
+     - none
+     - ``IRQ_ROGUE_BURST``
+   * - burst in a stale entry
+     - counted
+     - ``COUNT_STALE_BURSTS``
+     - none
+     - ``IRQ_STALE_BURST``
+   * - enable refused, swap refused, too few pending grants
+     - configuration error
+     - none
+     - none
+     - ``IRQ_CONFIG_ERROR``
+   * - expected list or GATE queue full
+     - placement stalls
+     - none
+     - none
+     - none
+
+The watchdog, the ACK timeout and a nack are counted as deregistrations. A
+configuration error also sets ``STATUS.CONFIG_ERROR``.
+
+Reset
+=====
+
+The block has one clock domain, so a reset of that domain is a reset of the
+whole block while the MAC, the PCS and software keep running. ``rst_ni`` is
+asserted asynchronously and its release is synchronized by two flops in
+``mo_reset_sync``, so the internal reset ends on the second rising edge of
+``clk_i`` after ``rst_ni`` rises. The first cycle after reset is the cycle
+after that edge.
+
+Reset clears all control state. That includes the time base (``now``
+restarts at 0 with the boundary origin there), every queue and pointer, the
+LLID states, the active and epoch vectors, the backoff exponent, the excess
+pool, the registers (to their reset values, with the scheduler stopped) and
+the interrupt causes. RAM contents are not reset. Each RAM owner walks its table
+once after reset, one entry a cycle, and accepts no work until the walk is
+done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - RAM
+     - Walk after reset
+   * - registration table
+     - every LLID cleared
+   * - RTT table
+     - every entry zero
+   * - DBA context
+     - every LLID inactive, epoch 0
+   * - service-level and LLID tables
+     - both banks zero (class disabled, LLID disabled)
+   * - counter RAM
+     - every counter zero, events wait
+   * - expected lists, timed queue, OFDMA frame records
+     - not walked, because pointers reset and no entry is read before it is
+       written
+
+``STATUS.INIT_DONE`` rises when every walk is done, 256 cycles plus a few
+after reset. The scheduler stays stopped until software enables it.
+
+No port accepts a transfer while the logic behind it is in reset.
+
+* ``ds_in_ready_o`` and the AXI ready outputs are low while the internal
+  reset is asserted. The AXI ready outputs are high from the first cycle
+  after reset, and an access then is accepted and sees reset values. A
+  table or counter access made before the walks are done stays busy until
+  they are.
+* Upstream beats during reset are ignored. After reset the parser waits for
+  a start of frame, so a frame that was in progress is discarded.
+* After reset the mux discards data beats from the MAC until a start of
+  frame, so no headless frame reaches the PCS.
+* ``ds_out_valid_o``, ``us_out_valid_o``, ``brx_reset_o`` and ``irq_o``
+  are low in reset. A frame that was going out when reset was asserted ends
+  without its last beat, and the PCS and MAC discard it.
+
+After a reset every ONU has lost its registration, because its LLID is
+``FREE`` at the OLT. The ONUs get no more grants, time out on their side and
+register again through discovery.
+
+Protocol models
+===============
+
+The registration and DBA pipeline models are described in the protocol
+models document. Their findings are folded into the rules above.

@@ -1,0 +1,447 @@
+=========================
+Mellen-OLT test plan
+=========================
+
+We verify the block with self-checking tests on fixed seeds, run by
+``make test``. The hardest units have SystemVerilog testbenches of their own
+under ``dv/unit/<name>``, and the whole block is tested through its ports by
+a C++ Verilator harness under ``dv/top``. Expected values come from the
+reference model, the ONU population model or an independent calculation in
+the test, never from the design. The models and the tests are written from
+the specification and the interface document by someone who has not read the
+RTL, and where a test and the RTL disagree, the specification decides which
+one is fixed.
+
+This plan lists the tests. Which of them run and pass is stated in the
+README's results, and a test that fails stays in the suite and is listed
+there as a known issue with its reason.
+
+Top-level testbench
+===================
+
+Models
+------
+
+The harness drives every port of ``mo_top`` through models.
+
+PCS, downstream
+   A sink that accepts beats with ready gaps between and inside frames,
+   decodes every control frame, and keeps the 8 TQ transmit latency, so it
+   knows when each frame's first byte leaves the OLT.
+
+PCS, upstream
+   A source that delivers each ONU's burst with ``us_burst_start_i`` and
+   ``us_burst_end_i`` at the arrival times its fiber distance gives, with the
+   37-cycle receive latency. Where two bursts overlap it corrupts the data.
+   It checks ``brx_reset_o`` against the arrival of every expected burst.
+
+MAC
+   A downstream source of random frames up to 9,600 bytes, and an upstream
+   sink that checks every payload frame arrives unchanged, in order and 5
+   cycles after it entered, and that no MPCPDU ever appears.
+
+Software
+   An AXI4-Lite driver that uses the C register header, and an interrupt
+   monitor that reads and clears the causes.
+
+ONU population
+   ONUs at distances from 0 to 20 km with sub-TQ fractions, processing time
+   with jitter, and bursty arrivals into eight queues. Each ONU follows the
+   house dialect as the interface document gives it: clock loaded from
+   timestamps, MPCPDUs on its TQ edges, discovery with random delay,
+   REGISTER_REQ and REGISTER_ACK, a pending-grant queue of its declared
+   depth, transmission at the granted start (or after the wait time) with
+   the granted bytes from each queue, and a REPORT first in every burst. It
+   checks that each GATE arrives before its processing deadline.
+
+Reference model
+   A transaction-level model of the scheduler in C++, with the sizing,
+   token, placement, reservation and OFDMA rules of the specification. It is
+   fed with the REPORTs, completions and times the harness observes, and its
+   GATE contents, start times and wait times are compared with the design's.
+   Where the specification leaves an order free, the model accepts every
+   outcome it lists.
+
+Checks in every top-level test
+------------------------------
+
+* No two bursts overlap at the receiver, guard time included.
+* Every GATE reaches its ONU before the processing deadline: ``S - T`` is
+  at least ``proc_margin_tq`` in the TDMA build, and the wait time is at
+  least ``proc_margin_tq + eq_margin_tq`` in the OFDMA build.
+* No grant exceeds the tokens its LLID had when it was sized.
+* Every registered LLID is granted within its service-level interval.
+* No non-fixed ONU holds more than one dynamic or poll grant, and no ONU
+  holds more grants than it declared.
+* No GATE is sent for a stale epoch.
+* Every control frame has a good FCS and every field the model expects.
+* Every expected burst gets its receiver strobe within one cycle of
+  ``brx_lead_cycles`` before its real arrival.
+* Payload frames pass unchanged at a fixed latency in both directions.
+* The per-LLID and global counters equal the model's counts at the end.
+* Assertions are on, and a failed assertion fails the test.
+
+Each test prints the figures it measures, such as the worst REPORT-to-GATE
+latency, the worst gap error and the granted fraction.
+
+Unit tests
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``ram_sp``
+     - write and read at every address, read data held after cycles that
+       are not reads, and the same results through the macro models
+   * - ``fifo``
+     - push and pop in random order against a queue model, full and empty
+       flags, handshake rules, ready low in and just after reset
+   * - ``reset_sync``
+     - asynchronous assertion and release after two edges, for releases at
+       every point of the clock period
+   * - ``crc32``
+     - the FCS of random frames of every length against an independent
+       bitwise CRC, the standard check value, and the residue of good and
+       corrupted frames
+   * - ``us_parser``
+     - classification, every drop reason and their priority, truncation by
+       burst end and by a new start of frame, the 5-cycle pass-through, the
+       arrival stamp and its 37-cycle offset, decode of every message field
+   * - ``ds_mux``
+     - control before data at frame boundaries, starts only at phase 0,
+       withdrawal of an unaccepted first beat, timestamp and wait-time fill,
+       FCS, ready low inside frames, discard after reset until a start of
+       frame
+   * - ``time_base``
+     - TQ and phase counting, time load only while stopped, boundaries
+       within one cycle of k periods over a long run at 125 us, wrap of the
+       clock
+   * - ``timeline``
+     - the placement formulas against an independent calculation, gaps of
+       guard to guard plus 1 TQ, rounding, trimming with refunds, passing a
+       block, releases, discovery windows over reservations, moves, stalls
+       and the input priority
+   * - ``ranging``
+     - RTT in cycles, reference and current RTT, drift at and below the
+       threshold, one alarm per registration, look-up latency and priority
+   * - ``gate_builder``
+     - queue priority and the urgency margin, epoch and active checks,
+       lateness and the action for every kind, moves and cancels, every
+       frame field of every message, ``register_sent_o``
+   * - ``burst_monitor``
+     - classification windows against both list heads, missing and rogue
+       bursts and their timing, cancels with and without drop, stale
+       entries, discovery windows, collisions and damaged fixed bursts,
+       strobe timing, completions and their order
+   * - ``registers``
+     - AXI4-Lite handshakes with address and data in either order, reset
+       values, read and write of one register in one cycle, write-one-to-
+       clear with a set in the same cycle, ``irq_o``, locked registers,
+       SLVERR, an access in the first cycle after reset, the table and
+       counter protocols, the enable checks
+   * - ``statistics``
+     - read-modify-write against a counter model, forwarding for
+       back-to-back events of one LLID, consistent reads during updates,
+       the reset walk
+   * - ``reg_header``
+     - the C register header against ``mo_reg_pkg``, address by address and
+       field by field
+   * - ``dba`` (planned)
+     - sizing for every class, token refill exactness against an
+       arbitrary-precision calculation, the minimum-grant rule, the excess
+       pool, grants in service and the pending request, the sweep, the
+       same-LLID stall, refunds
+   * - ``registration`` (planned)
+     - LLID states, the pool, epochs, every deregistration cause and their
+       meetings, the watchdog walk, discovery backoff, the pending-grant
+       check
+   * - ``ofdma_allocator`` (planned)
+     - block counts, frame opening and closing, member lists, completions
+       and cancels per member, moves into later frames
+
+Top-level tests
+===============
+
+Tests without a mark come with the top-level harness. Tests marked planned
+are not written yet. Use cases (UC) and corner cases are those of
+the requirements, and DR and R2 are the findings of the design review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Stimulus and pass condition
+     - Covers
+   * - ``one_onu_end_to_end``
+     - One ONU through discovery and registration, then REPORT, GATE, burst
+       and REPORT again for at least 1 ms.
+     - UC4, main path
+   * - ``fast_grant_idle``
+     - 256 active LLIDs, idle downstream, REPORT-to-GATE latency on every
+       REPORT at most 300 cycles.
+     - UC1, DR-3
+   * - ``fast_grant_loaded``
+     - As above with 9,600-byte data frames, at most 300 cycles plus the
+       remainder of the frame in flight.
+     - UC1
+   * - ``jumbo_move``
+     - A jumbo frame makes a GATE late. The grant moves once and completes
+       once.
+     - corner case 3, DR-2
+   * - ``report_all_bits_zero``
+     - A REPORT with all eight bitmap bits set and zero lengths marks the
+       LLID idle and it is polled later.
+     - corner case 2
+   * - ``malformed_mpcpdus``
+     - MPCPDUs for every drop reason, with the global and per-LLID counters.
+     - parser errors
+   * - ``reset_mid_traffic``
+     - Reset asserted in mid-traffic, then an AXI access in the first cycle
+       after reset ends, then registration and traffic again.
+     - reset
+   * - ``random_initial_state``
+     - Flops and RAMs start from random values (Verilator
+       ``--x-initial unique``), then a normal run with assertions on.
+     - reset
+   * - ``ds_backpressure``
+     - PCS ready low at random, inside frames and at phase 0.
+     - mux
+   * - ``two_reports_one_burst``
+     - An ONU sends two REPORTs in one burst, and exactly one new grant
+       follows.
+     - R2-3
+   * - ``saturated_upstream`` (planned)
+     - 64 LLIDs backlogged for 2 ms. No overlap, every gap equal to the
+       guard within 1 TQ, and granted burst time at least 97% of the
+       elapsed time minus one guard time per burst.
+     - UC2
+   * - ``fixed_grants_loaded`` (planned)
+     - A fixed LLID at 125 us for 10 ms while 255 LLIDs report full
+       queues. Every fixed burst arrives within 1 TQ of schedule and the
+       REPORT latency bound still holds.
+     - UC3, R2-1
+   * - ``registration_distances`` (planned)
+     - ONUs at 0 to 20 km register through colliding discovery windows,
+       and the backoff rises and falls.
+     - UC4
+   * - ``drift_alarm`` (planned)
+     - A 40 ns drift raises the alarm and the LLID re-registers. 10 ms
+       without drift raise none.
+     - UC4, DR-4
+   * - ``rogue_burst`` (planned)
+     - A burst outside every window is flagged in the cycle after its
+       start.
+     - UC4
+   * - ``sub_tq_distances`` (planned)
+     - ONUs at random sub-TQ distances. Gaps, fixed grants and strobes as
+       in the every-test checks, over many RTT phases.
+     - DR-4
+   * - ``ofdma_three_onu`` (planned)
+     - The reference method's three-ONU example. Wait times equal the
+       model's (2,858, 5,978 and 9,098 TQ in the specification's setting),
+       and every member arrives within two cycles of the frame time.
+     - UC5
+   * - ``ofdma_equal_rtt`` (planned)
+     - Two ONUs with equal RTTs in one frame. Their wait times differ by
+       exactly their GATE spacing.
+     - UC5
+   * - ``live_reconfiguration`` (planned)
+     - Service-level tables rewritten and swapped mid-cycle under load. No
+       grant changes before the next boundary and no REPORT is lost.
+     - UC6
+   * - ``timestamp_wrap`` (planned)
+     - The clock is loaded just below 2^32 TQ so that grants, reservations
+       and a discovery window span the wrap.
+     - corner case 1
+   * - ``dereg_outstanding_grants`` (planned)
+     - Deregistration by each of the six causes while GATEs are out. No
+       rogue alarm, no GATE after deregistration, no missing alarm for the
+       old epoch, stale bursts counted.
+     - corner case 4, DR-9
+   * - ``discovery_fixed_collision`` (planned)
+     - Discovery windows over a 125 us calendar at 20 km. Fixed grants stay
+       within 1 TQ, ONUs register through backoff, and a REGISTER_REQ that
+       hits a reserved burst counts a collision and a damaged fixed burst.
+     - corner case 5, DR-5
+   * - ``calendar_swap_mid_period`` (planned)
+     - A swap to a calendar with other phases and LLIDs while the walkers
+       are mid-period. No overlap, no lost or duplicated fixed grant, change
+       from the first unscheduled period.
+     - DR-1
+   * - ``move_with_pending_report`` (planned)
+     - A moved grant while the LLID has a pending REPORT. One grant in
+       service at every moment, one completion, the LLID keeps being
+       served.
+     - DR-2
+   * - ``poll_flood`` (planned)
+     - 256 registered LLIDs, most idle and polled, with REPORTs arriving
+       during poll bursts. Every REPORT-to-GATE latency at most 300 cycles.
+     - DR-3
+   * - ``fixed_near_far`` (planned)
+     - Fixed LLIDs at 2 km and 20 km with adjacent phases. Both within 1 TQ
+       every period.
+     - DR-6
+   * - ``dense_calendar`` (planned)
+     - 20 evenly spread fixed entries and saturated dynamic LLIDs. Each
+       placement passes at most one block, tokens are conserved across
+       refunds, no overlap.
+     - DR-7
+   * - ``fixed_20km`` (planned)
+     - A fixed LLID at 20 km at a 125 us period. No period missed, and the
+       ONU never holds more grants than it declared.
+     - DR-8
+   * - ``low_rate_tokens`` (planned)
+     - An assured LLID at 10 Mb/s with 1,518-byte frames. REPORT-only grants
+       until the bucket covers a frame, then one frame about every 1.2 ms.
+     - R2-2
+   * - ``ofdma_shared_frame_move`` (planned)
+     - Two members in one OFDMA frame, one GATE made late. The other member
+       completes normally and the moved one lands in a later frame.
+     - R2-4
+   * - ``release_lead_minimum`` (planned)
+     - Enable refused one TQ below the minimum release lead. At the minimum,
+       a 9,600-byte frame started just before a fixed release drops no
+       fixed GATE.
+     - R2-5
+   * - ``second_swap_calendar`` (planned)
+     - The second review's sequence of two swaps under load and then idle.
+       The new calendar is used and the second swap waits, pending.
+     - R2-6
+   * - ``token_buckets`` (planned)
+     - Assured and best-effort LLIDs with committed and peak rates, excess
+       draws and contributions, the pool cleared at each boundary, refunds.
+     - grant sizing
+   * - ``idle_polling`` (planned)
+     - Idle LLIDs polled at their interval. A lost REPORT and a lost burst
+       are recovered by the sweep.
+     - grant sizing
+   * - ``registration_errors`` (planned)
+     - Empty pool, REGISTER_REQ outside a window, ACK timeout, nack, stale
+       and unregistered MPCPDUs, each with its counter and cause.
+     - registration
+   * - ``config_checks`` (planned)
+     - Each enable check and each swap check refused once, the pending-grant
+       check, locked registers.
+     - configuration
+   * - ``request_meetings`` (planned)
+     - Each meeting of the interface document that the ports can reach:
+       table writes during a swap and a refresh, counter reads during
+       updates, software deregistration against a REGISTER_ACK and a
+       watchdog expiry, a cause cleared as it is set, a read and write of
+       one register in one cycle.
+     - interface
+   * - ``burst_results`` (planned)
+     - Early, late and missing bursts with their counters, causes and
+       completions.
+     - burst monitor
+   * - ``ofdma_regression`` (planned)
+     - The top-level tests that apply to both builds, run on the OFDMA
+       build.
+     - OFDMA
+
+Each counterexample of the protocol models becomes a top-level test, listed
+with the models in the protocol models document.
+
+Cover points
+============
+
+Each cover point is a ``MO_COVER`` in the RTL or a count in the harness, and
+the coverage target reports every one that is never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Cover points
+   * - parser
+     - each drop reason, two reasons in one frame, truncation by burst end
+       and by a new start, a payload frame with a bad FCS
+   * - registration
+     - each deregistration cause, two causes in one cycle, the pool empty,
+       the last free LLID taken, backoff at 0 and at its maximum
+   * - ranging
+     - drift exactly at the threshold, one below it, a second alarm
+       suppressed
+   * - DBA
+     - each class, a REPORT stored as pending, a pending request replaced,
+       a completion serving a pending request, a same-LLID stall, a
+       REPORT-only grant for low tokens, a bucket clamped at its depth, an
+       excess draw limited by the cap and by the pool, a refund, a poll
+       held back by the one in the path
+   * - timeline
+     - placement at the tail and at ``t0``, every value of the rounding
+       delta, a trim, a passed block, a release moving the tail, a
+       discovery window spanning reservations, a move, a stall on each
+       output, a grant whose burst spans the clock wrap
+   * - GATE builder
+     - each queue offered, an urgent head jumping the order, each late
+       action, a stale drop, every queue full
+   * - mux
+     - a control frame waiting for the data frame in flight, a first beat
+       withdrawn, ready low inside a control frame
+   * - burst monitor
+     - each result, a start in both heads' windows, a rogue burst, a stale
+       burst, a collision, a damaged fixed burst, a strobe in the cycle
+       before a start, both lists full
+   * - tables
+     - a swap, a merged swap command, a refused swap, a table access
+       waiting on a swap, the calendar refresh held by the release walker
+   * - statistics
+     - back-to-back events for one LLID, a read during an update, each
+       source FIFO full
+   * - registers
+     - each interrupt cause set as it is cleared, a read and write of one
+       register in one cycle, each locked register written while running
+
+CI targets
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Target
+     - When
+     - What it runs
+   * - ``lint``
+     - every landing
+     - Verilator ``-Wall`` and slang on each shipped build, every waiver
+       with its reason
+   * - ``test``
+     - every landing
+     - every unit and top-level test, each printing its result, ending with
+       ``N passed, N failed``
+   * - ``elab``
+     - every landing
+     - Yosys reads the whole design and finds no latch, combinational loop,
+       undriven or multiply driven net
+   * - ``model``
+     - outside CI
+     - the registration and DBA pipeline models with rumur
+   * - ``coverage`` (planned)
+     - once every unit runs at the top
+     - 90% of lines and branches, every exclusion with its reason, and the
+       cover points above
+   * - ``formal`` (planned)
+     - once every unit runs at the top
+     - SymbiYosys at ``NUM_LLIDS`` = 4: no overlap of expected bursts, no
+       grant beyond its tokens, at most one grant in service per LLID, no
+       GATE for a stale epoch, nothing lost or duplicated in the expected
+       lists and descriptor queues, and a REPORT granted within a bound.
+       Each property is also written as concurrent SVA and run in
+       Verilator, and a bounded proof states its depth.
+   * - ``mutants`` (planned)
+     - with each unit's first passing tests
+     - 30 one-line RTL faults drawn once across the units, half in control
+       logic, kept in one table with the test that catches each. A survivor
+       gets a new test or an equivalence proof, and at most two are waived
+       with a reason.
+   * - ``synth``, ``pnr``
+     - release
+     - synthesis and timing of the full design, and layout on ASAP7 at
+       312.5 MHz at both corners
