@@ -1,0 +1,403 @@
+// Service-level and LLID tables, each held as an active and a shadow bank.
+// The DBA reads the active banks through a fixed four-cycle pipeline (LLID
+// entry, then the service-level entry it points at), and software reads and
+// writes the shadow banks in the cycles each RAM is left free. A swap flips
+// the active bank at a cycle boundary and then copies the new active banks
+// into the new shadow banks before software may touch them again.
+module mo_config_tables
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  cycle_boundary_i,
+  // software access to shadow banks
+  input  logic                  table_req_valid_i,
+  output logic                  table_req_ready_o,
+  input  table_select_e         table_select_i,
+  input  logic          [  7:0] table_index_i,
+  input  logic                  table_write_i,
+  input  logic          [127:0] table_wdata_i,
+  output logic                  table_rsp_valid_o,
+  output logic          [127:0] table_rdata_o,
+  // swap
+  input  logic                  swap_request_i,
+  output logic                  swap_pending_o,
+  // DBA look-up of the active banks, fixed latency
+  input  logic                  dba_req_i,
+  input  llid_t                 dba_llid_i,
+  output sla_entry_t            dba_sla_o,
+  output llid_entry_t           dba_llid_o,
+  // status
+  output logic                  init_done_o
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned ENTRIES = 256;
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned COUNT_W = INDEX_W + 1;
+  localparam int unsigned NUM_TABLES = 2;
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned SLA_W = $bits(sla_entry_t);
+  localparam int unsigned LLID_ENTRY_W = $bits(llid_entry_t);
+  localparam logic [COUNT_W-1:0] LAST_COUNT = COUNT_W'(ENTRIES);
+
+  // Tables in the order of table_select_e
+  localparam int unsigned SLA = 0;
+  localparam int unsigned LLID = 1;
+
+  `MO_STATIC_ASSERT(
+    TABLE_READ_LATENCY == 4 && SLA_W == DATA_W && LLID_ENTRY_W <= DATA_W && int'(TABLE_SLA) == SLA && int'(TABLE_LLID) == LLID,
+    "mo_config_tables: latency, entry widths or table numbering changed")
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [DATA_W-1:0] data_t;
+
+  typedef enum logic [1:0] {
+    SWAP_IDLE,
+    SWAP_WAIT,
+    SWAP_REFRESH
+  } swap_state_e;
+
+  typedef enum logic [1:0] {
+    ACCESS_IDLE,
+    ACCESS_WAIT,
+    ACCESS_READ
+  } access_state_e;
+
+  // RAM ports
+  logic          [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_req;
+  logic          [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_we;
+  index_t        [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_addr;
+  data_t         [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_wdata;
+  data_t         [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_rdata;
+  logic          [NUM_TABLES-1:0][NUM_BANKS-1:0] dba_use;
+
+  // Bank state
+  logic                                          active_q;
+  logic                                          shadow;
+  swap_state_e                                   swap_state_q;
+  logic                                          swap_again_q;
+  logic                                          swap_now;
+  logic                                          refresh_done;
+
+  // Init walk
+  logic          [   COUNT_W-1:0]                walk_count_q;
+  logic                                          init_done_q;
+  logic                                          walk_write;
+
+  // Look-up pipeline
+  logic          [           3:1]                lookup_valid_q;
+  logic          [           3:1]                lookup_bank_q;
+  llid_entry_t                                   lookup_llid_q;
+  llid_entry_t                                   lookup_llid_late_q;
+  sla_entry_t                                    sla_out_q;
+  llid_entry_t                                   llid_out_q;
+
+  // Software access
+  access_state_e                                 access_state_q;
+  logic          [           1:0]                access_table_q;
+  logic                                          access_known_table;
+  index_t                                        access_index_q;
+  logic                                          access_write_q;
+  data_t                                         access_wdata_q;
+  logic                                          access_bank_q;
+  logic                                          access_issue;
+  logic                                          access_accept;
+  logic                                          rsp_valid_q;
+  data_t                                         rsp_data_q;
+
+  // Refresh copy, one per table
+  logic          [NUM_TABLES-1:0][  COUNT_W-1:0] copy_count_q;
+  logic          [NUM_TABLES-1:0]                copy_read;
+  logic          [NUM_TABLES-1:0]                copy_read_q;
+  logic          [NUM_TABLES-1:0]                copy_write;
+  logic          [NUM_TABLES-1:0]                copy_full_q;
+  data_t         [NUM_TABLES-1:0]                copy_data_q;
+  index_t        [NUM_TABLES-1:0]                copy_index_q;
+  logic          [NUM_TABLES-1:0]                copy_done;
+
+  assign shadow = !active_q;
+
+  // RAMs
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [LLID_ENTRY_W-1:0] llid_rdata;
+
+    mo_ram_sp #(
+      .DEPTH(ENTRIES),
+      .WIDTH(SLA_W)
+    ) u_sla_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req[SLA][bank]),
+      .we_i   (ram_we[SLA][bank]),
+      .addr_i (ram_addr[SLA][bank]),
+      .wdata_i(ram_wdata[SLA][bank]),
+      .rdata_o(ram_rdata[SLA][bank])
+    );
+
+    mo_ram_sp #(
+      .DEPTH(ENTRIES),
+      .WIDTH(LLID_ENTRY_W)
+    ) u_llid_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req[LLID][bank]),
+      .we_i   (ram_we[LLID][bank]),
+      .addr_i (ram_addr[LLID][bank]),
+      .wdata_i(ram_wdata[LLID][bank][LLID_ENTRY_W-1:0]),
+      .rdata_o(llid_rdata)
+    );
+
+    assign ram_rdata[LLID][bank] = data_t'(llid_rdata);
+  end
+
+  // DBA use of each RAM this cycle; the DBA always wins the port
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      dba_use[LLID][bank] = dba_req_i && active_q == 1'(bank);
+      dba_use[SLA][bank]  = lookup_valid_q[2] && lookup_bank_q[2] == 1'(bank);
+    end
+  end
+
+  // Look-up pipeline
+  // Each look-up carries the bank it started on, so a swap between two
+  // look-ups never mixes banks within one of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= '0;
+      lookup_bank_q  <= '0;
+    end else begin
+      lookup_valid_q <= {lookup_valid_q[2:1], dba_req_i};
+      lookup_bank_q  <= {lookup_bank_q[2:1], active_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_valid_q[1]) begin
+      lookup_llid_q <= llid_entry_t'(ram_rdata[LLID][lookup_bank_q[1]][LLID_ENTRY_W-1:0]);
+    end
+    if (lookup_valid_q[2]) begin
+      lookup_llid_late_q <= lookup_llid_q;
+    end
+    if (lookup_valid_q[3]) begin
+      sla_out_q  <= sla_entry_t'(ram_rdata[SLA][lookup_bank_q[3]]);
+      llid_out_q <= lookup_llid_late_q;
+    end
+  end
+
+  assign dba_sla_o  = sla_out_q;
+  assign dba_llid_o = llid_out_q;
+
+  // Init walk, zeroing both banks of both tables in cycles the DBA leaves free
+  assign walk_write = !init_done_q && !dba_req_i && !lookup_valid_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_count_q <= '0;
+      init_done_q  <= 1'b0;
+    end else if (walk_write) begin
+      walk_count_q <= walk_count_q + 1'b1;
+      init_done_q  <= walk_count_q == LAST_COUNT - 1'b1;
+    end
+  end
+
+  // Swap
+  // A boundary that finds a software access in flight is let pass, so that
+  // access always completes in the bank it was accepted for.
+  assign swap_now = swap_state_q == SWAP_WAIT && cycle_boundary_i && init_done_q &&
+      access_state_q == ACCESS_IDLE;
+  assign refresh_done = &copy_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_state_q <= SWAP_IDLE;
+      swap_again_q <= 1'b0;
+      active_q     <= 1'b0;
+    end else begin
+      case (swap_state_q)
+        SWAP_IDLE: begin
+          if (swap_request_i) begin
+            swap_state_q <= SWAP_WAIT;
+          end
+        end
+        SWAP_WAIT: begin
+          if (swap_now) begin
+            swap_state_q <= SWAP_REFRESH;
+            active_q     <= !active_q;
+          end
+        end
+        SWAP_REFRESH: begin
+          if (swap_request_i) begin
+            swap_again_q <= 1'b1;
+          end
+          if (refresh_done) begin
+            swap_state_q <= (swap_again_q || swap_request_i) ? SWAP_WAIT : SWAP_IDLE;
+            swap_again_q <= 1'b0;
+          end
+        end
+        default: swap_state_q <= SWAP_IDLE;
+      endcase
+    end
+  end
+
+  assign swap_pending_o = swap_state_q != SWAP_IDLE;
+
+  // Refresh of the new shadow bank from the new active bank
+  // A read waits for a cycle the DBA leaves the active RAM free, and its entry
+  // then waits in a one-entry buffer for a free cycle on the shadow RAM.
+  for (genvar table_id = 0; table_id < NUM_TABLES; table_id++) begin : g_copy
+    assign copy_write[table_id] = copy_full_q[table_id] && !dba_use[table_id][shadow];
+    assign copy_read[table_id] = swap_state_q == SWAP_REFRESH &&
+        copy_count_q[table_id] != LAST_COUNT && !copy_read_q[table_id] &&
+        !dba_use[table_id][active_q] && (!copy_full_q[table_id] || copy_write[table_id]);
+    assign copy_done[table_id] = copy_count_q[table_id] == LAST_COUNT &&
+        !copy_read_q[table_id] && !copy_full_q[table_id];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_count_q[table_id] <= '0;
+        copy_read_q[table_id]  <= 1'b0;
+        copy_full_q[table_id]  <= 1'b0;
+      end else begin
+        copy_read_q[table_id] <= copy_read[table_id];
+        if (swap_now) begin
+          copy_count_q[table_id] <= '0;
+        end else if (copy_read[table_id]) begin
+          copy_count_q[table_id] <= copy_count_q[table_id] + 1'b1;
+        end
+        if (copy_read_q[table_id]) begin
+          copy_full_q[table_id] <= 1'b1;
+        end else if (copy_write[table_id]) begin
+          copy_full_q[table_id] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (copy_read[table_id]) begin
+        copy_index_q[table_id] <= copy_count_q[table_id][INDEX_W-1:0];
+      end
+      if (copy_read_q[table_id]) begin
+        copy_data_q[table_id] <= ram_rdata[table_id][active_q];
+      end
+    end
+  end
+
+  // Software access to the shadow banks
+  assign table_req_ready_o = init_done_q && swap_state_q == SWAP_IDLE &&
+      access_state_q == ACCESS_IDLE;
+  assign access_accept = table_req_valid_i && table_req_ready_o;
+  assign access_known_table = access_table_q == 2'(SLA) || access_table_q == 2'(LLID);
+  assign access_issue = access_state_q == ACCESS_WAIT && access_known_table &&
+      !dba_use[access_table_q[0]][access_bank_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_state_q <= ACCESS_IDLE;
+      rsp_valid_q    <= 1'b0;
+    end else begin
+      rsp_valid_q <= 1'b0;
+      case (access_state_q)
+        ACCESS_IDLE: begin
+          if (access_accept) begin
+            access_state_q <= ACCESS_WAIT;
+          end
+        end
+        ACCESS_WAIT: begin
+          // The calendar is not held here, so its accesses end at once
+          if (!access_known_table || (access_issue && access_write_q)) begin
+            access_state_q <= ACCESS_IDLE;
+            rsp_valid_q    <= 1'b1;
+          end else if (access_issue) begin
+            access_state_q <= ACCESS_READ;
+          end
+        end
+        ACCESS_READ: begin
+          access_state_q <= ACCESS_IDLE;
+          rsp_valid_q    <= 1'b1;
+        end
+        default: access_state_q <= ACCESS_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access_accept) begin
+      access_table_q <= table_select_i;
+      access_index_q <= table_index_i;
+      access_write_q <= table_write_i;
+      access_wdata_q <= table_wdata_i;
+      access_bank_q  <= shadow;
+    end
+    if (access_state_q == ACCESS_WAIT && !access_known_table) begin
+      rsp_data_q <= '0;
+    end else if (access_state_q == ACCESS_READ) begin
+      rsp_data_q <= access_table_q[0] == 1'(LLID) ?
+          data_t'(ram_rdata[LLID][access_bank_q][LLID_ENTRY_W-1:0]) :
+          ram_rdata[SLA][access_bank_q];
+    end
+  end
+
+  assign table_rsp_valid_o = rsp_valid_q;
+  assign table_rdata_o     = rsp_data_q;
+
+  // RAM port selection, DBA first
+  always_comb begin
+    for (int unsigned table_id = 0; table_id < NUM_TABLES; table_id++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        ram_req[table_id][bank]   = 1'b0;
+        ram_we[table_id][bank]    = 1'b0;
+        ram_addr[table_id][bank]  = '0;
+        ram_wdata[table_id][bank] = '0;
+
+        if (dba_use[table_id][bank]) begin
+          ram_req[table_id][bank]  = 1'b1;
+          ram_addr[table_id][bank] = table_id == LLID ? dba_llid_i : lookup_llid_q.sla_index;
+        end else if (walk_write) begin
+          ram_req[table_id][bank]  = 1'b1;
+          ram_we[table_id][bank]   = 1'b1;
+          ram_addr[table_id][bank] = walk_count_q[INDEX_W-1:0];
+        end else if (copy_write[table_id] && shadow == 1'(bank)) begin
+          ram_req[table_id][bank]   = 1'b1;
+          ram_we[table_id][bank]    = 1'b1;
+          ram_addr[table_id][bank]  = copy_index_q[table_id];
+          ram_wdata[table_id][bank] = copy_data_q[table_id];
+        end else if (copy_read[table_id] && active_q == 1'(bank)) begin
+          ram_req[table_id][bank]  = 1'b1;
+          ram_addr[table_id][bank] = copy_count_q[table_id][INDEX_W-1:0];
+        end else if (access_issue && 32'(access_table_q) == table_id &&
+                     access_bank_q == 1'(bank)) begin
+          ram_req[table_id][bank]   = 1'b1;
+          ram_we[table_id][bank]    = access_write_q;
+          ram_addr[table_id][bank]  = access_index_q;
+          ram_wdata[table_id][bank] = access_wdata_q;
+        end
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // Assertions
+  `MO_ASSERT_HANDSHAKE(table_req_a, table_req_valid_i, table_req_ready_o, {
+                       table_select_i, table_index_i, table_write_i, table_wdata_i})
+  `MO_ASSERT_KNOWN(dba_req_known_a, dba_req_i)
+  `MO_ASSERT_KNOWN(dba_llid_known_a, dba_llid_i, dba_req_i)
+  `MO_ASSERT_KNOWN(table_req_known_a, table_req_valid_i)
+  `MO_ASSERT(swap_at_boundary_a, active_q != $past(active_q) |-> $past(cycle_boundary_i))
+  `MO_ASSERT(access_to_shadow_a, access_issue |-> access_bank_q == shadow)
+  `MO_ASSERT(no_access_while_swapping_a, access_issue |-> swap_state_q != SWAP_REFRESH)
+  `MO_ASSERT(copy_into_shadow_a, |copy_write |-> swap_state_q == SWAP_REFRESH)
+  `MO_ASSERT(walk_only_in_init_a, init_done_q |-> !walk_write)
+  `MO_ASSERT(no_copy_in_init_a, !init_done_q |-> swap_state_q != SWAP_REFRESH)
+  `MO_ASSERT(init_done_sticky_a, init_done_q |=> init_done_q)
+  `MO_ASSERT(response_one_cycle_a, rsp_valid_q |=> !rsp_valid_q)
+  `MO_ASSERT(copy_in_range_a, copy_count_q[SLA] <= LAST_COUNT && copy_count_q[LLID] <= LAST_COUNT)
+
+  `MO_COVER(swap_with_lookups_c, swap_now && dba_req_i && |lookup_valid_q)
+  `MO_COVER(boundary_passed_for_access_c,
+            swap_state_q == SWAP_WAIT && cycle_boundary_i && access_state_q != ACCESS_IDLE)
+  `MO_COVER(copy_waits_for_dba_c, swap_state_q == SWAP_REFRESH && dba_use[SLA][active_q])
+
+endmodule
