@@ -17,3 +17,8 @@ rtl/mo_config_tables.sv
 rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv
 rtl/mo_registers.sv
+rtl/mo_gate_builder.sv
+rtl/mo_burst_monitor_pkg.sv
+rtl/mo_burst_monitor_list.sv
+rtl/mo_burst_monitor_window.sv
+rtl/mo_burst_monitor.sv

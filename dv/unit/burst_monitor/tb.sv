@@ -1,0 +1,1058 @@
+// Unit test of mo_burst_monitor
+module tb_burst_monitor;
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+
+  localparam int unsigned NUM_LLIDS = MAX_LLIDS;
+  localparam int unsigned TB_LLIDS = 8;
+  localparam int unsigned LIST_DEPTH = EXP_DEPTH;
+  localparam int unsigned RX_LATENCY = PCS_RX_LATENCY_CYCLES;
+  localparam int unsigned NUM_SEEDS = 4;
+  localparam longint WATCHDOG_CYCLES = 4000000;
+  localparam longint unsigned SEEDS[NUM_SEEDS] = '{
+      64'h0123_4567_89AB_CDEF,
+      64'h5A5A_0F0F_C3C3_9696,
+      64'h1111_2222_3333_4444,
+      64'hDEAD_BEEF_0BAD_F00D
+  };
+  // The second start crosses the 2^32 TQ wrap and the third a 2^24 TQ boundary
+  localparam tq_t START_TQ[NUM_SEEDS] = '{
+      32'h0000_0400,
+      32'hFFFF_FB00,
+      32'h00FF_FD00,
+      32'h1234_5678
+  };
+
+  string name = "burst_monitor";
+
+  logic  clk = 1'b0;
+  logic  rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT ports
+  time_t                             now;
+  cfg_t                              cfg;
+  logic                              us_burst_start;
+  logic                              us_burst_end;
+  logic                              frame_valid;
+  rx_frame_t                         frame;
+  logic                              expect_valid;
+  logic                              expect_ready;
+  expect_t                           expect_entry;
+  exp_index_t                        expect_index;
+  logic                              cancel_valid;
+  cancel_t                           cancel;
+  logic              [NUM_LLIDS-1:0] active;
+  epoch_t            [NUM_LLIDS-1:0] epoch;
+  logic                              completion_valid;
+  logic                              completion_ready;
+  completion_t                       completion;
+  logic                              disc_result_valid;
+  discovery_result_t                 disc_result;
+  logic                              brx_reset;
+  logic                              stat_valid;
+  stat_event_t                       stat;
+  logic                              rogue_burst;
+  logic                              stale_burst;
+  logic                              missing_burst;
+  logic                              early_late_burst;
+  logic                              damaged_fixed;
+
+  mo_burst_monitor #(
+      .NUM_LLIDS(NUM_LLIDS)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .now_i              (now),
+      .cfg_i              (cfg),
+      .us_burst_start_i   (us_burst_start),
+      .us_burst_end_i     (us_burst_end),
+      .frame_valid_i      (frame_valid),
+      .frame_i            (frame),
+      .expect_valid_i     (expect_valid),
+      .expect_ready_o     (expect_ready),
+      .expect_i           (expect_entry),
+      .expect_index_o     (expect_index),
+      .cancel_valid_i     (cancel_valid),
+      .cancel_i           (cancel),
+      .active_i           (active),
+      .epoch_i            (epoch),
+      .completion_valid_o (completion_valid),
+      .completion_ready_i (completion_ready),
+      .completion_o       (completion),
+      .disc_result_valid_o(disc_result_valid),
+      .disc_result_o      (disc_result),
+      .brx_reset_o        (brx_reset),
+      .stat_valid_o       (stat_valid),
+      .stat_o             (stat),
+      .rogue_burst_o      (rogue_burst),
+      .stale_burst_o      (stale_burst),
+      .missing_burst_o    (missing_burst),
+      .early_late_burst_o (early_late_burst),
+      .damaged_fixed_o    (damaged_fixed)
+  );
+
+  function automatic void fail(string reason);
+    $display("FAIL %s: %s", name, reason);
+    $fatal(1, reason);
+  endfunction
+
+  // Random numbers, xorshift so every simulator draws the same sequence
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand32() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rand32() % 100 < percent;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Time base model: now is start_tq at the start cycle of each seed
+  longint cycle;
+  longint start_cycle;
+  tq_t    start_tq;
+
+  function automatic time_t time_at(longint at);
+    time_t value;
+    value.tq = start_tq + tq_t'((at - start_cycle) / 5);
+    value.phase = phase_t'((at - start_cycle) % 5);
+    return value;
+  endfunction
+
+  // Windows in cycles, as programmed
+  int tolerance;
+  int early_window;
+  int late_window;
+  int lead;
+
+  // The schedule
+  typedef enum int {
+    OUT_ON_TIME,
+    OUT_EARLY,
+    OUT_LATE,
+    OUT_MISSING
+  } outcome_e;
+
+  typedef struct {
+    grant_kind_e kind;
+    llid_t       llid;
+    epoch_t      epoch;
+    tag_t        tag;
+    longint      port_arrival;
+    int          length_tq;
+    longint      push_at;
+    bit          cancelled;
+    bit          drop;
+    outcome_e    outcome;
+    bit          pushed;
+    exp_index_t  index;
+  } entry_t;
+
+  typedef struct {
+    llid_t         llid;
+    bit            stat;
+    stat_counter_e counter;
+    bit            missing;
+    bit            early_late;
+    bit            stale;
+  } record_t;
+
+  typedef struct {
+    bit     collision;
+    bit     any_burst;
+    longint earliest;
+    longint latest;
+  } window_result_t;
+
+  typedef enum int {
+    MIX_GOOD,
+    MIX_BAD,
+    MIX_NONE,
+    MIX_GOOD_BAD,
+    MIX_BAD_GOOD
+  } mix_e;
+
+  // The schedule and what it must produce
+  entry_t         entries              [       $];
+  int             next_push;
+  bit             start_at             [longint];
+  bit             end_at               [longint];
+  bit             frame_good_at        [longint];
+  int             cancel_at            [longint];
+  int             epoch_change_at      [longint];
+  bit             brx_at               [longint];
+  bit             rogue_at             [longint];
+  bit             damaged_at           [longint];
+  completion_t    completions          [       $];
+  record_t        records              [       $];
+  window_result_t window_results       [       $];
+
+  // Generation state
+  longint         cursor;
+  longint         busy_until;
+  longint         last_burst_finish;
+  int unsigned    tight_percent;
+  mix_e           window_mix;
+  longint         last_event;
+  epoch_t         llid_epoch           [TB_LLIDS];
+  int             stale_credit         [TB_LLIDS];
+  longint         last_arrival         [TB_LLIDS];
+  longint         window_free_at;
+
+  // Runtime state
+  int             ready_base;
+  int             pushes;
+  int             retire_events;
+  bit             exact_ready;
+  bit             pushed_last;
+  int             stall_left;
+  int             pending_cancels      [       $];
+
+  // What the run covered
+  int             count_on_time;
+  int             count_early;
+  int             count_late;
+  int             count_missing;
+  int             count_rogue;
+  int             count_stale;
+  int             count_cancel_silent;
+  int             count_cancel_dropped;
+  int             count_windows;
+  int             count_collisions;
+  int             count_damaged;
+  int             count_completions;
+  int             count_brx;
+  int             count_resets;
+
+  function automatic void clear_schedule();
+    entries.delete();
+    start_at.delete();
+    end_at.delete();
+    frame_good_at.delete();
+    cancel_at.delete();
+    epoch_change_at.delete();
+    brx_at.delete();
+    rogue_at.delete();
+    damaged_at.delete();
+    completions.delete();
+    records.delete();
+    window_results.delete();
+    pending_cancels.delete();
+    next_push = 0;
+  endfunction
+
+  // A burst with its frame results, which arrive before the next burst starts
+  function automatic void add_burst(longint start, mix_e mix, output bit any_good,
+                                    output bit any_bad, output longint first_bad);
+    longint finish;
+    longint first;
+    longint second;
+    finish = start + rand_range(2, 8);
+    last_burst_finish = finish;
+    start_at[start] = 1'b1;
+    end_at[finish] = 1'b1;
+    first = start + rand_range(1, int'(finish - start) + 1);
+    second = first + rand_range(1, int'(finish + 3 - first));
+    any_good = mix inside {MIX_GOOD, MIX_GOOD_BAD, MIX_BAD_GOOD};
+    any_bad = mix inside {MIX_BAD, MIX_GOOD_BAD, MIX_BAD_GOOD};
+    first_bad = 0;
+    case (mix)
+      MIX_GOOD: frame_good_at[first] = 1'b1;
+      MIX_BAD: begin
+        frame_good_at[first] = 1'b0;
+        first_bad = first;
+      end
+      MIX_GOOD_BAD: begin
+        frame_good_at[first] = 1'b1;
+        frame_good_at[second] = 1'b0;
+        first_bad = second;
+      end
+      MIX_BAD_GOOD: begin
+        frame_good_at[first] = 1'b0;
+        frame_good_at[second] = 1'b1;
+        first_bad = first;
+      end
+      default:  ;
+    endcase
+    // Now and then the next burst starts in the cycle of this one's last frame
+    if (chance(tight_percent)) begin
+      busy_until = max2(
+          finish, mix inside {MIX_GOOD, MIX_BAD} ? first : (mix == MIX_NONE ? finish : second)) - 1;
+    end else begin
+      busy_until = finish + 6;
+    end
+    last_event = max2(last_event, finish + 6);
+  endfunction
+
+  function automatic mix_e random_mix();
+    int unsigned pick;
+    if (window_mix == MIX_GOOD) return MIX_GOOD;
+    pick = rand32() % 100;
+    if (pick < 50) return MIX_GOOD;
+    if (pick < 65) return MIX_BAD;
+    if (pick < 78) return MIX_NONE;
+    if (pick < 90) return MIX_GOOD_BAD;
+    return MIX_BAD_GOOD;
+  endfunction
+
+  function automatic void add_rogue(longint start);
+    bit any_good;
+    bit any_bad;
+    longint first_bad;
+    add_burst(start, random_mix(), any_good, any_bad, first_bad);
+    rogue_at[start+1] = 1'b1;
+    count_rogue++;
+  endfunction
+
+  function automatic int start_offset(outcome_e outcome);
+    case (outcome)
+      OUT_EARLY: begin
+        case (rand32() % 3)
+          0: return -early_window;
+          1: return -tolerance - 1;
+          default: return rand_range(-early_window, -tolerance - 1);
+        endcase
+      end
+      OUT_LATE: begin
+        case (rand32() % 3)
+          0: return tolerance + 1;
+          1: return late_window;
+          default: return rand_range(tolerance + 1, late_window);
+        endcase
+      end
+      default: begin
+        case (rand32() % 4)
+          0: return -tolerance;
+          1: return tolerance;
+          2: return 0;
+          default: return rand_range(-tolerance, tolerance);
+        endcase
+      end
+    endcase
+  endfunction
+
+  function automatic outcome_e random_outcome();
+    int unsigned pick;
+    pick = rand32() % 100;
+    if (pick < 35) return OUT_ON_TIME;
+    if (pick < 55) return OUT_EARLY;
+    if (pick < 75) return OUT_LATE;
+    return OUT_MISSING;
+  endfunction
+
+  // Entries leave in list order with these completions, statistics and events
+  function automatic void expect_entry_results(entry_t entry);
+    completion_t done;
+    record_t record;
+    bit stale;
+    done.kind = entry.kind;
+    done.llid = entry.llid;
+    done.epoch = entry.epoch;
+    done.tag = entry.tag;
+    record = '{
+        llid: entry.llid,
+        stat: 1'b0,
+        counter: STAT_BURSTS_OK,
+        missing: 1'b0,
+        early_late: 1'b0,
+        stale: 1'b0
+    };
+    stale = entry.epoch != llid_epoch[entry.llid];
+    if (entry.cancelled) begin
+      if (entry.drop) begin
+        done.result = BURST_DROPPED;
+        completions.push_back(done);
+        count_cancel_dropped++;
+      end else begin
+        count_cancel_silent++;
+      end
+      return;
+    end
+    brx_at[entry.port_arrival-lead] = 1'b1;
+    if (stale) begin
+      if (entry.outcome != OUT_MISSING) begin
+        record.stale = 1'b1;
+        records.push_back(record);
+        count_stale++;
+      end
+      return;
+    end
+    case (entry.outcome)
+      OUT_ON_TIME: begin
+        done.result = BURST_ON_TIME;
+        count_on_time++;
+      end
+      OUT_EARLY: begin
+        done.result = BURST_EARLY;
+        count_early++;
+      end
+      OUT_LATE: begin
+        done.result = BURST_LATE;
+        count_late++;
+      end
+      default: begin
+        done.result = BURST_MISSING;
+        count_missing++;
+      end
+    endcase
+    completions.push_back(done);
+    record.stat = 1'b1;
+    record.counter = (entry.outcome == OUT_ON_TIME) ? STAT_BURSTS_OK : STAT_BURSTS_BAD;
+    record.missing = entry.outcome == OUT_MISSING;
+    record.early_late = entry.outcome inside {OUT_EARLY, OUT_LATE};
+    records.push_back(record);
+  endfunction
+
+  function automatic void schedule_cancel(int position);
+    entry_t entry;
+    longint at;
+    entry = entries[position];
+    at = rand_range(int'(entry.push_at) + 6, int'(entry.port_arrival) - lead - 14);
+    while (cancel_at.exists(at)) at++;
+    cancel_at[at] = position;
+  endfunction
+
+  function automatic void set_push_time(ref entry_t entry, input longint earliest);
+    longint latest;
+    latest = entry.port_arrival - max2(lead, early_window) - 40;
+    entry.push_at = entry.port_arrival - max2(lead, early_window) - rand_range(60, 400);
+    if (entries.size() != 0) entry.push_at = max2(entry.push_at, entries[$].push_at + 2);
+    entry.push_at = max2(entry.push_at, earliest);
+    if (entry.push_at > latest) fail("schedule too dense for its pushes");
+  endfunction
+
+  function automatic entry_t new_entry(grant_kind_e kind, longint port_arrival);
+    entry_t entry;
+    entry.kind  = kind;
+    entry.llid  = llid_t'(rand_range(0, TB_LLIDS - 1));
+    entry.epoch = llid_epoch[entry.llid];
+    if (stale_credit[entry.llid] > 0) begin
+      stale_credit[entry.llid]--;
+      // A grant issued before the deregistration
+      if (chance(70)) entry.epoch = entry.epoch - 1'b1;
+    end
+    entry.tag = tag_t'(rand32());
+    entry.port_arrival = port_arrival;
+    entry.length_tq = 0;
+    entry.cancelled = 1'b0;
+    entry.drop = 1'b0;
+    entry.outcome = OUT_MISSING;
+    entry.pushed = 1'b0;
+    last_arrival[entry.llid] = port_arrival;
+    return entry;
+  endfunction
+
+  function automatic grant_kind_e random_kind();
+    case (rand32() % 4)
+      0: return GRANT_DYNAMIC;
+      1: return GRANT_POLL;
+      2: return GRANT_FIXED;
+      default: return GRANT_REG_ACK;
+    endcase
+  endfunction
+
+  // An entry outside discovery windows, maybe with rogue bursts at its edges
+  function automatic void add_normal(longint earliest_push);
+    entry_t entry;
+    bit has_burst;
+    longint burst_start;
+    bit any_good;
+    bit any_bad;
+    longint first_bad;
+    entry =
+        new_entry(random_kind(), max2(cursor, busy_until + 1) + early_window + rand_range(0, 30));
+    entry.cancelled = chance(10);
+    entry.drop = chance(50);
+    if (!entry.cancelled) entry.outcome = random_outcome();
+    has_burst = 1'b0;
+    if (!entry.cancelled && entry.outcome != OUT_MISSING) begin
+      has_burst   = 1'b1;
+      burst_start = entry.port_arrival + start_offset(entry.outcome);
+    end else if (entry.cancelled && chance(50)) begin
+      // Nothing is expected any more, so the burst is rogue
+      has_burst   = 1'b1;
+      burst_start = entry.port_arrival + rand_range(-early_window, late_window);
+    end
+
+    if (chance(15)) begin
+      longint rogue_start;
+      rogue_start = entry.port_arrival - early_window - 1 - rand_range(0, 2);
+      if (rogue_start > busy_until && (!has_burst || rogue_start + 14 < burst_start)) begin
+        add_rogue(rogue_start);
+      end
+    end
+    if (has_burst) begin
+      add_burst(burst_start, random_mix(), any_good, any_bad, first_bad);
+      if (entry.cancelled) begin
+        rogue_at[burst_start+1] = 1'b1;
+        count_rogue++;
+      end
+    end
+    if (chance(15)) begin
+      longint rogue_start;
+      rogue_start = entry.port_arrival + late_window + 1 + rand_range(0, 2);
+      if (rogue_start > busy_until) add_rogue(rogue_start);
+    end
+
+    set_push_time(entry, earliest_push);
+    entries.push_back(entry);
+    if (entry.cancelled) schedule_cancel(entries.size() - 1);
+    expect_entry_results(entry);
+    cursor = max2(entry.port_arrival + late_window + 1, busy_until + 1) + rand_range(8, 80);
+    last_event = max2(last_event, entry.port_arrival + late_window + 2);
+  endfunction
+
+  // A discovery window with fixed entries and discovery bursts inside it
+  function automatic void add_window(longint earliest_push);
+    entry_t window;
+    longint open_at;
+    longint close_at;
+    longint inner;
+    bit collision;
+    bit any_burst;
+    bit any_good;
+    bit any_bad;
+    longint first_bad;
+    longint last_finish;
+    int window_position;
+    bit quiet;
+
+    // Clean windows have good frames only and bursts packed tight, quiet ones
+    // only reserved bursts
+    quiet = chance(25);
+    if (chance(40)) begin
+      window_mix = MIX_GOOD;
+      tight_percent = 60;
+    end
+    // Registration asks for the next window only once the last one has closed
+    open_at = max2(max2(cursor, busy_until + 2), window_free_at + max2(lead, early_window) + 420) +
+        rand_range(0, 10);
+    window = new_entry(GRANT_DISCOVERY, open_at);
+    window.llid = llid_t'(rand32());
+    window.epoch = epoch_t'(rand32());
+    window.length_tq = rand_range(60, 140);
+    window.cancelled = chance(15);
+    window.drop = chance(50);
+    close_at = open_at + 5 * window.length_tq;
+    set_push_time(window, max2(earliest_push, window_free_at + 2));
+    entries.push_back(window);
+    window_position = entries.size() - 1;
+    if (window.cancelled) schedule_cancel(window_position);
+    else brx_at[open_at-lead] = 1'b1;
+    count_windows++;
+
+    collision   = 1'b0;
+    any_burst   = 1'b0;
+    last_finish = open_at;
+
+    // Just before the window opens nothing is expected
+    if (!quiet && chance(30) && open_at - 1 > busy_until) begin
+      add_rogue(open_at - 1);
+    end else if (!quiet && chance(40) && open_at > busy_until) begin
+      add_burst(open_at, random_mix(), any_good, any_bad, first_bad);
+      if (window.cancelled) begin
+        rogue_at[open_at+1] = 1'b1;
+        count_rogue++;
+      end else begin
+        any_burst = 1'b1;
+        collision |= any_bad || !any_good;
+      end
+      last_finish = last_burst_finish;
+    end
+
+    inner = max2(open_at, busy_until + 1);
+    forever begin
+      if (chance(50)) begin
+        entry_t fixed;
+        longint burst_start;
+        bit has_burst;
+        fixed =
+            new_entry(GRANT_FIXED, max2(inner, busy_until + 1) + early_window + rand_range(0, 20));
+        if (fixed.port_arrival + late_window + 40 >= close_at) break;
+        fixed.cancelled = chance(10);
+        fixed.drop = chance(50);
+        if (!fixed.cancelled) fixed.outcome = random_outcome();
+        has_burst = 1'b0;
+        if (!fixed.cancelled && fixed.outcome != OUT_MISSING) begin
+          has_burst   = 1'b1;
+          burst_start = fixed.port_arrival + start_offset(fixed.outcome);
+        end else if (fixed.cancelled && chance(50)) begin
+          has_burst   = 1'b1;
+          burst_start = fixed.port_arrival + rand_range(-early_window, late_window);
+        end
+        if (has_burst) begin
+          add_burst(burst_start, random_mix(), any_good, any_bad, first_bad);
+          last_finish = last_burst_finish;
+          if (fixed.cancelled && window.cancelled) begin
+            rogue_at[burst_start+1] = 1'b1;
+            count_rogue++;
+          end else if (fixed.cancelled) begin
+            any_burst = 1'b1;
+            collision |= any_bad || !any_good;
+          end else if (!window.cancelled) begin
+            // A reserved burst inside the window: a bad frame damages it
+            collision |= any_bad || !any_good;
+            if (any_bad) begin
+              damaged_at[first_bad+1] = 1'b1;
+              count_damaged++;
+            end
+          end
+        end
+        set_push_time(fixed, earliest_push);
+        entries.push_back(fixed);
+        if (fixed.cancelled) schedule_cancel(entries.size() - 1);
+        expect_entry_results(fixed);
+        inner = max2(fixed.port_arrival + late_window + 1, busy_until + 1) + rand_range(2, 30);
+      end else if (inner + early_window + late_window + 60 >= close_at) begin
+        break;
+      end else if (!quiet) begin
+        longint burst_start;
+        burst_start = max2(inner, busy_until + 1) + (chance(50) ? 0 : rand_range(0, 15));
+        if (burst_start + 20 >= close_at) break;
+        add_burst(burst_start, random_mix(), any_good, any_bad, first_bad);
+        last_finish = last_burst_finish;
+        if (window.cancelled) begin
+          rogue_at[burst_start+1] = 1'b1;
+          count_rogue++;
+        end else begin
+          any_burst = 1'b1;
+          collision |= any_bad || !any_good;
+        end
+        inner = busy_until + rand_range(1, 30);
+      end
+    end
+
+    // Bursts on the closing edge
+    if (!quiet && chance(30) && close_at - 1 > busy_until) begin
+      add_burst(close_at - 1, random_mix(), any_good, any_bad, first_bad);
+      last_finish = last_burst_finish;
+      if (window.cancelled) begin
+        rogue_at[close_at] = 1'b1;
+        count_rogue++;
+      end else begin
+        any_burst = 1'b1;
+        collision |= any_bad || !any_good;
+      end
+    end else if (chance(30) && close_at > busy_until) begin
+      add_rogue(close_at);
+    end
+
+    if (window.cancelled) begin
+      window_results.push_back('{collision: 1'b0, any_burst: 1'b0, earliest: window.push_at,
+                               latest: open_at});
+      window_free_at = open_at;
+    end else begin
+      // The result waits for the frames of a burst still open at the close
+      window_results.push_back('{collision: collision, any_burst: any_burst,
+                               earliest: close_at + 1,
+                               latest: max2(close_at, last_finish + 3 + 9) + 3});
+      if (collision) count_collisions++;
+      window_free_at = window_results[$].latest;
+    end
+    cursor = max2(close_at, busy_until + 1) + rand_range(10, 60);
+    last_event = max2(last_event, close_at + 40);
+    window_mix = MIX_BAD;
+    tight_percent = 20;
+  endfunction
+
+  // Deregistration of an LLID with no entry near the change
+  function automatic void maybe_change_epoch();
+    int llid;
+    if (!chance(10)) return;
+    llid = rand_range(0, TB_LLIDS - 1);
+    for (int i = 0; i < int'(TB_LLIDS); i++) begin
+      // Entries still waiting to retire are far enough behind
+      if (last_arrival[llid] + late_window + 400 < cursor) begin
+        epoch_change_at[cursor] = llid;
+        llid_epoch[llid] = llid_epoch[llid] + 1'b1;
+        stale_credit[llid] = 3;
+        cursor++;
+        return;
+      end
+      llid = (llid + 1) % TB_LLIDS;
+    end
+  endfunction
+
+  function automatic void generate_segment(int count, longint first_push);
+    int first;
+    first  = entries.size();
+    cursor = max2(cycle + 700, busy_until + 1);
+    for (int i = 0; i < count; i++) begin
+      maybe_change_epoch();
+      if (chance(6)) add_window(first_push);
+      else add_normal(first_push);
+    end
+    // The first push waits from the first possible cycle
+    entries[first].push_at = first_push;
+  endfunction
+
+  // 520 entries pushed as fast as the list takes them, all missing
+  function automatic void generate_full_list(longint first_push);
+    cursor = max2(cycle + 1400, busy_until + 1);
+    for (int i = 0; i < int'(LIST_DEPTH) + 8; i++) begin
+      entry_t entry;
+      entry = new_entry(random_kind(), cursor);
+      entry.epoch = llid_epoch[entry.llid];
+      entry.push_at = first_push;
+      entries.push_back(entry);
+      expect_entry_results(entry);
+      cursor += early_window + late_window + rand_range(3, 12);
+    end
+    last_event = cursor + late_window + 2;
+  endfunction
+
+  // Per-cycle driving and checking, in one process
+  always @(negedge clk) begin
+    drive_inputs();
+    #1;
+    if (!rst_n) begin
+      check_quiet();
+    end else begin
+      check_outputs();
+    end
+  end
+
+  function automatic void drive_inputs();
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+    now = time_at(cycle);
+
+    us_burst_start = start_at.exists(cycle);
+    us_burst_end = end_at.exists(cycle);
+    frame_valid = frame_good_at.exists(cycle);
+    frame.good = frame_valid ? frame_good_at[cycle] : 1'(rand32());
+    frame.mpcpdu = 1'(rand32());
+
+    if (epoch_change_at.exists(cycle)) begin
+      epoch[epoch_change_at[cycle]] = epoch[epoch_change_at[cycle]] + 1'b1;
+    end
+
+    // Cancels go out once the entry has its index
+    if (cancel_at.exists(cycle)) pending_cancels.push_back(cancel_at[cycle]);
+    cancel_valid = 1'b0;
+    cancel.index = exp_index_t'(rand32());
+    cancel.drop  = 1'(rand32());
+    if (pending_cancels.size() != 0 && entries[pending_cancels[0]].pushed) begin
+      entry_t entry;
+      entry = entries[pending_cancels.pop_front()];
+      if (cycle > entry.port_arrival - lead - 4) fail("cancel driven too late");
+      cancel_valid = 1'b1;
+      cancel.index = entry.index;
+      cancel.drop  = entry.drop;
+    end
+
+    expect_valid = rst_n && next_push < entries.size() && entries[next_push].push_at <= cycle;
+    expect_entry = '0;
+    if (expect_valid) begin
+      entry_t entry;
+      entry = entries[next_push];
+      expect_entry.kind = entry.kind;
+      expect_entry.llid = entry.llid;
+      expect_entry.epoch = entry.epoch;
+      expect_entry.tag = entry.tag;
+      // The burst start is seen at the port the receive latency after A
+      expect_entry.arrival = time_at(entry.port_arrival - RX_LATENCY);
+      expect_entry.length_tq = 16'(entry.length_tq);
+    end
+
+    // Completion backpressure, with long stalls now and then
+    if (stall_left > 0) begin
+      stall_left--;
+      completion_ready = 1'b0;
+    end else if (chance(1)) begin
+      stall_left = rand_range(20, 120);
+      completion_ready = 1'b0;
+    end else begin
+      completion_ready = chance(70);
+    end
+  endfunction
+
+  function automatic void check_quiet();
+    if (brx_reset || rogue_burst || completion_valid || stat_valid || disc_result_valid ||
+        stale_burst || missing_burst || early_late_burst || damaged_fixed || expect_ready) begin
+      fail($sformatf("cycle %0d: output active in reset", cycle));
+    end
+    pushed_last = 1'b0;
+  endfunction
+
+  function automatic void check_outputs();
+    bit expected;
+
+    // Receiver reset strobe, exact to the cycle
+    expected = brx_at.exists(cycle);
+    if (brx_reset !== expected) begin
+      fail($sformatf("cycle %0d: brx_reset_o %b, expected %b", cycle, brx_reset, expected));
+    end
+    if (expected) begin
+      brx_at.delete(cycle);
+      count_brx++;
+    end
+
+    // Rogue one cycle after the start
+    expected = rogue_at.exists(cycle);
+    if (rogue_burst !== expected) begin
+      fail($sformatf("cycle %0d: rogue_burst_o %b, expected %b", cycle, rogue_burst, expected));
+    end
+    rogue_at.delete(cycle);
+
+    expected = damaged_at.exists(cycle);
+    if (damaged_fixed !== expected) begin
+      fail($sformatf("cycle %0d: damaged_fixed_o %b, expected %b", cycle, damaged_fixed, expected));
+    end
+    damaged_at.delete(cycle);
+
+    // Completions in list order
+    if (completion_valid && completion_ready) begin
+      if (completions.size() == 0) fail($sformatf("cycle %0d: unexpected completion", cycle));
+      if (completion !== completions[0]) begin
+        fail($sformatf("cycle %0d: completion %p, expected %p", cycle, completion, completions[0]));
+      end
+      void'(completions.pop_front());
+      count_completions++;
+    end
+
+    // Statistics and events at retirement, in list order
+    if (stat_valid || stale_burst || missing_burst || early_late_burst) begin
+      record_t record;
+      if (records.size() == 0) fail($sformatf("cycle %0d: unexpected retirement event", cycle));
+      record = records.pop_front();
+      if (stat_valid !== record.stat || stale_burst !== record.stale ||
+          missing_burst !== record.missing || early_late_burst !== record.early_late) begin
+        fail($sformatf(
+             "cycle %0d: events stat %b stale %b missing %b early_late %b, expected %p",
+             cycle,
+             stat_valid,
+             stale_burst,
+             missing_burst,
+             early_late_burst,
+             record
+             ));
+      end
+      if (record.stat && (stat.llid !== record.llid || stat.counter !== record.counter ||
+                          stat.amount !== 16'd1)) begin
+        fail($sformatf("cycle %0d: stat %p, expected %p", cycle, stat, record));
+      end
+      retire_events++;
+    end
+
+    // Discovery window results
+    if (disc_result_valid) begin
+      window_result_t result;
+      if (window_results.size() == 0) fail($sformatf("cycle %0d: unexpected disc_result", cycle));
+      result = window_results.pop_front();
+      if (disc_result.collision !== result.collision ||
+          disc_result.any_burst !== result.any_burst) begin
+        fail($sformatf("cycle %0d: disc_result %p, expected %p", cycle, disc_result, result));
+      end
+      if (cycle < result.earliest || cycle > result.latest) begin
+        fail($sformatf(
+             "cycle %0d: disc_result outside %0d..%0d", cycle, result.earliest, result.latest));
+      end
+    end
+    if (window_results.size() != 0 && cycle > window_results[0].latest) begin
+      fail($sformatf("cycle %0d: disc_result missing", cycle));
+    end
+
+    // Pushes
+    if (exact_ready) begin
+      expected = !pushed_last && pushes - retire_events - ready_base != int'(LIST_DEPTH);
+      if (expect_ready !== expected) begin
+        fail($sformatf(
+             "cycle %0d: expect_ready_o %b with %0d entries",
+             cycle,
+             expect_ready,
+             pushes - retire_events - ready_base
+             ));
+      end
+    end
+    pushed_last = 1'b0;
+    if (expect_valid && expect_ready) begin
+      entry_t entry;
+      entry = entries[next_push];
+      if (expect_index !== exp_index_t'(pushes)) begin
+        fail(
+            $sformatf(
+            "cycle %0d: expect_index_o %0d, expected %0d", cycle, expect_index, exp_index_t'(pushes)
+            ));
+      end
+      if (cycle > entry.port_arrival - max2(lead, early_window) - 20) begin
+        fail($sformatf("cycle %0d: entry pushed too late", cycle));
+      end
+      entries[next_push].pushed = 1'b1;
+      entries[next_push].index  = expect_index;
+      next_push++;
+      pushes++;
+      pushed_last = 1'b1;
+    end
+  endfunction
+
+  task automatic wait_done(longint limit);
+    while (next_push < entries.size() || cycle < last_event || completions.size() != 0 ||
+           records.size() != 0 || window_results.size() != 0 || brx_at.size() != 0) begin
+      @(posedge clk);
+      if (cycle > limit) begin
+        fail($sformatf(
+             "segment did not finish: %0d pushes left, %0d completions, %0d events",
+             entries.size() - next_push,
+             completions.size(),
+             records.size()
+             ));
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Reset is applied and released away from the clock edges
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    clear_schedule();
+    pushes = 0;
+    retire_events = 0;
+    busy_until = cycle + 2;
+    window_free_at = cycle;
+    // Epoch changes not yet applied are gone with the schedule
+    for (int l = 0; l < int'(TB_LLIDS); l++) begin
+      llid_epoch[l]   = epoch[l];
+      stale_credit[l] = 0;
+    end
+    repeat (cycles) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    count_resets++;
+  endtask
+
+  // Fields the monitor does not use hold random values
+  function automatic cfg_t random_cfg();
+    logic [$bits(cfg_t)-1:0] bits;
+    for (int i = 0; i < $bits(cfg_t); i++) bits[i] = 1'(rand32());
+    return cfg_t'(bits);
+  endfunction
+
+  task automatic run_seed(int seed_index);
+    rng_state = SEEDS[seed_index];
+    // Time is loaded while the block is in reset
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    start_cycle = cycle + 1;
+    start_tq = START_TQ[seed_index];
+    case (seed_index)
+      0: begin
+        tolerance = 2;
+        early_window = 12;
+        late_window = 15;
+        lead = 8;
+      end
+      1: begin
+        // The strobe comes before the early window opens
+        tolerance = 4;
+        early_window = 20;
+        late_window = 10;
+        lead = 25;
+      end
+      2: begin
+        // No tolerance, and early bursts before the strobe
+        tolerance = 0;
+        early_window = 6;
+        late_window = 24;
+        lead = 3;
+      end
+      default: begin
+        tolerance = rand_range(0, 6);
+        early_window = tolerance + rand_range(1, 20);
+        late_window = tolerance + rand_range(1, 20);
+        lead = rand_range(1, 30);
+      end
+    endcase
+    cfg = random_cfg();
+    cfg.on_time_tol_cycles = 16'(tolerance);
+    cfg.early_window_cycles = 16'(early_window);
+    cfg.late_window_cycles = 16'(late_window);
+    cfg.brx_lead_cycles = 16'(lead);
+    for (int l = 0; l < int'(NUM_LLIDS); l++) epoch[l] = epoch_t'(rand32());
+    active = {8{rand32()}};
+    for (int l = 0; l < int'(TB_LLIDS); l++) begin
+      llid_epoch[l]   = epoch[l];
+      stale_credit[l] = 0;
+      last_arrival[l] = 0;
+    end
+    stall_left  = 0;
+    exact_ready = 1'b0;
+    apply_reset(5);
+
+    // Mixed traffic
+    generate_segment(180, cycle + 1);
+    wait_done(cycle + 200000);
+
+    // The list fills up, ready drops and comes back as entries retire
+    ready_base  = pushes - retire_events;
+    exact_ready = 1'b1;
+    generate_full_list(cycle + 2);
+    wait_done(cycle + 200000);
+    exact_ready = 1'b0;
+
+    // Reset in mid-traffic, and a push waiting in the first cycle after it
+    generate_segment(60, cycle + 1);
+    repeat (rand_range(1500, 3000)) @(posedge clk);
+    apply_reset(rand_range(1, 6));
+    generate_segment(120, cycle + 1);
+    wait_done(cycle + 200000);
+    $display("seed %0d: tolerance %0d early %0d late %0d lead %0d done at cycle %0d", seed_index,
+             tolerance, early_window, late_window, lead, cycle);
+  endtask
+
+  initial begin
+    cycle = 0;
+    start_cycle = 0;
+    start_tq = START_TQ[0];
+    now = time_at(0);
+    cfg = '0;
+    us_burst_start = 1'b0;
+    us_burst_end = 1'b0;
+    frame_valid = 1'b0;
+    frame = '0;
+    expect_valid = 1'b0;
+    expect_entry = '0;
+    cancel_valid = 1'b0;
+    cancel = '0;
+    completion_ready = 1'b0;
+    busy_until = 0;
+    last_event = 0;
+    window_free_at = 0;
+    window_mix = MIX_BAD;
+    tight_percent = 20;
+    clear_schedule();
+    for (int s = 0; s < int'(NUM_SEEDS); s++) run_seed(s);
+    $display("on time %0d, early %0d, late %0d, missing %0d, rogue %0d, stale %0d", count_on_time,
+             count_early, count_late, count_missing, count_rogue, count_stale);
+    $display("cancelled %0d silent, %0d dropped, windows %0d, collisions %0d, damaged %0d",
+             count_cancel_silent, count_cancel_dropped, count_windows, count_collisions,
+             count_damaged);
+    $display("completions %0d, strobes %0d, resets %0d", count_completions, count_brx,
+             count_resets);
+    if (count_on_time == 0 || count_early == 0 || count_late == 0 || count_missing == 0 ||
+        count_rogue == 0 || count_stale == 0 || count_cancel_silent == 0 ||
+        count_cancel_dropped == 0 || count_windows == 0 || count_collisions == 0 ||
+        count_damaged == 0 || count_resets < int'(NUM_SEEDS)) begin
+      fail("a case was never exercised");
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
++incdir+rtl/pkg
+rtl/pkg/mo_pkg.sv
+rtl/pkg/mo_mpcp_pkg.sv
+rtl/pkg/mo_reg_pkg.sv
+rtl/lib/mo_fifo.sv
+rtl/mo_gate_builder.sv

@@ -1,0 +1,1243 @@
+// Unit test of mo_gate_builder, with the TDMA and OFDMA builds run side by side
+module tb_gate_builder;
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+  import mo_mpcp_pkg::*;
+
+  localparam int unsigned NUM_LLIDS = MAX_LLIDS;
+  localparam int unsigned VARIANTS = 2;
+  localparam int unsigned FRAME_BEATS = 15;
+  localparam int unsigned FRAME_BODY = 4 * FRAME_BEATS;
+  localparam int unsigned URGENCY_TQ = 64;
+  localparam int unsigned LATENCY_BUDGET = 8;
+  localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam longint WATCHDOG_CYCLES = 1000000;
+  localparam longint unsigned SEEDS[3] = '{
+      64'h1234_5678_9ABC_DEF1,
+      64'h0F0F_1E1E_2D2D_3C3C,
+      64'h7777_0000_5555_AAAA
+  };
+  localparam tq_t START_TQ[3] = '{32'h0000_1000, 32'hFFFF_F400, 32'h00FF_FC00};
+
+  string name = "gate_builder";
+
+  logic  clk = 1'b0;
+  logic  rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Stimulus
+  time_t                          now;
+  cfg_t                           cfg;
+  logic                           gate_valid;
+  gate_desc_t                     gate;
+  logic                           register_valid;
+  register_desc_t                 register_desc;
+  logic           [         15:0] random_range;
+  logic           [NUM_LLIDS-1:0] active;
+  epoch_t         [NUM_LLIDS-1:0] epoch;
+  logic                           move_ready;
+  logic                           ctl_ready;
+
+  // LLID state and random range as the sequence sets them, applied at the next negedge
+  logic           [NUM_LLIDS-1:0] active_next;
+  epoch_t         [NUM_LLIDS-1:0] epoch_next;
+  logic           [         15:0] random_range_next;
+
+  // Outputs, one element per build
+  logic           [ VARIANTS-1:0] gate_ready;
+  logic           [ VARIANTS-1:0] register_ready;
+  logic           [ VARIANTS-1:0] register_sent;
+  logic           [ VARIANTS-1:0] move_valid;
+  logic           [ VARIANTS-1:0] cancel_valid;
+  logic           [ VARIANTS-1:0] ctl_valid;
+  logic           [ VARIANTS-1:0] ctl_sof;
+  logic           [ VARIANTS-1:0] ctl_eof;
+  logic           [ VARIANTS-1:0] ctl_wait_fill;
+  logic           [ VARIANTS-1:0] stat_valid;
+  logic           [ VARIANTS-1:0] gate_move;
+  logic           [ VARIANTS-1:0] fixed_gate_drop;
+  gate_desc_t                     move              [VARIANTS];
+  cancel_t                        cancel            [VARIANTS];
+  logic           [         31:0] ctl_data          [VARIANTS];
+  wire_llid_t                     ctl_llid          [VARIANTS];
+  tq_t                            ctl_wait_target   [VARIANTS];
+  stat_event_t                    stat              [VARIANTS];
+
+  for (genvar v = 0; v < VARIANTS; v++) begin : g_dut
+    mo_gate_builder #(
+        .NUM_LLIDS(NUM_LLIDS),
+        .VARIANT  (variant_e'(v))
+    ) u_dut (
+        .clk_i              (clk),
+        .rst_ni             (rst_n),
+        .now_i              (now),
+        .cfg_i              (cfg),
+        .gate_valid_i       (gate_valid),
+        .gate_ready_o       (gate_ready[v]),
+        .gate_i             (gate),
+        .register_valid_i   (register_valid),
+        .register_ready_o   (register_ready[v]),
+        .register_i         (register_desc),
+        .register_sent_o    (register_sent[v]),
+        .disc_random_range_i(random_range),
+        .active_i           (active),
+        .epoch_i            (epoch),
+        .move_valid_o       (move_valid[v]),
+        .move_ready_i       (move_ready),
+        .move_o             (move[v]),
+        .cancel_valid_o     (cancel_valid[v]),
+        .cancel_o           (cancel[v]),
+        .ctl_valid_o        (ctl_valid[v]),
+        .ctl_ready_i        (ctl_ready),
+        .ctl_data_o         (ctl_data[v]),
+        .ctl_sof_o          (ctl_sof[v]),
+        .ctl_eof_o          (ctl_eof[v]),
+        .ctl_llid_o         (ctl_llid[v]),
+        .ctl_wait_fill_o    (ctl_wait_fill[v]),
+        .ctl_wait_target_o  (ctl_wait_target[v]),
+        .stat_valid_o       (stat_valid[v]),
+        .stat_o             (stat[v]),
+        .gate_move_o        (gate_move[v]),
+        .fixed_gate_drop_o  (fixed_gate_drop[v])
+    );
+  end
+
+  // Failure reporting
+  function automatic void fail(string reason);
+    dump_model();
+    $display("FAIL %s: %s", name, reason);
+    $fatal(1, reason);
+  endfunction
+
+  // Random numbers, xorshift so every simulator draws the same sequence
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + rand32() % (high - low + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rand32() % 100 < percent;
+  endfunction
+
+  // Time base model
+  longint cycle;
+  longint start_cycle;
+  tq_t    start_tq;
+
+  // now is start_tq at the start cycle of each seed
+  function automatic time_t time_at(longint at);
+    time_t value;
+    value.tq = start_tq + tq_t'((at - start_cycle) / CYCLES_PER_TQ);
+    value.phase = phase_t'((at - start_cycle) % CYCLES_PER_TQ);
+    return value;
+  endfunction
+
+  function automatic tq_t ceil_tq(time_t value);
+    return value.tq + tq_t'(value.phase != 0);
+  endfunction
+
+  // signed difference a - b in TQ
+  function automatic int tq_diff(tq_t a, tq_t b);
+    return int'(a - b);
+  endfunction
+
+  // Items: one descriptor each, as the testbench expects it to be handled
+  typedef enum int {
+    Q_IMMEDIATE = 0,
+    Q_TIMED     = 1,
+    Q_SMALL     = 2,
+    Q_REGISTER  = 3
+  } queue_e;
+
+  typedef struct {
+    int             id;
+    bit             is_register;
+    gate_desc_t     desc;
+    register_desc_t register_desc;
+    longint         visible;
+    time_t          release_time;
+    logic [15:0]    random_range;
+  } item_t;
+
+  item_t queue_immediate[$];
+  item_t queue_timed[$];
+  item_t queue_small[$];
+  item_t queue_register[$];
+  item_t pending_gates[$];
+  item_t pending_registers[$];
+  int    next_id;
+  int    next_start;
+  int    next_index;
+  int    live_llids[int];
+  bit    discovery_live;
+
+  // Logs of what happened to each item, in order
+  int sent_ids[$];
+  int dropped_ids[$];
+  int moved_ids[$];
+  int gate_frames;
+  int register_frames;
+  int moves_seen;
+  int drops_seen;
+  int fixed_drops_seen;
+
+  function automatic queue_e queue_of(item_t item);
+    if (item.is_register) return Q_REGISTER;
+    case (item.desc.kind)
+      GRANT_DYNAMIC: return Q_IMMEDIATE;
+      GRANT_FIXED:   return Q_TIMED;
+      default:       return Q_SMALL;
+    endcase
+  endfunction
+
+  function automatic int queue_size(queue_e queue);
+    case (queue)
+      Q_IMMEDIATE: return queue_immediate.size();
+      Q_TIMED:     return queue_timed.size();
+      Q_SMALL:     return queue_small.size();
+      default:     return queue_register.size();
+    endcase
+  endfunction
+
+  function automatic item_t queue_head(queue_e queue);
+    case (queue)
+      Q_IMMEDIATE: return queue_immediate[0];
+      Q_TIMED:     return queue_timed[0];
+      Q_SMALL:     return queue_small[0];
+      default:     return queue_register[0];
+    endcase
+  endfunction
+
+  function automatic void queue_pop(queue_e queue);
+    case (queue)
+      Q_IMMEDIATE: void'(queue_immediate.pop_front());
+      Q_TIMED:     void'(queue_timed.pop_front());
+      Q_SMALL:     void'(queue_small.pop_front());
+      default:     void'(queue_register.pop_front());
+    endcase
+  endfunction
+
+  function automatic void queue_push(item_t item);
+    case (queue_of(
+        item
+    ))
+      Q_IMMEDIATE: queue_immediate.push_back(item);
+      Q_TIMED:     queue_timed.push_back(item);
+      Q_SMALL:     queue_small.push_back(item);
+      default:     queue_register.push_back(item);
+    endcase
+  endfunction
+
+  function automatic int queue_capacity(queue_e queue);
+    case (queue)
+      Q_IMMEDIATE: return 8;
+      Q_TIMED:     return 8;
+      Q_SMALL:     return 4;
+      default:     return 2;
+    endcase
+  endfunction
+
+  function automatic void clear_model();
+    queue_immediate.delete();
+    queue_timed.delete();
+    queue_small.delete();
+    queue_register.delete();
+    pending_gates.delete();
+    pending_registers.delete();
+    live_llids.delete();
+    discovery_live = 1'b0;
+  endfunction
+
+  function automatic void dump_item(string label, item_t item);
+    $display("  %s: id %0d kind %0d llid %0d index %0d latest %0d now %0d.%0d moved %b visible %0d",
+             label, item.id, item.desc.kind, item.desc.llid, item.desc.expect_index, tq_diff(
+             item.desc.latest_egress_tq, now.tq), now.tq, now.phase, item.desc.moved, item.visible);
+  endfunction
+
+  function automatic void dump_model();
+    foreach (queue_immediate[i]) dump_item("immediate", queue_immediate[i]);
+    foreach (queue_timed[i]) dump_item("timed", queue_timed[i]);
+    foreach (queue_small[i]) dump_item("small", queue_small[i]);
+  endfunction
+
+  // Selection rules
+  function automatic bit movable(gate_desc_t desc);
+    return !desc.moved && desc.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_REG_ACK};
+  endfunction
+
+  // Discovery GATEs carry no LLID, REGISTER_ACK grants go to registering LLIDs
+  function automatic bit is_stale(gate_desc_t desc);
+    if (desc.kind == GRANT_DISCOVERY) return 1'b0;
+    if (epoch[desc.llid] != desc.epoch) return 1'b1;
+    return desc.kind != GRANT_REG_ACK && !active[desc.llid];
+  endfunction
+
+  // Chosen in cycle n, a frame is offered in cycle n + 1 at the earliest, and
+  // the mux can take it at the next phase-0 cycle from there
+  function automatic bit is_late(gate_desc_t desc, longint at);
+    return tq_diff(ceil_tq(time_at(at + 1)), desc.latest_egress_tq) > 0;
+  endfunction
+
+  function automatic bit is_urgent(gate_desc_t desc, longint at);
+    return tq_diff(desc.latest_egress_tq, time_at(at).tq) <= int'(URGENCY_TQ);
+  endfunction
+
+  function automatic bit is_released(item_t item, longint at);
+    return !time_before(time_at(at), item.release_time);
+  endfunction
+
+  typedef enum int {
+    ACT_NONE,
+    ACT_OFFER,
+    ACT_DROP,
+    ACT_MOVE
+  } action_e;
+
+  typedef struct {
+    action_e action;
+    queue_e  queue;
+    item_t   item;
+  } choice_t;
+
+  function automatic bit eligible(queue_e queue, longint at, bit move_busy);
+    item_t item;
+    if (queue_size(queue) == 0) return 1'b0;
+    item = queue_head(queue);
+    if (item.visible > at) return 1'b0;
+    if (queue == Q_TIMED && !is_released(item, at)) return 1'b0;
+    if (is_late(item.desc, at) && movable(item.desc) && move_busy) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic choice_t choose(longint at, bit move_busy);
+    choice_t choice;
+    bit found;
+    queue_e order[3];
+    order = '{Q_IMMEDIATE, Q_TIMED, Q_SMALL};
+    choice.action = ACT_NONE;
+    choice.queue = Q_REGISTER;
+    found = 1'b0;
+    // Urgent heads first, the earliest latest egress TQ first
+    foreach (order[i]) begin
+      if (eligible(order[i], at, move_busy) && is_urgent(queue_head(order[i]).desc, at)) begin
+        if (!found || tq_diff(
+                queue_head(
+                    order[i]
+                ).desc.latest_egress_tq,
+                queue_head(
+                    choice.queue).desc.latest_egress_tq
+            ) < 0) begin
+          found = 1'b1;
+          choice.queue = order[i];
+        end
+      end
+    end
+    foreach (order[i]) begin
+      if (!found && eligible(order[i], at, move_busy)) begin
+        found = 1'b1;
+        choice.queue = order[i];
+      end
+    end
+    if (!found) begin
+      if (queue_register.size() != 0 && queue_register[0].visible <= at) begin
+        choice.action = ACT_OFFER;
+        choice.item   = queue_register[0];
+      end
+      return choice;
+    end
+    choice.item = queue_head(choice.queue);
+    if (is_stale(choice.item.desc)) begin
+      choice.action = ACT_DROP;
+    end else if (is_late(choice.item.desc, at)) begin
+      choice.action = movable(choice.item.desc) ? ACT_MOVE : ACT_DROP;
+    end else begin
+      choice.action = ACT_OFFER;
+    end
+    return choice;
+  endfunction
+
+  // Expected frame bytes, built from the field offsets of the house dialect
+  typedef logic [7:0] frame_bytes_t[FRAME_BODY];
+
+  function automatic frame_bytes_t expected_frame(item_t item, bit ofdma);
+    frame_bytes_t bytes;
+    mac_t destination;
+    logic [15:0] opcode;
+    foreach (bytes[i]) bytes[i] = 8'h00;
+    destination = item.is_register ? item.register_desc.destination_mac : MAC_CONTROL_DA;
+    opcode = item.is_register ? OPCODE_REGISTER : OPCODE_GATE;
+    for (int i = 0; i < 6; i++) begin
+      bytes[OFS_DA+i] = destination[47-8*i-:8];
+      bytes[OFS_SA+i] = cfg.olt_mac[47-8*i-:8];
+    end
+    bytes[OFS_ETHERTYPE] = 8'h88;
+    bytes[OFS_ETHERTYPE+1] = 8'h08;
+    bytes[OFS_OPCODE] = opcode[15:8];
+    bytes[OFS_OPCODE+1] = opcode[7:0];
+    if (item.is_register) begin
+      bytes[REG_OFS_LLID] = item.register_desc.llid_wire[15:8];
+      bytes[REG_OFS_LLID+1] = item.register_desc.llid_wire[7:0];
+      bytes[REG_OFS_FLAG] = item.register_desc.flag;
+      bytes[REG_OFS_PENDING_GRANTS] = item.register_desc.pending_grants;
+      bytes[REG_OFS_SYNC_TIME+1] = cfg.sync_tq;
+      bytes[REG_OFS_EPOCH] = item.register_desc.epoch;
+    end else if (item.desc.kind == GRANT_DISCOVERY) begin
+      bytes[GATE_OFS_GRANT_COUNT] = 8'd1;
+      bytes[GATE_OFS_FLAGS] = GATE_FLAG_DISCOVERY;
+      for (int i = 0; i < 4; i++) bytes[GATE_OFS_START+i] = item.desc.start_tq[31-8*i-:8];
+      bytes[GATE_OFS_LENGTH] = item.desc.length_tq[15:8];
+      bytes[GATE_OFS_LENGTH+1] = item.desc.length_tq[7:0];
+      bytes[DISC_OFS_RANDOM_RANGE] = item.random_range[15:8];
+      bytes[DISC_OFS_RANDOM_RANGE+1] = item.random_range[7:0];
+      bytes[DISC_OFS_SYNC_TIME+1] = cfg.sync_tq;
+    end else begin
+      bytes[GATE_OFS_GRANT_COUNT] = 8'($countones(item.desc.bitmap));
+      bytes[GATE_OFS_BITMAP] = item.desc.bitmap;
+      bytes[GATE_OFS_FORCE_REPORT] = item.desc.force_report;
+      for (int i = 0; i < 4; i++) bytes[GATE_OFS_START+i] = item.desc.start_tq[31-8*i-:8];
+      bytes[GATE_OFS_LENGTH] = item.desc.length_tq[15:8];
+      bytes[GATE_OFS_LENGTH+1] = item.desc.length_tq[7:0];
+      bytes[GATE_OFS_EPOCH] = item.desc.epoch;
+      // Zero where the bitmap bit is clear
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (item.desc.bitmap[q]) begin
+          bytes[GATE_OFS_QUEUE_LENGTH+2*q]   = item.desc.lengths[q][15:8];
+          bytes[GATE_OFS_QUEUE_LENGTH+2*q+1] = item.desc.lengths[q][7:0];
+        end
+      end
+      if (ofdma) begin
+        bytes[GATE_OFS_SC_INI] = 8'(item.desc.block_first);
+        bytes[GATE_OFS_SC_FIN] = 8'(item.desc.block_last);
+      end
+    end
+    return bytes;
+  endfunction
+
+  function automatic wire_llid_t expected_sideband(item_t item);
+    if (item.is_register || item.desc.kind == GRANT_DISCOVERY) return LLID_BROADCAST;
+    return wire_llid_t'(item.desc.llid);
+  endfunction
+
+  function automatic bit unicast_gate(item_t item);
+    return !item.is_register && item.desc.kind != GRANT_DISCOVERY;
+  endfunction
+
+  // Item generation
+  function automatic llid_t free_llid();
+    llid_t llid;
+    do begin
+      llid = llid_t'(rand32());
+    end while (live_llids.exists(
+        int'(llid)
+    ));
+    return llid;
+  endfunction
+
+  function automatic item_t new_gate(grant_kind_e kind, int unsigned latest_ahead_tq);
+    item_t item;
+    item.id = next_id++;
+    item.is_register = 1'b0;
+    item.desc.kind = kind;
+    item.desc.llid = (kind == GRANT_DISCOVERY) ? llid_t'(rand32()) : free_llid();
+    item.desc.epoch = (kind == GRANT_DISCOVERY) ? epoch_t'(rand32()) : epoch_next[item.desc.llid];
+    item.desc.tag = tag_t'(rand32());
+    item.desc.bitmap = qmask_t'(rand32());
+    item.desc.force_report = qmask_t'(rand32());
+    foreach (item.desc.lengths[q]) item.desc.lengths[q] = qlen_t'(rand32());
+    item.desc.total_bytes = bytes_t'(rand32());
+    item.desc.start_tq = tq_t'(next_start++) * 32'h0001_0003;
+    item.desc.length_tq = 16'(rand32());
+    item.desc.latest_egress_tq = now.tq + tq_t'(latest_ahead_tq);
+    item.desc.arrival.tq = item.desc.latest_egress_tq + tq_t'(rand_range(20, 400));
+    item.desc.arrival.phase = phase_t'(rand_range(0, 4));
+    item.desc.expect_index = exp_index_t'(next_index++);
+    item.desc.moved = 1'b0;
+    item.desc.block_first = 6'(rand32());
+    item.desc.block_last = 6'(rand32());
+    item.release_time.tq = item.desc.arrival.tq - tq_t'(cfg.release_lead_tq);
+    item.release_time.phase = item.desc.arrival.phase;
+    return item;
+  endfunction
+
+  // A fixed grant released a given number of TQ from now
+  function automatic item_t new_fixed(int release_ahead_tq, int unsigned latest_after_release_tq);
+    item_t item;
+    item = new_gate(GRANT_FIXED, 0);
+    item.desc.arrival.tq = now.tq + tq_t'(cfg.release_lead_tq) + tq_t'(release_ahead_tq);
+    item.desc.arrival.phase = phase_t'(rand_range(0, 4));
+    item.release_time.tq = item.desc.arrival.tq - tq_t'(cfg.release_lead_tq);
+    item.release_time.phase = item.desc.arrival.phase;
+    item.desc.latest_egress_tq = item.release_time.tq + tq_t'(latest_after_release_tq);
+    return item;
+  endfunction
+
+  function automatic item_t new_register();
+    item_t item;
+    item.id = next_id++;
+    item.is_register = 1'b1;
+    item.register_desc.llid_wire = chance(20) ? LLID_BROADCAST : wire_llid_t'(rand_range(0, 255));
+    item.register_desc.destination_mac = {16'h0200, rand32()} + 48'(next_id);
+    item.register_desc.flag = chance(50) ?
+        REG_FLAG_ACCEPT : (chance(50) ? REG_FLAG_DEREGISTER : REG_FLAG_REFUSE);
+    item.register_desc.pending_grants = 8'(rand32());
+    item.register_desc.epoch = epoch_t'(rand32());
+    return item;
+  endfunction
+
+  function automatic void submit(item_t item);
+    if (item.is_register) begin
+      pending_registers.push_back(item);
+    end else begin
+      if (item.desc.kind == GRANT_DISCOVERY) discovery_live = 1'b1;
+      else live_llids[int'(item.desc.llid)] = 1;
+      pending_gates.push_back(item);
+    end
+  endfunction
+
+  function automatic void retire(item_t item);
+    if (item.is_register) return;
+    if (item.desc.kind == GRANT_DISCOVERY) discovery_live = 1'b0;
+    else live_llids.delete(int'(item.desc.llid));
+  endfunction
+
+  // Per-cycle checking
+  typedef enum int {
+    READY_ALWAYS,
+    READY_NEVER,
+    READY_RANDOM
+  } ready_mode_e;
+
+  ready_mode_e        ctl_mode;
+  ready_mode_e        move_mode;
+  int unsigned        ctl_percent;
+
+  // Prediction made in one cycle for the next
+  bit                 predicted;
+  choice_t            expect_choice;
+  bit                 expect_offer;
+  bit                 expect_reload;
+  bit                 expect_move_valid;
+  gate_desc_t         expect_move;
+  bit                 expect_stat;
+  llid_t              expect_stat_llid;
+  bit                 expect_register_sent;
+  bit                 is_stale_at_choice;
+
+  // Frame collection
+  bit                 frame_open;
+  item_t              frame_item;
+  int                 frame_beats;
+  logic        [31:0] frame_data           [VARIANTS] [FRAME_BEATS];
+  item_t              offered_item;
+  bit                 offered_known;
+  longint             latency_push_cycle;
+  int                 latency_id;
+  int                 measured_latency;
+  item_t              moved_items          [       $];
+
+  // The item whose frame ends in this cycle
+  function automatic item_t frame_item_at_eof();
+    return frame_item;
+  endfunction
+
+  function automatic void check_quiet(string when);
+    for (int v = 0; v < VARIANTS; v++) begin
+      if (ctl_valid[v] || move_valid[v] || cancel_valid[v] || stat_valid[v] || register_sent[v] ||
+          gate_move[v] || fixed_gate_drop[v]) begin
+        fail($sformatf("variant %0d: output active %s", v, when));
+      end
+      if (gate_ready[v] || register_ready[v]) begin
+        fail($sformatf("variant %0d: input ready %s", v, when));
+      end
+    end
+  endfunction
+
+  // Compare this cycle's outputs with what the last cycle predicted
+  function automatic void check_prediction();
+    for (int v = 0; v < VARIANTS; v++) begin
+      bit expect_cancel;
+      expect_cancel = expect_choice.action inside {ACT_DROP, ACT_MOVE};
+      if (cancel_valid[v] !== expect_cancel) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: cancel_valid %b {%0d %b}, expected %b (item %0d action %0d)",
+             cycle,
+             v,
+             cancel_valid[v],
+             cancel[v].index,
+             cancel[v].drop,
+             expect_cancel,
+             expect_choice.item.id,
+             expect_choice.action
+             ));
+      end
+      if (expect_cancel && (cancel[v].index !== expect_choice.item.desc.expect_index ||
+                            cancel[v].drop !== (expect_choice.action == ACT_DROP))) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: cancel {%0d, %b}, expected {%0d, %b}",
+             cycle,
+             v,
+             cancel[v].index,
+             cancel[v].drop,
+             expect_choice.item.desc.expect_index,
+             expect_choice.action == ACT_DROP
+             ));
+      end
+      if (gate_move[v] !== (expect_choice.action == ACT_MOVE)) begin
+        fail($sformatf("cycle %0d variant %0d: gate_move %b", cycle, v, gate_move[v]));
+      end
+      if (fixed_gate_drop[v] !== (expect_choice.action == ACT_DROP &&
+                                  expect_choice.item.desc.kind == GRANT_FIXED &&
+                                  !is_stale_at_choice)) begin
+        fail($sformatf("cycle %0d variant %0d: fixed_gate_drop %b", cycle, v, fixed_gate_drop[v]));
+      end
+      if (move_valid[v] !== expect_move_valid) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: move_valid %b, expected %b",
+             cycle,
+             v,
+             move_valid[v],
+             expect_move_valid
+             ));
+      end
+      if (expect_move_valid && move[v] !== expect_move) begin
+        fail($sformatf("cycle %0d variant %0d: move descriptor differs", cycle, v));
+      end
+      if (expect_reload) begin
+        if (ctl_valid[v] !== expect_offer) begin
+          fail($sformatf(
+               "cycle %0d variant %0d: ctl_valid %b, expected %b (item %0d)",
+               cycle,
+               v,
+               ctl_valid[v],
+               expect_offer,
+               expect_choice.item.id
+               ));
+        end
+        if (expect_offer) begin
+          frame_bytes_t bytes;
+          bytes = expected_frame(expect_choice.item, v == 1);
+          if (!ctl_sof[v] || ctl_llid[v] !== expected_sideband(
+                  expect_choice.item
+              ) || ctl_data[v] !== {bytes[3], bytes[2], bytes[1], bytes[0]}) begin
+            fail($sformatf(
+                 "cycle %0d variant %0d: offer is not item %0d", cycle, v, expect_choice.item.id));
+          end
+        end
+      end
+      if (stat_valid[v] !== expect_stat) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: stat_valid %b, expected %b",
+             cycle,
+             v,
+             stat_valid[v],
+             expect_stat
+             ));
+      end
+      if (expect_stat && (stat[v].llid !== expect_stat_llid || stat[v].counter !== STAT_TX_GATES ||
+                          stat[v].amount !== 16'd1)) begin
+        fail($sformatf("cycle %0d variant %0d: stat event %p", cycle, v, stat[v]));
+      end
+      if (register_sent[v] !== expect_register_sent) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: register_sent %b, expected %b",
+             cycle,
+             v,
+             register_sent[v],
+             expect_register_sent
+             ));
+      end
+    end
+  endfunction
+
+  // Frame stream: valid held from the first accepted beat, bytes as expected
+  function automatic void check_stream();
+    bit accept;
+    accept = ctl_valid[0] && ctl_ready;
+    for (int v = 1; v < VARIANTS; v++) begin
+      if (ctl_valid[v] !== ctl_valid[0] || ctl_sof[v] !== ctl_sof[0] ||
+          ctl_eof[v] !== ctl_eof[0]) begin
+        fail($sformatf("cycle %0d: the builds disagree on framing", cycle));
+      end
+    end
+    if (frame_open && (!ctl_valid[0] || ctl_sof[0])) begin
+      fail($sformatf(
+           "cycle %0d: frame of item %0d broken after beat %0d", cycle, frame_item.id, frame_beats
+           ));
+    end
+    if (!accept) return;
+    if (ctl_sof[0]) begin
+      if (!offered_known) fail($sformatf("cycle %0d: first beat of an unknown frame", cycle));
+      frame_open  = 1'b1;
+      frame_item  = offered_item;
+      frame_beats = 0;
+      sent_ids.push_back(frame_item.id);
+      if (!frame_item.is_register) begin
+        if (tq_diff(ceil_tq(now), frame_item.desc.latest_egress_tq) > 0) begin
+          fail($sformatf(
+               "cycle %0d: item %0d taken after its latest egress TQ", cycle, frame_item.id));
+        end
+        if (frame_item.desc.kind == GRANT_FIXED && !is_released(frame_item, cycle - 1)) begin
+          fail($sformatf("cycle %0d: fixed item %0d sent before release", cycle, frame_item.id));
+        end
+      end
+    end
+    for (int v = 0; v < VARIANTS; v++) begin
+      frame_data[v][frame_beats] = ctl_data[v];
+      if (ctl_llid[v] !== expected_sideband(frame_item)) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: sideband %h on item %0d", cycle, v, ctl_llid[v], frame_item.id
+             ));
+      end
+      if (ctl_wait_fill[v] !== (v == 1 && unicast_gate(frame_item))) begin
+        fail($sformatf("cycle %0d variant %0d: wait fill %b", cycle, v, ctl_wait_fill[v]));
+      end
+      if (v == 1 && unicast_gate(
+              frame_item
+          ) && ctl_wait_target[v] !== frame_item.desc.start_tq) begin
+        fail($sformatf("cycle %0d: wait target %h", cycle, ctl_wait_target[v]));
+      end
+    end
+    if (ctl_eof[0] != (frame_beats == FRAME_BEATS - 1)) begin
+      fail($sformatf("cycle %0d: end of frame on beat %0d", cycle, frame_beats));
+    end
+    frame_beats++;
+    if (ctl_eof[0]) begin
+      for (int v = 0; v < VARIANTS; v++) begin
+        frame_bytes_t bytes;
+        bytes = expected_frame(frame_item, v == 1);
+        for (int i = 0; i < FRAME_BODY; i++) begin
+          if (frame_data[v][i/4][8*(i%4)+:8] !== bytes[i]) begin
+            fail($sformatf(
+                 "variant %0d item %0d: byte %0d is %h, expected %h",
+                 v,
+                 frame_item.id,
+                 i,
+                 frame_data[v][i/4][8*(i%4)+:8],
+                 bytes[i]
+                 ));
+          end
+        end
+      end
+      if (frame_item.is_register) register_frames++;
+      else gate_frames++;
+      frame_open = 1'b0;
+    end
+  endfunction
+
+  // Per-cycle driving, checking and prediction, in one process so the
+  // simulator builds this code once
+  bit gate_push;
+  bit register_push;
+
+  always @(negedge clk) begin
+    drive_inputs();
+    #1;
+    if (!rst_n) begin
+      check_quiet("in reset");
+      predicted = 1'b0;
+    end else begin
+      evaluate_cycle();
+    end
+  end
+
+  function automatic void drive_inputs();
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+    now = time_at(cycle);
+    active = active_next;
+    epoch = epoch_next;
+    random_range = random_range_next;
+    case (ctl_mode)
+      READY_ALWAYS: ctl_ready = 1'b1;
+      READY_NEVER:  ctl_ready = 1'b0;
+      default:      ctl_ready = chance(ctl_percent);
+    endcase
+    case (move_mode)
+      READY_ALWAYS: move_ready = 1'b1;
+      READY_NEVER:  move_ready = 1'b0;
+      default:      move_ready = chance(50);
+    endcase
+
+    // Pushes, held until taken
+    gate_valid = rst_n && pending_gates.size() != 0;
+    if (gate_valid) gate = pending_gates[0].desc;
+    register_valid = rst_n && pending_registers.size() != 0;
+    if (register_valid) register_desc = pending_registers[0].register_desc;
+  endfunction
+
+  function automatic void evaluate_cycle();
+    bit sof_accept;
+    bit eof_accept;
+    bit in_flight;
+    bit move_busy;
+
+    if (predicted) check_prediction();
+    if (predicted && expect_offer && expect_choice.item.id == latency_id && measured_latency < 0)
+    begin
+      measured_latency = int'(cycle - latency_push_cycle);
+    end
+    check_stream();
+
+    // Push acceptance and queue room as the testbench counts it
+    for (int v = 1; v < VARIANTS; v++) begin
+      if (gate_ready[v] !== gate_ready[0] || register_ready[v] !== register_ready[0]) begin
+        fail($sformatf("cycle %0d: the builds disagree on ready", cycle));
+      end
+    end
+    gate_push = gate_valid && gate_ready[0];
+    register_push = register_valid && register_ready[0];
+    if (gate_valid && predicted) begin
+      queue_e target;
+      target = queue_of(pending_gates[0]);
+      if (gate_ready[0] !== (queue_size(target) < queue_capacity(target))) begin
+        fail($sformatf(
+             "cycle %0d: gate_ready %b with %0d in queue %0d",
+             cycle,
+             gate_ready[0],
+             queue_size(
+                 target
+             ),
+             target
+             ));
+      end
+    end
+    if (register_valid && predicted) begin
+      if (register_ready[0] !== (queue_register.size() < queue_capacity(Q_REGISTER))) begin
+        fail($sformatf("cycle %0d: register_ready %b", cycle, register_ready[0]));
+      end
+    end
+
+    // Prediction for the next cycle
+    sof_accept = ctl_valid[0] && ctl_ready && ctl_sof[0];
+    eof_accept = ctl_valid[0] && ctl_ready && ctl_eof[0];
+    in_flight = ctl_valid[0] && !ctl_sof[0];
+    move_busy = move_valid[0];
+    expect_choice = choose(cycle, move_busy);
+    is_stale_at_choice = expect_choice.action != ACT_NONE && !expect_choice.item.is_register &&
+                         is_stale(expect_choice.item.desc);
+    if (sof_accept) begin
+      expect_choice.action = ACT_NONE;
+    end
+    expect_reload = !in_flight || eof_accept;
+    expect_reload = expect_reload && !sof_accept;
+    expect_offer  = expect_reload && expect_choice.action == ACT_OFFER;
+    if (expect_choice.action == ACT_OFFER && !expect_offer) begin
+      expect_choice.action = ACT_NONE;
+    end
+    expect_move_valid = (expect_choice.action == ACT_MOVE) || (move_valid[0] && !move_ready);
+    if (expect_choice.action == ACT_MOVE) begin
+      expect_move = expect_choice.item.desc;
+      expect_move.moved = 1'b1;
+    end else if (move_valid[0]) begin
+      expect_move = move[0];
+    end
+    expect_stat = eof_accept && unicast_gate(frame_item_at_eof());
+    expect_stat_llid = frame_item_at_eof().desc.llid;
+    expect_register_sent = eof_accept && frame_item_at_eof().is_register;
+    predicted = 1'b1;
+
+    // Model updates, seen from the next cycle on
+    if (sof_accept) begin
+      queue_pop(queue_of(offered_item));
+    end
+    if (eof_accept) begin
+      retire(frame_item_at_eof());
+    end
+    if (expect_choice.action inside {ACT_DROP, ACT_MOVE}) begin
+      queue_pop(expect_choice.queue);
+      if (expect_choice.action == ACT_DROP) begin
+        dropped_ids.push_back(expect_choice.item.id);
+        drops_seen++;
+        if (expect_choice.item.desc.kind == GRANT_FIXED && !is_stale_at_choice) fixed_drops_seen++;
+        retire(expect_choice.item);
+      end else begin
+        moved_ids.push_back(expect_choice.item.id);
+        moves_seen++;
+        retire(expect_choice.item);
+      end
+    end
+    if (move_valid[0] && move_ready) begin
+      item_t item;
+      item.id = next_id++;
+      item.is_register = 1'b0;
+      item.desc = move[0];
+      moved_items.push_back(item);
+    end
+    offered_known = expect_offer;
+    if (expect_offer) begin
+      // The builder takes the random range along with the offer
+      offered_item = expect_choice.item;
+      offered_item.random_range = random_range;
+    end
+    if (gate_push) begin
+      item_t item;
+      if (pending_gates[0].id == latency_id) latency_push_cycle = cycle;
+      item = pending_gates.pop_front();
+      item.visible = cycle + 1;
+      queue_push(item);
+    end
+    if (register_push) begin
+      item_t item;
+      item = pending_registers.pop_front();
+      item.visible = cycle + 1;
+      queue_push(item);
+    end
+  endfunction
+
+  task automatic run(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited;
+    waited = 0;
+    while (pending_gates.size() != 0 || pending_registers.size() != 0 ||
+           queue_immediate.size() != 0 || queue_timed.size() != 0 ||
+           queue_small.size() != 0 || queue_register.size() != 0 || frame_open ||
+           move_valid[0]) begin
+      @(posedge clk);
+      if (++waited > limit) fail("queues did not drain");
+    end
+    run(4);
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    clear_model();
+    frame_open = 1'b0;
+    offered_known = 1'b0;
+    predicted = 1'b0;
+    run(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycle++;
+    now = time_at(cycle);
+    // A push waits from the first cycle after reset
+    submit(new_gate(GRANT_DYNAMIC, 2000));
+    gate_valid = 1'b1;
+    gate = pending_gates[0].desc;
+    #1;
+    for (int v = 0; v < VARIANTS; v++) begin
+      if (ctl_valid[v] || move_valid[v] || cancel_valid[v] || gate_ready[v]) begin
+        fail("outputs active in the first cycle after reset");
+      end
+    end
+  endtask
+
+  function automatic void expect_order(string test, int expected[$], int actual[$]);
+    if (expected.size() != actual.size()) begin
+      fail($sformatf("%s: %0d items, expected %0d", test, actual.size(), expected.size()));
+    end
+    foreach (expected[i]) begin
+      if (expected[i] != actual[i]) begin
+        fail($sformatf("%s: position %0d is item %0d, expected %0d", test, i, actual[i], expected[i]
+             ));
+      end
+    end
+  endfunction
+
+  // Directed tests
+  task automatic test_latency();
+    item_t item;
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(200);
+    item = new_gate(GRANT_DYNAMIC, 2000);
+    latency_id = item.id;
+    submit(item);
+    wait_idle(200);
+    if (measured_latency < 0) fail("latency item never sent");
+    $display("builder latency: %0d cycles from gate_valid_i to ctl_valid_o", measured_latency);
+    if (measured_latency > int'(LATENCY_BUDGET)) fail("latency over budget");
+  endtask
+
+  task automatic test_priority();
+    item_t items[$];
+    int expected[$];
+    int first;
+    ctl_mode = READY_NEVER;
+    items.push_back(new_gate(GRANT_DYNAMIC, 3000));
+    items.push_back(new_gate(GRANT_DYNAMIC, 3000));
+    items.push_back(new_fixed(-5, 3000));
+    items.push_back(new_fixed(-3, 3000));
+    items.push_back(new_gate(GRANT_POLL, 3000));
+    items.push_back(new_gate(GRANT_REG_ACK, 3000));
+    items.push_back(new_register());
+    foreach (items[i]) submit(items[i]);
+    run(40);
+    first = sent_ids.size();
+    ctl_mode = READY_ALWAYS;
+    wait_idle(2000);
+    foreach (items[i]) expected.push_back(items[i].id);
+    expect_order("priority", expected, sent_ids[first:$]);
+  endtask
+
+  task automatic test_urgency();
+    item_t normal;
+    item_t urgent;
+    item_t later;
+    int expected[$];
+    int first;
+
+    // The poll turns urgent about six TQ later and takes the offer over
+    ctl_mode = READY_NEVER;
+    normal   = new_gate(GRANT_DYNAMIC, 3000);
+    urgent   = new_gate(GRANT_POLL, URGENCY_TQ + 6);
+    submit(normal);
+    submit(urgent);
+    run(60);
+    first = sent_ids.size();
+    ctl_mode = READY_ALWAYS;
+    wait_idle(2000);
+    expected = '{urgent.id, normal.id};
+    expect_order("urgency", expected, sent_ids[first:$]);
+
+    // Among urgent heads the earlier deadline wins over queue order
+    ctl_mode = READY_NEVER;
+    normal = new_gate(GRANT_DYNAMIC, 3000);
+    later = new_gate(GRANT_DYNAMIC, URGENCY_TQ + 30);
+    urgent = new_gate(GRANT_POLL, URGENCY_TQ + 20);
+    submit(later);
+    submit(normal);
+    submit(urgent);
+    run(200);
+    first = sent_ids.size();
+    ctl_mode = READY_ALWAYS;
+    wait_idle(2000);
+    expected = '{urgent.id, later.id, normal.id};
+    expect_order("earliest deadline", expected, sent_ids[first:$]);
+  endtask
+
+  task automatic test_release();
+    item_t item;
+    int first;
+    ctl_mode = READY_ALWAYS;
+    item = new_fixed(12, 500);
+    submit(item);
+    first = sent_ids.size();
+    run(40);
+    if (sent_ids.size() != first) fail("fixed GATE sent before its release");
+    wait_idle(400);
+    if (sent_ids.size() != first + 1) fail("fixed GATE not sent after its release");
+  endtask
+
+  task automatic test_late();
+    item_t first_try;
+    item_t second_try;
+    item_t fixed;
+    item_t discovery;
+    int moves;
+    int drops;
+
+    // A late dynamic grant moves once, and is dropped when late again
+    ctl_mode = READY_NEVER;
+    move_mode = READY_RANDOM;
+    moves = moved_ids.size();
+    drops = dropped_ids.size();
+    first_try = new_gate(GRANT_DYNAMIC, 4);
+    submit(first_try);
+    while (moved_items.size() == 0) @(posedge clk);
+    if (moved_ids.size() != moves + 1 || moved_ids[$] != first_try.id) begin
+      fail("late dynamic grant was not moved");
+    end
+    second_try = moved_items.pop_front();
+    if (!second_try.desc.moved || second_try.desc.expect_index != first_try.desc.expect_index) begin
+      fail("move does not carry the original descriptor");
+    end
+    second_try.desc.latest_egress_tq = now.tq + 3;
+    second_try.desc.expect_index = exp_index_t'(next_index++);
+    second_try.desc.start_tq = tq_t'(next_start++) * 32'h0001_0003;
+    live_llids[int'(second_try.desc.llid)] = 1;
+    submit(second_try);
+    run(40);
+    if (dropped_ids.size() != drops + 1 || dropped_ids[$] != second_try.id) begin
+      fail("moved grant late again was not dropped");
+    end
+
+    // A late fixed grant is dropped and counted, a late discovery GATE dropped
+    fixed = new_fixed(-2, 3);
+    submit(fixed);
+    discovery = new_gate(GRANT_DISCOVERY, 6);
+    submit(discovery);
+    run(80);
+    if (dropped_ids.size() != drops + 3) fail("late fixed or discovery GATE was not dropped");
+    if (moved_ids.size() != moves + 1) fail("unexpected move");
+    move_mode = READY_ALWAYS;
+    ctl_mode  = READY_ALWAYS;
+    wait_idle(400);
+  endtask
+
+  task automatic test_epoch();
+    item_t stale;
+    item_t inactive;
+    item_t ack;
+    int drops;
+    int first;
+    ctl_mode = READY_NEVER;
+    drops = dropped_ids.size();
+    first = sent_ids.size();
+    stale = new_gate(GRANT_DYNAMIC, 3000);
+    stale.desc.epoch = stale.desc.epoch + 1'b1;
+    inactive = new_gate(GRANT_POLL, 3000);
+    active_next[inactive.desc.llid] = 1'b0;
+    ack = new_gate(GRANT_REG_ACK, 3000);
+    active_next[ack.desc.llid] = 1'b0;
+    submit(stale);
+    submit(inactive);
+    submit(ack);
+    run(20);
+    ctl_mode = READY_ALWAYS;
+    wait_idle(1000);
+    if (dropped_ids.size() != drops + 2) fail("stale or inactive grant not dropped");
+    if (sent_ids.size() != first + 1 || sent_ids[$] != ack.id) begin
+      fail("REGISTER_ACK grant to a registering LLID not sent");
+    end
+    active_next[inactive.desc.llid] = 1'b1;
+    active_next[ack.desc.llid] = 1'b1;
+  endtask
+
+  task automatic test_registers();
+    int first;
+    ctl_mode = READY_RANDOM;
+    ctl_percent = 40;
+    first = register_frames;
+    repeat (5) submit(new_register());
+    wait_idle(2000);
+    if (register_frames != first + 5) fail("REGISTER frames missing");
+  endtask
+
+  // Random traffic with every kind, backpressure, late heads and LLID changes
+  llid_t inactive_llids[$];
+
+  task automatic test_random(int cycles);
+    ctl_mode = READY_RANDOM;
+    ctl_percent = 70;
+    move_mode = READY_RANDOM;
+    for (int i = 0; i < cycles; i++) begin
+      if (pending_gates.size() < 2 && chance(12)) begin
+        int unsigned pick;
+        int unsigned ahead;
+        pick  = rand_range(0, 99);
+        ahead = chance(15) ? rand_range(0, 90) : rand_range(200, 3000);
+        if (pick < 40) submit(new_gate(GRANT_DYNAMIC, ahead));
+        else if (pick < 55) submit(new_gate(GRANT_POLL, ahead));
+        else if (pick < 65) submit(new_gate(GRANT_REG_ACK, ahead));
+        else if (pick < 70 && !discovery_live) submit(new_gate(GRANT_DISCOVERY, ahead));
+        else submit(new_fixed(int'(rand_range(0, 60)) - 20, rand_range(2, 600)));
+      end
+      if (pending_registers.size() == 0 && chance(2)) submit(new_register());
+      if (moved_items.size() != 0 && chance(20)) begin
+        item_t item;
+        item = moved_items.pop_front();
+        item.desc.latest_egress_tq = now.tq +
+            tq_t'(chance(30) ? rand_range(0, 20) : rand_range(100, 2000));
+        item.desc.expect_index = exp_index_t'(next_index++);
+        item.desc.start_tq = tq_t'(next_start++) * 32'h0001_0003;
+        if (!live_llids.exists(int'(item.desc.llid))) submit(item);
+      end
+      // Deregistrations and LLIDs that are briefly inactive
+      if (chance(1)) begin
+        llid_t llid;
+        llid = llid_t'(rand32());
+        if (chance(50)) begin
+          epoch_next[llid] = epoch_next[llid] + 1'b1;
+        end else begin
+          active_next[llid] = 1'b0;
+          inactive_llids.push_back(llid);
+        end
+      end
+      if (inactive_llids.size() != 0 && chance(2)) begin
+        active_next[inactive_llids.pop_front()] = 1'b1;
+      end
+      if (chance(1)) random_range_next = 16'(rand32());
+      @(posedge clk);
+    end
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    moved_items.delete();
+    wait_idle(5000);
+  endtask
+
+  task automatic run_seed(int seed_index);
+    rng_state = SEEDS[seed_index];
+    // Time is loaded while the block is in reset
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    start_cycle = cycle + 1;
+    start_tq = START_TQ[seed_index];
+    cfg = '0;
+    cfg.olt_mac = {16'h00A0, rand32()};
+    cfg.sync_tq = 8'(rand_range(1, 255));
+    cfg.release_lead_tq = 20'(rand_range(100, 4000));
+    for (int l = 0; l < NUM_LLIDS; l++) begin
+      active_next[l] = 1'b1;
+      epoch_next[l]  = epoch_t'(rand32());
+    end
+    random_range_next = 16'(rand32());
+    gate_valid = 1'b0;
+    register_valid = 1'b0;
+    gate = '0;
+    register_desc = '0;
+    ctl_mode = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    ctl_percent = 70;
+    measured_latency = -1;
+    latency_id = -1;
+    apply_reset(4);
+
+    test_latency();
+    test_priority();
+    test_urgency();
+    test_release();
+    test_late();
+    test_epoch();
+    test_registers();
+    test_random(RANDOM_CYCLES / 2);
+
+    // Reset with traffic in flight, then go on
+    ctl_mode = READY_RANDOM;
+    repeat (8) submit(new_gate(GRANT_DYNAMIC, 2000));
+    submit(new_register());
+    run(25);
+    apply_reset(3);
+    test_random(RANDOM_CYCLES / 2);
+    $display(
+        "after seed %0d: %0d GATEs, %0d REGISTERs, %0d moves, %0d drops (%0d fixed late) in all",
+        seed_index, gate_frames, register_frames, moves_seen, drops_seen, fixed_drops_seen);
+  endtask
+
+  initial begin
+    cycle = 0;
+    start_cycle = 0;
+    next_id = 0;
+    next_start = 1;
+    next_index = 0;
+    start_tq = START_TQ[0];
+    now = time_at(0);
+    ctl_ready = 1'b0;
+    move_ready = 1'b0;
+    gate_valid = 1'b0;
+    register_valid = 1'b0;
+    predicted = 1'b0;
+    frame_open = 1'b0;
+    for (int s = 0; s < 3; s++) begin
+      run_seed(s);
+    end
+    if (moves_seen == 0 || fixed_drops_seen == 0 || register_frames == 0) begin
+      fail("random traffic missed a case");
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule

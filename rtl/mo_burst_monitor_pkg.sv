@@ -1,0 +1,51 @@
+// Burst monitor types shared by its submodules
+package mo_burst_monitor_pkg;
+
+  import mo_pkg::*;
+
+  // Port time in clock cycles, modulo 2^32. Differences stay exact because
+  // 2^32 TQ times five is a multiple of 2^32.
+  localparam int unsigned CYCLE_W = 32;
+  typedef logic [CYCLE_W-1:0] cycle_t;
+
+  // List entry as stored in the RAM. The arrival keeps the low TQ bits only
+  // and is rebuilt against now, since every entry lies within 2^23 TQ of it.
+  localparam int unsigned STORED_TQ_W = 24;
+  localparam int unsigned LIST_WORD_W = 64;
+
+  typedef struct packed {
+    grant_kind_e            kind;
+    llid_t                  llid;
+    epoch_t                 epoch;
+    tag_t                   tag;
+    logic [STORED_TQ_W-1:0] arrival_tq;
+    phase_t                 arrival_phase;
+    logic [DUR_TQ_W-1:0]    length_tq;
+  } list_word_t;
+
+  // Entry leaving the read-ahead pipeline, with its windows in port cycles
+  typedef struct packed {
+    grant_kind_e kind;
+    llid_t       llid;
+    epoch_t      epoch;
+    tag_t        tag;
+    exp_index_t  index;
+    cycle_t      arrival;
+    cycle_t      early_open;
+    cycle_t      on_time_open;
+    cycle_t      on_time_close;
+    cycle_t      late_close;
+    cycle_t      window_close;
+    cycle_t      strobe;
+    logic        cancelled;
+    logic        drop;
+  } landing_t;
+
+  // a is strictly before b
+  function automatic logic cycle_before(cycle_t a, cycle_t b);
+    cycle_t difference;
+    difference = a - b;
+    return difference[CYCLE_W-1];
+  endfunction
+
+endpackage

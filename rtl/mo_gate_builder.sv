@@ -1,0 +1,587 @@
+// The GATE builder keeps GATE descriptors from the timeline and REGISTER
+// descriptors from registration in four small queues and turns the best head
+// into a 15-beat control frame for the downstream mux. Every cycle we check
+// the chosen head against the LLID state and its latest egress TQ, and a head
+// that fails is dropped or handed back to the timeline as a move, with a
+// cancel to the burst monitor. Until the mux takes the first beat the offer is
+// chosen again every cycle, so it may change or be withdrawn.
+module mo_gate_builder
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+#(
+    parameter int unsigned NUM_LLIDS = MAX_LLIDS,
+    parameter variant_e    VARIANT   = VARIANT_TDMA
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  time_t                          now_i,
+    input  cfg_t                           cfg_i,
+    // GATE descriptors from timeline
+    input  logic                           gate_valid_i,
+    output logic                           gate_ready_o,
+    input  gate_desc_t                     gate_i,
+    // REGISTER frames from registration
+    input  logic                           register_valid_i,
+    output logic                           register_ready_o,
+    input  register_desc_t                 register_i,
+    output logic                           register_sent_o,
+    input  logic           [         15:0] disc_random_range_i,
+    // LLID state
+    input  logic           [NUM_LLIDS-1:0] active_i,
+    input  epoch_t         [NUM_LLIDS-1:0] epoch_i,
+    // moves to timeline, cancels to burst monitor
+    output logic                           move_valid_o,
+    input  logic                           move_ready_i,
+    output gate_desc_t                     move_o,
+    output logic                           cancel_valid_o,
+    output cancel_t                        cancel_o,
+    // control frames to downstream mux
+    output logic                           ctl_valid_o,
+    input  logic                           ctl_ready_i,
+    output logic           [         31:0] ctl_data_o,
+    output logic                           ctl_sof_o,
+    output logic                           ctl_eof_o,
+    output wire_llid_t                     ctl_llid_o,
+    output logic                           ctl_wait_fill_o,
+    output tq_t                            ctl_wait_target_o,
+    // status
+    output logic                           stat_valid_o,
+    output stat_event_t                    stat_o,
+    output logic                           gate_move_o,
+    output logic                           fixed_gate_drop_o
+);
+
+  import mo_mpcp_pkg::*;
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned IMMEDIATE_DEPTH = 8;
+  localparam int unsigned TIMED_DEPTH = 8;
+  localparam int unsigned SMALL_DEPTH = 4;
+  localparam int unsigned REGISTER_DEPTH = 2;
+  localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
+
+  // Frame body, without the FCS beat that the mux appends
+  localparam int unsigned BODY_BYTES = OFS_FCS;
+  localparam int unsigned BEAT_W = 4;
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(FCS_BEAT - 1);
+
+  typedef enum logic [1:0] {
+    QUEUE_IMMEDIATE = 2'd0,
+    QUEUE_TIMED     = 2'd1,
+    QUEUE_SMALL     = 2'd2,
+    QUEUE_REGISTER  = 2'd3
+  } queue_e;
+  localparam int unsigned NUM_GATE_QUEUES = 3;
+
+  typedef enum logic [1:0] {
+    FRAME_GATE      = 2'd0,
+    FRAME_DISCOVERY = 2'd1,
+    FRAME_REGISTER  = 2'd2
+  } frame_e;
+
+  typedef enum logic [1:0] {
+    ACTION_NONE  = 2'd0,
+    ACTION_OFFER = 2'd1,
+    ACTION_DROP  = 2'd2,
+    ACTION_MOVE  = 2'd3
+  } action_e;
+
+  // Queued GATE with its thresholds worked out on the way in
+  typedef struct packed {
+    gate_desc_t desc;
+    tq_t        urgent_tq;
+    time_t      release_time;
+  } queued_gate_t;
+
+  function automatic logic tq_before(tq_t a, tq_t b);
+    tq_t difference;
+    difference = a - b;
+    return difference[TQ_W-1];
+  endfunction
+
+  function automatic int unsigned queue_depth(queue_e queue);
+    case (queue)
+      QUEUE_IMMEDIATE: return IMMEDIATE_DEPTH;
+      QUEUE_TIMED:     return TIMED_DEPTH;
+      default:         return SMALL_DEPTH;
+    endcase
+  endfunction
+
+  function automatic logic movable(grant_kind_e kind, logic moved);
+    return !moved && (kind == GRANT_DYNAMIC || kind == GRANT_POLL || kind == GRANT_REG_ACK);
+  endfunction
+
+  // Input queues
+  queued_gate_t                         incoming;
+  queue_e                               target;
+  logic           [NUM_GATE_QUEUES-1:0] push;
+  logic           [NUM_GATE_QUEUES-1:0] push_ready;
+  logic           [NUM_GATE_QUEUES-1:0] head_valid;
+  logic           [NUM_GATE_QUEUES-1:0] pop;
+  queued_gate_t                         head                [NUM_GATE_QUEUES];
+  logic                                 register_head_valid;
+  logic                                 register_pop;
+  register_desc_t                       register_head;
+
+  always_comb begin
+    incoming.desc = gate_i;
+    incoming.urgent_tq = gate_i.latest_egress_tq - URGENCY_MARGIN_TQ;
+    incoming.release_time.tq = gate_i.arrival.tq - TQ_W'(cfg_i.release_lead_tq);
+    incoming.release_time.phase = gate_i.arrival.phase;
+  end
+
+  always_comb begin
+    case (gate_i.kind)
+      GRANT_DYNAMIC: target = QUEUE_IMMEDIATE;
+      GRANT_FIXED:   target = QUEUE_TIMED;
+      default:       target = QUEUE_SMALL;
+    endcase
+  end
+
+  assign gate_ready_o = push_ready[target];
+
+  for (genvar queue = 0; queue < NUM_GATE_QUEUES; queue++) begin : g_gate_queue
+    logic [$clog2(queue_depth(queue_e'(queue))+1)-1:0] count;
+
+    assign push[queue] = gate_valid_i && gate_ready_o && target == queue_e'(queue);
+
+    mo_fifo #(
+        .WIDTH($bits(queued_gate_t)),
+        .DEPTH(queue_depth(queue_e'(queue)))
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push[queue]),
+        .push_ready_o(push_ready[queue]),
+        .push_data_i (incoming),
+        .pop_valid_o (head_valid[queue]),
+        .pop_ready_i (pop[queue]),
+        .pop_data_o  (head[queue]),
+        .count_o     (count)
+    );
+
+    logic unused_count;
+    assign unused_count = ^count;
+  end
+
+  logic [$clog2(REGISTER_DEPTH+1)-1:0] register_count;
+
+  mo_fifo #(
+      .WIDTH($bits(register_desc_t)),
+      .DEPTH(REGISTER_DEPTH)
+  ) u_register_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(register_valid_i),
+      .push_ready_o(register_ready_o),
+      .push_data_i (register_i),
+      .pop_valid_o (register_head_valid),
+      .pop_ready_i (register_pop),
+      .pop_data_o  (register_head),
+      .count_o     (register_count)
+  );
+
+  // Head checks
+  // A head chosen in this cycle is offered in the next one at the earliest,
+  // and the next phase-0 cycle after that is (now.tq + 1, 0), so the head is
+  // late once now.tq reaches its latest egress TQ.
+  logic [NUM_GATE_QUEUES-1:0] released;
+  logic [NUM_GATE_QUEUES-1:0] urgent;
+  logic [NUM_GATE_QUEUES-1:0] late;
+  logic [NUM_GATE_QUEUES-1:0] must_move;
+  logic [NUM_GATE_QUEUES-1:0] eligible;
+  logic                       move_valid_q;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
+      released[queue] = queue_e'(queue) != QUEUE_TIMED ||
+          !time_before(now_i, head[queue].release_time);
+      urgent[queue] = !tq_before(now_i.tq, head[queue].urgent_tq);
+      late[queue] = !tq_before(now_i.tq, head[queue].desc.latest_egress_tq);
+      must_move[queue] = late[queue] && movable(head[queue].desc.kind, head[queue].desc.moved);
+      // A head that must move waits while the move register is still full
+      eligible[queue] = head_valid[queue] && released[queue] && !(must_move[queue] && move_valid_q);
+    end
+  end
+
+  // Selection
+  // Urgent heads go first, the earliest deadline first and queue order on a
+  // tie. The deadline compares do not depend on now, so they run in parallel
+  // with the urgency checks.
+  logic                         immediate_first;
+  logic                         timed_first;
+  logic                         small_first;
+  logic   [NUM_GATE_QUEUES-1:0] rush;
+  queue_e                       selected;
+  logic                         selected_valid;
+
+  always_comb begin
+    immediate_first = !tq_before(head[QUEUE_TIMED].desc.latest_egress_tq,
+                                 head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
+    timed_first = !tq_before(head[QUEUE_SMALL].desc.latest_egress_tq,
+                             head[QUEUE_TIMED].desc.latest_egress_tq);
+    small_first = tq_before(head[QUEUE_SMALL].desc.latest_egress_tq,
+                            head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
+  end
+
+  assign rush = eligible & urgent;
+
+  always_comb begin
+    selected = QUEUE_REGISTER;
+    selected_valid = 1'b1;
+    if (rush[QUEUE_IMMEDIATE] && (!rush[QUEUE_TIMED] || immediate_first) &&
+        (!rush[QUEUE_SMALL] || !small_first)) begin
+      selected = QUEUE_IMMEDIATE;
+    end else if (rush[QUEUE_TIMED] && (!rush[QUEUE_SMALL] || timed_first)) begin
+      selected = QUEUE_TIMED;
+    end else if (rush[QUEUE_SMALL]) begin
+      selected = QUEUE_SMALL;
+    end else if (eligible[QUEUE_IMMEDIATE]) begin
+      selected = QUEUE_IMMEDIATE;
+    end else if (eligible[QUEUE_TIMED]) begin
+      selected = QUEUE_TIMED;
+    end else if (eligible[QUEUE_SMALL]) begin
+      selected = QUEUE_SMALL;
+    end else begin
+      selected_valid = register_head_valid;
+    end
+  end
+
+  // Checks on the chosen head
+  gate_desc_t                    selected_gate;
+  logic                          selected_late;
+  logic                          selected_stale;
+  logic                          llid_known;
+  logic       [LLID_INDEX_W-1:0] llid_index;
+  action_e                       action;
+
+  always_comb begin
+    selected_gate = head[QUEUE_IMMEDIATE].desc;
+    selected_late = late[QUEUE_IMMEDIATE];
+    for (int queue = 1; queue < NUM_GATE_QUEUES; queue++) begin
+      if (selected == queue_e'(queue)) begin
+        selected_gate = head[queue].desc;
+        selected_late = late[queue];
+      end
+    end
+  end
+
+  assign llid_index = LLID_INDEX_W'(selected_gate.llid);
+  assign llid_known = 32'(selected_gate.llid) < NUM_LLIDS;
+
+  // Discovery GATEs belong to no LLID, and REGISTER_ACK grants go to an LLID
+  // that is still registering
+  always_comb begin
+    selected_stale = 1'b0;
+    if (selected_gate.kind != GRANT_DISCOVERY) begin
+      if (!llid_known || epoch_i[llid_index] != selected_gate.epoch) begin
+        selected_stale = 1'b1;
+      end else if (selected_gate.kind != GRANT_REG_ACK && !active_i[llid_index]) begin
+        selected_stale = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!selected_valid) begin
+      action = ACTION_NONE;
+    end else if (selected == QUEUE_REGISTER) begin
+      action = ACTION_OFFER;
+    end else if (selected_stale) begin
+      action = ACTION_DROP;
+    end else if (selected_late) begin
+      action = movable(selected_gate.kind, selected_gate.moved) ? ACTION_MOVE : ACTION_DROP;
+    end else begin
+      action = ACTION_OFFER;
+    end
+  end
+
+  // Output frame state
+  logic                        out_valid_q;
+  logic           [BEAT_W-1:0] beat_q;
+  frame_e                      out_frame_q;
+  queue_e                      out_queue_q;
+  gate_desc_t                  out_gate_q;
+  register_desc_t              out_register_q;
+  logic           [      15:0] out_random_range_q;
+  mac_t                        out_source_q;
+  logic           [       7:0] out_sync_q;
+  logic                        accept;
+  logic                        sof_accept;
+  logic                        eof_accept;
+  logic                        in_flight;
+  logic                        reload;
+  logic                        load;
+  logic                        offer;
+  logic                        drop;
+  logic                        move;
+
+  assign accept = ctl_valid_o && ctl_ready_i;
+  assign sof_accept = accept && ctl_sof_o;
+  assign eof_accept = accept && ctl_eof_o;
+  assign in_flight = out_valid_q && beat_q != '0;
+  assign reload = !in_flight || eof_accept;
+  assign load = reload && !(accept && !ctl_eof_o);
+
+  // The head the mux is taking stays in its queue until this cycle, so no
+  // other action may touch the queues now
+  assign offer = !sof_accept && reload && action == ACTION_OFFER;
+  assign drop = !sof_accept && action == ACTION_DROP;
+  assign move = !sof_accept && action == ACTION_MOVE;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
+      pop[queue] = (sof_accept && out_queue_q == queue_e'(queue)) ||
+                   ((drop || move) && selected == queue_e'(queue));
+    end
+  end
+
+  assign register_pop = sof_accept && out_queue_q == QUEUE_REGISTER;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      beat_q <= '0;
+      out_frame_q <= FRAME_GATE;
+      out_queue_q <= QUEUE_IMMEDIATE;
+    end else if (accept && !ctl_eof_o) begin
+      beat_q <= beat_q + 1'b1;
+    end else if (load) begin
+      out_valid_q <= offer;
+      beat_q <= '0;
+      out_queue_q <= selected;
+      if (selected == QUEUE_REGISTER) begin
+        out_frame_q <= FRAME_REGISTER;
+      end else if (selected_gate.kind == GRANT_DISCOVERY) begin
+        out_frame_q <= FRAME_DISCOVERY;
+      end else begin
+        out_frame_q <= FRAME_GATE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      out_gate_q <= selected_gate;
+      out_register_q <= register_head;
+      out_random_range_q <= disc_random_range_i;
+      out_source_q <= cfg_i.olt_mac;
+      out_sync_q <= cfg_i.sync_tq;
+    end
+  end
+
+  // Frame bytes
+  logic [BODY_BYTES-1:0][7:0] body;
+  mac_t                       destination;
+  logic [          15:0]      opcode;
+
+  always_comb begin
+    body = '0;
+    destination = MAC_CONTROL_DA;
+    opcode = OPCODE_GATE;
+    if (out_frame_q == FRAME_REGISTER) begin
+      destination = out_register_q.destination_mac;
+      opcode = OPCODE_REGISTER;
+    end
+
+    for (int i = 0; i < 6; i++) begin
+      body[OFS_DA+i] = destination[8*(5-i)+:8];
+      body[OFS_SA+i] = out_source_q[8*(5-i)+:8];
+    end
+    body[OFS_ETHERTYPE] = ETHERTYPE_MAC_CONTROL[15:8];
+    body[OFS_ETHERTYPE+1] = ETHERTYPE_MAC_CONTROL[7:0];
+    body[OFS_OPCODE] = opcode[15:8];
+    body[OFS_OPCODE+1] = opcode[7:0];
+
+    case (out_frame_q)
+      FRAME_GATE: begin
+        body[GATE_OFS_GRANT_COUNT] = 8'($countones(out_gate_q.bitmap));
+        body[GATE_OFS_BITMAP] = out_gate_q.bitmap;
+        body[GATE_OFS_FORCE_REPORT] = out_gate_q.force_report;
+        for (int i = 0; i < 4; i++) begin
+          body[GATE_OFS_START+i] = out_gate_q.start_tq[8*(3-i)+:8];
+        end
+        body[GATE_OFS_LENGTH] = out_gate_q.length_tq[15:8];
+        body[GATE_OFS_LENGTH+1] = out_gate_q.length_tq[7:0];
+        body[GATE_OFS_EPOCH] = out_gate_q.epoch;
+        // A queue whose bitmap bit is clear goes out with length zero
+        for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+          if (out_gate_q.bitmap[queue]) begin
+            body[GATE_OFS_QUEUE_LENGTH+2*queue]   = out_gate_q.lengths[queue][15:8];
+            body[GATE_OFS_QUEUE_LENGTH+2*queue+1] = out_gate_q.lengths[queue][7:0];
+          end
+        end
+        if (VARIANT == VARIANT_OFDMA) begin
+          body[GATE_OFS_SC_INI] = 8'(out_gate_q.block_first);
+          body[GATE_OFS_SC_FIN] = 8'(out_gate_q.block_last);
+        end
+      end
+      FRAME_DISCOVERY: begin
+        body[GATE_OFS_GRANT_COUNT] = 8'd1;
+        body[GATE_OFS_FLAGS] = GATE_FLAG_DISCOVERY;
+        for (int i = 0; i < 4; i++) begin
+          body[GATE_OFS_START+i] = out_gate_q.start_tq[8*(3-i)+:8];
+        end
+        body[GATE_OFS_LENGTH] = out_gate_q.length_tq[15:8];
+        body[GATE_OFS_LENGTH+1] = out_gate_q.length_tq[7:0];
+        body[DISC_OFS_RANDOM_RANGE] = out_random_range_q[15:8];
+        body[DISC_OFS_RANDOM_RANGE+1] = out_random_range_q[7:0];
+        body[DISC_OFS_SYNC_TIME+1] = out_sync_q;
+      end
+      default: begin
+        body[REG_OFS_LLID] = out_register_q.llid_wire[15:8];
+        body[REG_OFS_LLID+1] = out_register_q.llid_wire[7:0];
+        body[REG_OFS_FLAG] = out_register_q.flag;
+        body[REG_OFS_PENDING_GRANTS] = out_register_q.pending_grants;
+        body[REG_OFS_SYNC_TIME+1] = out_sync_q;
+        body[REG_OFS_EPOCH] = out_register_q.epoch;
+      end
+    endcase
+  end
+
+  assign ctl_valid_o = out_valid_q;
+  assign ctl_data_o = body[{beat_q, 2'b00}+:4];
+  assign ctl_sof_o = beat_q == '0;
+  assign ctl_eof_o = beat_q == LAST_BEAT;
+  assign ctl_llid_o = (out_frame_q == FRAME_GATE) ? WIRE_LLID_W'(out_gate_q.llid) : LLID_BROADCAST;
+  assign ctl_wait_fill_o = VARIANT == VARIANT_OFDMA && out_frame_q == FRAME_GATE;
+  assign ctl_wait_target_o = out_gate_q.start_tq;
+
+  // Moves, cancels and events
+  gate_desc_t moved_gate;
+  gate_desc_t move_q;
+  logic       cancel_valid_q;
+  cancel_t    cancel_q;
+  logic       gate_move_q;
+  logic       fixed_gate_drop_q;
+  logic       stat_valid_q;
+  llid_t      stat_llid_q;
+  logic       register_sent_q;
+
+  always_comb begin
+    moved_gate = selected_gate;
+    moved_gate.moved = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_valid_q <= 1'b0;
+      cancel_valid_q <= 1'b0;
+      gate_move_q <= 1'b0;
+      fixed_gate_drop_q <= 1'b0;
+      stat_valid_q <= 1'b0;
+      register_sent_q <= 1'b0;
+    end else begin
+      if (move) begin
+        move_valid_q <= 1'b1;
+      end else if (move_ready_i) begin
+        move_valid_q <= 1'b0;
+      end
+      cancel_valid_q <= drop || move;
+      gate_move_q <= move;
+      fixed_gate_drop_q <= drop && !selected_stale && selected_gate.kind == GRANT_FIXED;
+      stat_valid_q <= eof_accept && out_frame_q == FRAME_GATE;
+      register_sent_q <= eof_accept && out_frame_q == FRAME_REGISTER;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      move_q <= moved_gate;
+    end
+    if (drop || move) begin
+      cancel_q.index <= selected_gate.expect_index;
+      cancel_q.drop  <= drop;
+    end
+    if (eof_accept) begin
+      stat_llid_q <= out_gate_q.llid;
+    end
+  end
+
+  assign move_valid_o = move_valid_q;
+  assign move_o = move_q;
+  assign cancel_valid_o = cancel_valid_q;
+  assign cancel_o = cancel_q;
+  assign gate_move_o = gate_move_q;
+  assign fixed_gate_drop_o = fixed_gate_drop_q;
+  assign register_sent_o = register_sent_q;
+  assign stat_valid_o = stat_valid_q;
+  assign stat_o.llid = stat_llid_q;
+  assign stat_o.counter = STAT_TX_GATES;
+  assign stat_o.amount = STAT_AMOUNT_W'(1);
+
+  // Fields the builder does not use
+  logic unused_cfg;
+  logic unused_out_gate;
+  logic unused_register_count;
+  assign unused_cfg = ^cfg_i;
+  assign unused_out_gate = ^{out_gate_q.kind, out_gate_q.tag, out_gate_q.total_bytes,
+                             out_gate_q.arrival, out_gate_q.expect_index, out_gate_q.moved};
+  assign unused_register_count = ^register_count;
+
+  // Assertions
+`ifndef SYNTHESIS
+  localparam time_t ONE_CYCLE = '{tq: '0, phase: PHASE_W'(1)};
+
+  time_t now_q;
+  logic  now_stepped;
+  logic  gate_kind_legal;
+  logic  offer_in_time;
+  logic  timed_head_released;
+  logic  offered_head_valid;
+
+  always_ff @(posedge clk_i) begin
+    now_q <= now_i;
+  end
+
+  function automatic tq_t ceil_tq(time_t value);
+    return value.tq + TQ_W'(value.phase != '0);
+  endfunction
+
+  // A time load moves now by more than one cycle
+  assign now_stepped = now_i == time_add(now_q, ONE_CYCLE);
+  assign gate_kind_legal = gate_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_FIXED,
+                                               GRANT_DISCOVERY, GRANT_REG_ACK};
+  assign offer_in_time = !tq_before(out_gate_q.latest_egress_tq, ceil_tq(now_i));
+  assign timed_head_released = !time_before(now_q, head[QUEUE_TIMED].release_time);
+  assign offered_head_valid = (out_queue_q == QUEUE_REGISTER) ? register_head_valid :
+                                                                head_valid[out_queue_q];
+`endif
+
+  `MO_ASSERT_KNOWN(gate_valid_known_a, gate_valid_i)
+  `MO_ASSERT_KNOWN(gate_known_a, gate_i, gate_valid_i)
+  `MO_ASSERT_KNOWN(register_known_a, register_i, register_valid_i)
+  `MO_ASSERT_KNOWN(ctl_ready_known_a, ctl_ready_i)
+  `MO_ASSERT_KNOWN(move_ready_known_a, move_ready_i)
+  `MO_ASSERT_KNOWN(ctl_known_a, {ctl_data_o, ctl_sof_o, ctl_eof_o, ctl_llid_o}, ctl_valid_o)
+  `MO_ASSERT(gate_kind_legal_a, gate_valid_i |-> gate_kind_legal)
+  `MO_ASSERT_HANDSHAKE(gate_handshake_a, gate_valid_i, gate_ready_o, gate_i)
+  `MO_ASSERT_HANDSHAKE(register_handshake_a, register_valid_i, register_ready_o, register_i)
+  `MO_ASSERT_HANDSHAKE(move_handshake_a, move_valid_o, move_ready_i, move_o)
+
+  // Once the first beat is taken the rest follow with valid held
+  `MO_ASSERT(frame_held_a, in_flight && !ctl_ready_i |=> in_flight && $stable({beat_q, ctl_data_o}))
+  `MO_ASSERT(frame_continues_a, accept && !ctl_eof_o |=> in_flight)
+  `MO_ASSERT(sideband_stable_a, in_flight |-> $stable({ctl_llid_o, ctl_wait_fill_o,
+                                                       ctl_wait_target_o}))
+
+  // A GATE is never offered after its latest egress TQ
+  `MO_ASSERT(
+      offer_in_time_a,
+      ctl_valid_o && ctl_sof_o && out_frame_q != FRAME_REGISTER && now_stepped |-> offer_in_time)
+
+  // A fixed GATE is offered only once it is released, and the offered head is
+  // still in its queue
+  `MO_ASSERT(timed_released_a,
+             ctl_valid_o && ctl_sof_o && out_queue_q == QUEUE_TIMED |-> timed_head_released)
+  `MO_ASSERT(offered_head_present_a, ctl_valid_o && ctl_sof_o |-> offered_head_valid)
+  `MO_ASSERT(one_pop_a, $onehot0({pop, register_pop}))
+  `MO_ASSERT(cancel_matches_action_a, cancel_valid_o |-> cancel_o.drop != gate_move_o)
+
+  `MO_COVER(move_c, move)
+  `MO_COVER(withdraw_c, ctl_valid_o && ctl_sof_o && !ctl_ready_i ##1 !ctl_valid_o)
+  `MO_COVER(urgent_small_first_c,
+            selected == QUEUE_SMALL && eligible[QUEUE_IMMEDIATE] && action == ACTION_OFFER)
+
+endmodule
