@@ -316,6 +316,11 @@ of its ``cfg_t`` member (24 bits for ``CYCLE_PERIOD``, 18 for
      - ``CONFIG_ERROR``
      - 3
      - reads ``IRQ_CAUSE.CONFIG_ERROR``
+   * -
+     - ``STAT_OVERFLOW``
+     - 4
+     - a counter event was lost because its queue was full (sticky until
+       reset)
    * - ``BURST_OVERHEAD``
      - ``LASER_ON``
      - 7:0

@@ -59,6 +59,7 @@ module mo_registers
   input  events_t                            events_i,
   input  logic                               init_done_i,
   input  logic                               swap_pending_i,
+  input  logic                               stat_overflow_i,
   input  logic          [               3:0] backoff_exponent_i,
   input  logic          [          LLID_W:0] free_count_i,
   output logic                               irq_o
@@ -296,6 +297,7 @@ module mo_registers
     status_image[STATUS_SWAP_PENDING] = swap_pending_i || swap_wait_q || swap_request_q;
     status_image[STATUS_SCHED_RUNNING] = sched_running;
     status_image[STATUS_CONFIG_ERROR] = irq_cause[IRQ_CONFIG_ERROR];
+    status_image[STATUS_STAT_OVERFLOW] = stat_overflow_i;
 
     burst_overhead_image = '0;
     burst_overhead_image[BURST_LASER_ON_LSB+:BURST_FIELD_W] = cfg_q.laser_on_tq;

@@ -87,6 +87,8 @@
 #define MO_STATUS_SCHED_RUNNING_WIDTH     1u
 #define MO_STATUS_CONFIG_ERROR_LSB        3u
 #define MO_STATUS_CONFIG_ERROR_WIDTH      1u
+#define MO_STATUS_STAT_OVERFLOW_LSB       4u
+#define MO_STATUS_STAT_OVERFLOW_WIDTH     1u
 
 #define MO_TIME_LOAD_VALUE_LSB            0u
 #define MO_TIME_LOAD_VALUE_WIDTH          32u

@@ -115,6 +115,7 @@ package mo_reg_pkg;
   localparam int unsigned STATUS_SWAP_PENDING = 1;
   localparam int unsigned STATUS_SCHED_RUNNING = 2;
   localparam int unsigned STATUS_CONFIG_ERROR = 3;
+  localparam int unsigned STATUS_STAT_OVERFLOW = 4;
 
   // TABLE_CTRL fields
   localparam int unsigned TABLE_CTRL_INDEX_LSB = 0;

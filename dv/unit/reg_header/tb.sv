@@ -253,6 +253,7 @@ module tb_reg_header;
     check_field("MO_STATUS_SWAP_PENDING", STATUS_SWAP_PENDING, 1);
     check_field("MO_STATUS_SCHED_RUNNING", STATUS_SCHED_RUNNING, 1);
     check_field("MO_STATUS_CONFIG_ERROR", STATUS_CONFIG_ERROR, 1);
+    check_field("MO_STATUS_STAT_OVERFLOW", STATUS_STAT_OVERFLOW, 1);
     check_field("MO_TABLE_CTRL_INDEX", TABLE_CTRL_INDEX_LSB, $bits(table_index));
     check_field("MO_TABLE_CTRL_SELECT", TABLE_CTRL_SELECT_LSB, $bits(table_select_e));
     check_field("MO_TABLE_CTRL_WRITE", TABLE_CTRL_WRITE, 1);

@@ -219,6 +219,7 @@ module tb_registers;
     .events_i           (events),
     .init_done_i        (init_done),
     .swap_pending_i     (swap_pending),
+    .stat_overflow_i    (statistics_overflow),
     .backoff_exponent_i (backoff_exponent),
     .free_count_i       (free_count),
     .irq_o              (irq)
