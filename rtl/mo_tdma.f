@@ -22,3 +22,7 @@ rtl/mo_burst_monitor_pkg.sv
 rtl/mo_burst_monitor_list.sv
 rtl/mo_burst_monitor_window.sv
 rtl/mo_burst_monitor.sv
+rtl/mo_dba_pkg.sv
+rtl/mo_dba_sweep.sv
+rtl/mo_dba_split.sv
+rtl/mo_dba.sv

@@ -1,0 +1,58 @@
+// DBA context word and pipeline types shared by its submodules
+package mo_dba_pkg;
+
+  import mo_pkg::*;
+
+  localparam int unsigned CONTEXT_W = 256;
+  localparam int unsigned TOKENS_W = TOKEN_W + RATE_FRAC_W;
+  localparam int unsigned LAST_GRANT_W = 16;
+  localparam int unsigned LAST_GRANT_LSB = 6;
+  localparam int unsigned REFILL_TIME_W = 22;
+  localparam int unsigned SPARE_W = 4;
+
+  typedef logic [TOKENS_W-1:0] tokens_t;
+  typedef logic [LAST_GRANT_W-1:0] grant_time_t;
+  typedef logic [REFILL_TIME_W-1:0] refill_time_t;
+
+  // One word per LLID in the context RAM. Buckets hold 20.16 fixed-point
+  // bytes, and the two times keep only the TQ bits the DBA compares.
+  typedef struct packed {
+    epoch_t             epoch;
+    logic               active;
+    logic               in_service;
+    tag_t               tag;
+    logic               pending_valid;
+    qlens_t             pending_lengths;
+    logic               poll_due;
+    grant_time_t        last_grant;
+    tokens_t            cir_tokens;
+    tokens_t            pir_tokens;
+    refill_time_t       last_refill;
+    logic [SPARE_W-1:0] spare;
+  } context_t;
+
+  typedef enum logic [2:0] {
+    OP_ACTIVATE   = 3'd0,
+    OP_DEREGISTER = 3'd1,
+    OP_REPORT     = 3'd2,
+    OP_COMPLETION = 3'd3,
+    OP_REFUND     = 3'd4,
+    OP_SWEEP      = 3'd5
+  } op_kind_e;
+
+  // Operation in the pipeline. The time is taken at issue.
+  typedef struct packed {
+    op_kind_e     kind;
+    llid_t        llid;
+    epoch_t       epoch;
+    tag_t         tag;
+    bytes_t       bytes;
+    refill_time_t now_tq;
+  } op_t;
+
+  // Operations that may issue a grant, and so need a place in the output queue
+  function automatic logic may_grant(op_kind_e kind);
+    return kind inside {OP_REPORT, OP_COMPLETION, OP_SWEEP};
+  endfunction
+
+endpackage

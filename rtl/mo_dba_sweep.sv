@@ -1,0 +1,52 @@
+// DBA sweep: offers the next LLID for a visit once the sweep step has passed
+module mo_dba_sweep
+  import mo_pkg::*;
+#(
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+) (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  logic         enable_i,
+  input  logic  [15:0] step_cycles_i,
+  output logic         visit_valid_o,
+  output llid_t        visit_llid_o,
+  input  logic         visit_taken_i
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned STEP_W = 16;
+  localparam logic [STEP_W-1:0] MIN_STEP = STEP_W'(2);
+  localparam llid_t LAST_LLID = llid_t'(NUM_LLIDS - 1);
+
+  logic  [STEP_W-1:0] step;
+  logic  [STEP_W-1:0] waited_q;
+  llid_t              pointer_q;
+  logic               due;
+
+  // Steps below the legal minimum count as the minimum
+  assign step = (step_cycles_i < MIN_STEP) ? MIN_STEP : step_cycles_i;
+  assign due  = waited_q >= step - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q  <= '0;
+      pointer_q <= '0;
+    end else if (visit_taken_i) begin
+      waited_q  <= '0;
+      pointer_q <= (pointer_q == LAST_LLID) ? '0 : pointer_q + 1'b1;
+    end else if (!due) begin
+      waited_q <= waited_q + 1'b1;
+    end
+  end
+
+  assign visit_valid_o = enable_i && due;
+  assign visit_llid_o  = pointer_q;
+
+  // Assertions
+  `MO_ASSERT(taken_when_offered_a, visit_taken_i |-> visit_valid_o)
+  if (NUM_LLIDS < 2 ** LLID_W) begin : g_pointer_range
+    `MO_ASSERT(pointer_in_range_a, pointer_q <= LAST_LLID)
+  end
+
+endmodule
