@@ -26,3 +26,7 @@ rtl/mo_dba_pkg.sv
 rtl/mo_dba_sweep.sv
 rtl/mo_dba_split.sv
 rtl/mo_dba.sv
+rtl/mo_llid_pool.sv
+rtl/mo_discovery.sv
+rtl/mo_registration.sv
+rtl/mo_top.sv
