@@ -1,0 +1,69 @@
+# Top-level testbench: one Verilator model of mo_top, one process per named test
+#
+#   make build          model from rtl/mo_tdma.f into build/top/
+#   make test           build, then every test with its fixed seed
+
+ROOT := $(abspath ../..)
+OUT := $(ROOT)/build/top
+JOBS ?= 8
+
+TESTS := \
+  one_onu_end_to_end:101 \
+  fast_grant_idle:102 \
+  fast_grant_loaded:103 \
+  jumbo_move:104 \
+  report_all_bits_zero:105 \
+  malformed_mpcpdus:106 \
+  reset_mid_traffic:107 \
+  random_initial_state:108 \
+  ds_backpressure:109 \
+  two_reports_one_burst:110
+
+SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
+HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h
+
+FILELIST := $(ROOT)/rtl/mo_tdma.f
+MDIR := $(OUT)/obj
+LOG := $(OUT)/log
+BIN := $(MDIR)/tb_top
+SHOWN_LOG := $(patsubst $(ROOT)/%,%,$(LOG))
+RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv) $(ROOT)/rtl/mo_tdma.f
+
+VERILATOR_FLAGS := --cc --exe --build --assert -O3 \
+  --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  --top-module mo_top -Mdir $(MDIR) -o tb_top -j $(JOBS) \
+  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/top -I$(ROOT)/sw"
+
+.PHONY: build test clean
+
+build: $(BIN)
+
+$(BIN): $(SOURCES) $(HEADERS) $(RTL)
+	@mkdir -p $(OUT)
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -f $(FILELIST) rtl/lint/verilator.vlt $(SOURCES)
+
+test:
+	@mkdir -p $(LOG)
+	@if $(MAKE) --no-print-directory build > $(LOG)/build.log 2>&1; then rm -f $(LOG)/build.failed; \
+	  else touch $(LOG)/build.failed; fi
+	@echo $(TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c '\
+	  name=$${1%%:*}; seed=$${1##*:}; out=$(LOG)/$$name; \
+	  if [ -f $(LOG)/build.failed ] || [ ! -x $(BIN) ]; then \
+	    echo "FAIL $$name: model of mo_top did not build (see $(SHOWN_LOG)/build.log)" > $$out.out; \
+	  else \
+	    $(BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 > $$out.out 2> $$out.err; \
+	  fi; exit 0' sh {}
+	@for entry in $(TESTS); do \
+	  name=$${entry%%:*}; out=$(LOG)/$$name.out; \
+	  grep "^$$name: " $$out; \
+	  line=$$(grep -m1 "^\(PASS\|FAIL\) $$name" $$out); \
+	  case "$$line" in \
+	    "") line="FAIL $$name: simulation stopped without a result (see $(SHOWN_LOG)/$$name.out)" ;; \
+	    *"RTL assertion"*) line="$$line, last: $$(grep -o 'Assertion failed in [^:]*' $$out | tail -1 | sed 's/.* TOP\.//')" ;; \
+	  esac; \
+	  echo "$$line"; \
+	done
+
+clean:
+	rm -rf $(OUT)

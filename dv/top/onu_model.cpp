@@ -1,0 +1,397 @@
+#include "onu_model.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace tb {
+
+namespace {
+
+constexpr double FIBER_NS_PER_KM = 4900.0;
+constexpr double CYCLE_NS = 3.2;
+constexpr double BATCH_FRAMES = 3.0;
+constexpr double MEAN_WIRE_BYTES = 534.0;
+
+int round_up4(int value) { return (value + 3) & ~3; }
+
+}  // namespace
+
+Onu::Onu(int index, const OnuSettings& settings, const OltConfig& config, Rng& rng, PcsUpstreamSource& upstream)
+    : index_(index), settings_(settings), config_(config), rng_(rng), upstream_(upstream) {
+  mac_ = 0x02005E000000ull | static_cast<uint64_t>(index + 1);
+  double one_way = settings.distance_km * FIBER_NS_PER_KM / CYCLE_NS;
+  down_cycles_ = static_cast<Cycle>(std::llround(one_way));
+  // The upstream wavelength is a little slower than the downstream one
+  up_cycles_ = static_cast<Cycle>(std::llround(one_way * 1.0002));
+}
+
+void Onu::flush_queues() {
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    queues_[queue].clear();
+    queue_bytes_[queue] = 0;
+  }
+}
+
+void Onu::reset() {
+  state_ = State::UNREGISTERED;
+  clock_valid_ = false;
+  llid_ = -1;
+  failures_ = 0;
+  windows_to_skip_ = 0;
+  request_pending_ = false;
+  received_.clear();
+  grants_.clear();
+  injected_.clear();
+  flush_queues();
+  for (auto& next : next_arrival_) next = 0;
+}
+
+void Onu::deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq) {
+  Received received;
+  received.arrive_sof = frame.sof_cycle + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ + down_cycles_;
+  Cycle arrive_end = received.arrive_sof + MPCPDU_BEATS - 1;
+  int longest = CYCLES_PER_TQ * config_.proc_margin_tq - MPCPDU_BEATS - 5;
+  int jitter = static_cast<int>(rng_.range(longest * 3 / 10, longest));
+  received.process_at = arrive_end + 1 + jitter;
+  if (!received_.empty()) received.process_at = std::max(received.process_at, received_.back().process_at);
+  received.frame = frame;
+  received.message = message;
+  received.reference_tq = reference_tq;
+  received_.push_back(received);
+}
+
+void Onu::tick(Cycle now) {
+  while (!received_.empty() && received_.front().process_at <= now) {
+    Received received = received_.front();
+    received_.pop_front();
+    process(received, now);
+  }
+
+  while (!grants_.empty() && grants_.front().transmit_at <= now) {
+    Grant grant = grants_.front();
+    grants_.erase(grants_.begin());
+    if (grant.transmit_at < now) {
+      fail(format("ONU %d missed its grant at cycle %lld", index_, (long long)grant.transmit_at));
+      continue;
+    }
+    transmit_grant(grant, now);
+  }
+
+  if (request_pending_ && request_tq_ * CYCLES_PER_TQ - offset_ <= now) {
+    request_pending_ = false;
+    transmit_request(now);
+  }
+
+  // No REGISTER for our request: back off for a few windows
+  if (state_ == State::REQUESTED && !request_pending_ &&
+      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ) {
+    failures_++;
+    int spread = 1 << std::min(failures_, 3);
+    windows_to_skip_ = static_cast<int>(rng_.range(0, spread - 1));
+    state_ = State::UNREGISTERED;
+  }
+}
+
+void Onu::process(const Received& received, Cycle now) {
+  const DownstreamMpcp& message = received.message;
+  int64_t reference = clock_valid_ ? (received.arrive_sof + offset_) / CYCLES_PER_TQ : received.reference_tq;
+  int64_t timestamp = unwrap_tq(message.timestamp, reference);
+  int64_t offset = timestamp * CYCLES_PER_TQ - received.arrive_sof;
+  if (clock_valid_ && offset != offset_)
+    fail(format("ONU %d: timestamp of the frame sent at cycle %lld moves its clock by %lld cycles", index_,
+                (long long)received.frame.sof_cycle, (long long)(offset - offset_)));
+  offset_ = offset;
+  clock_valid_ = true;
+
+  if (message.opcode == OPCODE_GATE && message.discovery()) {
+    on_discovery_gate(message, now);
+  } else if (message.opcode == OPCODE_GATE) {
+    if (received.frame.llid != llid_ || message.epoch != epoch_ ||
+        (state_ != State::REGISTERED && state_ != State::ACTIVE)) {
+      gates_ignored_++;
+      return;
+    }
+    on_gate(message, now);
+  } else if (message.opcode == OPCODE_REGISTER) {
+    on_register(message, now);
+  }
+}
+
+void Onu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
+  if (state_ != State::UNREGISTERED || !discovery_enabled_) return;
+  if (windows_to_skip_ > 0) {
+    windows_to_skip_--;
+    return;
+  }
+  int64_t local_tq = (now + offset_) / CYCLES_PER_TQ;
+  int64_t start = unwrap_tq(message.start, local_tq);
+  int request_tq = config_.burst_tq(0);
+  int spread = std::max(0, static_cast<int>(message.random_range) - request_tq);
+  request_tq_ = start + rng_.range(0, spread);
+  if (request_tq_ * CYCLES_PER_TQ - offset_ <= now) {
+    fail(format("ONU %d: discovery window start has passed when the discovery GATE is processed", index_));
+    return;
+  }
+  request_pending_ = true;
+  state_ = State::REQUESTED;
+  attempts_++;
+}
+
+void Onu::transmit_request(Cycle now) {
+  UpstreamBurst burst;
+  burst.onu = index_;
+  burst.discovery = true;
+  burst.llid = LLID_BROADCAST;
+  burst.start = now + up_cycles_ + PCS_RX_LATENCY_CYCLES;
+  PortFrame frame;
+  frame.sof = burst.start + CYCLES_PER_TQ * (config_.laser_on_tq + config_.sync_tq);
+  frame.llid = LLID_BROADCAST;
+  uint32_t timestamp = static_cast<uint32_t>(request_tq_ + config_.laser_on_tq + config_.sync_tq);
+  frame.bytes = encode_register_req(mac_, timestamp, REQ_FLAG_REGISTER, static_cast<uint8_t>(settings_.pending_depth));
+  burst.frames.push_back(frame);
+  burst.end = frame.sof + MPCPDU_BEATS;
+  burst.laser_end = burst.start + CYCLES_PER_TQ * config_.burst_tq(0);
+  request_port_cycle_ = burst.start;
+  upstream_.add_burst(burst, now);
+}
+
+void Onu::on_register(const DownstreamMpcp& message, Cycle now) {
+  if (message.destination != mac_) return;
+  if (message.register_flag == REG_FLAG_ACCEPT && state_ == State::REQUESTED) {
+    llid_ = message.llid;
+    epoch_ = message.epoch;
+    sync_time_ = message.sync_time;
+    state_ = State::REGISTERED;
+    failures_ = 0;
+    arrivals(now);
+    if (message.pending_grants != settings_.pending_depth)
+      fail(format("ONU %d: REGISTER echoes %d pending grants, the request declared %d", index_,
+                  message.pending_grants, settings_.pending_depth));
+  } else if (message.register_flag == REG_FLAG_DEREGISTER && message.llid == llid_) {
+    state_ = State::UNREGISTERED;
+    llid_ = -1;
+    grants_.clear();
+  } else if (message.register_flag == REG_FLAG_REFUSE && state_ == State::REQUESTED) {
+    state_ = State::UNREGISTERED;
+    failures_++;
+  }
+}
+
+void Onu::on_gate(const DownstreamMpcp& message, Cycle now) {
+  int64_t local_tq = (now + offset_) / CYCLES_PER_TQ;
+  int64_t timestamp = unwrap_tq(message.timestamp, local_tq);
+  int64_t start = unwrap_tq(message.start, timestamp);
+  if (start - timestamp < config_.proc_margin_tq)
+    fail(format("ONU %d: GATE for LLID %d arrived %lld TQ before its start, the processing margin is %d TQ", index_,
+                llid_, (long long)(start - timestamp), config_.proc_margin_tq));
+  if (static_cast<int>(grants_.size()) >= settings_.pending_depth)
+    fail(format("ONU %d: GATE received with %zu grants pending, more than the %d declared", index_, grants_.size(),
+                settings_.pending_depth));
+
+  Grant grant;
+  grant.start_tq = start;
+  grant.length_tq = message.length_tq;
+  grant.bitmap = message.bitmap;
+  grant.force_report = message.force_report;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) grant.lengths[queue] = message.lengths[queue];
+  grant.ack_grant = state_ == State::REGISTERED;
+  grant.transmit_at = start * CYCLES_PER_TQ - offset_;
+  if (grant.ack_grant) state_ = State::ACTIVE;
+  if (grant.transmit_at <= now) {
+    fail(format("ONU %d: GATE processed after its start time", index_));
+    return;
+  }
+  auto position = std::upper_bound(grants_.begin(), grants_.end(), grant,
+                                   [](const Grant& a, const Grant& b) { return a.transmit_at < b.transmit_at; });
+  grants_.insert(position, grant);
+}
+
+int Onu::frame_length() {
+  double pick = rng_.uniform();
+  if (pick < 0.5) return 64;
+  if (pick < 0.8) return 594;
+  return 1518;
+}
+
+void Onu::arrivals(Cycle now) {
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    if (settings_.load_bytes_per_cycle <= 0) {
+      next_arrival_[queue] = 0;
+      continue;
+    }
+    double mean_gap = BATCH_FRAMES * MEAN_WIRE_BYTES / (settings_.load_bytes_per_cycle / NUM_QUEUES);
+    if (next_arrival_[queue] == 0) next_arrival_[queue] = now + static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
+    while (next_arrival_[queue] <= now) {
+      int frames = 1;
+      while (rng_.chance(1.0 - 1.0 / BATCH_FRAMES)) frames++;
+      for (int count = 0; count < frames; count++) {
+        int length = frame_length();
+        if (queue_bytes_[queue] + length + FRAME_GAP_BYTES > settings_.queue_limit_bytes) break;
+        queues_[queue].push_back({length});
+        queue_bytes_[queue] += length + FRAME_GAP_BYTES;
+      }
+      next_arrival_[queue] += static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
+    }
+  }
+}
+
+void Onu::transmit_grant(const Grant& grant, Cycle now) {
+  UpstreamBurst burst;
+  burst.onu = index_;
+  burst.llid = static_cast<uint16_t>(llid_);
+  burst.epoch = epoch_;
+  burst.start = now + up_cycles_ + PCS_RX_LATENCY_CYCLES;
+  burst.laser_end = burst.start + CYCLES_PER_TQ * grant.length_tq;
+  Cycle data_start = burst.start + CYCLES_PER_TQ * (config_.laser_on_tq + config_.sync_tq);
+  Cycle capacity_end = burst.laser_end - CYCLES_PER_TQ * config_.laser_off_tq;
+  uint32_t first_tq = static_cast<uint32_t>(grant.start_tq + config_.laser_on_tq + config_.sync_tq);
+  uint16_t sideband = static_cast<uint16_t>(llid_);
+
+  if (grant.ack_grant) {
+    PortFrame ack;
+    ack.sof = data_start;
+    ack.llid = sideband;
+    ack.bytes = encode_register_ack(mac_, first_tq, ACK_FLAG_ACK, epoch_, sideband, sync_time_);
+    burst.frames.push_back(ack);
+    burst.end = ack.sof + MPCPDU_BEATS;
+    upstream_.add_burst(burst, now);
+    bursts_sent_++;
+    return;
+  }
+
+  // Data by queue within each queue's grant, whole frames only
+  arrivals(now);
+  struct Sending {
+    int queue;
+    int length;
+  };
+  std::vector<Sending> sending;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    int budget = grant.lengths[queue];
+    while (!queues_[queue].empty() && round_up4(queues_[queue].front().length + FRAME_GAP_BYTES) <= budget) {
+      int length = queues_[queue].front().length;
+      budget -= round_up4(length + FRAME_GAP_BYTES);
+      queues_[queue].pop_front();
+      queue_bytes_[queue] -= length + FRAME_GAP_BYTES;
+      sending.push_back({queue, length});
+    }
+  }
+
+  // Extra MPCPDUs go after the data, each on a TQ edge of the ONU clock
+  std::vector<InjectedFrame> extras(injected_.begin(), injected_.end());
+  injected_.clear();
+  // The second REPORT goes only into a grant that carries data
+  int second_reports = settings_.two_reports && !sending.empty() ? 1 : 0;
+
+  auto layout_end = [&](const std::vector<Sending>& list) {
+    Cycle cursor = data_start + MPCPDU_BEATS + 5;
+    for (const auto& item : list) cursor += (item.length + FRAME_GAP_BYTES + 3) / 4;
+    Cycle last = cursor - 1;
+    for (int extra = 0; extra < static_cast<int>(extras.size()) + second_reports; extra++) {
+      cursor = data_start + ceil_div(cursor - data_start, CYCLES_PER_TQ) * CYCLES_PER_TQ;
+      int bytes = extra < static_cast<int>(extras.size()) ? static_cast<int>(extras[extra].bytes.size()) : MPCPDU_BYTES;
+      int beats = extra < static_cast<int>(extras.size()) && extras[extra].cut_beats >= 0 ? extras[extra].cut_beats
+                                                                                         : beats_of(bytes);
+      last = cursor + beats - 1;
+      cursor += beats < beats_of(bytes) ? beats : beats_of(bytes + FRAME_GAP_BYTES);
+    }
+    return last;
+  };
+  while (!sending.empty() && layout_end(sending) >= capacity_end) {
+    Sending item = sending.back();
+    sending.pop_back();
+    queues_[item.queue].push_front({item.length});
+    queue_bytes_[item.queue] += item.length + FRAME_GAP_BYTES;
+  }
+  if (second_reports && layout_end(sending) >= capacity_end) second_reports = 0;
+  while (!extras.empty() && layout_end(sending) >= capacity_end) {
+    injected_.push_front(extras.back());
+    extras.pop_back();
+  }
+  if (layout_end(sending) >= capacity_end)
+    fail(format("ONU %d: burst contents do not fit the %d TQ grant", index_, grant.length_tq));
+
+  // REPORT of what is left after this burst
+  ReportFields report;
+  report.epoch = epoch_;
+  report.bitmap = grant.force_report;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    int64_t bytes = std::min<int64_t>(queue_bytes_[queue], 0xFFFF);
+    if (bytes > 0) report.bitmap |= static_cast<uint8_t>(1u << queue);
+    report.lengths[queue] = static_cast<uint16_t>(bytes);
+  }
+  report.count = static_cast<uint8_t>(popcount8(report.bitmap));
+
+  PortFrame first;
+  first.sof = data_start;
+  first.llid = sideband;
+  first.bytes = encode_report(mac_, first_tq, report);
+  burst.frames.push_back(first);
+  reports_sent_++;
+
+  Cycle cursor = data_start + MPCPDU_BEATS + 5;
+  for (const auto& item : sending) {
+    PortFrame frame;
+    frame.sof = cursor;
+    frame.llid = sideband;
+    frame.bytes = make_payload(rng_, item.length, 0x020000000001ull, mac_, 0x0800);
+    burst.frames.push_back(frame);
+    cursor += (item.length + FRAME_GAP_BYTES + 3) / 4;
+  }
+  Cycle last_beat = cursor - 1;
+  for (int extra = 0; extra < static_cast<int>(extras.size()) + second_reports; extra++) {
+    cursor = data_start + ceil_div(cursor - data_start, CYCLES_PER_TQ) * CYCLES_PER_TQ;
+    PortFrame frame;
+    frame.sof = cursor;
+    if (extra < static_cast<int>(extras.size())) {
+      frame.bytes = extras[extra].bytes;
+      frame.llid = extras[extra].llid;
+      frame.cut_beats = extras[extra].cut_beats;
+    } else {
+      uint32_t timestamp = static_cast<uint32_t>(grant.start_tq + (cursor - burst.start) / CYCLES_PER_TQ);
+      frame.bytes = encode_report(mac_, timestamp, report);
+      frame.llid = sideband;
+      reports_sent_++;
+    }
+    last_beat = cursor + frame.delivered() - 1;
+    if (frame.cut_beats >= 0)
+      cursor += frame.cut_beats;
+    else
+      cursor += beats_of(static_cast<int>(frame.bytes.size()) + FRAME_GAP_BYTES);
+    burst.frames.push_back(frame);
+  }
+  burst.end = last_beat + 1;
+  upstream_.add_burst(burst, now);
+  bursts_sent_++;
+}
+
+Onu& OnuPopulation::add(const OnuSettings& settings) {
+  onus_.push_back(std::make_unique<Onu>(static_cast<int>(onus_.size()), settings, config_, rng_, upstream_));
+  return *onus_.back();
+}
+
+void OnuPopulation::deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq) {
+  for (auto& onu : onus_) onu->deliver(frame, message, reference_tq);
+}
+
+void OnuPopulation::tick(Cycle now) {
+  for (auto& onu : onus_) onu->tick(now);
+}
+
+void OnuPopulation::reset() {
+  for (auto& onu : onus_) onu->reset();
+}
+
+Onu* OnuPopulation::by_mac(uint64_t mac) {
+  for (auto& onu : onus_)
+    if (onu->mac() == mac) return onu.get();
+  return nullptr;
+}
+
+bool OnuPopulation::all_active() const {
+  for (const auto& onu : onus_)
+    if (onu->state() != Onu::State::ACTIVE) return false;
+  return true;
+}
+
+}  // namespace tb

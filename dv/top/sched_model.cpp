@@ -1,0 +1,534 @@
+#include "sched_model.h"
+
+#include <algorithm>
+
+namespace tb {
+
+namespace {
+
+// Our copy of the last grant time is taken at the GATE, which a data frame can hold back
+constexpr Cycle POLL_SLACK = MAX_FRAME_CYCLES + 600;
+
+const char* kind_name(int kind) {
+  static const char* names[] = {"dynamic GATE", "poll GATE", "REGISTER_ACK GATE", "discovery window"};
+  return names[kind];
+}
+
+}  // namespace
+
+void SchedulerModel::reset() {
+  check_placement();
+  for (auto& llid : llids_) llid = Llid();
+  registers_.clear();
+  windows_.clear();
+  exponent_ = 0;
+  slots_.clear();
+  counts_ = ModelCounts();
+  offset_ = 0;
+}
+
+int SchedulerModel::active_llids() const {
+  int count = 0;
+  for (const auto& llid : llids_)
+    if (llid.state == Llid::State::ACTIVE) count++;
+  return count;
+}
+
+bool SchedulerModel::quiet(Cycle now) const {
+  for (const auto& llid : llids_)
+    if (llid.expected || !llid.outstanding.empty() || llid.has_pending) return false;
+  (void)now;
+  return registers_.empty();
+}
+
+// Downstream control frames
+
+void SchedulerModel::on_downstream(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  if (message.source != config_.olt_mac)
+    fail(format("control frame at cycle %lld has source MAC %012llx", (long long)frame.sof_cycle,
+                (unsigned long long)message.source));
+  if (message.opcode == OPCODE_GATE && message.discovery()) {
+    on_discovery_gate(frame, message, now);
+  } else if (message.opcode == OPCODE_GATE) {
+    on_gate(frame, message, now);
+  } else if (message.opcode == OPCODE_REGISTER) {
+    on_register(frame, message, now);
+  } else {
+    fail(format("control frame with opcode 0x%04x at ds_out, cycle %lld", message.opcode, (long long)frame.sof_cycle));
+  }
+}
+
+void SchedulerModel::on_discovery_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  int64_t timestamp = unwrap_tq(message.timestamp, olt(now) / CYCLES_PER_TQ);
+  int64_t start = unwrap_tq(message.start, timestamp);
+  close_windows(start * CYCLES_PER_TQ);
+
+  if (frame.llid != LLID_BROADCAST || message.destination != MAC_CONTROL_DA)
+    fail(format("discovery GATE at cycle %lld with LLID %04x and DA %012llx", (long long)frame.sof_cycle, frame.llid,
+                (unsigned long long)message.destination));
+  if (message.count != 1 || message.bitmap != 0)
+    fail(format("discovery GATE at cycle %lld has grant count %d and bitmap %02x", (long long)frame.sof_cycle,
+                message.count, message.bitmap));
+  if (start - timestamp < config_.proc_margin_tq)
+    fail(format("discovery GATE at cycle %lld leaves %lld TQ before its start, less than the processing margin",
+                (long long)frame.sof_cycle, (long long)(start - timestamp)));
+  if (message.random_range != config_.random_range_tq(exponent_) ||
+      message.length_tq != config_.window_tq(exponent_))
+    fail(format("discovery GATE at cycle %lld: random range %d and window %d TQ, expected %d and %d (exponent %d)",
+                (long long)frame.sof_cycle, message.random_range, message.length_tq,
+                config_.random_range_tq(exponent_), config_.window_tq(exponent_), exponent_));
+  if (message.sync_time != config_.sync_tq)
+    fail(format("discovery GATE sync time %d, configured %d", message.sync_time, config_.sync_tq));
+
+  Window window;
+  window.open = start * CYCLES_PER_TQ;
+  window.close = window.open + CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq);
+  windows_.push_back(window);
+  add_slot({window.open, window.close - window.open, Kind::DISCOVERY, -1, frame.sof_cycle, 0});
+  if (expect_strobe) expect_strobe(window.open - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
+}
+
+void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  (void)now;
+  if (frame.llid != LLID_BROADCAST)
+    fail(format("REGISTER at cycle %lld with sideband LLID %04x", (long long)frame.sof_cycle, frame.llid));
+  if (registers_.empty()) {
+    fail(format("REGISTER for LLID %d at cycle %lld that no request explains", message.llid,
+                (long long)frame.sof_cycle));
+    return;
+  }
+  ExpectedRegister expected = registers_.front();
+  registers_.pop_front();
+  if (message.destination != expected.mac || message.llid != expected.llid || message.register_flag != expected.flag ||
+      message.epoch != expected.epoch ||
+      (expected.flag == REG_FLAG_ACCEPT && message.pending_grants != expected.pending))
+    fail(format("REGISTER at cycle %lld: DA %012llx LLID %d flag %d epoch %d pending %d, expected %012llx %d %d %d %d",
+                (long long)frame.sof_cycle, (unsigned long long)message.destination, message.llid,
+                message.register_flag, message.epoch, message.pending_grants, (unsigned long long)expected.mac,
+                expected.llid, expected.flag, expected.epoch, expected.pending));
+  if (expected.flag == REG_FLAG_ACCEPT && message.sync_time != config_.sync_tq)
+    fail(format("REGISTER sync time %d, configured %d", message.sync_time, config_.sync_tq));
+}
+
+void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  int index = frame.llid;
+  if (index >= NUM_LLIDS || message.destination != MAC_CONTROL_DA) {
+    fail(format("GATE at cycle %lld with sideband LLID %04x and DA %012llx", (long long)frame.sof_cycle, frame.llid,
+                (unsigned long long)message.destination));
+    return;
+  }
+  Llid& llid = llids_[index];
+  if (llid.state == Llid::State::FREE || message.epoch != llid.epoch) {
+    fail(format("GATE at cycle %lld for LLID %d epoch %d, which is %s with epoch %d", (long long)frame.sof_cycle, index,
+                message.epoch, llid.state == Llid::State::FREE ? "free" : "registered", llid.epoch));
+    return;
+  }
+
+  int64_t timestamp = unwrap_tq(message.timestamp, olt(now) / CYCLES_PER_TQ);
+  int64_t start = unwrap_tq(message.start, timestamp);
+  if (start - timestamp < config_.proc_margin_tq)
+    fail(format("GATE for LLID %d at cycle %lld leaves %lld TQ before its start, less than the processing margin",
+                index, (long long)frame.sof_cycle, (long long)(start - timestamp)));
+  if (message.flags != 0 || message.count != popcount8(message.bitmap))
+    fail(format("GATE for LLID %d at cycle %lld: flags %02x, count %d for bitmap %02x", index,
+                (long long)frame.sof_cycle, message.flags, message.count, message.bitmap));
+
+  Kind kind;
+  std::optional<int64_t> earliest;
+  if (llid.state == Llid::State::REGISTERING) {
+    kind = Kind::REG_ACK;
+    if (llid.ack_grant_seen)
+      fail(format("second GATE for LLID %d before its REGISTER_ACK (cycle %lld)", index, (long long)frame.sof_cycle));
+    llid.ack_grant_seen = true;
+    bool empty = message.bitmap == 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) empty = empty && message.lengths[queue] == 0;
+    if (!empty || message.length_tq != config_.burst_tq(0))
+      fail(format("REGISTER_ACK GATE for LLID %d: bitmap %02x, length %d TQ, expected an empty grant of %d TQ", index,
+                  message.bitmap, message.length_tq, config_.burst_tq(0)));
+  } else if (llid.expected) {
+    kind = Kind::DYNAMIC;
+    const Expected& expected = *llid.expected;
+    bool same = message.bitmap == expected.bitmap && message.force_report == expected.force_report &&
+                message.length_tq == expected.length_tq;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == expected.lengths[queue];
+    if (!same) {
+      std::string seen, wanted;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) {
+        seen += format(" %d", message.lengths[queue]);
+        wanted += format(" %d", expected.lengths[queue]);
+      }
+      fail(format("GATE for LLID %d at cycle %lld: bitmap %02x force %02x length %d TQ queues%s, "
+                  "expected %02x %02x %d TQ queues%s",
+                  index, (long long)frame.sof_cycle, message.bitmap, message.force_report, message.length_tq,
+                  seen.c_str(), expected.bitmap, expected.force_report, expected.length_tq, wanted.c_str()));
+    }
+    if (expected.from_report) {
+      Cycle latency = frame.sof_cycle - expected.report_end;
+      latencies_.push_back(latency);
+      Cycle limit = latency_limit_;
+      if (latency_adds_data_ && data_blocking) limit += data_blocking(expected.report_end, frame.sof_cycle);
+      worst_excess_ = std::max(worst_excess_, latency - limit);
+      if (latency > limit)
+        fail(format("REPORT-to-GATE latency %lld cycles for LLID %d (REPORT end at %lld), limit %lld",
+                    (long long)latency, index, (long long)expected.report_end, (long long)limit));
+      earliest = olt(expected.report_end) + llid.rtt + CYCLES_PER_TQ * config_.lead_tq();
+    }
+    llid.expected.reset();
+  } else {
+    kind = Kind::POLL;
+    polls_++;
+    bool empty = message.bitmap == 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) empty = empty && message.lengths[queue] == 0;
+    if (!empty || message.force_report != 0xFF || message.length_tq != config_.burst_tq(0))
+      fail(format("unexpected GATE for LLID %d at cycle %lld: bitmap %02x force %02x length %d TQ, "
+                  "with no REPORT to explain it, and not a poll",
+                  index, (long long)frame.sof_cycle, message.bitmap, message.force_report, message.length_tq));
+    Cycle interval = static_cast<Cycle>(config_.llid[index].poll_interval) * 64 * CYCLES_PER_TQ;
+    if (llid.in_service || llid.has_pending)
+      fail(format("poll GATE for LLID %d at cycle %lld while a grant is %s", index, (long long)frame.sof_cycle,
+                  llid.in_service ? "in service" : "pending"));
+    else if (!llid.poll_due && now - llid.last_grant < interval - POLL_SLACK)
+      fail(format("poll GATE for LLID %d at cycle %lld only %lld cycles after its last grant, poll interval %lld",
+                  index, (long long)frame.sof_cycle, (long long)(now - llid.last_grant), (long long)interval));
+    llid.in_service = true;
+    llid.poll_due = false;
+    llid.last_grant = now;
+  }
+
+  counts_.llid[index][MO_STAT_TX_GATES]++;
+  int64_t arrival = start * CYCLES_PER_TQ + llid.rtt;
+  if (earliest && arrival < *earliest)
+    fail(format("GATE for LLID %d at cycle %lld places its burst %lld cycles before the placement rule allows", index,
+                (long long)frame.sof_cycle, (long long)(*earliest - arrival)));
+  add_slot({arrival, CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq), kind, index, frame.sof_cycle, llid.rtt});
+  llid.outstanding.push_back({kind, arrival, frame.sof_cycle});
+  llid.last_gate = now;
+  int held = 0;
+  for (const auto& item : llid.outstanding)
+    if (item.kind == Kind::DYNAMIC || item.kind == Kind::POLL) held++;
+  max_grants_held_ = std::max(max_grants_held_, held);
+  if (held > 1) fail(format("LLID %d holds %d grants at cycle %lld", index, held, (long long)now));
+  if (expect_strobe) expect_strobe(arrival - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
+}
+
+// Timeline placement
+
+void SchedulerModel::add_slot(const Slot& slot) {
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  auto after = slots_.lower_bound(slot.arrival);
+  if (after != slots_.end() && slot.arrival + slot.length_cycles + guard > after->second.arrival)
+    fail(format("%s for LLID %d (GATE at cycle %lld) overlaps the %s at the receiver: [%lld, +%lld) then %lld",
+                kind_name(static_cast<int>(slot.kind)), slot.llid, (long long)slot.gate_cycle,
+                kind_name(static_cast<int>(after->second.kind)), (long long)slot.arrival,
+                (long long)slot.length_cycles, (long long)after->second.arrival));
+  if (after != slots_.begin()) {
+    auto before = std::prev(after);
+    if (before->second.arrival + before->second.length_cycles + guard > slot.arrival)
+      fail(format("%s for LLID %d (GATE at cycle %lld) starts at %lld, inside the guard of the %s ending at %lld",
+                  kind_name(static_cast<int>(slot.kind)), slot.llid, (long long)slot.gate_cycle,
+                  (long long)slot.arrival, kind_name(static_cast<int>(before->second.kind)),
+                  (long long)(before->second.arrival + before->second.length_cycles)));
+  }
+  slots_[slot.arrival] = slot;
+}
+
+void SchedulerModel::check_placement() {
+  // A slot is either packed behind the one before it or placed no later than its GATE allowed
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(config_.lead_tq());
+  int64_t move_lead = CYCLES_PER_TQ * static_cast<int64_t>(MAX_FRAME_CYCLES / CYCLES_PER_TQ);
+  int loose = 0;
+  std::string first;
+  const Slot* previous = nullptr;
+  for (const auto& entry : slots_) {
+    const Slot& slot = entry.second;
+    bool packed = previous && slot.arrival - (previous->arrival + previous->length_cycles + guard) < CYCLES_PER_TQ;
+    int64_t latest = olt(slot.gate_cycle) + slot.rtt + lead + CYCLES_PER_TQ;
+    if (!packed && slot.arrival >= latest) {
+      if (slot.arrival < latest + move_lead) {
+        if (!loose++)
+          first = format(" (first: %s for LLID %d, GATE at cycle %lld, %lld cycles late, %lld cycles after the one before)",
+                         kind_name(static_cast<int>(slot.kind)), slot.llid, (long long)slot.gate_cycle,
+                         (long long)(slot.arrival - latest),
+                         previous ? (long long)(slot.arrival - previous->arrival - previous->length_cycles - guard) : -1LL);
+      } else {
+        fail(format("%s for LLID %d (GATE at cycle %lld) placed %lld cycles later than the placement rule gives",
+                    kind_name(static_cast<int>(slot.kind)), slot.llid, (long long)slot.gate_cycle,
+                    (long long)(slot.arrival - latest)));
+      }
+    }
+    previous = &slot;
+  }
+  if (loose > 2 * expected_moves_)
+    fail(format("%d bursts placed later than the placement rule gives, with %d moves expected%s", loose,
+                expected_moves_, first.c_str()));
+}
+
+// Upstream frames
+
+void SchedulerModel::on_upstream_frame(const UpstreamFrame& frame, Cycle now) {
+  bool unicast = frame.llid < NUM_LLIDS;
+  const UpstreamClass& type = frame.type;
+  if (!type.mpcpdu) {
+    if (unicast && type.good) {
+      counts_.llid[frame.llid][MO_STAT_RX_FRAMES]++;
+      counts_.llid[frame.llid][MO_STAT_RX_BYTES] += frame.bytes.size();
+    } else if (unicast) {
+      counts_.llid[frame.llid][MO_STAT_ERRORS]++;
+    }
+    return;
+  }
+  if (type.drop != Drop::NONE) {
+    counts_.global[static_cast<int>(type.drop)]++;
+    if (unicast) counts_.llid[frame.llid][MO_STAT_ERRORS]++;
+    return;
+  }
+  if (unicast) counts_.llid[frame.llid][MO_STAT_RX_MPCPDUS]++;
+  if (type.opcode == OPCODE_REPORT) {
+    on_report(frame.llid, frame, now);
+  } else if (type.opcode == OPCODE_REGISTER_REQ) {
+    on_request(frame, now);
+  } else if (type.opcode == OPCODE_REGISTER_ACK) {
+    on_ack(frame.llid, frame, now);
+  }
+}
+
+void SchedulerModel::on_request(const UpstreamFrame& frame, Cycle now) {
+  uint8_t flags = frame.bytes[REQ_OFS_FLAGS];
+  if (flags == REQ_FLAG_DEREGISTER) {
+    deregister(frame.llid, now);
+    return;
+  }
+  int64_t arrival = olt(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES;
+  bool inside = false;
+  size_t first = windows_.size() > 2 ? windows_.size() - 2 : 0;
+  for (size_t index = first; index < windows_.size(); index++)
+    if (windows_[index].open <= arrival && arrival < windows_[index].close) inside = true;
+  if (!inside) {
+    counts_.global[MO_COUNT_REQ_OUTSIDE_WINDOW]++;
+    return;
+  }
+  int free_llid = -1;
+  for (int index = 0; index < NUM_LLIDS && free_llid < 0; index++)
+    if (llids_[index].state == Llid::State::FREE) free_llid = index;
+  uint64_t mac = get48(frame.bytes, OFS_SA);
+  if (free_llid < 0) {
+    counts_.global[MO_COUNT_REGISTER_REFUSALS]++;
+    registers_.push_back({mac, LLID_BROADCAST, 0, REG_FLAG_REFUSE, 0, now + 4000});
+    return;
+  }
+  Llid& llid = llids_[free_llid];
+  llid.state = Llid::State::REGISTERING;
+  llid.epoch++;
+  llid.mac = mac;
+  llid.rtt = rtt_of_mac ? rtt_of_mac(mac) : 0;
+  llid.ack_grant_seen = false;
+  registers_.push_back({mac, free_llid, llid.epoch, REG_FLAG_ACCEPT, frame.bytes[REQ_OFS_PENDING_GRANTS], now + 4000});
+}
+
+void SchedulerModel::on_ack(int index, const UpstreamFrame& frame, Cycle now) {
+  Llid& llid = llids_[index];
+  uint8_t epoch = frame.bytes[ACK_OFS_EPOCH];
+  if (llid.state != Llid::State::REGISTERING) {
+    counts_.global[MO_COUNT_UNREGISTERED]++;
+    return;
+  }
+  if (epoch != llid.epoch) {
+    counts_.global[MO_COUNT_STALE_MPCPDUS]++;
+    return;
+  }
+  if (frame.bytes[ACK_OFS_FLAG] != ACK_FLAG_ACK) {
+    deregister(index, now);
+    return;
+  }
+  llid.state = Llid::State::ACTIVE;
+  llid.poll_due = true;
+  llid.last_gate = now;
+  counts_.global[MO_COUNT_REGISTRATIONS]++;
+}
+
+void SchedulerModel::deregister(int index, Cycle now) {
+  Llid& llid = llids_[index];
+  if (llid.state == Llid::State::FREE) return;
+  llid.state = Llid::State::FREE;
+  llid.epoch++;
+  llid.in_service = false;
+  llid.has_pending = false;
+  llid.expected.reset();
+  counts_.global[MO_COUNT_DEREGISTRATIONS]++;
+  registers_.push_back({llid.mac, index, llid.epoch, REG_FLAG_DEREGISTER, 0, now + 4000});
+}
+
+void SchedulerModel::on_report(int index, const UpstreamFrame& frame, Cycle now) {
+  Llid& llid = llids_[index];
+  if (llid.state != Llid::State::ACTIVE) {
+    counts_.global[MO_COUNT_UNREGISTERED]++;
+    return;
+  }
+  if (frame.bytes[REPORT_OFS_EPOCH] != llid.epoch) {
+    counts_.global[MO_COUNT_STALE_MPCPDUS]++;
+    return;
+  }
+  ReportFields report;
+  report.bitmap = frame.bytes[REPORT_OFS_BITMAP];
+  report.count = frame.bytes[REPORT_OFS_QUEUE_COUNT];
+  report.epoch = frame.bytes[REPORT_OFS_EPOCH];
+  for (int queue = 0; queue < NUM_QUEUES; queue++)
+    report.lengths[queue] = get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue);
+  if (llid.in_service) {
+    llid.pending = report;
+    llid.has_pending = true;
+    return;
+  }
+  issue(index, report, now, true, frame.end_cycle);
+}
+
+// Plain limited service: the whole request up to the window, queue 0 first
+void SchedulerModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle report_end) {
+  Llid& llid = llids_[index];
+  const LlidEntry& entry = config_.llid[index];
+  const SlaEntry& sla = config_.sla[entry.sla_index % config_.sla.size()];
+  if (!entry.enable || sla.sla_class == MO_CLASS_DISABLED || sla.sla_class == MO_CLASS_FIXED) return;
+  int64_t requested = 0;
+  for (int queue = 0; queue < NUM_QUEUES; queue++)
+    if (report.bitmap >> queue & 1) requested += report.lengths[queue];
+  if (requested == 0) return;
+
+  Expected grant;
+  grant.total = static_cast<int>(std::min<int64_t>(requested, sla.max_window));
+  int remaining = grant.total;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    int length = (report.bitmap >> queue & 1) ? std::min<int>(report.lengths[queue], remaining) : 0;
+    grant.lengths[queue] = static_cast<uint16_t>(length);
+    remaining -= length;
+    if (length > 0) grant.bitmap |= static_cast<uint8_t>(1u << queue);
+  }
+  grant.force_report = entry.force_report ? entry.force_report : 0xFF;
+  grant.length_tq = config_.burst_tq(grant.total);
+  grant.issued = now;
+  grant.from_report = from_report;
+  grant.report_end = report_end;
+  llid.expected = grant;
+  llid.in_service = true;
+  llid.last_grant = now;
+  counts_.llid[index][MO_STAT_GRANT_BYTES] += std::min(grant.total, 0xFFFF);
+  if (from_report)
+    grants_from_reports_++;
+  else
+    grants_from_pending_++;
+}
+
+// Bursts and completions
+
+void SchedulerModel::on_burst_start(const UpstreamBurst& burst, Cycle now) {
+  if (burst.discovery) return;
+  Llid& llid = llids_[burst.llid];
+  if (llid.outstanding.empty()) {
+    fail(format("ONU burst for LLID %d at cycle %lld with no GATE outstanding", burst.llid, (long long)now));
+    return;
+  }
+  Outstanding entry = llid.outstanding.front();
+  int64_t arrival = olt(now) - PCS_RX_LATENCY_CYCLES;
+  if (arrival != entry.arrival)
+    fail(format("burst for LLID %d arrives at %lld, its GATE placed it at %lld", burst.llid, (long long)arrival,
+                (long long)entry.arrival));
+  complete(burst.llid, now, true);
+}
+
+void SchedulerModel::complete(int index, Cycle now, bool on_time) {
+  Llid& llid = llids_[index];
+  Outstanding entry = llid.outstanding.front();
+  llid.outstanding.pop_front();
+  counts_.llid[index][on_time ? MO_STAT_BURSTS_OK : MO_STAT_BURSTS_BAD]++;
+  if (!on_time) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  if (entry.kind != Kind::DYNAMIC && entry.kind != Kind::POLL) return;
+  llid.in_service = false;
+  if (llid.has_pending) {
+    llid.has_pending = false;
+    issue(index, llid.pending, now, false, 0);
+  }
+}
+
+void SchedulerModel::on_receiver_burst(const ReceiverBurst& burst) {
+  int64_t arrival = olt(burst.start_cycle) - PCS_RX_LATENCY_CYCLES;
+  for (auto& window : windows_) {
+    if (window.open <= arrival && arrival < window.close) {
+      window.any_burst = true;
+      if (burst.bad_frames > 0 || burst.good_frames == 0) window.collision = true;
+    }
+  }
+}
+
+void SchedulerModel::close_windows(int64_t before) {
+  while (!windows_.empty() && windows_.front().close <= before) {
+    const Window& window = windows_.front();
+    if (window.collision) {
+      counts_.global[MO_COUNT_COLLISIONS]++;
+      exponent_ = std::min<int>(exponent_ + 1, config_.disc_max_exponent);
+    } else {
+      exponent_ = std::max(exponent_ - 1, 0);
+    }
+    windows_.pop_front();
+    windows_closed_++;
+  }
+}
+
+void SchedulerModel::tick(Cycle now) {
+  if ((now & 63) != 0) return;
+  int64_t olt_now = olt(now);
+
+  // Windows closed and settled
+  while (!windows_.empty() && windows_.front().close + 400 < olt_now) close_windows(windows_.front().close);
+
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    Llid& llid = llids_[index];
+    if (llid.state == Llid::State::FREE && llid.outstanding.empty()) continue;
+    if (llid.expected && now - llid.expected->issued > gate_timeout_ +
+                                                          (latency_adds_data_ ? MAX_FRAME_CYCLES + 100 : 0)) {
+      fail(format("no GATE for LLID %d within %d cycles of its grant (sized at cycle %lld)", index, gate_timeout_,
+                  (long long)llid.expected->issued));
+      llid.expected.reset();
+    }
+    while (!llid.outstanding.empty() &&
+           llid.outstanding.front().arrival + config_.late_window_cycles + 200 < olt_now - PCS_RX_LATENCY_CYCLES) {
+      fail(format("no burst from LLID %d for its GATE at cycle %lld", index,
+                  (long long)llid.outstanding.front().gate_cycle));
+      complete(index, now, false);
+    }
+  }
+
+  if (!registers_.empty() && now > registers_.front().due) {
+    fail(format("no REGISTER for LLID %d by cycle %lld", registers_.front().llid, (long long)now));
+    registers_.pop_front();
+  }
+
+  if (service_check_ && now >= next_service_check_) {
+    next_service_check_ = now + 1024;
+    for (int index = 0; index < NUM_LLIDS; index++) {
+      const Llid& llid = llids_[index];
+      if (llid.state != Llid::State::ACTIVE) continue;
+      Cycle interval = static_cast<Cycle>(config_.llid[index].service_interval) * 64 * CYCLES_PER_TQ;
+      if (now - llid.last_gate > interval)
+        fail(format("LLID %d not granted for %lld cycles, service interval %lld", index,
+                    (long long)(now - llid.last_gate), (long long)interval));
+    }
+  }
+
+  // Old slots can be checked and dropped
+  if (slots_.size() > 4096) {
+    std::map<int64_t, Slot> keep;
+    auto middle = std::next(slots_.begin(), static_cast<long>(slots_.size() - 64));
+    keep.insert(middle, slots_.end());
+    slots_.erase(middle, slots_.end());
+    check_placement();
+    slots_ = keep;
+  }
+}
+
+void SchedulerModel::finish(Cycle now) {
+  (void)now;
+  close_windows(olt(now));
+  check_placement();
+}
+
+}  // namespace tb

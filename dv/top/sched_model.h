@@ -1,0 +1,160 @@
+// Transaction-level reference of registration, plain limited-service DBA and timeline placement
+#pragma once
+
+#include <deque>
+#include <functional>
+#include <map>
+#include <optional>
+#include <vector>
+
+#include "mac_us_sink.h"
+#include "mpcp_codec.h"
+#include "olt_config.h"
+#include "pcs_ds_sink.h"
+#include "pcs_us_source.h"
+#include "mo_regs.h"
+#include "tb_common.h"
+
+namespace tb {
+
+struct ModelCounts {
+  uint64_t global[MO_NUM_GLOBAL_COUNTERS] = {};
+  uint64_t llid[NUM_LLIDS][8] = {};
+};
+
+class SchedulerModel {
+ public:
+  explicit SchedulerModel(const OltConfig& config) : config_(config) {}
+
+  // Hooks into the rest of the testbench
+  std::function<int64_t(uint64_t mac)> rtt_of_mac;
+  std::function<Cycle(Cycle from, Cycle to)> data_blocking;
+  std::function<void(Cycle strobe)> expect_strobe;
+
+  void set_time_offset(int64_t offset) { offset_ = offset; }
+  void reset();
+
+  void on_downstream(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_upstream_frame(const UpstreamFrame& frame, Cycle now);
+  void on_receiver_burst(const ReceiverBurst& burst);
+  void on_burst_start(const UpstreamBurst& burst, Cycle now);
+  void tick(Cycle now);
+  void finish(Cycle now);
+
+  // Test settings
+  void set_latency_limit(int cycles, bool add_data_in_flight) {
+    latency_limit_ = cycles;
+    latency_adds_data_ = add_data_in_flight;
+  }
+  void set_gate_timeout(int cycles) { gate_timeout_ = cycles; }
+  void set_service_check(bool enable) { service_check_ = enable; }
+  void set_expected_moves(int moves) { expected_moves_ = moves; }
+  // An event a test observed that the model cannot see by itself
+  void count(int global_counter) { counts_.global[global_counter]++; }
+
+  const ModelCounts& counts() const { return counts_; }
+  const std::vector<Cycle>& latencies() const { return latencies_; }
+  Cycle worst_latency_excess() const { return worst_excess_; }
+  int active_llids() const;
+  int grants_from_reports() const { return grants_from_reports_; }
+  int grants_from_pending() const { return grants_from_pending_; }
+  int polls() const { return polls_; }
+  int discovery_windows() const { return static_cast<int>(windows_.size()) + windows_closed_; }
+  int max_grants_held() const { return max_grants_held_; }
+  bool quiet(Cycle now) const;
+
+ private:
+  enum class Kind { DYNAMIC, POLL, REG_ACK, DISCOVERY };
+
+  struct Expected {
+    uint8_t bitmap = 0;
+    uint8_t force_report = 0;
+    uint16_t lengths[NUM_QUEUES] = {};
+    int total = 0;
+    int length_tq = 0;
+    Cycle issued = 0;
+    bool from_report = false;
+    Cycle report_end = 0;
+  };
+  struct Outstanding {
+    Kind kind;
+    int64_t arrival;  // OLT time in cycles
+    Cycle gate_cycle;
+  };
+  struct Llid {
+    enum class State { FREE, REGISTERING, ACTIVE } state = State::FREE;
+    uint8_t epoch = 0;
+    uint64_t mac = 0;
+    int64_t rtt = 0;
+    bool ack_grant_seen = false;
+    bool in_service = false;
+    bool has_pending = false;
+    ReportFields pending;
+    std::optional<Expected> expected;
+    bool poll_due = false;
+    Cycle last_grant = 0;
+    Cycle last_gate = 0;
+    std::deque<Outstanding> outstanding;
+  };
+  struct Slot {
+    int64_t arrival;
+    int64_t length_cycles;
+    Kind kind;
+    int llid;
+    Cycle gate_cycle;
+    int64_t rtt;
+  };
+  struct Window {
+    int64_t open;
+    int64_t close;
+    bool collision = false;
+    bool any_burst = false;
+  };
+  struct ExpectedRegister {
+    uint64_t mac;
+    int llid;
+    uint8_t epoch;
+    uint8_t flag;
+    uint8_t pending;
+    Cycle due;
+  };
+
+  int64_t olt(Cycle cycle) const { return cycle + offset_; }
+  void on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_discovery_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_register(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_report(int llid, const UpstreamFrame& frame, Cycle now);
+  void on_request(const UpstreamFrame& frame, Cycle now);
+  void on_ack(int llid, const UpstreamFrame& frame, Cycle now);
+  void issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle report_end);
+  void deregister(int llid, Cycle now);
+  void complete(int llid, Cycle now, bool on_time);
+  void add_slot(const Slot& slot);
+  void close_windows(int64_t before);
+  void check_placement();
+
+  const OltConfig& config_;
+  int64_t offset_ = 0;
+  Llid llids_[NUM_LLIDS];
+  std::deque<ExpectedRegister> registers_;
+  std::deque<Window> windows_;
+  int windows_closed_ = 0;
+  int exponent_ = 0;
+  std::map<int64_t, Slot> slots_;
+  ModelCounts counts_;
+
+  int latency_limit_ = 300;
+  bool latency_adds_data_ = false;
+  int gate_timeout_ = 3000;
+  bool service_check_ = true;
+  int expected_moves_ = 0;
+  std::vector<Cycle> latencies_;
+  Cycle worst_excess_ = 0;
+  int grants_from_reports_ = 0;
+  int grants_from_pending_ = 0;
+  int polls_ = 0;
+  int max_grants_held_ = 0;
+  Cycle next_service_check_ = 0;
+};
+
+}  // namespace tb

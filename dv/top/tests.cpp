@@ -1,0 +1,510 @@
+#include "tests.h"
+
+#include <algorithm>
+#include <numeric>
+
+#include "crc32.h"
+
+namespace tb {
+
+namespace {
+
+constexpr Cycle MICROSECOND = 312;  // 312.5 cycles
+
+// Every LLID a test can register gets an enabled entry, on service levels 0 and 1 in turn
+void default_tables(OltConfig& config, int llids) {
+  config.configured_llids = llids;
+  config.sla[0] = SlaEntry();
+  config.sla[1] = SlaEntry();
+  config.sla[1].sla_class = MO_CLASS_BEST_EFFORT;
+  config.sla[1].max_window = 4000;
+  for (int index = 0; index < llids; index++) {
+    LlidEntry& entry = config.llid[index];
+    entry.enable = true;
+    entry.poll_interval = 400;
+    entry.service_interval = 1000;
+    entry.force_report = index % 3 == 2 ? 0x81 : 0;
+    entry.sla_index = static_cast<uint8_t>(index % 2);
+  }
+}
+
+void add_onus(Env& env, int count, double load, double max_km = 20.0) {
+  for (int index = 0; index < count; index++) {
+    OnuSettings settings;
+    settings.distance_km = env.rng.uniform() * max_km;
+    settings.load_bytes_per_cycle = load;
+    settings.pending_depth = static_cast<int>(env.rng.range(2, 6));
+    env.onus.add(settings);
+  }
+}
+
+// Reset, software bring-up and registration of every ONU, then discovery off
+bool start(Env& env, Cycle registration_timeout = 1500000) {
+  env.reset(16);
+  if (!env.bring_up(true)) return false;
+  if (!env.register_onus(registration_timeout)) return false;
+  env.enable(false);
+  return !env.stopped();
+}
+
+void latency_figures(Env& env) {
+  const auto& samples = env.model.latencies();
+  if (samples.empty()) {
+    status().figure("REPORT-to-GATE latency: no samples");
+    return;
+  }
+  Cycle low = *std::min_element(samples.begin(), samples.end());
+  Cycle high = *std::max_element(samples.begin(), samples.end());
+  double mean = std::accumulate(samples.begin(), samples.end(), 0.0) / samples.size();
+  status().figure(format("REPORT-to-GATE latency: min %lld, mean %.1f, max %lld cycles over %zu REPORTs",
+                         (long long)low, mean, (long long)high, samples.size()));
+}
+
+void traffic_figures(Env& env) {
+  int bursts = 0, reports = 0;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    bursts += env.onus[index].bursts_sent();
+    reports += env.onus[index].reports_sent();
+  }
+  status().figure(format("ONUs %zu, bursts %d, REPORTs %d, grants %d from REPORTs and %d from pending, polls %d",
+                         env.onus.size(), bursts, reports, env.model.grants_from_reports(),
+                         env.model.grants_from_pending(), env.model.polls()));
+  status().figure(format("upstream payload frames checked %d, downstream data frames %d, control frames %d",
+                         env.us_sink.payload_checked(), env.data_frames(), env.control_frames()));
+  int attempts = 0;
+  for (size_t index = 0; index < env.onus.size(); index++) attempts += env.onus[index].attempts();
+  status().figure(format("discovery windows %d, REGISTER_REQs %d, collisions %llu, brx_reset_o strobes checked %d, "
+                         "interrupt rises %d",
+                         env.model.discovery_windows(), attempts,
+                         (unsigned long long)env.model.counts().global[MO_COUNT_COLLISIONS],
+                         env.us_source.strobes_seen(), env.irq.rises()));
+}
+
+void require(bool condition, const std::string& message) {
+  if (!condition) fail(message);
+}
+
+// Tests
+
+// A read and a write of one register offered together: the read sees the old value unless the write got in first
+void read_during_write(Env& env) {
+  uint32_t old_mask = env.read(MO_REG_IRQ_MASK);
+  uint32_t new_mask = old_mask ^ 0x3;
+  env.axi.set_max_delay(0);
+  auto write = env.axi.write(MO_REG_IRQ_MASK, new_mask, env.now());
+  auto read = env.axi.read(MO_REG_IRQ_MASK, env.now());
+  env.run_until([&] { return write->done && read->done; }, 100, "a read and a write of IRQ_MASK");
+  env.axi.set_max_delay(2);
+  if (env.stopped()) return;
+  Cycle written = std::max(write->address_cycle, write->data_cycle);
+  uint32_t expected = read->address_cycle <= written ? old_mask : new_mask;
+  require(read->read_data == expected,
+          format("IRQ_MASK read beside a write returned 0x%03x, expected 0x%03x (read taken at %lld, write at %lld)",
+                 read->read_data, expected, (long long)read->address_cycle, (long long)written));
+  status().figure(format("read and write of IRQ_MASK offered together: read taken %lld cycles from the write",
+                         (long long)(read->address_cycle - written)));
+  env.write(MO_REG_IRQ_MASK, old_mask);
+}
+
+void one_onu_end_to_end(Env& env) {
+  default_tables(env.config, 4);
+  // The MPCP clock wraps about 1 ms after it is loaded, in the middle of the traffic
+  env.config.time_load = 0xFFFF0000u;
+  add_onus(env, 1, 0.4);
+  env.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.002);
+  env.model.set_latency_limit(300, true);
+  if (!start(env)) return;
+  status().figure(format("ONU at %.2f km (RTT %lld cycles) registered at cycle %lld", env.onus[0].distance_km(),
+                         (long long)env.onus[0].rtt_cycles(), (long long)env.now()));
+
+  read_during_write(env);
+  int bursts_before = env.onus[0].bursts_sent();
+  env.run(1100 * MICROSECOND);
+  require(env.onus[0].bursts_sent() - bursts_before > 20, "fewer than 20 bursts in 1.1 ms");
+  require(env.model.grants_from_reports() > 10, "fewer than 10 REPORT-driven grants in 1.1 ms");
+  require(env.us_sink.payload_checked() > 0, "no upstream payload frame reached the MAC");
+  Cycle wrap = (int64_t(1) << 32) * CYCLES_PER_TQ - env.olt_time(0);
+  require(wrap < env.now(), "the MPCP clock did not wrap during the test");
+  status().figure(format("MPCP clock wrapped at cycle %lld", (long long)wrap));
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void fast_grant(Env& env, bool loaded) {
+  default_tables(env.config, 8);
+  // ONUs in pairs at one distance and a narrow random range, so REGISTER_REQs collide and back off
+  env.config.disc_random_base_tq = 128;
+  for (int pair = 0; pair < 4; pair++) {
+    OnuSettings settings;
+    settings.distance_km = env.rng.uniform() * 10.0;
+    settings.load_bytes_per_cycle = 0.4;
+    env.onus.add(settings);
+    env.onus.add(settings);
+  }
+  if (!start(env)) return;
+
+  env.model.set_latency_limit(300, loaded);
+  if (loaded) env.ds_source.set_mode(MacDownstreamSource::Mode::JUMBO);
+  env.run(800 * MICROSECOND);
+  require(env.model.latencies().size() >= 40, "fewer than 40 REPORT-to-GATE samples");
+  if (loaded) require(env.data_frames() >= 50, "the downstream carried fewer than 50 jumbo frames");
+  env.finish();
+  latency_figures(env);
+  if (loaded)
+    status().figure(format("largest latency beyond 300 cycles plus the data frame in flight: %lld cycles",
+                           (long long)env.model.worst_latency_excess()));
+  traffic_figures(env);
+}
+
+void fast_grant_idle(Env& env) { fast_grant(env, false); }
+void fast_grant_loaded(Env& env) { fast_grant(env, true); }
+
+void jumbo_move(Env& env) {
+  default_tables(env.config, 2);
+  env.config.gate_lead_tq = 60;
+  add_onus(env, 1, 0.5, 5.0);
+  if (!start(env)) return;
+
+  // Hold the downstream with a jumbo frame right after a REPORT, so its GATE cannot leave in time
+  bool armed = false;
+  Cycle report_end = 0;
+  int llid = env.onus[0].llid();
+  env.run(50 * MICROSECOND);
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (armed || !frame.type.good || frame.type.opcode != OPCODE_REPORT || frame.llid != llid) return;
+    bool data = false;
+    for (int queue = 0; queue < NUM_QUEUES; queue++)
+      data = data || get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue) != 0;
+    if (!data) return;
+    armed = true;
+    report_end = frame.end_cycle;
+    env.ds_source.queue_frame(MAX_FRAME_BYTES);
+  };
+  int64_t moved_by = -1;
+  Cycle moved_gate = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (!armed || moved_by >= 0 || message.opcode != OPCODE_GATE || frame.llid != llid || message.bitmap == 0) return;
+    int64_t timestamp = unwrap_tq(message.timestamp, env.olt_time(env.now()) / CYCLES_PER_TQ);
+    int64_t arrival = unwrap_tq(message.start, timestamp) * CYCLES_PER_TQ + env.onus[0].rtt_cycles();
+    int64_t plain = env.olt_time(report_end) + env.onus[0].rtt_cycles() + CYCLES_PER_TQ * env.config.lead_tq();
+    moved_by = arrival - plain;
+    moved_gate = frame.sof_cycle;
+  };
+  env.model.set_latency_limit(300, true);
+  env.model.set_expected_moves(1);
+  env.run_until([&] { return moved_by >= 0; }, 600 * MICROSECOND, "the GATE behind the jumbo frame");
+  if (env.stopped()) return;
+  status().figure(format("GATE behind the jumbo frame left %lld cycles after the REPORT, burst placed %lld cycles "
+                         "after the earliest unmoved placement",
+                         (long long)(moved_gate - report_end), (long long)moved_by));
+  require(moved_by >= CYCLES_PER_TQ * (MAX_FRAME_CYCLES / CYCLES_PER_TQ) - 2 * CYCLES_PER_TQ,
+          format("the late GATE was not moved: its burst is only %lld cycles after the unmoved placement",
+                 (long long)moved_by));
+  // The test saw the move; the counter and the interrupt must agree
+  env.model.count(MO_COUNT_GATE_MOVES);
+  env.run(200 * MICROSECOND);
+  env.finish();
+  traffic_figures(env);
+}
+
+void report_all_bits_zero(Env& env) {
+  default_tables(env.config, 2);
+  env.config.llid[0].poll_interval = 100;
+  env.config.llid[0].service_interval = 400;
+  add_onus(env, 1, 0.4, 3.0);
+  if (!start(env)) return;
+  env.run(100 * MICROSECOND);
+
+  int llid = env.onus[0].llid();
+  int zero_reports = 0;
+  Cycle zero_at = 0;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (!frame.type.good || frame.type.opcode != OPCODE_REPORT || frame.llid != llid) return;
+    bool zero = frame.bytes[REPORT_OFS_BITMAP] == 0xFF && frame.bytes[REPORT_OFS_QUEUE_COUNT] == 8;
+    for (int queue = 0; queue < NUM_QUEUES; queue++)
+      zero = zero && get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue) == 0;
+    if (zero && !zero_reports++) zero_at = frame.end_cycle;
+  };
+  Cycle poll_at = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (zero_reports && !poll_at && message.opcode == OPCODE_GATE && frame.llid == llid) poll_at = frame.sof_cycle;
+  };
+
+  env.onus[0].set_load(0);
+  env.onus[0].flush_queues();
+  env.run_until([&] { return poll_at != 0; }, 400 * MICROSECOND, "a poll after the all-zero REPORT");
+  if (env.stopped()) return;
+  int polls = env.model.polls();
+  require(polls >= 2, "the idle LLID was not polled after its all-zero REPORT");
+  status().figure(format("all-zero REPORT at cycle %lld, next GATE (a poll) %lld cycles later, poll interval %d cycles",
+                         (long long)zero_at, (long long)(poll_at - zero_at),
+                         env.config.llid[0].poll_interval * 64 * CYCLES_PER_TQ));
+
+  env.onus[0].set_load(0.4);
+  int grants = env.model.grants_from_reports();
+  env.run(300 * MICROSECOND);
+  require(env.model.grants_from_reports() > grants, "no grant after traffic came back");
+  env.finish();
+  traffic_figures(env);
+}
+
+std::vector<uint8_t> report_frame(uint64_t mac, uint32_t timestamp, uint8_t epoch) {
+  ReportFields fields;
+  fields.bitmap = 0x03;
+  fields.count = 2;
+  fields.epoch = epoch;
+  fields.lengths[0] = 1000;
+  fields.lengths[1] = 200;
+  return encode_report(mac, timestamp, fields);
+}
+
+void malformed_mpcpdus(Env& env) {
+  default_tables(env.config, 2);
+  add_onus(env, 1, 0.4, 8.0);
+  if (!start(env)) return;
+  env.run(50 * MICROSECOND);
+
+  Onu& onu = env.onus[0];
+  uint16_t llid = static_cast<uint16_t>(onu.llid());
+  uint64_t mac = onu.mac();
+  uint8_t epoch = onu.epoch();
+  std::vector<InjectedFrame> frames;
+
+  // FCS
+  {
+    auto bytes = report_frame(mac, 0, epoch);
+    bytes[44] ^= 0x40;
+    frames.push_back({bytes, llid, -1});
+  }
+  // LENGTH: 68 bytes with a correct FCS
+  {
+    auto bytes = report_frame(mac, 0, epoch);
+    bytes.resize(60);
+    bytes.insert(bytes.end(), 4, 0);
+    append_fcs(bytes);
+    frames.push_back({bytes, llid, -1});
+  }
+  // TRUNCATED by the next start of frame
+  frames.push_back({report_frame(mac, 0, epoch), llid, 10});
+  // OPCODE: GATE and REGISTER, which only the OLT sends
+  {
+    auto bytes = mpcp_header(MAC_CONTROL_DA, mac, OPCODE_GATE, 0);
+    append_fcs(bytes);
+    frames.push_back({bytes, llid, -1});
+    bytes = mpcp_header(MAC_CONTROL_DA, mac, OPCODE_REGISTER, 0);
+    append_fcs(bytes);
+    frames.push_back({bytes, llid, -1});
+  }
+  // LLID: REPORT on the broadcast LLID, REGISTER_REQ on a unicast one
+  frames.push_back({report_frame(mac, 0, epoch), LLID_BROADCAST, -1});
+  frames.push_back({encode_register_req(mac, 0, REQ_FLAG_REGISTER, 4), llid, -1});
+  // FIELDS: count against bitmap, a length in a clear slot, a bad ACK flag
+  {
+    auto bytes = report_frame(mac, 0, epoch);
+    bytes[REPORT_OFS_QUEUE_COUNT] = 3;
+    bytes.resize(60);
+    append_fcs(bytes);
+    frames.push_back({bytes, llid, -1});
+    bytes = report_frame(mac, 0, epoch);
+    put16(bytes, REPORT_OFS_QUEUE_LENGTH + 2 * 5, 64);
+    bytes.resize(60);
+    append_fcs(bytes);
+    frames.push_back({bytes, llid, -1});
+    frames.push_back({encode_register_ack(mac, 0, 0x07, epoch, llid, 0), llid, -1});
+  }
+  // A payload frame with a bad FCS passes with the error flag
+  {
+    auto bytes = make_payload(env.rng, 200, 0x020000000001ull, mac, 0x0800);
+    bytes[100] ^= 1;
+    frames.push_back({bytes, llid, -1});
+  }
+  // TRUNCATED by the end of the burst, last in its burst
+  frames.push_back({report_frame(mac, 0, epoch), llid, 6});
+
+  // Timestamps of the injected MPCPDUs do not matter to the parser; three or four go in each burst
+  for (size_t index = 0; index < frames.size(); index++) {
+    onu.inject(frames[index]);
+    if (index % 4 == 3 || index + 1 == frames.size()) {
+      int sent = onu.bursts_sent();
+      env.run_until([&] { return onu.bursts_sent() > sent + 1; }, 400 * MICROSECOND, "bursts to carry the frames");
+      if (env.stopped()) return;
+    }
+  }
+  env.run(100 * MICROSECOND);
+  const ModelCounts& counts = env.model.counts();
+  std::string summary;
+  for (int reason = 0; reason < NUM_DROP_REASONS; reason++) {
+    summary += format(" %s %llu", drop_name(static_cast<Drop>(reason)), (unsigned long long)counts.global[reason]);
+    require(counts.global[reason] > 0, format("no %s drop was produced", drop_name(static_cast<Drop>(reason))));
+  }
+  status().figure("drops injected by reason:" + summary);
+  env.finish();
+  traffic_figures(env);
+}
+
+void reset_mid_traffic(Env& env) {
+  default_tables(env.config, 4);
+  add_onus(env, 4, 0.4);
+  env.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.004);
+  env.model.set_latency_limit(300, true);
+  if (!start(env)) return;
+  env.run(200 * MICROSECOND);
+  status().figure(format("reset asserted at cycle %lld with %d REPORT-driven grants so far", (long long)env.now(),
+                         env.model.grants_from_reports()));
+
+  // Reset in the middle of bursts and data, then an access in the first cycle it is released
+  AxiDriver::Handle read_id, write_mask;
+  Cycle released = 0;
+  env.axi.set_max_delay(0);
+  env.reset(12, [&] {
+    released = env.now();
+    read_id = env.axi.read(MO_REG_ID, env.now());
+    write_mask = env.axi.write(MO_REG_IRQ_MASK, 0x5A5, env.now());
+  });
+  env.run_until([&] { return read_id->done && write_mask->done; }, 64, "the AXI accesses made as reset ended");
+  if (env.stopped()) return;
+  // Internal reset ends on the second clock edge after rst_ni rises, and the access is taken in the next cycle
+  status().figure(format("AXI read and write presented as rst_ni rose were taken %lld and %lld cycles later",
+                         (long long)(read_id->address_cycle - released),
+                         (long long)(write_mask->address_cycle - released)));
+  require(read_id->address_cycle - released == 2 && write_mask->address_cycle - released == 2,
+          "the AXI access was not taken in the first cycle after reset");
+  require(read_id->response == AXI_OKAY && read_id->read_data == MO_ID_RESET,
+          format("ID read in the first cycle after reset returned 0x%08x (response %d)", read_id->read_data,
+                 read_id->response));
+  require(write_mask->response == AXI_OKAY, "IRQ_MASK write in the first cycle after reset was not OKAY");
+  env.axi.set_max_delay(2);
+  uint32_t mask = env.read(MO_REG_IRQ_MASK);
+  require(mask == 0x5A5, format("IRQ_MASK reads 0x%03x after the first-cycle write of 0x5a5", mask));
+  require(env.read(MO_REG_CTRL) == 0, "CTRL is not at its reset value after reset");
+  require(env.read(0xFFC, AXI_SLVERR) == 0, "a read of an unmapped address did not return zero");
+
+  // Everything again from reset values
+  if (!env.wait_init()) return;
+  if (!env.bring_up(true)) return;
+  if (!env.register_onus(1500000)) return;
+  env.enable(false);
+  env.run(300 * MICROSECOND);
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+// Power-on from many random initial states: ready outputs low through reset, no assertion in or after it
+void power_on_sweep(Env& env, int seeds) {
+  for (int seed = 1; seed <= seeds && !env.stopped(); seed++) {
+    VerilatedContext context;
+    Verilated::threadContextp(&context);
+    context.fatalOnError(false);
+    context.randReset(2);
+    context.randSeed(seed * 7919);
+    Vmo_top top(&context);
+    top.clk_i = 0;
+    top.rst_ni = 1;
+    top.ds_in_valid_i = 0;
+    top.us_in_valid_i = 0;
+    top.us_in_keep_i = 0;
+    top.us_burst_start_i = 0;
+    top.us_burst_end_i = 0;
+    top.ds_out_ready_i = 1;
+    top.s_axil_awvalid_i = 0;
+    top.s_axil_wvalid_i = 0;
+    top.s_axil_arvalid_i = 0;
+    top.s_axil_bready_i = 1;
+    top.s_axil_rready_i = 1;
+    top.eval();
+    top.rst_ni = 0;
+    top.eval();
+    for (int cycle = 0; cycle < 24; cycle++) {
+      if (cycle == 12) top.rst_ni = 1;
+      top.clk_i = 0;
+      top.eval();
+      bool ready = top.ds_in_ready_o || top.s_axil_awready_o || top.s_axil_wready_o || top.s_axil_arready_o;
+      if (cycle > 0 && cycle < 12 && ready)
+        fail(format("power-on with random state %d: a ready output is high in reset cycle %d", seed, cycle));
+      if (top.ds_out_valid_o || top.us_out_valid_o || top.brx_reset_o || top.irq_o)
+        if (cycle > 0) fail(format("power-on with random state %d: an output is active in cycle %d", seed, cycle));
+      top.clk_i = 1;
+      top.eval();
+      if (cycle == 0) {
+        context.gotError(false);
+        context.gotFinish(false);
+        context.errorCount(0);
+      }
+      if (context.gotError()) fail(format("power-on with random state %d: RTL assertion in cycle %d", seed, cycle));
+    }
+    top.final();
+  }
+  Verilated::threadContextp(env.context());
+}
+
+void random_initial_state(Env& env) {
+  power_on_sweep(env, 16);
+  if (env.stopped()) return;
+  status().figure("16 power-ons from random initial state, reset outputs checked");
+
+  default_tables(env.config, 4);
+  add_onus(env, 4, 0.4);
+  env.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.002);
+  env.model.set_latency_limit(300, true);
+  env.reset(1);
+  if (!env.bring_up(true)) return;
+  if (!env.register_onus(1500000)) return;
+  env.enable(false);
+  env.run(400 * MICROSECOND);
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void ds_backpressure(Env& env) {
+  default_tables(env.config, 4);
+  // A jumbo frame behind ready gaps takes up to twice its 2,400 cycles, so GATEs get a longer lead
+  env.config.gate_lead_tq = 1200;
+  add_onus(env, 4, 0.4);
+  env.ds_sink.set_gaps(0.25, 3);
+  env.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.01);
+  // Ready gaps stretch every frame, so only the GATE deadline bounds the latency here
+  env.model.set_latency_limit(1 << 30, false);
+  env.model.set_gate_timeout(6000);
+  if (!start(env)) return;
+  env.run(500 * MICROSECOND);
+  require(env.data_frames() > 20, "fewer than 20 downstream data frames under backpressure");
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void two_reports_one_burst(Env& env) {
+  default_tables(env.config, 2);
+  add_onus(env, 1, 0.8, 10.0);
+  if (!start(env)) return;
+  env.onus[0].set_two_reports(true);
+  env.run(600 * MICROSECOND);
+  require(env.model.grants_from_pending() > 5, "the second REPORTs never became pending requests");
+  require(env.model.max_grants_held() == 1, format("the LLID held %d grants at once", env.model.max_grants_held()));
+  status().figure(format("most grants held by the LLID at once: %d", env.model.max_grants_held()));
+  env.finish();
+  traffic_figures(env);
+}
+
+}  // namespace
+
+const std::vector<TestCase>& test_cases() {
+  static const std::vector<TestCase> cases = {
+      {"one_onu_end_to_end", 3000000, one_onu_end_to_end},
+      {"fast_grant_idle", 4000000, fast_grant_idle},
+      {"fast_grant_loaded", 4000000, fast_grant_loaded},
+      {"jumbo_move", 3000000, jumbo_move},
+      {"report_all_bits_zero", 3000000, report_all_bits_zero},
+      {"malformed_mpcpdus", 3000000, malformed_mpcpdus},
+      {"reset_mid_traffic", 6000000, reset_mid_traffic},
+      {"random_initial_state", 3000000, random_initial_state},
+      {"ds_backpressure", 4000000, ds_backpressure},
+      {"two_reports_one_burst", 3000000, two_reports_one_burst},
+  };
+  return cases;
+}
+
+}  // namespace tb

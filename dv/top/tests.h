@@ -1,0 +1,19 @@
+// Named top-level tests
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "env.h"
+
+namespace tb {
+
+struct TestCase {
+  std::string name;
+  Cycle watchdog;
+  void (*run)(Env& env);
+};
+
+const std::vector<TestCase>& test_cases();
+
+}  // namespace tb
