@@ -1,0 +1,92 @@
+# Mellen-OLT
+
+Mellen-OLT is the upstream scheduling and control plane of one 10 Gb/s PON
+port of an OLT, written in SystemVerilog for one 312.5 MHz clock on ASAP7. It
+sits between the port's MAC-side frame streams and the PCS, passes payload
+frames through, and inserts and extracts MPCP control frames in a house
+dialect. Every REPORT becomes a grant size, a place on the upstream timeline
+and a GATE on the downstream stream in hardware, with no firmware in the loop.
+
+```
+                 +---------------------------------------------------------------+
+ us_in (PCS) --->| us_parser --> registration --> ranging --> dba --> timeline    |
+                 |     |   payload      |   ^          ^        ^        |   |    |
+ us_out (MAC) <--|-----+   (fixed       |   | drift    | RTT    |compl.  |   v    |
+                 |          latency)    v   |          +--------+--+  gate_builder|
+ us_burst_* ---->| burst_monitor <------+---+-------------------+  |      |       |
+ brx_reset_o <---|   (expected bursts, classification, strobe)   |  |      v       |
+                 |                                               +--+-- ds_mux ---|--> ds_out (PCS)
+ ds_in (MAC) --->|-----------------------------------------------------> (data)    |
+                 | time_base   statistics   registers + config_tables (AXI4-Lite) |--> irq_o
+                 +---------------------------------------------------------------+
+```
+
+## What is built
+
+The TDMA build (`rtl/mo_tdma.f`, top `mo_top`) carries every unit's main path:
+
+| Unit | Module | Built |
+|---|---|---|
+| Time base | `mo_time_base` | MPCP clock in TQ and cycle phase, software load while the scheduler is disabled, service-cycle boundary from a fractional period |
+| Upstream parser | `mo_us_parser` | payload pass-through at a fixed 5-cycle latency, MPCPDU removal, FCS check, decode of REPORT, REGISTER_REQ and REGISTER_ACK, ingress stamp, six drop reasons with counters |
+| Registration | `mo_registration`, `mo_discovery`, `mo_llid_pool` | periodic discovery windows with backoff, lowest free LLID with a new epoch, REGISTER, REGISTER_ACK grant and timeout, watchdog, every deregistration cause |
+| Ranging | `mo_ranging` | RTT in cycles from every MPCPDU, reference RTT, drift alarm, RTT look-up |
+| DBA | `mo_dba` | context RAM, plain limited service with a strict-priority queue split, one grant in service with its tag, pending request, completions, idle polling sweep |
+| Timeline | `mo_timeline` | bytes to TQ, burst overheads, placement on the tail with the ONU start rounded up to a whole TQ, discovery windows, moves |
+| GATE builder | `mo_gate_builder` | descriptor queues, epoch and latest-egress checks, moves and drops, GATE, discovery GATE and REGISTER frames |
+| Downstream mux | `mo_ds_mux` | frame-boundary insertion at phase 0, timestamp, CRC-32 and FCS |
+| Burst monitor | `mo_burst_monitor` | expected-burst list, on-time, early, late, missing, rogue and stale bursts, discovery windows and collisions, `brx_reset_o` |
+| Statistics | `mo_statistics` | per-LLID counters in RAM with one read-modify-write pipeline |
+| Registers and tables | `mo_registers`, `mo_config_tables` | AXI4-Lite slave, configuration, global counters, interrupts, shadowed service-level and LLID tables with swap and refresh |
+
+The software register header is `sw/mo_regs.h`. The documents are in `doc/`:
+the specification, the interface (ports, messages, registers and the outcome
+wherever two requests meet), the design review table, the test plan and the
+protocol models.
+
+## Results
+
+Figures from `make test` (top-level tests in `dv/top`, fixed seeds):
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| REPORT last byte to GATE first byte, idle downstream | at most 300 cycles | min 28, mean 30.2, max 33 cycles over 62 REPORTs, 8 ONUs | `fast_grant_idle` |
+| Same, 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,422 cycles over 94 REPORTs | `fast_grant_loaded` |
+| One ONU end to end | at least 1 ms | 37 bursts in 1.1 ms, MPCP clock wrap inside the run | `one_onu_end_to_end` |
+
+## Known issues
+
+Features of the specification that are not built yet:
+- Token buckets, the minimum-grant rule and the excess pool in the DBA. The
+  grant is the reported total capped by the window, so the "no grant beyond
+  its tokens" check runs against the window only.
+- The fixed-grant calendar, its walkers, reservations, trimming and token
+  refunds. `mo_config_tables` reads zero for calendar accesses, and the burst
+  monitor keeps one 512-entry expected list instead of the specification's
+  main and reservation lists.
+- The OFDMA allocator and the OFDMA build (`rtl/mo_ofdma.f`). The GATE builder
+  and mux carry the OFDMA fields and wait-time fill, untested at the top.
+- The enable checks, the swap checks and their refusals. `SCHED_RUNNING` means
+  enabled with every reset walk done.
+- The coverage, formal and mutant targets, and synthesis and layout results.
+
+Tests and checks not yet run: use cases 1 (at 256 LLIDs), 2, 3, 5 and 6, and
+the planned tests listed in `doc/verification.rst`.
+
+## Building and testing
+
+Every check runs from the repository root and writes to `build/`.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` (waivers with reasons in `rtl/lint/verilator.vlt`) and slang on each shipped file list, top `mo_top` |
+| `make test` | every unit test in `dv/unit/` and the top-level tests in `dv/top/`, ending with `N passed, N failed` |
+| `make elab` | Yosys `read_slang` of the whole design with the RAM macros as black boxes, failing on any latch, combinational loop, undriven or multiply driven net |
+| `make model` | the Murphi protocol models in `model/` (needs rumur; not run in CI) |
+| `make all` | lint, test and elab |
+
+`.ci/run` is what CI runs: it installs missing Debian packages, checks that
+Verilator, slang and Yosys are on the path, and runs `make lint test elab`.
+Tests expected to fail are listed in `dv/known_issues.txt` as `name: reason`;
+they still run and print `XFAIL`. Simulations use
+`--x-assign unique --x-initial unique` and a fixed seed (`SIM_SEED=1`).
