@@ -20,11 +20,13 @@ Parameters
      - Values
      - Meaning
    * - ``NUM_LLIDS``
-     - 1 to 256, default 256
-     - number of LLIDs. The formal runs use 4.
+     - 2 to 16, or 256 (default)
+     - number of LLIDs. Sizes from 17 to 255 have no RAM macro. The formal
+       runs use 4.
    * - ``VARIANT``
      - ``VARIANT_TDMA`` (default), ``VARIANT_OFDMA``
-     - selects the TDMA or OFDMA build
+     - selects the TDMA or OFDMA build. ``mo_top`` refuses ``VARIANT_OFDMA``
+       at elaboration until the allocator is built.
 
 Ports
 =====

@@ -106,8 +106,8 @@ Register map
      - ``CODING_MULT``
      - RW, locked
      - 0x00000D33
-     - TQ per byte in 2.16 fixed point (20 bytes per TQ with 64b/66b and
-       RS(255,223))
+     - TQ per byte in 2.16 fixed point (about 19.4 bytes per TQ with 64b/66b
+       and RS(255,223))
    * - 0x030
      - ``RELEASE_LEAD``
      - RW, locked
@@ -736,7 +736,8 @@ zero.
      - bursts early, late, missing or dropped
    * - 7
      - ``STAT_ERRORS``
-     - MPCPDUs dropped with a valid unicast LLID
+     - MPCPDUs dropped and payload frames with a bad FCS or truncated, with
+       a valid unicast LLID, and drift alarms
 
 Reset
 =====

@@ -380,9 +380,9 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
        events waiting for ranging.
    * - Registration to ranging
      - valid/ready
-     - Ranging accepts an event at least every 4 cycles while the timeline
-       looks up RTTs at full rate, because a look-up uses one RAM cycle and
-       has priority over event updates.
+     - Ranging takes one event at a time, at least one every 8 cycles while
+       the timeline looks up RTTs at full rate, because a look-up uses one
+       RAM cycle and has priority over event updates.
    * - Ranging to DBA
      - valid/ready
      - REPORTs in arrival order.
@@ -706,6 +706,8 @@ DBA slots the other operations leave free, and a pass covers every LLID.
 It issues a REPORT-only poll grant (``GRANT_POLL``, zero bytes,
 force-report 0xFF) to an active LLID that has nothing in service, nothing
 pending and no grant for its poll interval (``poll_interval`` x 64 TQ).
+The comparison uses TQ bits 21:6 of the current time against the 16-bit
+last-grant field, so a poll can fall up to 63 TQ before the exact interval.
 Only one poll can be in the path at a time. The next poll waits until the
 timeline has accepted the previous one.
 
@@ -903,7 +905,8 @@ Other requests
 --------------
 
 A REGISTER_ACK grant and a poll grant carry zero bytes. A REGISTER_ACK grant
-uses the reference RTT that registration set for the new LLID.
+uses the current RTT, which at that point equals the reference RTT that
+registration set for the new LLID.
 
 A move from the GATE builder is placed again with the GATE lead extended by
 ``MAX_FRAME_CYCLES`` (480 TQ). It keeps its size, tag and epoch, has
@@ -1174,8 +1177,9 @@ Discovery and registration
 
 Each LLID is ``FREE``, ``REGISTERING`` or ``ACTIVE``. The state, the active
 bit and the epoch are flops. The registration table (256 x 128 RAM) holds
-each LLID's MAC address, declared pending-grant count, last-seen time and
-REGISTER_ACK deadline.
+each LLID's MAC address and declared pending-grant count. A timer table
+(256 x 32 RAM) holds the last-seen time of an active LLID, or the time its
+REGISTER went out while it waits for REGISTER_ACK.
 
 Discovery windows
 -----------------
@@ -1183,7 +1187,8 @@ Discovery windows
 While ``discovery_enable`` is set and the scheduler runs, registration asks
 the timeline for a discovery window every ``disc_period_tq``. Only one
 request is in the path at a time, and the next waits until the previous
-window has closed. The random range advertised in the discovery GATE is
+window has closed and every REGISTER of that window has gone out, so no
+REGISTER meets the next window's discovery GATE in the queue. The random range advertised in the discovery GATE is
 ``disc_random_base_tq << E``, saturated at 16 bits. The backoff exponent E
 rises by one after a window with a collision, up to ``disc_max_exponent``,
 and falls by one after a window without one, down to 0.
@@ -1609,7 +1614,7 @@ updated only for an LLID below ``NUM_LLIDS``.
    * - drift at or above threshold
      - deregistration
      - ``COUNT_DRIFT_ALARMS``
-     - none
+     - ``STAT_ERRORS``
      - ``IRQ_DRIFT``
    * - any deregistration
      - LLID freed
@@ -1694,7 +1699,7 @@ done.
 
    * - RAM
      - Walk after reset
-   * - registration table
+   * - registration and timer tables
      - every LLID cleared
    * - RTT table
      - every entry zero
@@ -1703,7 +1708,8 @@ done.
    * - service-level and LLID tables
      - both banks zero (class disabled, LLID disabled)
    * - counter RAM
-     - every counter zero, events wait
+     - every counter zero, and events that arrive during the walk are
+       counted from zero
    * - expected lists, timed queue, OFDMA frame records
      - not walked, because pointers reset and no entry is read before it is
        written

@@ -686,7 +686,11 @@ module mo_registers
   end
 
   // Outputs
-  assign cfg_o               = cfg_q;
+  // Units see the scheduler enabled only once every reset walk is done
+  always_comb begin
+    cfg_o              = cfg_q;
+    cfg_o.sched_enable = sched_running;
+  end
   assign time_load_o         = time_load_q;
   assign time_load_value_o   = time_load_value_q;
   assign swap_request_o      = swap_request_q;

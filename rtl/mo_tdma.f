@@ -6,7 +6,6 @@ rtl/lib/mo_crc32_pkg.sv
 rtl/lib/mo_ram_sp.sv
 rtl/lib/mo_fifo.sv
 rtl/lib/mo_reset_sync.sv
-rtl/lib/mo_crc32.sv
 rtl/mo_us_parser.sv
 rtl/mo_ds_mux.sv
 rtl/mo_time_base.sv

@@ -67,6 +67,14 @@ module mo_top
   output logic                    irq_o
 );
 
+  `include "mo_assert.svh"
+
+  // Only the TDMA datapath is built, and the RAM wrapper maps 256 LLIDs or
+  // small proof sizes whose tables fit in flops
+  `MO_STATIC_ASSERT(VARIANT == VARIANT_TDMA && NUM_LLIDS >= 2 &&
+                    (NUM_LLIDS <= 16 || NUM_LLIDS == MAX_LLIDS),
+                    "mo_top: VARIANT must be TDMA and NUM_LLIDS 2 to 16 or 256")
+
   // Reset
   logic rst_n;
 
@@ -172,6 +180,9 @@ module mo_top
   wire_llid_t  ctl_llid;
   logic        ctl_wait_fill;
   tq_t         ctl_wait_target;
+  logic        ctl_started;
+  logic        ctl_refused;
+  logic        unused_late_gate_drop;
 
   // Registers and tables
   logic                      swap_request;
@@ -426,10 +437,13 @@ module mo_top
     .ctl_llid_o         (ctl_llid),
     .ctl_wait_fill_o    (ctl_wait_fill),
     .ctl_wait_target_o  (ctl_wait_target),
+    .ctl_started_i      (ctl_started),
+    .ctl_refused_i      (ctl_refused),
     .stat_valid_o       (stat_valid[SOURCE_BUILDER]),
     .stat_o             (stat[SOURCE_BUILDER]),
     .gate_move_o        (events.gate_move),
-    .fixed_gate_drop_o  (events.fixed_gate_drop)
+    .fixed_gate_drop_o  (events.fixed_gate_drop),
+    .late_gate_drop_o   (unused_late_gate_drop)
   );
 
   mo_ds_mux u_ds_mux (
@@ -451,6 +465,8 @@ module mo_top
     .ctl_llid_i       (ctl_llid),
     .ctl_wait_fill_i  (ctl_wait_fill),
     .ctl_wait_target_i(ctl_wait_target),
+    .ctl_started_o    (ctl_started),
+    .ctl_refused_o    (ctl_refused),
     .ds_out_valid_o   (ds_out_valid_o),
     .ds_out_ready_i   (ds_out_ready_i),
     .ds_out_data_o    (ds_out_data_o),
@@ -596,5 +612,13 @@ module mo_top
     .free_count_i       (free_count),
     .irq_o              (irq_o)
   );
+
+  // Assertions
+  `MO_ASSERT_ALWAYS(no_accept_in_reset_a,
+                    !rst_n |-> !ds_in_ready_o && !s_axil_awready_o && !s_axil_wready_o &&
+                    !s_axil_arready_o)
+  `MO_ASSERT_KNOWN(irq_known_a, irq_o, 1'b1, clk_i, rst_n)
+  `MO_ASSERT_KNOWN(ds_out_known_a, {ds_out_sof_o, ds_out_eof_o, ds_out_data_o}, ds_out_valid_o,
+                   clk_i, rst_n)
 
 endmodule

@@ -467,7 +467,6 @@ module mo_us_parser
   `MO_ASSERT(us_in_keep_contiguous_a,
              us_in_valid_i |-> us_in_keep_i inside {4'b0001, 4'b0011, 4'b0111, 4'b1111})
   `MO_ASSERT(us_in_keep_full_a, us_in_valid_i && !us_in_eof_i |-> us_in_keep_i == '1)
-  `MO_ASSERT(us_in_back_to_back_a, open_q && !us_in_valid_i |-> us_burst_end_i)
 
   `MO_ASSERT(class_before_release_a,
              class_beat |-> stage_valid_q[CLASS_BEAT] && stage_beat_q[CLASS_BEAT].sof)

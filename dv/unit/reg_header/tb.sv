@@ -479,7 +479,10 @@ module tb_reg_header;
     for (int unsigned round = 0; round < RANDOM_ROUNDS; round++) begin
       data = $urandom();
       axi_write(address("CTRL"), data, resp);
-      check("CTRL.SCHED_ENABLE", field("MO_CTRL_SCHED_ENABLE", data), cfg.sched_enable);
+      // Units see the enable only once the reset walks are done, so read it back instead
+      axi_read(address("CTRL"), readback, resp);
+      check("CTRL.SCHED_ENABLE", field("MO_CTRL_SCHED_ENABLE", data),
+            field("MO_CTRL_SCHED_ENABLE", readback));
       check("CTRL.DISCOVERY_ENABLE", field("MO_CTRL_DISCOVERY_ENABLE", data), cfg.discovery_enable);
 
       data = $urandom();
