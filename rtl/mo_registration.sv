@@ -81,6 +81,9 @@ module mo_registration
   localparam int unsigned SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
   localparam int unsigned DRIFT_COUNT_W = $clog2(DRIFT_DEPTH + 1);
   localparam wire_llid_t LLID_LIMIT = WIRE_LLID_W'(NUM_LLIDS);
+
+  // The fixed-grant term of the pending-grant check needs the calendar, which
+  // this unit does not see, so only the one dynamic or poll grant is checked
   localparam logic [7:0] MIN_PENDING_GRANTS = 8'd1;
 
   `MO_STATIC_ASSERT(NUM_LLIDS >= 1 && NUM_LLIDS <= MAX_LLIDS,
@@ -119,10 +122,9 @@ module mo_registration
   } mpcp_entry_t;
 
   typedef struct packed {
-    logic [TABLE_W-MAC_W-EPOCH_W-8-1:0] reserved;
-    epoch_t                             epoch;
-    logic [7:0]                         pending_grants;
-    mac_t                               mac;
+    logic [TABLE_W-MAC_W-8-1:0] reserved;
+    logic [7:0]                 pending_grants;
+    mac_t                       mac;
   } table_word_t;
 
   typedef struct packed {
@@ -731,7 +733,6 @@ module mo_registration
     table_wdata = '0;
     table_wdata.mac = message.source_mac;
     table_wdata.pending_grants = message.pending_grants;
-    table_wdata.epoch = next_epoch;
     if (!init_done_q) begin
       table_req   = 1'b1;
       table_we    = 1'b1;
@@ -917,7 +918,7 @@ module mo_registration
 
   assign unused_inputs = ^{register_push_ready, drift_count, range_count,
                            control_count, ack_count, sent_head_valid, message.echo_llid,
-                           message.echo_sync, table_rdata.epoch, table_rdata.reserved};
+                           message.echo_sync, table_rdata.reserved};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -21,6 +21,8 @@ module registration_harness
   localparam int unsigned SETTLE_LIMIT = 40_000;
   localparam wire_llid_t BROADCAST = 16'h7FFF;
   localparam logic [31:0] NO_TIMEOUT = 32'h4000_0000;
+  localparam int REUSE_WINDOWS = 130;
+  localparam int ONU_TIMEOUT_WINDOWS = 100;
 
   // Event pulses, counted in this order
   localparam int EV_UNREGISTERED = 0;
@@ -328,7 +330,6 @@ module registration_harness
                                      flag: REG_FLAG_REFUSE, pending_grants: m.pending_grants,
                                      epoch: '0});
         expected_events[EV_REFUSAL]++;
-        note($sformatf("DEBUG refusal states %p", m_state));
         return;
       end
       m_state[l] = M_REGISTERING;
@@ -593,9 +594,10 @@ module registration_harness
     return m;
   endfunction
 
-  function automatic mpcp_rx_t make_request(longint arrival, logic [7:0] pending);
+  function automatic mpcp_rx_t make_request(longint arrival, logic [7:0] pending, mac_t mac = '0);
     mpcp_rx_t m;
     m = base_message(MPCP_REGISTER_REQ, arrival);
+    if (mac != '0) m.source_mac = mac;
     m.llid_wire = BROADCAST;
     m.flags = 8'h01;
     m.pending_grants = pending;
@@ -635,7 +637,8 @@ module registration_harness
   endfunction
 
   // Builder model: two REGISTERs queued and one on the wire
-  register_desc_t builder_queue [$];
+  register_desc_t builder_queue [    $];
+  int             accepts_to    [mac_t];
   register_desc_t on_wire;
   bit             sending;
   int             send_left;
@@ -806,8 +809,6 @@ module registration_harness
 
   function automatic void check_vectors();
     for (int l = 0; l < NUM_LLIDS; l++) begin
-      if (verbose && epoch[l] != epoch_before[l])
-        note($sformatf("DEBUG epoch %0d: %0d -> %0d", l, epoch_before[l], epoch[l]));
       if (epoch[l] != epoch_before[l] && epoch[l] != epoch_t'(epoch_before[l] + 1'b1)) begin
         fail($sformatf("epoch of LLID %0d went from %0d to %0d", l, epoch_before[l], epoch[l]));
       end
@@ -930,6 +931,10 @@ module registration_harness
       if (send_left == 0) begin
         register_sent = 1;
         sending = 0;
+        if (on_wire.flag == REG_FLAG_ACCEPT) begin
+          accepts_to[on_wire.destination_mac] = accepts_to.exists(on_wire.destination_mac) ?
+            accepts_to[on_wire.destination_mac] + 1 : 1;
+        end
         model_register_sent(on_wire);
       end
     end else if (builder_queue.size() != 0 && builder_block == 0 && !builder_stop) begin
@@ -1272,11 +1277,12 @@ module registration_harness
   endfunction
 
   // Registers one ONU in the open window and returns its LLID
-  task automatic register_onu(output int l, input bit answer = 1, input logic [7:0] pending = 8'd2);
+  task automatic register_onu(output int l, input bit answer = 1, input logic [7:0] pending = 8'd2,
+                              input mac_t mac = '0);
     int unsigned cycles = 0;
     longint arrival;
     arrival = window_arrival();
-    send_mpcp(make_request(arrival, pending), arrival);
+    send_mpcp(make_request(arrival, pending, mac), arrival);
     l = last_allocated;
     if (l < 0) fail("register_onu: the pool is empty");
     while (!ack_granted[l]) begin
@@ -1322,6 +1328,7 @@ module registration_harness
   // Inputs in the walk are ignored, one in its first cycle after is taken
   task automatic test_walk();
     int unregistered;
+    note("test_walk");
     rst_n = 1'b0;
     wait_cycles(2);
     clear_model();
@@ -1336,12 +1343,12 @@ module registration_harness
     unregistered = expected_events[EV_UNREGISTERED];
     settle_and_check("walk");
     if (unregistered != 1) fail("REPORT in the first cycle after the walk was not taken");
-    note("test_walk");
   endtask
 
   // Backoff up to the maximum and down to zero, with saturated ranges
   task automatic test_backoff();
     int unsigned requests;
+    note("test_backoff");
     set_discovery(1, 100, 16'h7000, 16'h0900, 6);
     cfg.disc_req_length_tq = 16'd20;
     requests = requests_seen;
@@ -1358,17 +1365,16 @@ module registration_harness
     settle_and_check("backoff");
     if (m_exponent != 2) fail("backoff sequence did not end at exponent 2");
     if (requests_seen - requests < 20) fail("too few discovery requests in the backoff test");
-    note("test_backoff");
   endtask
 
   // One ONU through the handshake, the REPORT budget and the MPCPDU checks
   task automatic test_handshake();
     int l;
     int other;
+    note("test_handshake");
     set_discovery(1, 40, 100, 16, 4);
     open_window();
     register_onu(l);
-    note("test_handshake");
 
     force_range_ready = 1;
     wait_cycles(20);
@@ -1405,6 +1411,7 @@ module registration_harness
   task automatic test_window_edges();
     longint open;
     longint close;
+    note("test_window_edges");
     set_discovery(1, 200, 10, 4, 4);
     onu_policy = ONU_ACK;
     open_window();
@@ -1429,28 +1436,38 @@ module registration_harness
     settle_and_check("last placed window");
     onu_policy = ONU_SILENT;
     deregister_all();
-    note("test_window_edges");
   endtask
 
-  // No window is asked for while a REGISTER is unsent, and the ACK timeout
-  // only starts once it has gone
-  task automatic test_window_waits_for_register();
+  // Counterexample 3 of the registration model. A REGISTER is held in the
+  // builder past the next window's due time. The next window is asked for
+  // only once it has gone, so the waiting ONU, which would answer any window,
+  // never gets a second accept. The ACK timeout starts when it has gone.
+  task automatic reg_window_waits_for_register();
     int l;
     int requests;
     int unsigned cycles;
     longint arrival;
     longint sent_at;
-    note("test_window_waits_for_register");
+    mac_t mac;
+    note("reg_window_waits_for_register");
     set_discovery(1, 40, 100, 16, 4);
     cfg.ack_timeout_tq = 100;
     open_window();
     builder_stop = 1;
+    mac = {16'h02BB, random32()};
     arrival = window_arrival();
-    send_mpcp(make_request(arrival, 8'd3), arrival);
+    send_mpcp(make_request(arrival, 8'd3, mac), arrival);
     l = last_allocated;
     close_window(1'b0);
     requests = requests_seen;
-    wait_cycles(3000);
+    for (int c = 0; c < 3000; c++) begin
+      next_cycle();
+      if (window_active && window_placed[0] < clock_cycles && !accepts_to.exists(mac)) begin
+        arrival = window_arrival();
+        send_mpcp(make_request(arrival, 8'd3, mac), arrival);
+        break;
+      end
+    end
     if (requests_seen != requests) fail("discovery window asked for while a REGISTER was unsent");
     if (epoch[l] != m_epoch[l] || m_state[l] != M_REGISTERING) begin
       fail("ACK timeout started before the REGISTER was sent");
@@ -1465,7 +1482,83 @@ module registration_harness
     end
     if (clock_cycles - sent_at < ack_cycles()) fail("ACK timeout before its time");
     cfg.ack_timeout_tq = NO_TIMEOUT;
-    settle_and_check("window waits for REGISTER");
+    settle_and_check("reg_window_waits_for_register");
+    if (accepts_to[mac] != 1) fail("reg_window_waits_for_register: ONU got a second accept");
+    $display("registration %s LLIDs: reg_window_waits_for_register passed", NAME);
+  endtask
+
+  // Counterexample 1. The deregistering REGISTER is lost, so the ONU still
+  // acts on its old pair. Nothing it sends on that pair is taken, and after
+  // its own GATE timeout it registers again through a later window.
+  task automatic reg_lost_deregister_recovers();
+    int l;
+    int again;
+    epoch_t old_epoch;
+    mac_t mac;
+    note("reg_lost_deregister_recovers");
+    set_discovery(1, 40, 100, 16, 4);
+    open_window();
+    mac = {16'h02CC, random32()};
+    register_onu(l, 1, 8'd2, mac);
+    old_epoch = m_epoch[l];
+    send_command(l);
+    settle_and_check("deregistration lost on the fiber");
+    for (int i = 0; i < 3; i++) begin
+      send_mpcp(make_report(l, old_epoch), 0);
+      send_mpcp(make_ack(l, old_epoch, 1'b1), 0);
+    end
+    settle_and_check("old pair after the lost deregistration");
+    if (active[l] || epoch[l] == old_epoch) fail("old pair still live after deregistration");
+    close_window(1'b0);
+    open_window();
+    register_onu(again, 1, 8'd2, mac);
+    if (again == l && m_epoch[again] == old_epoch) fail("old pair handed out again");
+    if (m_state[again] != M_ACTIVE) fail("ONU did not register again");
+    deregister_all();
+    $display("registration %s LLIDs: reg_lost_deregister_recovers passed", NAME);
+  endtask
+
+  // Counterexample 2. ONU A holds (0, e) with its deregistering REGISTER
+  // lost. ONU B registers on LLID 0 in every later window and leaves it by a
+  // nack or a software command in mid-window, one allocation a window. The
+  // pair (0, e) comes back only at the 128th allocation, and A's GATE
+  // timeout (100 windows here) has long fired by then.
+  task automatic reg_epoch_reuse_spacing();
+    int l;
+    int first_reuse;
+    epoch_t held;
+    mac_t onu_b;
+    note("reg_epoch_reuse_spacing");
+    set_discovery(1, 40, 100, 16, 4);
+    open_window();
+    register_onu(l);
+    if (l != 0) fail("reg_epoch_reuse_spacing: LLID 0 not free");
+    held = m_epoch[0];
+    send_command(0);
+    settle_and_check("pair held by ONU A");
+    onu_b = {16'h02DD, random32()};
+    first_reuse = -1;
+    for (int w = 1; w <= REUSE_WINDOWS; w++) begin
+      close_window(1'b0);
+      open_window();
+      register_onu(l, 0, 8'd2, onu_b);
+      if (l != 0) fail($sformatf("reg_epoch_reuse_spacing: window %0d gave LLID %0d", w, l));
+      if (m_epoch[0] == held && first_reuse < 0) first_reuse = w;
+      if (m_epoch[0] == held && w <= ONU_TIMEOUT_WINDOWS) begin
+        fail($sformatf("pair (0, %0d) handed to ONU B while ONU A still holds it", held));
+      end
+      if (w % 2 == 0) begin
+        send_mpcp(make_ack(0, m_epoch[0], 1'b0), 0);
+      end else begin
+        send_command(0);
+      end
+      settle_and_check("reg_epoch_reuse_spacing");
+    end
+    if (first_reuse < 127) begin
+      fail($sformatf("pair (0, %0d) came back after %0d windows", held, first_reuse));
+    end
+    $display("registration %s LLIDs: reg_epoch_reuse_spacing passed (pair back after %0d windows)",
+             NAME, first_reuse);
   endtask
 
   // The watchdog takes a silent LLID within one walk of its timeout
@@ -1499,6 +1592,7 @@ module registration_harness
     int silent;
     int zero;
     int timeouts;
+    note("test_acks");
     set_discovery(1, 40, 100, 16, 4);
     open_window();
     register_onu(good);
@@ -1517,17 +1611,16 @@ module registration_harness
     register_onu(zero, 1, 8'd0);
     settle_and_check("pending grants");
     deregister_all();
-    note("test_acks");
   endtask
 
   // Every LLID taken, then two more requests are refused
   task automatic test_pool();
     int l;
     longint arrival;
+    note("test_pool");
     set_discovery(1, 40, 2000, 16, 4);
     onu_policy = ONU_ACK;
     open_window();
-    note("test_pool");
     for (int i = 0; i < NUM_LLIDS + 2; i++) begin
       arrival = window_arrival();
       send_mpcp(make_request(arrival, 8'(pick(1, 8))), arrival);
@@ -1554,6 +1647,7 @@ module registration_harness
     int unregistered;
     epoch_t e;
     bit ack_first;
+    note("test_ack_meets_software");
     set_discovery(1, 40, 100, 16, 4);
     open_window();
     register_onu(l, 0);
@@ -1563,7 +1657,6 @@ module registration_harness
     unregistered = seen_events[EV_UNREGISTERED];
     capture_llid = l;
     while (clock_cycles - last_mpcp_cycle < MPCP_GAP + 2) next_cycle();
-    note("test_ack_meets_software");
     mpcp_queue.push_back('{due: clock_cycles + 2, message: make_ack(l, e, 1'b1), arrival: 0,
                          apply: 0});
     command_queue.push_back('{due: clock_cycles + 2 + offset, drift: 0, llid: l, epoch: '0,
@@ -1631,6 +1724,7 @@ module registration_harness
     int l;
     epoch_t e;
     int deregistrations;
+    note("test_watchdog_meets_software");
     set_discovery(1, 40, 100, 16, 4);
     cfg.watchdog_timeout_tq = 60;
     open_window();
@@ -1641,7 +1735,6 @@ module registration_harness
     send_command(l);
     wait_cycles(WALK_CYCLES + 100);
     settle_and_check("watchdog meets software");
-    note("test_watchdog_meets_software");
     if (m_state[l] != M_FREE || m_epoch[l] != e + 1'b1 ||
         expected_events[EV_DEREGISTRATION] != deregistrations + 1) begin
       fail("watchdog meets software: not exactly one deregistration");
@@ -1709,13 +1802,13 @@ module registration_harness
     int unregistered;
     int deregistrations;
     epoch_t e;
+    note("meet_leave");
     register_onu(l);
     e = m_epoch[l];
     unregistered = seen_events[EV_UNREGISTERED];
     deregistrations = seen_events[EV_DEREGISTRATION];
     capture_llid = l;
     while (clock_cycles - last_mpcp_cycle < MPCP_GAP + 2) next_cycle();
-    note("meet_leave");
     mpcp_queue.push_back('{due: clock_cycles + 1, message: make_leave(l, e), arrival: 0,
                          apply: 0});
     command_queue.push_back('{due: clock_cycles + 1, drift: drift_alarm, llid: l, epoch: e,
@@ -1744,12 +1837,9 @@ module registration_harness
   // Two causes for one LLID in one cycle
   task automatic test_two_causes();
     int l;
-    int unregistered;
-    int deregistrations;
-    epoch_t e;
+    note("test_two_causes");
     set_discovery(1, 40, 100, 16, 4);
     open_window();
-    note("test_two_causes");
 
     // Software and a drift alarm: the second finds the LLID free
     register_onu(l);
@@ -1768,6 +1858,7 @@ module registration_harness
   // Drift alarms for the current epoch, an old one and a free LLID
   task automatic test_drift();
     int l;
+    note("test_drift");
     set_discovery(1, 40, 100, 16, 4);
     open_window();
     register_onu(l);
@@ -1778,11 +1869,11 @@ module registration_harness
     send_drift(l, m_epoch[l]);
     send_drift((l + 1) % NUM_LLIDS, m_epoch[(l+1)%NUM_LLIDS]);
     settle_and_check("drift alarm on a free LLID");
-    note("test_drift");
   endtask
 
   task automatic run_random(int unsigned cycles, bit reset_inside);
     int unsigned reset_at;
+    note("run_random");
     set_discovery(1, 3000, 300, 32, 5);
     cfg.disc_req_length_tq = 16'd20;
     cfg.watchdog_timeout_tq = 4000;
@@ -1793,7 +1884,6 @@ module registration_harness
     onu_policy = ONU_RANDOM;
     random_traffic = 1;
     reset_at = reset_inside ? cycles / 2 + 32'(pick(0, 5000)) : cycles + 1;
-    note("run_random");
     for (int unsigned c = 0; c < cycles; c++) begin
       next_cycle();
       if (c == reset_at) begin
@@ -1862,7 +1952,7 @@ module registration_harness
     test_handshake();
     test_window_edges();
     test_acks();
-    test_window_waits_for_register();
+    reg_window_waits_for_register();
     test_watchdog_timing();
     test_pool();
     for (int offset = -1; offset <= 1; offset++) test_ack_meets_software(offset);
@@ -1886,6 +1976,8 @@ module registration_harness
     end
     test_two_causes();
     test_drift();
+    reg_lost_deregister_recovers();
+    reg_epoch_reuse_spacing();
     deregister_all();
     run_random(120_000, 1);
     run_random(120_000, 0);
