@@ -1739,5 +1739,24 @@ register again through discovery.
 Protocol models
 ===============
 
-The registration and DBA pipeline models are described in the protocol
-models document. Their findings are folded into the rules above.
+The registration protocol and the DBA pipeline were model-checked in Murphi
+before their RTL was written (``make model``, outside CI). The protocol
+models document gives each model's contents, its size, what it leaves out,
+the measured runs and the counterexamples. No run finds an error in the
+rules above, and every counterexample came from switching off one of the
+rules below, which the models made us settle:
+
+* ONUs keep a GATE timeout of their own, longer than the poll interval plus
+  the GATE path and shorter than 127 discovery periods. Without it an ONU
+  whose deregister REGISTER is lost stays registered for ever.
+* An LLID is allocated at most once per discovery window, and one freed
+  while a window is open returns to the pool when the window closes, so an
+  (LLID, epoch) pair cannot come back while a stale ONU still holds it.
+* No discovery window is requested while a REGISTER of the previous window
+  is queued or unsent, and REGISTER frames leave in queue order.
+* The DBA issues only on even cycles, with the read in the issue cycle and
+  the write in an odd cycle, counts output room including the operations in
+  flight, checks the active and epoch flops again before it pushes a grant,
+  and keeps one sweep operation in flight at a time.
+
+Each counterexample is a planned test in the test plan.

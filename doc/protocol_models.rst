@@ -1,0 +1,495 @@
+Protocol models
+===============
+
+Two parts of the upstream control plane keep state that several units read
+and change at once, so we check them with small Murphi models before their
+RTL is written. The registration model follows the MPCP messages between the
+OLT and two ONUs and checks who owns an LLID and its epoch. The DBA model
+follows the context pipeline cycle by cycle and checks that no REPORT and no
+grant goes astray while REPORTs, completions, deregistrations and the sweep
+meet on one context word. Both are explicit-state models checked with rumur.
+
+Running the models
+------------------
+
+``make model`` (or ``make -C model``) runs ``model/Makefile``, which
+translates each model with rumur (Debian package ``rumur``), compiles the
+verifier with ``cc -O2 -mcx16 ... -lpthread`` and runs it in
+``build/model/``. It runs outside CI. A run fails when the verifier reports an error, when a cover
+point is never reached, or when it does not finish within 300 s. The same
+Makefile has a ``counterexamples`` target that switches each decision below
+off again and passes only if the verifier then finds the expected error.
+
+==============================  =============================================
+Target                          Runs
+==============================  =============================================
+``registration``                ``registration.m`` as shipped
+``dba_pipeline``                ``dba_pipeline.m`` as shipped (one LLID)
+``dba_pipeline_two_llids``      ``dba_pipeline.m`` with two LLIDs
+``counterexamples``             the eight variants in `Counterexamples`_
+``alternatives``                ``registration.m`` with REGISTER deregister
+                                matched on the LLID alone (decision 1)
+==============================  =============================================
+
+Idle fields are undefined in both models (an ONU in discovery has no LLID, a
+free context has no tag), so states that differ only in dead values are one
+state.
+
+Registration model
+------------------
+
+The model contains the OLT's registration table for two LLIDs (state, epoch,
+ONU, phase of the handshake), the epoch flops, one GATE descriptor per LLID
+in the GATE builder, the REGISTER queue in front of the mux, the discovery
+window, and two ONUs, each with a one-frame queue per direction on the fiber.
+The ONUs are a scalarset, so the verifier treats them as interchangeable.
+
+A normal registration goes like this. The OLT opens a window with a
+discovery GATE. ONU A answers with REGISTER_REQ, the OLT takes the lowest
+free LLID (0), raises its epoch from 0 to 1, marks it REGISTERING and queues
+REGISTER (accept, LLID 0, epoch 1). Once the mux has sent it, registration
+asks for one grant, and the GATE for (0, 1) goes out. A answers in it with
+REGISTER_ACK (0, 1), and the OLT makes LLID 0 ACTIVE. From then on the DBA
+grants LLID 0 and A sends a REPORT in every grant. When the LLID is
+deregistered the OLT clears it, raises the epoch to 2 in the same step and
+queues REGISTER (deregister, LLID 0, epoch 1).
+
+Everything else happens nondeterministically at any time: frame loss in
+either direction, collision of two REGISTER_REQs in one window, the window
+closing, an ONU restarting while it waits for REGISTER, the ONU GATE timeout,
+and deregistration by software, watchdog, drift alarm or ACK timeout (one
+transition in the model, since all four do the same thing). An ONU can also
+refuse in its ACK grant or ask to deregister in a normal grant.
+
+=====================  =====  ==============================================
+Constant               Value  Meaning
+=====================  =====  ==============================================
+``ONU_COUNT``          2      ONUs
+``LLID_COUNT``         2      LLIDs
+``EPOCH_MOD``          4      epoch modulus (8 bits in the RTL)
+``DS_DEPTH``           1      downstream frames on the fiber per ONU
+``US_DEPTH``           1      upstream frames on the fiber per ONU
+``REGISTER_DEPTH``     2      REGISTER frames waiting for the mux
+=====================  =====  ==============================================
+
+What it checks
+~~~~~~~~~~~~~~
+
+==============================================  ==========================
+Property                                        Kind
+==============================================  ==========================
+At most one ONU acts on GATEs for one LLID      invariant
+and epoch
+An ONU that acts on a pair the OLT still        invariant
+holds is the ONU the table names
+An ACTIVE LLID's ONU, if it still holds the     invariant
+pair, has acknowledged
+No GATE on the fiber for a free LLID at its     invariant
+current epoch
+The mux never sends a GATE whose epoch is not   by construction, and the
+current                                         invariant above
+A frame that a state does not expect            assertion at every receive
+Every ONU can always get back to registered     liveness
+with the OLT agreeing
+==============================================  ==========================
+
+The unexpected frames are: REGISTER accept or refusal to an ONU that holds an
+LLID, and at the OLT any REGISTER_ACK, REPORT or deregister REGISTER_REQ
+that carries the current epoch but meets a state that cannot take it or
+comes from an ONU the table does not name. None of them happens.
+
+Epoch wrap
+~~~~~~~~~~
+
+An LLID's epoch rises once at allocation and once at deregistration, so it is
+odd exactly while the LLID is allocated (the RTL can assert this), and a
+pair (LLID, epoch) comes back after 2^(n-1) allocations of that LLID: two
+in the model, 128 with the RTL's 8 bits. Wrap is harmless only if, by the
+time a pair comes back, no ONU still holds it and no frame carrying it is
+still on the fiber. The model cannot measure time, so allocation waits while
+the pair is still held or carried anywhere (``EPOCH_REUSE_WAITS``). Without
+that wait the model finds two ONUs on one pair (counterexample 2).
+
+The RTL has to make the wait true in time. Two things do it. An ONU that has
+heard no GATE for its pair gives up after its GATE timeout. Registration
+allocates a given LLID at most once per discovery window (see the decisions),
+so the 128th allocation after a deregistration comes at least 127 discovery
+periods later. The ONU GATE timeout, plus the longest frame latency, must
+therefore stay below 127 discovery periods.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+Times, RTTs, ranging values and the random delay are not modelled, and every
+timer is a nondeterministic event. The backoff exponent, the pending-grant
+count check, fixed grants and REGISTER_REQs landing on reserved bursts are
+left out, as are more than one frame in flight per ONU and direction. The
+DBA is reduced to "an ACTIVE LLID may be granted", with one GATE descriptor
+per LLID. A GATE is put only on the fiber of the ONU the table names,
+because the invariants already show that no other ONU would act on a current
+GATE, and the copy it would filter out only adds states.
+
+DBA pipeline model
+------------------
+
+The context RAM has one port. An operation reads its LLID's context in the
+cycle it issues, has the data one cycle later, computes, and writes back
+three cycles after the read. Operations issue only on even cycles, so every
+read falls on an even cycle and every write on an odd one:
+
+=====  =====================  =====================
+Cycle  Operation A (LLID 0)   Operation B (LLID 1)
+=====  =====================  =====================
+0      read
+1      data
+2      compute                read
+3      write                  data
+4                             compute
+5                             write
+=====  =====================  =====================
+
+The selector picks by fixed priority (control, REPORT, completion, sweep).
+The selected operation issues unless its LLID matches one still between its
+read and its write, or, for the three kinds that can issue a grant, the
+output queue has no free entry for it beyond those already claimed by
+operations in flight. A selected operation that cannot issue holds the
+slot, so nothing of lower priority goes ahead of it. The sweep issues only
+in a slot nobody else wants, and only while no poll grant is in the path and
+no other sweep operation is in flight.
+
+==================  =========================================================
+Operation           Write-back
+==================  =========================================================
+Activate            active, given epoch, nothing in service or pending, tag 0
+Deregister          inactive, new epoch, nothing in service or pending
+REPORT              dropped if inactive or the epoch differs, held as the
+                    pending request if a grant is in service (a newer one
+                    replaces it), otherwise a grant if it asks for bytes
+Completion          if epoch and tag match a grant in service, takes it out
+                    of service and serves a pending request at once
+Sweep               a poll grant if active, nothing in service, nothing
+                    pending and the poll interval has passed
+==================  =========================================================
+
+A grant sets ``in_service``, increments the tag and is pushed to the output
+queue, but only if registration's active and epoch flops still agree with
+the context in the write cycle. A poll grant is tracked in service like a
+dynamic grant.
+
+The environment around the DBA is modelled too. Registration activates and
+deregisters LLID 0 at any moment and writes its epoch flops. The timeline
+moves grants from the output queue into a two-entry expected-burst list. The
+GATE builder drops a GATE whose epoch is stale (its entry completes with the
+old epoch), sends it, or moves it once when it is late (no completion, same
+tag, re-placed at the tail) and drops it the second time (completion). The
+burst monitor completes the head entry when its burst starts or is missing.
+A burst start may bring a REPORT from the ONU, with or without bytes, which
+reaches the DBA's REPORT input later or is lost on the way.
+
+=======================  ======  ======  ==========================================
+Constant                 1 LLID  2 LLID  Meaning
+=======================  ======  ======  ==========================================
+``LLID_COUNT``           1       2       LLIDs
+``CHURN_COUNT``          1       1       LLIDs that registration deregisters and
+                                         activates (the others stay registered)
+``EPOCH_MOD``            4       2       epoch modulus
+``TAG_MOD``              4       2       tag modulus (2 bits in the RTL)
+``WRITE_AGE``            3       3       cycles from read to write
+``CONTROL_DEPTH``        2       2       control FIFO
+``OUTPUT_DEPTH``         2       2       output queue to the timeline
+``LIST_DEPTH``           2       2       expected-burst list
+``COMPLETION_DEPTH``     2       2       completion FIFO
+=======================  ======  ======  ==========================================
+
+The one-LLID configuration is the main one. The second LLID is there only for
+what one LLID cannot show, namely two operations in flight at once, their
+claims on the output queue, the sweep pointer, and the single poll in the
+path. With a 1-bit epoch the second configuration reactivates an LLID only
+after all work of its previous registration has drained. Stale work meeting
+a new registration is left to the first configuration. The 1-bit tag loses
+nothing, because the model shows that no two live grants of one LLID share
+an epoch, so two tags are never compared against each other.
+
+What it checks
+~~~~~~~~~~~~~~
+
+===================================================  ======================
+Property                                             Kind
+===================================================  ======================
+At most one grant of an LLID's current epoch is      invariant
+live (queued, placed, or completed but not yet
+taken by the DBA)
+The ONU holds at most one dynamic grant              invariant
+A REPORT with bytes that the DBA has taken for the   invariant, and an
+current epoch is held (input, pipeline or pending)   assertion where a
+until it is served or replaced by a newer one        REPORT is dropped
+A pending request exists only with a grant in        invariant
+service (otherwise the sweep would skip the LLID
+and strand it)
+No grant is pushed for an epoch registration has     assertion at push
+retired
+No context is written from a read older than         assertion
+another write to it
+At most one RAM access per cycle                     assertion
+No output queue overflow, at most one poll in the    assertion
+path
+A completion for the current epoch always finds      assertion
+its grant in service with the same tag
+The pipeline can always drain                        liveness
+Every registered LLID can always get a grant placed  liveness
+===================================================  ======================
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+Grant sizing, token buckets, service levels and fixed grants are left out,
+and a REPORT is reduced to "asks for bytes" or "asks for none". Time is
+left out. The last grant time is replaced by a free choice, at each sweep
+write, of whether the poll interval has passed. The expected-burst list is a
+FIFO with moves re-placed at its tail, and the GATE builder's queues and
+priorities are not modelled.
+
+The model lets the REPORT input and the burst monitor wait when the DBA's
+inputs are full. The real upstream path and burst monitor cannot wait,
+since bursts come at their own times. Bursts are far apart compared with a
+DBA cycle, which an untimed model cannot show, so the sizing of those inputs
+has to be shown in simulation (one MPCPDU every 16 cycles must be taken
+without loss, and a completion FIFO must never fill while the DBA is stalled
+on a full output queue).
+
+Results
+-------
+
+Measured with rumur 2025.02.02 on an 8-thread machine that was also running
+other jobs, so the times vary with load. The state count includes every
+state reached and the rule count includes the rules fired again while the
+liveness properties are proved.
+
+===================================  ==========  ==========  ============  ========
+Run                                  State bits  States      Rules fired   Time
+===================================  ==========  ==========  ============  ========
+``registration``                     104         4,842,368   39,832,340    156 s
+``dba_pipeline``                     157         252,382     979,342       7 s
+``dba_pipeline_two_llids``           168         1,258,644   5,625,848     41 s
+``registration_deregister_by_llid``  104         4,842,368   39,832,340    176 s
+===================================  ==========  ==========  ============  ========
+
+No run found an error, and every cover point below was reached. The whole
+``make model`` took 3 min 44 s. All eight counterexample runs found their
+error, seven of them within a second. The one without the ONU GATE timeout
+needs the whole state space (4,264,152 states, 276 s) because it is a
+liveness failure.
+
+=====================================================  ==================
+Cover point                                            Model
+=====================================================  ==================
+REGISTER_REQs collided                                 registration
+REGISTER_REQ outside a window dropped                  registration
+REGISTER refused, no free LLID                         registration
+REGISTER accept ignored after restart                  registration
+LLID reused while an ONU still holds an older epoch    registration
+stale MPCPDU dropped                                   registration
+GATE builder drops stale GATE                          registration
+LLID deregistered by nack                              registration
+LLID deregistered at the ONU's request                 registration
+ONU deregistered by REGISTER                           registration
+ONU holds an epoch the OLT has retired                 registration
+both ONUs registered                                   registration
+REPORT held as pending                                 both DBA runs
+pending request replaced by a newer REPORT             both DBA runs
+completion serves pending request                      both DBA runs
+zero-byte REPORT issues no grant                       both DBA runs
+stale REPORT dropped                                   both DBA runs
+stale completion dropped                               both DBA runs
+grant withheld after deregistration                    both DBA runs
+poll grant issued                                      both DBA runs
+moved grant completes                                  both DBA runs
+issue stalled by a same-LLID hazard                    both DBA runs
+issue stalled for output room                          both DBA runs
+two operations in flight                               two LLIDs only
+=====================================================  ==================
+
+The last cover point is counted as reached in the one-LLID run by design,
+because one LLID never has two operations in flight.
+
+Decisions
+---------
+
+The rules the models started from left these points open. We settled them
+as follows, and each belongs in the specification. Where a decision names a
+counterexample, switching it off in the model gives that counterexample.
+
+Registration
+~~~~~~~~~~~~
+
+1. An ONU acts on REGISTER deregister when its MAC and LLID match its own,
+   whatever the epoch, and the field carries the new epoch. This is the
+   ``registration_deregister_by_llid`` run, which passes because REGISTER
+   frames to one ONU leave in queue order (decision 9), so no later accept
+   for the same LLID can overtake a deregister. The main run matches the
+   retired epoch as well, which does not depend on that order, and passes
+   too. The design follows the first form, and the interface document
+   states it.
+2. The REGISTER_ACK grant is an ordinary GATE for the LLID and epoch. The
+   ONU knows it by its own state, since it is the first GATE after REGISTER.
+3. An ONU that is refused, that nacks, or that sends a deregister
+   REGISTER_REQ goes back to discovery at once. It does not wait for the
+   OLT's REGISTER, which it will ignore.
+4. A deregister REGISTER_REQ is sent in a grant of the LLID, carries LLID and
+   epoch, and is taken outside discovery windows after the epoch check. Only
+   a REGISTER_REQ that asks for registration is bound to a window.
+5. An ONU takes REGISTER accept or refusal only while it has a REGISTER_REQ
+   outstanding. After a restart it ignores one, and the OLT's LLID falls to
+   the ACK timeout. A REGISTER accept or refusal to an ONU that holds an LLID
+   is an error.
+6. The ONU GATE timeout is needed (counterexample 1). It covers an ONU
+   waiting for its REGISTER_ACK grant and a registered ONU. It must be
+   longer than the longest gap between GATEs to an active LLID (the poll
+   interval plus the GATE path) and than the delay from REGISTER to the ACK
+   grant, and shorter than the epoch wrap time above.
+7. Registration allocates a given LLID at most once per discovery window. An
+   LLID freed while a window is open goes back to the pool when that window
+   closes, to bound how fast an epoch can wrap (counterexample 2).
+8. The discovery scheduler opens no window while a REGISTER accept or
+   refusal is waiting for the mux (counterexample 3).
+9. REGISTER frames leave in queue order. A queued accept is not withdrawn
+   when its LLID is deregistered, and the deregister REGISTER follows it.
+
+DBA pipeline
+~~~~~~~~~~~~
+
+10. The read is in the issue cycle and the write three cycles later.
+    Operations issue only on even cycles, not merely two cycles apart
+    (counterexample 5).
+11. An operation counts as in flight for the hazard check up to and
+    including its write cycle.
+12. When the selected operation cannot issue, the slot is lost, and no
+    lower-priority operation goes ahead of it.
+13. REPORT, completion and sweep operations issue only if the output queue
+    has a free entry for each of them and for every such operation already
+    in flight. Control operations never wait for output room
+    (counterexample 6).
+14. In the write cycle the DBA checks registration's active and epoch flops
+    before it pushes a grant. If registration has retired the epoch, no
+    grant is pushed and the context is written as if none was issued. The
+    Deregister that follows clears the rest (counterexample 4).
+15. The sweep does not issue while another sweep operation is in flight or a
+    poll grant is in the path, and its pointer moves on when it issues
+    (counterexample 7).
+16. A poll grant is in service with a tag like a dynamic grant, and is moved
+    and dropped like one.
+17. A pending request with no bytes is cleared at completion without a
+    grant.
+18. Activate starts the tag at 0. Older entries carry another epoch, so the
+    tag's value there does not matter.
+19. An entry cancelled because its GATE's epoch is stale still ends with a
+    completion, which carries the old epoch and is dropped by the DBA.
+20. An epoch is reused only after the DBA context has taken the Deregister
+    of its previous use (counterexample 8). In the RTL this follows from
+    decision 7, since the Deregister arrives within cycles.
+
+The model also shows that a completion whose epoch matches the context
+always finds its grant in service with the same tag. The RTL still drops
+such a completion, but a mismatch there is a design error and gets an
+assertion.
+
+Counterexamples
+---------------
+
+The verifier's traces are longer than needed. Each entry below gives what
+the trace comes down to.
+
+1. ONU GATE timeout removed (``registration_no_onu_timeout``, liveness).
+   ONU A registers LLID 0 at epoch 1. Software deregisters the LLID, the OLT
+   raises the epoch to 2 and sends REGISTER deregister for epoch 1, and the
+   frame is lost. A still holds (0, 1). The GATE builder drops every GATE
+   for epoch 1, A ignores discovery GATEs because it believes it is
+   registered, and nothing else is addressed to it, so A never registers
+   again.
+
+2. Epoch reused at once (``registration_early_epoch_reuse``, ownership).
+   A is given LLID 0 at epoch 1, software deregisters it (epoch 2), and the
+   deregister REGISTER is lost, so A waits on (0, 1). B is given LLID 0 at
+   epoch 3, is deregistered (epoch 0) and is given LLID 0 again at epoch 1.
+   The table names B while A still acts on (0, 1).
+
+3. Window opened over a queued REGISTER
+   (``registration_window_before_register``, unexpected frame). A answers
+   window 1 and is given LLID 0, but its REGISTER is still queued when
+   window 2 opens. The discovery GATE passes it in the mux, A answers window
+   2 too and is given LLID 1, and A receives two REGISTER accepts.
+
+4. Grant pushed without the epoch check (``dba_push_without_epoch_check``,
+   one LLID). LLID 0 is active at epoch 1 and idle. The sweep reads its
+   context in cycle 4. Registration deregisters it after cycle 6 (epoch 2), and
+   the Deregister waits behind the sweep for the hazard. The sweep writes in
+   cycle 7 and pushes a poll grant for epoch 1.
+
+5. Issue two cycles apart on any cycle (``dba_issue_on_odd_cycles``, two
+   LLIDs). The sweep for LLID 1 reads in cycle 6 and writes in cycle 9.
+   Nothing issues in cycle 8, and a REPORT for LLID 0 arrives in time for
+   cycle 9. It is two cycles after the last issue, so it issues, and its
+   read meets the sweep's write on the one RAM port.
+
+6. Output room checked without operations in flight
+   (``dba_credit_ignores_in_flight``, two LLIDs, one-entry output queue). The
+   sweep issues a poll for LLID 0 while the queue is empty. Two cycles later
+   a REPORT for LLID 1 issues and also sees it empty. Both push a grant, and
+   the second finds the queue full.
+
+7. Sweep issued while another sweep is in flight (``dba_two_sweeps``, two
+   LLIDs). Both LLIDs are active and idle. The sweep issues for LLID 0 in
+   cycle 0 and for LLID 1 in cycle 2. No poll is in the path at either
+   issue, both find the interval passed, and two poll grants are pushed.
+
+8. Epoch reused while the DBA still holds it
+   (``dba_reuse_before_deregister``, two LLIDs, found before the wait for
+   reuse looked at the context epoch). With a 1-bit epoch, LLID 0
+   is deregistered and activated again while a sweep operation on it is in
+   flight. The sweep writes with the context still at the old epoch, which
+   equals the new one, so the epoch check passes and a poll grant goes out.
+   After Activate the poll's completion meets a context with nothing in
+   service and the same epoch, a second completion for one grant.
+
+Planned tests
+~~~~~~~~~~~~~
+
+Each counterexample becomes a test for the RTL testbench.
+
+===================================  =====================================  =====================================  =======
+Test                                 Stimulus                               Expected outcome                       Status
+===================================  =====================================  =====================================  =======
+``reg_lost_deregister_recovers``     Register one ONU, deregister it by     No GATE for the old epoch leaves the   planned
+                                     software command, and drop the         OLT. The ONU model's GATE timeout
+                                     REGISTER deregister in the fiber       fires, it answers a later window and
+                                     model.                                 its new LLID becomes ACTIVE.
+``reg_epoch_reuse_spacing``          An ONU holds LLID 0 with its           LLID 0 is allocated at most once per   planned
+                                     deregister REGISTER lost. A second     window and is not reallocated in the
+                                     ONU registers and nacks on LLID 0 in   window that freed it. The old pair
+                                     every window, with software            recurs no sooner than 127 discovery
+                                     deregistrations in mid-window, for     periods later, after the first ONU's
+                                     130 windows.                           timeout. No two ONU models act on one
+                                                                            LLID and epoch.
+``reg_window_waits_for_register``    Hold the downstream (PCS ready low     The discovery GATE goes out only       planned
+                                     and a 9,600-byte frame) so that a      after the REGISTER. No ONU model
+                                     REGISTER is still queued when the      receives a second accept.
+                                     next window is due.
+``dba_deregister_during_sweep``      An active idle LLID whose sweep        No poll grant with the old epoch       planned
+                                     operation is in flight when            reaches the timeline. The context is
+                                     registration deregisters it.           cleared by the Deregister.
+``dba_odd_cycle_issue``              An operation for LLID 1, an idle       The REPORT issues on the next even     planned
+                                     issue slot, then a REPORT for LLID 0   cycle. The RAM wrapper never sees a
+                                     arriving three cycles after the        read and a write in one cycle.
+                                     first issue.
+``dba_output_credit``                Timeline stalled with the output       The later operations wait until        planned
+                                     queue one entry from full. A poll      there is room. No grant is lost and
+                                     and a REPORT-driven grant for two      the queue never overflows.
+                                     LLIDs issue two cycles apart.
+``dba_single_poll_in_path``          Two active idle LLIDs due for a poll   One poll grant is in the path. The     planned
+                                     at the same time.                      second waits until the first poll's
+                                                                            GATE is sent or dropped.
+``dba_back_to_back_reregistration``  Deregister and activate one LLID in    No completion of the old               planned
+                                     consecutive cycles while a sweep or    registration's grant takes a grant of
+                                     REPORT operation on it is in flight.   the new one out of service. The new
+                                                                            registration is polled once.
+===================================  =====================================  =====================================  =======
