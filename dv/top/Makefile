@@ -17,7 +17,14 @@ TESTS := \
   reset_mid_traffic:107 \
   random_initial_state:108 \
   ds_backpressure:109 \
-  two_reports_one_burst:110
+  two_reports_one_burst:110 \
+  fast_grant_256:111 \
+  saturated_upstream:112 \
+  registration_20km:113 \
+  drift_alarm:114 \
+  rogue_burst:115 \
+  deregistration_outstanding:116 \
+  timestamp_wrap_grant:117
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

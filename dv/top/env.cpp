@@ -57,7 +57,10 @@ Env::Env(VerilatedContext* context, uint64_t seed, Cycle watchdog_cycles)
     if (upstream_hook) upstream_hook(frame);
   });
   us_sink.on_burst([this](const ReceiverBurst& burst) { model.on_receiver_burst(burst); });
-  us_source.on_burst_start([this](const UpstreamBurst& burst, Cycle now) { model.on_burst_start(burst, now); });
+  us_source.on_burst_start([this](const UpstreamBurst& burst, Cycle now) {
+    model.on_burst_start(burst, now);
+    if (burst_hook) burst_hook(burst, now);
+  });
   model.rtt_of_mac = [this](uint64_t mac) -> int64_t {
     Onu* onu = onus.by_mac(mac);
     return onu ? onu->rtt_cycles() : 0;
@@ -161,6 +164,7 @@ void Env::reset(int cycles, const std::function<void()>& first_cycle) {
   anchored_ = false;
   estimate_valid_ = false;
   data_spans_.clear();
+  for (auto& base : cause_base_) base = 0;
   for (int cycle = 0; cycle < cycles && !stopped(); cycle++) step();
   in_reset_ = false;
   if (first_cycle) first_cycle();
@@ -396,7 +400,8 @@ void Env::check_counters() {
     for (uint32_t counter = 0; counter < 8; counter++) {
       uint32_t value = counter_read(static_cast<uint32_t>(llid), counter);
       uint32_t expected = static_cast<uint32_t>(counts.llid[llid][counter]);
-      if (value != expected) {
+      uint32_t optional = static_cast<uint32_t>(counts.llid_optional[llid][counter]);
+      if (value != expected && (optional == 0 || value != expected + optional)) {
         if (wrong++ < 4) mismatches += format(" LLID %d %s=%u (model %u)", llid, llid_names[counter], value, expected);
       }
     }
@@ -404,26 +409,40 @@ void Env::check_counters() {
   if (wrong) fail(format("%d counters differ from the model:%s", wrong, mismatches.c_str()));
 }
 
-void Env::check_interrupts() {
+uint64_t Env::cause_events(uint32_t bit) const {
   const ModelCounts& counts = model.counts();
   uint64_t drops = 0;
   for (int reason = 0; reason < NUM_DROP_REASONS; reason++) drops += counts.global[reason];
+  switch (bit) {
+    case MO_IRQ_ROGUE_BURST: return counts.global[MO_COUNT_ROGUE_BURSTS];
+    case MO_IRQ_DRIFT: return counts.global[MO_COUNT_DRIFT_ALARMS];
+    case MO_IRQ_MISSING_BURST: return counts.global[MO_COUNT_MISSING_BURSTS];
+    case MO_IRQ_EARLY_LATE: return static_cast<uint64_t>(model.early_late());
+    case MO_IRQ_DEREGISTERED: return counts.global[MO_COUNT_DEREGISTRATIONS];
+    case MO_IRQ_REGISTERED: return counts.global[MO_COUNT_REGISTRATIONS];
+    case MO_IRQ_COLLISION: return counts.global[MO_COUNT_COLLISIONS];
+    case MO_IRQ_MALFORMED: return drops;
+    case MO_IRQ_GATE_LATE: return counts.global[MO_COUNT_GATE_MOVES] + counts.global[MO_COUNT_FIXED_GATE_DROPS];
+    case MO_IRQ_STALE_BURST: return counts.global[MO_COUNT_STALE_BURSTS];
+    default: return 0;
+  }
+}
+
+void Env::clear_cause(uint32_t bit) {
+  write(MO_REG_IRQ_CAUSE, 1u << bit);
+  cause_base_[bit] = cause_events(bit);
+}
+
+void Env::check_interrupts() {
+  static const uint32_t checked[] = {MO_IRQ_ROGUE_BURST, MO_IRQ_DRIFT,     MO_IRQ_MISSING_BURST, MO_IRQ_EARLY_LATE,
+                                     MO_IRQ_DEREGISTERED, MO_IRQ_REGISTERED, MO_IRQ_CONFIG_ERROR, MO_IRQ_COLLISION,
+                                     MO_IRQ_MALFORMED,   MO_IRQ_GATE_LATE,  MO_IRQ_STALE_BURST};
   struct Cause {
     uint32_t bit;
     bool expected;
-  } causes[] = {
-      {MO_IRQ_ROGUE_BURST, counts.global[MO_COUNT_ROGUE_BURSTS] > 0},
-      {MO_IRQ_DRIFT, counts.global[MO_COUNT_DRIFT_ALARMS] > 0},
-      {MO_IRQ_MISSING_BURST, counts.global[MO_COUNT_MISSING_BURSTS] > 0},
-      {MO_IRQ_EARLY_LATE, false},
-      {MO_IRQ_DEREGISTERED, counts.global[MO_COUNT_DEREGISTRATIONS] > 0},
-      {MO_IRQ_REGISTERED, counts.global[MO_COUNT_REGISTRATIONS] > 0},
-      {MO_IRQ_CONFIG_ERROR, false},
-      {MO_IRQ_COLLISION, counts.global[MO_COUNT_COLLISIONS] > 0},
-      {MO_IRQ_MALFORMED, drops > 0},
-      {MO_IRQ_GATE_LATE, counts.global[MO_COUNT_GATE_MOVES] + counts.global[MO_COUNT_FIXED_GATE_DROPS] > 0},
-      {MO_IRQ_STALE_BURST, counts.global[MO_COUNT_STALE_BURSTS] > 0},
   };
+  std::vector<Cause> causes;
+  for (uint32_t bit : checked) causes.push_back({bit, cause_events(bit) > cause_base_[bit]});
   uint32_t cause = read(MO_REG_IRQ_CAUSE);
   for (const auto& item : causes) {
     bool set = cause >> item.bit & 1;

@@ -55,6 +55,8 @@ class Env {
   bool quiesce();
   void check_counters();
   void check_interrupts();
+  // Clear one interrupt cause, so that only later events are expected to set it again
+  void clear_cause(uint32_t bit);
   void finish();
 
   OltConfig config;
@@ -72,6 +74,7 @@ class Env {
   // Test hooks, called after the models have seen the frame
   std::function<void(const UpstreamFrame&)> upstream_hook;
   std::function<void(const DownstreamFrame&, const DownstreamMpcp&)> downstream_hook;
+  std::function<void(const UpstreamBurst&, Cycle)> burst_hook;
 
   int64_t olt_time(Cycle cycle) const { return cycle + offset_; }
   int control_frames() const { return control_frames_; }
@@ -92,6 +95,8 @@ class Env {
   bool estimate_valid_ = false;
   int control_frames_ = 0;
   int data_frames_ = 0;
+  uint64_t cause_events(uint32_t bit) const;
+  uint64_t cause_base_[MO_NUM_IRQ_CAUSES] = {};
   std::deque<std::pair<Cycle, Cycle>> data_spans_;
 };
 

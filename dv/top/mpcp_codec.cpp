@@ -64,10 +64,12 @@ std::vector<uint8_t> encode_report(uint64_t source, uint32_t timestamp, const Re
   return frame;
 }
 
-std::vector<uint8_t> encode_register_req(uint64_t source, uint32_t timestamp, uint8_t flags, uint8_t pending_grants) {
+std::vector<uint8_t> encode_register_req(uint64_t source, uint32_t timestamp, uint8_t flags, uint8_t pending_grants,
+                                         uint8_t epoch) {
   std::vector<uint8_t> frame = mpcp_header(MAC_CONTROL_DA, source, OPCODE_REGISTER_REQ, timestamp);
   frame[REQ_OFS_FLAGS] = flags;
   frame[REQ_OFS_PENDING_GRANTS] = pending_grants;
+  frame[REQ_OFS_EPOCH] = epoch;
   append_fcs(frame);
   return frame;
 }

@@ -45,6 +45,7 @@ constexpr int REPORT_OFS_QUEUE_LENGTH = 24;
 
 constexpr int REQ_OFS_FLAGS = 20;
 constexpr int REQ_OFS_PENDING_GRANTS = 21;
+constexpr int REQ_OFS_EPOCH = 22;
 constexpr uint8_t REQ_FLAG_REGISTER = 0x01;
 constexpr uint8_t REQ_FLAG_DEREGISTER = 0x03;
 
@@ -88,7 +89,8 @@ struct ReportFields {
 };
 
 std::vector<uint8_t> encode_report(uint64_t source, uint32_t timestamp, const ReportFields& report);
-std::vector<uint8_t> encode_register_req(uint64_t source, uint32_t timestamp, uint8_t flags, uint8_t pending_grants);
+std::vector<uint8_t> encode_register_req(uint64_t source, uint32_t timestamp, uint8_t flags, uint8_t pending_grants,
+                                         uint8_t epoch = 0);
 std::vector<uint8_t> encode_register_ack(uint64_t source, uint32_t timestamp, uint8_t flag, uint8_t epoch,
                                          uint16_t echo_llid, uint16_t echo_sync);
 

@@ -1,6 +1,7 @@
 // Configuration a test writes to the OLT, shared by the models
 #pragma once
 
+#include <algorithm>
 #include <vector>
 
 #include "mo_regs.h"
@@ -72,7 +73,9 @@ struct OltConfig {
     return range > 0xFFFF ? 0xFFFF : static_cast<int>(range);
   }
 
-  int window_tq(int exponent) const { return disc_rtt_range_tq + disc_req_length_tq + random_range_tq(exponent); }
+  int window_tq(int exponent) const {
+    return std::min(0xFFFF, disc_rtt_range_tq + disc_req_length_tq + random_range_tq(exponent));
+  }
 };
 
 }  // namespace tb

@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cmath>
 
+#include "crc32.h"
+
 namespace tb {
 
 namespace {
@@ -251,7 +253,7 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
     PortFrame ack;
     ack.sof = data_start;
     ack.llid = sideband;
-    ack.bytes = encode_register_ack(mac_, first_tq, ACK_FLAG_ACK, epoch_, sideband, sync_time_);
+    ack.bytes = encode_register_ack(mac_, first_tq, ack_flag_, epoch_, sideband, sync_time_);
     burst.frames.push_back(ack);
     burst.end = ack.sof + MPCPDU_BEATS;
     upstream_.add_burst(burst, now);
@@ -280,6 +282,13 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
   // Extra MPCPDUs go after the data, each on a TQ edge of the ONU clock
   std::vector<InjectedFrame> extras(injected_.begin(), injected_.end());
   injected_.clear();
+  // A deregistering REGISTER_REQ rides behind the data, stamped like a second REPORT
+  int deregister_request = -1;
+  if (deregister_next_) {
+    deregister_next_ = false;
+    deregister_request = static_cast<int>(extras.size());
+    extras.push_back({encode_register_req(mac_, 0, REQ_FLAG_DEREGISTER, 0, epoch_), sideband, -1});
+  }
   // The second REPORT goes only into a grant that carries data
   int second_reports = settings_.two_reports && !sending.empty() ? 1 : 0;
 
@@ -305,7 +314,12 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
   }
   if (second_reports && layout_end(sending) >= capacity_end) second_reports = 0;
   while (!extras.empty() && layout_end(sending) >= capacity_end) {
-    injected_.push_front(extras.back());
+    if (static_cast<int>(extras.size()) - 1 == deregister_request) {
+      deregister_next_ = true;
+      deregister_request = -1;
+    } else {
+      injected_.push_front(extras.back());
+    }
     extras.pop_back();
   }
   if (layout_end(sending) >= capacity_end)
@@ -322,12 +336,14 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
   }
   report.count = static_cast<uint8_t>(popcount8(report.bitmap));
 
-  PortFrame first;
-  first.sof = data_start;
-  first.llid = sideband;
-  first.bytes = encode_report(mac_, first_tq, report);
-  burst.frames.push_back(first);
-  reports_sent_++;
+  if (!silent_) {
+    PortFrame first;
+    first.sof = data_start;
+    first.llid = sideband;
+    first.bytes = encode_report(mac_, first_tq, report);
+    burst.frames.push_back(first);
+    reports_sent_++;
+  }
 
   Cycle cursor = data_start + MPCPDU_BEATS + 5;
   for (const auto& item : sending) {
@@ -343,7 +359,13 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
     cursor = data_start + ceil_div(cursor - data_start, CYCLES_PER_TQ) * CYCLES_PER_TQ;
     PortFrame frame;
     frame.sof = cursor;
-    if (extra < static_cast<int>(extras.size())) {
+    if (extra == deregister_request) {
+      frame.bytes = extras[extra].bytes;
+      frame.bytes.resize(OFS_FCS);
+      put32(frame.bytes, OFS_TIMESTAMP, static_cast<uint32_t>(grant.start_tq + (cursor - burst.start) / CYCLES_PER_TQ));
+      append_fcs(frame.bytes);
+      frame.llid = sideband;
+    } else if (extra < static_cast<int>(extras.size())) {
       frame.bytes = extras[extra].bytes;
       frame.llid = extras[extra].llid;
       frame.cut_beats = extras[extra].cut_beats;

@@ -46,12 +46,18 @@ class Onu {
   void inject(const InjectedFrame& frame) { injected_.push_back(frame); }
   void set_two_reports(bool enable) { settings_.two_reports = enable; }
   void set_discovery(bool enable) { discovery_enabled_ = enable; }
+  void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }
+  void set_silent(bool enable) { silent_ = enable; }
+  void set_ack_flag(uint8_t flag) { ack_flag_ = flag; }
+  void request_deregistration() { deregister_next_ = true; }
 
   int index() const { return index_; }
   uint64_t mac() const { return mac_; }
   double distance_km() const { return settings_.distance_km; }
   Cycle rtt_cycles() const { return down_cycles_ + up_cycles_; }
   Cycle down_cycles() const { return down_cycles_; }
+  Cycle up_cycles() const { return up_cycles_; }
+  int64_t clock_offset() const { return offset_; }
   State state() const { return state_; }
   int llid() const { return llid_; }
   uint8_t epoch() const { return epoch_; }
@@ -104,6 +110,9 @@ class Onu {
 
   State state_ = State::UNREGISTERED;
   bool discovery_enabled_ = true;
+  bool silent_ = false;
+  uint8_t ack_flag_ = ACK_FLAG_ACK;
+  bool deregister_next_ = false;
   int llid_ = -1;
   uint8_t epoch_ = 0;
   uint16_t sync_time_ = 0;

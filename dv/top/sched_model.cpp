@@ -9,6 +9,12 @@ namespace {
 // Our copy of the last grant time is taken at the GATE, which a data frame can hold back
 constexpr Cycle POLL_SLACK = MAX_FRAME_CYCLES + 600;
 
+// A GATE already selected when its LLID is deregistered may still leave, a little after the trigger we see
+constexpr Cycle STALE_GATE_SLACK = 40;
+
+// The watchdog and ACK timeout walk finds an expiry up to 1,024 cycles late, and its REGISTER queues last
+constexpr Cycle TIMER_WALK_CYCLES = 1024 + 40;
+
 const char* kind_name(int kind) {
   static const char* names[] = {"dynamic GATE", "poll GATE", "REGISTER_ACK GATE", "discovery window"};
   return names[kind];
@@ -92,6 +98,19 @@ void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamM
   (void)now;
   if (frame.llid != LLID_BROADCAST)
     fail(format("REGISTER at cycle %lld with sideband LLID %04x", (long long)frame.sof_cycle, frame.llid));
+  // Deregistration by a timer is seen first as its REGISTER
+  if (message.register_flag == REG_FLAG_DEREGISTER && message.llid < NUM_LLIDS) {
+    bool explained = false;
+    for (const auto& item : registers_) explained = explained || (item.llid == message.llid && item.flag == REG_FLAG_DEREGISTER);
+    Llid& llid = llids_[message.llid];
+    int64_t olt_now = olt(now);
+    if (!explained && llid.state == Llid::State::ACTIVE &&
+        olt_now >= llid.last_seen + CYCLES_PER_TQ * static_cast<int64_t>(config_.watchdog_timeout_tq) - 20)
+      deregister(message.llid, now, DeregCause::WATCHDOG);
+    else if (!explained && llid.state == Llid::State::REGISTERING && llid.ack_deadline >= 0 &&
+             olt_now >= llid.ack_deadline - 20)
+      deregister(message.llid, now, DeregCause::ACK_TIMEOUT);
+  }
   if (registers_.empty()) {
     fail(format("REGISTER for LLID %d at cycle %lld that no request explains", message.llid,
                 (long long)frame.sof_cycle));
@@ -108,6 +127,8 @@ void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamM
                 expected.llid, expected.flag, expected.epoch, expected.pending));
   if (expected.flag == REG_FLAG_ACCEPT && message.sync_time != config_.sync_tq)
     fail(format("REGISTER sync time %d, configured %d", message.sync_time, config_.sync_tq));
+  if (expected.flag == REG_FLAG_ACCEPT && expected.llid < NUM_LLIDS)
+    llids_[expected.llid].ack_deadline = olt(frame.eof_cycle) + CYCLES_PER_TQ * static_cast<int64_t>(config_.ack_timeout_tq);
 }
 
 void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
@@ -118,6 +139,20 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     return;
   }
   Llid& llid = llids_[index];
+  if (message.epoch != llid.epoch && message.epoch == llid.old_epoch && llid.deregistered_at >= 0 &&
+      frame.sof_cycle <= llid.deregistered_at + STALE_GATE_SLACK) {
+    // Selected before the deregistration was visible; a burst in it is stale
+    int64_t timestamp = unwrap_tq(message.timestamp, olt(now) / CYCLES_PER_TQ);
+    int64_t start = unwrap_tq(message.start, timestamp);
+    int64_t arrival = start * CYCLES_PER_TQ + llid.rtt;
+    stale_gates_++;
+    counts_.llid[index][MO_STAT_TX_GATES]++;
+    add_slot({arrival, CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq), Kind::DYNAMIC, index, frame.sof_cycle,
+              llid.rtt});
+    llid.outstanding.push_back({Kind::DYNAMIC, arrival, frame.sof_cycle, message.epoch, start * CYCLES_PER_TQ, llid.rtt});
+    if (expect_strobe) expect_strobe(arrival - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
+    return;
+  }
   if (llid.state == Llid::State::FREE || message.epoch != llid.epoch) {
     fail(format("GATE at cycle %lld for LLID %d epoch %d, which is %s with epoch %d", (long long)frame.sof_cycle, index,
                 message.epoch, llid.state == Llid::State::FREE ? "free" : "registered", llid.epoch));
@@ -135,6 +170,21 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
 
   Kind kind;
   std::optional<int64_t> earliest;
+  bool poll_shape = message.bitmap == 0 && message.force_report == 0xFF && message.length_tq == config_.burst_tq(0);
+  std::optional<ReportFields> raced;
+  if (llid.state == Llid::State::ACTIVE && llid.expected && llid.expected->bitmap != 0 && poll_shape &&
+      now - llid.expected->issued < 300) {
+    // A sweep visit that reached the DBA just ahead of the REPORT: the poll goes out and the REPORT waits as the
+    // pending request, which the order-free meeting allows
+    const Expected& expected = *llid.expected;
+    raced = expected.report;
+    counts_.llid[index][MO_STAT_GRANT_BYTES] -= std::min(expected.total, 0xFFFF);
+    if (expected.from_report) grants_from_reports_--;
+    else grants_from_pending_--;
+    llid.last_grant = expected.previous_grant;
+    llid.in_service = false;
+    llid.expected.reset();
+  }
   if (llid.state == Llid::State::REGISTERING) {
     kind = Kind::REG_ACK;
     if (llid.ack_grant_seen)
@@ -193,6 +243,10 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     llid.in_service = true;
     llid.poll_due = false;
     llid.last_grant = now;
+    if (raced) {
+      llid.pending = *raced;
+      llid.has_pending = true;
+    }
   }
 
   counts_.llid[index][MO_STAT_TX_GATES]++;
@@ -201,7 +255,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     fail(format("GATE for LLID %d at cycle %lld places its burst %lld cycles before the placement rule allows", index,
                 (long long)frame.sof_cycle, (long long)(*earliest - arrival)));
   add_slot({arrival, CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq), kind, index, frame.sof_cycle, llid.rtt});
-  llid.outstanding.push_back({kind, arrival, frame.sof_cycle});
+  llid.outstanding.push_back({kind, arrival, frame.sof_cycle, message.epoch, start * CYCLES_PER_TQ, llid.rtt});
   llid.last_gate = now;
   int held = 0;
   for (const auto& item : llid.outstanding)
@@ -230,6 +284,20 @@ void SchedulerModel::add_slot(const Slot& slot) {
                   (long long)(before->second.arrival + before->second.length_cycles)));
   }
   slots_[slot.arrival] = slot;
+  if (on_slot && slot.kind != Kind::DISCOVERY) on_slot(slot.arrival, slot.length_cycles, slot.llid);
+}
+
+bool SchedulerModel::outside_windows(int64_t arrival, int64_t length) const {
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  for (const auto& entry : slots_) {
+    const Slot& slot = entry.second;
+    int64_t begin = slot.arrival - config_.early_window_cycles - guard;
+    int64_t end = slot.arrival + std::max<int64_t>(slot.length_cycles, config_.late_window_cycles) + guard;
+    if (arrival < end && begin < arrival + length) return false;
+  }
+  for (const auto& window : windows_)
+    if (arrival < window.close && window.open < arrival + length) return false;
+  return true;
 }
 
 void SchedulerModel::check_placement() {
@@ -296,7 +364,15 @@ void SchedulerModel::on_upstream_frame(const UpstreamFrame& frame, Cycle now) {
 void SchedulerModel::on_request(const UpstreamFrame& frame, Cycle now) {
   uint8_t flags = frame.bytes[REQ_OFS_FLAGS];
   if (flags == REQ_FLAG_DEREGISTER) {
-    deregister(frame.llid, now);
+    if (llids_[frame.llid].state != Llid::State::ACTIVE) {
+      counts_.global[MO_COUNT_UNREGISTERED]++;
+      return;
+    }
+    if (frame.bytes[REQ_OFS_EPOCH] != llids_[frame.llid].epoch) {
+      counts_.global[MO_COUNT_STALE_MPCPDUS]++;
+      return;
+    }
+    deregister(frame.llid, now, DeregCause::ONU_REQUEST);
     return;
   }
   int64_t arrival = olt(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES;
@@ -321,7 +397,13 @@ void SchedulerModel::on_request(const UpstreamFrame& frame, Cycle now) {
   llid.state = Llid::State::REGISTERING;
   llid.epoch++;
   llid.mac = mac;
-  llid.rtt = rtt_of_mac ? rtt_of_mac(mac) : 0;
+  llid.rtt = measured_rtt(frame);
+  if (rtt_of_mac && rtt_of_mac(mac) != llid.rtt)
+    fail(format("REGISTER_REQ of %012llx measures an RTT of %lld cycles, its ONU has %lld", (unsigned long long)mac,
+                (long long)llid.rtt, (long long)rtt_of_mac(mac)));
+  llid.reference_rtt = llid.rtt;
+  llid.alarmed = false;
+  llid.ack_deadline = -1;
   llid.ack_grant_seen = false;
   registers_.push_back({mac, free_llid, llid.epoch, REG_FLAG_ACCEPT, frame.bytes[REQ_OFS_PENDING_GRANTS], now + 4000});
 }
@@ -337,19 +419,45 @@ void SchedulerModel::on_ack(int index, const UpstreamFrame& frame, Cycle now) {
     counts_.global[MO_COUNT_STALE_MPCPDUS]++;
     return;
   }
+  if (ranging(index, frame, now)) return;
   if (frame.bytes[ACK_OFS_FLAG] != ACK_FLAG_ACK) {
-    deregister(index, now);
+    deregister(index, now, DeregCause::ACK_NACK);
     return;
   }
+  llid.ack_deadline = -1;
   llid.state = Llid::State::ACTIVE;
   llid.poll_due = true;
   llid.last_gate = now;
   counts_.global[MO_COUNT_REGISTRATIONS]++;
 }
 
-void SchedulerModel::deregister(int index, Cycle now) {
+int64_t SchedulerModel::measured_rtt(const UpstreamFrame& frame) const {
+  int64_t arrival = olt(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES;
+  int64_t stamp = unwrap_tq(get32(frame.bytes, OFS_TIMESTAMP), arrival / CYCLES_PER_TQ);
+  return arrival - stamp * CYCLES_PER_TQ;
+}
+
+// RTT update and drift check of an accepted REPORT or REGISTER_ACK; true when it deregisters the LLID
+bool SchedulerModel::ranging(int index, const UpstreamFrame& frame, Cycle now) {
+  Llid& llid = llids_[index];
+  llid.rtt = measured_rtt(frame);
+  llid.last_seen = olt(frame.end_cycle);
+  if (llid.alarmed || std::llabs(llid.rtt - llid.reference_rtt) < config_.drift_threshold_cycles) return false;
+  llid.alarmed = true;
+  counts_.global[MO_COUNT_DRIFT_ALARMS]++;
+  counts_.llid[index][MO_STAT_ERRORS]++;
+  deregister(index, now, DeregCause::DRIFT);
+  return true;
+}
+
+void SchedulerModel::deregister(int index, Cycle now, DeregCause cause) {
   Llid& llid = llids_[index];
   if (llid.state == Llid::State::FREE) return;
+  if (on_deregistration)
+    on_deregistration({index, llid.epoch, cause, now, static_cast<int>(llid.outstanding.size())});
+  llid.old_epoch = llid.epoch;
+  llid.deregistered_at = now;
+  llid.ack_deadline = -1;
   llid.state = Llid::State::FREE;
   llid.epoch++;
   llid.in_service = false;
@@ -375,6 +483,14 @@ void SchedulerModel::on_report(int index, const UpstreamFrame& frame, Cycle now)
   report.epoch = frame.bytes[REPORT_OFS_EPOCH];
   for (int queue = 0; queue < NUM_QUEUES; queue++)
     report.lengths[queue] = get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue);
+  bool in_service = llid.in_service;
+  if (ranging(index, frame, now)) {
+    // The REPORT races the deregistration to the DBA, and a grant sized first still counts its bytes
+    auto grant = size(index, report);
+    if (grant && !in_service) counts_.llid_optional[index][MO_STAT_GRANT_BYTES] += std::min(grant->total, 0xFFFF);
+    return;
+  }
+  if (stopped_) return;
   if (llid.in_service) {
     llid.pending = report;
     llid.has_pending = true;
@@ -384,15 +500,14 @@ void SchedulerModel::on_report(int index, const UpstreamFrame& frame, Cycle now)
 }
 
 // Plain limited service: the whole request up to the window, queue 0 first
-void SchedulerModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle report_end) {
-  Llid& llid = llids_[index];
+std::optional<SchedulerModel::Expected> SchedulerModel::size(int index, const ReportFields& report) const {
   const LlidEntry& entry = config_.llid[index];
   const SlaEntry& sla = config_.sla[entry.sla_index % config_.sla.size()];
-  if (!entry.enable || sla.sla_class == MO_CLASS_DISABLED || sla.sla_class == MO_CLASS_FIXED) return;
+  if (!entry.enable || sla.sla_class == MO_CLASS_DISABLED || sla.sla_class == MO_CLASS_FIXED) return std::nullopt;
   int64_t requested = 0;
   for (int queue = 0; queue < NUM_QUEUES; queue++)
     if (report.bitmap >> queue & 1) requested += report.lengths[queue];
-  if (requested == 0) return;
+  if (requested == 0) return std::nullopt;
 
   Expected grant;
   grant.total = static_cast<int>(std::min<int64_t>(requested, sla.max_window));
@@ -405,7 +520,17 @@ void SchedulerModel::issue(int index, const ReportFields& report, Cycle now, boo
   }
   grant.force_report = entry.force_report ? entry.force_report : 0xFF;
   grant.length_tq = config_.burst_tq(grant.total);
+  return grant;
+}
+
+void SchedulerModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle report_end) {
+  Llid& llid = llids_[index];
+  auto sized = size(index, report);
+  if (!sized) return;
+  Expected grant = *sized;
   grant.issued = now;
+  grant.report = report;
+  grant.previous_grant = llid.last_grant;
   grant.from_report = from_report;
   grant.report_end = report_end;
   llid.expected = grant;
@@ -422,25 +547,53 @@ void SchedulerModel::issue(int index, const ReportFields& report, Cycle now, boo
 
 void SchedulerModel::on_burst_start(const UpstreamBurst& burst, Cycle now) {
   if (burst.discovery) return;
+  int64_t arrival = olt(now) - PCS_RX_LATENCY_CYCLES;
+  if (burst.onu < 0) {
+    if (!outside_windows(arrival, burst.laser_end - burst.start)) {
+      fail(format("test burst at cycle %lld lands in an expected window", (long long)now));
+      return;
+    }
+    counts_.global[MO_COUNT_ROGUE_BURSTS]++;
+    return;
+  }
   Llid& llid = llids_[burst.llid];
   if (llid.outstanding.empty()) {
     fail(format("ONU burst for LLID %d at cycle %lld with no GATE outstanding", burst.llid, (long long)now));
     return;
   }
   Outstanding entry = llid.outstanding.front();
-  int64_t arrival = olt(now) - PCS_RX_LATENCY_CYCLES;
-  if (arrival != entry.arrival)
+  int64_t difference = arrival - entry.arrival;
+  int64_t true_rtt = rtt_of_mac ? rtt_of_mac(llid.mac) : entry.rtt;
+  if (entry.start + true_rtt != arrival)
+    fail(format("burst for LLID %d arrives at %lld, its ONU start and RTT give %lld", burst.llid, (long long)arrival,
+                (long long)(entry.start + true_rtt)));
+  if (true_rtt == entry.rtt && difference != 0)
     fail(format("burst for LLID %d arrives at %lld, its GATE placed it at %lld", burst.llid, (long long)arrival,
                 (long long)entry.arrival));
-  complete(burst.llid, now, true);
+  int tolerance = config_.on_time_tol_cycles;
+  bool on_time = std::llabs(difference) <= tolerance;
+  bool in_window = difference >= -static_cast<int64_t>(config_.early_window_cycles) &&
+                   difference <= static_cast<int64_t>(config_.late_window_cycles);
+  if (!in_window) {
+    fail(format("burst for LLID %d arrives %lld cycles off its entry, outside its windows", burst.llid,
+                (long long)difference));
+    return;
+  }
+  if (entry.epoch != llid.epoch) {
+    llid.outstanding.pop_front();
+    counts_.global[MO_COUNT_STALE_BURSTS]++;
+    return;
+  }
+  complete(burst.llid, now, on_time ? Result::ON_TIME : Result::EARLY_LATE);
 }
 
-void SchedulerModel::complete(int index, Cycle now, bool on_time) {
+void SchedulerModel::complete(int index, Cycle now, Result result) {
   Llid& llid = llids_[index];
   Outstanding entry = llid.outstanding.front();
   llid.outstanding.pop_front();
-  counts_.llid[index][on_time ? MO_STAT_BURSTS_OK : MO_STAT_BURSTS_BAD]++;
-  if (!on_time) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  counts_.llid[index][result == Result::ON_TIME ? MO_STAT_BURSTS_OK : MO_STAT_BURSTS_BAD]++;
+  if (result == Result::MISSING) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  if (result == Result::EARLY_LATE) early_late_++;
   if (entry.kind != Kind::DYNAMIC && entry.kind != Kind::POLL) return;
   llid.in_service = false;
   if (llid.has_pending) {
@@ -491,10 +644,23 @@ void SchedulerModel::tick(Cycle now) {
     }
     while (!llid.outstanding.empty() &&
            llid.outstanding.front().arrival + config_.late_window_cycles + 200 < olt_now - PCS_RX_LATENCY_CYCLES) {
-      fail(format("no burst from LLID %d for its GATE at cycle %lld", index,
-                  (long long)llid.outstanding.front().gate_cycle));
-      complete(index, now, false);
+      if (llid.outstanding.front().epoch != llid.epoch) {
+        llid.outstanding.pop_front();
+        continue;
+      }
+      if (!llid.missing_allowed)
+        fail(format("no burst from LLID %d for its GATE at cycle %lld", index,
+                    (long long)llid.outstanding.front().gate_cycle));
+      complete(index, now, Result::MISSING);
     }
+
+    // Timers the walk must have found by now
+    int64_t watchdog = llid.last_seen + CYCLES_PER_TQ * static_cast<int64_t>(config_.watchdog_timeout_tq);
+    if (llid.state == Llid::State::ACTIVE && olt_now > watchdog + TIMER_WALK_CYCLES)
+      deregister(index, now, DeregCause::WATCHDOG);
+    if (llid.state == Llid::State::REGISTERING && llid.ack_deadline >= 0 &&
+        olt_now > llid.ack_deadline + TIMER_WALK_CYCLES)
+      deregister(index, now, DeregCause::ACK_TIMEOUT);
   }
 
   if (!registers_.empty() && now > registers_.front().due) {

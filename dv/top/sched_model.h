@@ -20,6 +20,18 @@ namespace tb {
 struct ModelCounts {
   uint64_t global[MO_NUM_GLOBAL_COUNTERS] = {};
   uint64_t llid[NUM_LLIDS][8] = {};
+  // Amounts the design may or may not have counted, where the specification leaves the order free
+  uint64_t llid_optional[NUM_LLIDS][8] = {};
+};
+
+enum class DeregCause { ONU_REQUEST, SOFTWARE, WATCHDOG, DRIFT, ACK_TIMEOUT, ACK_NACK };
+
+struct Deregistration {
+  int llid;
+  uint8_t old_epoch;
+  DeregCause cause;
+  Cycle cycle;
+  int outstanding;
 };
 
 class SchedulerModel {
@@ -49,8 +61,16 @@ class SchedulerModel {
   void set_gate_timeout(int cycles) { gate_timeout_ = cycles; }
   void set_service_check(bool enable) { service_check_ = enable; }
   void set_expected_moves(int moves) { expected_moves_ = moves; }
+  // REPORTs that reach the DBA while the scheduler is stopped are discarded
+  void set_stopped(bool stopped) { stopped_ = stopped; }
   // An event a test observed that the model cannot see by itself
   void count(int global_counter) { counts_.global[global_counter]++; }
+  // Software deregistration, with the cycle the DEREG_COMMAND write completed
+  void deregister_software(int llid, Cycle now) { deregister(llid, now, DeregCause::SOFTWARE); }
+  // An ONU that is expected to leave its grants unused
+  void allow_missing(int llid, bool allow) { llids_[llid].missing_allowed = allow; }
+  std::function<void(const Deregistration&)> on_deregistration;
+  std::function<void(int64_t arrival, int64_t length, int llid)> on_slot;
 
   const ModelCounts& counts() const { return counts_; }
   const std::vector<Cycle>& latencies() const { return latencies_; }
@@ -61,10 +81,22 @@ class SchedulerModel {
   int polls() const { return polls_; }
   int discovery_windows() const { return static_cast<int>(windows_.size()) + windows_closed_; }
   int max_grants_held() const { return max_grants_held_; }
+  int early_late() const { return early_late_; }
+  int stale_gates() const { return stale_gates_; }
+  int outstanding(int llid) const { return static_cast<int>(llids_[llid].outstanding.size()); }
+  int64_t next_arrival(int llid) const {
+    return llids_[llid].outstanding.empty() ? -1 : llids_[llid].outstanding.front().arrival;
+  }
+  int64_t rtt(int llid) const { return llids_[llid].rtt; }
+  uint8_t epoch(int llid) const { return llids_[llid].epoch; }
+  bool registered(int llid) const { return llids_[llid].state != Llid::State::FREE; }
+  // A burst start at this receiver time would fall in no expected window
+  bool outside_windows(int64_t arrival, int64_t length) const;
   bool quiet(Cycle now) const;
 
  private:
   enum class Kind { DYNAMIC, POLL, REG_ACK, DISCOVERY };
+  enum class Result { ON_TIME, EARLY_LATE, MISSING };
 
   struct Expected {
     uint8_t bitmap = 0;
@@ -75,11 +107,16 @@ class SchedulerModel {
     Cycle issued = 0;
     bool from_report = false;
     Cycle report_end = 0;
+    ReportFields report;
+    Cycle previous_grant = 0;
   };
   struct Outstanding {
     Kind kind;
     int64_t arrival;  // OLT time in cycles
     Cycle gate_cycle;
+    uint8_t epoch;
+    int64_t start;  // ONU start time in cycles
+    int64_t rtt;
   };
   struct Llid {
     enum class State { FREE, REGISTERING, ACTIVE } state = State::FREE;
@@ -95,6 +132,13 @@ class SchedulerModel {
     Cycle last_grant = 0;
     Cycle last_gate = 0;
     std::deque<Outstanding> outstanding;
+    int64_t reference_rtt = 0;
+    bool alarmed = false;
+    bool missing_allowed = false;
+    int64_t last_seen = 0;    // OLT cycles of the last accepted MPCPDU
+    int64_t ack_deadline = -1;  // OLT cycles, while REGISTERING
+    uint8_t old_epoch = 0;
+    Cycle deregistered_at = -1;
   };
   struct Slot {
     int64_t arrival;
@@ -126,9 +170,12 @@ class SchedulerModel {
   void on_report(int llid, const UpstreamFrame& frame, Cycle now);
   void on_request(const UpstreamFrame& frame, Cycle now);
   void on_ack(int llid, const UpstreamFrame& frame, Cycle now);
+  std::optional<Expected> size(int llid, const ReportFields& report) const;
   void issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle report_end);
-  void deregister(int llid, Cycle now);
-  void complete(int llid, Cycle now, bool on_time);
+  void deregister(int llid, Cycle now, DeregCause cause);
+  int64_t measured_rtt(const UpstreamFrame& frame) const;
+  bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
+  void complete(int llid, Cycle now, Result result);
   void add_slot(const Slot& slot);
   void close_windows(int64_t before);
   void check_placement();
@@ -154,6 +201,9 @@ class SchedulerModel {
   int grants_from_pending_ = 0;
   int polls_ = 0;
   int max_grants_held_ = 0;
+  int early_late_ = 0;
+  bool stopped_ = false;
+  int stale_gates_ = 0;
   Cycle next_service_check_ = 0;
 };
 

@@ -489,6 +489,471 @@ void two_reports_one_burst(Env& env) {
   traffic_figures(env);
 }
 
+
+void fast_grant_256(Env& env) {
+  default_tables(env.config, NUM_LLIDS);
+  // Room for the stop below, which holds every grant back for a poll interval
+  for (int index = 0; index < NUM_LLIDS; index++) env.config.llid[index].service_interval = 2000;
+  // The widest random range whose window still fits 65,535 TQ, so one window registers most of the population
+  env.config.disc_random_base_tq = 0xC000;
+  env.config.disc_max_exponent = 0;
+  add_onus(env, NUM_LLIDS, 0.0);
+  env.model.set_latency_limit(300, false);
+  if (!start(env, 4000000)) return;
+  status().figure(format("256 ONUs registered by cycle %lld through %d discovery windows", (long long)env.now(),
+                         env.model.discovery_windows()));
+
+  // Stop for longer than the poll interval and restart, so every LLID falls due in one sweep pass. Each later
+  // round then goes out as one run of poll GATEs, because a round fits well inside the interval.
+  Cycle poll_cycles = static_cast<Cycle>(env.config.llid[0].poll_interval) * 64 * CYCLES_PER_TQ;
+  std::vector<int> busy;
+  for (int index = 0; index < 32; index++) {
+    busy.push_back(env.onus[index * 8].llid());
+    env.onus[index * 8].set_load(0.3);
+  }
+  env.write(MO_REG_CTRL, 0);
+  env.model.set_stopped(true);
+  env.run(poll_cycles + 20000);
+  env.model.set_stopped(false);
+  env.enable(false);
+
+  std::vector<Cycle> poll_gates;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode == OPCODE_GATE && !message.discovery() && message.bitmap == 0) poll_gates.push_back(frame.sof_cycle);
+  };
+  std::vector<Cycle> busy_reports;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (!frame.type.good || frame.type.opcode != OPCODE_REPORT) return;
+    if (std::find(busy.begin(), busy.end(), frame.llid) == busy.end()) return;
+    for (int queue = 0; queue < NUM_QUEUES; queue++)
+      if (get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue) != 0) {
+        busy_reports.push_back(frame.end_cycle);
+        return;
+      }
+  };
+  env.run(4 * poll_cycles + 20000);
+  if (env.stopped()) return;
+
+  // Runs of poll GATEs at most 200 cycles apart, and busy REPORTs whose GATE had to pass one
+  int longest = 0, runs = 0, run = 0;
+  for (size_t index = 0; index < poll_gates.size(); index++) {
+    run = index > 0 && poll_gates[index] - poll_gates[index - 1] <= 200 ? run + 1 : 1;
+    if (run == 8) runs++;
+    longest = std::max(longest, run);
+  }
+  int during = 0;
+  for (Cycle report : busy_reports) {
+    auto after = std::lower_bound(poll_gates.begin(), poll_gates.end(), report);
+    if (after != poll_gates.end() && *after <= report + 300) during++;
+  }
+  status().figure(format("poll GATEs %zu, runs of 8 or more %d, longest run %d GATEs; busy REPORTs %zu, %d of them "
+                         "met a poll GATE within 300 cycles",
+                         poll_gates.size(), runs, longest, busy_reports.size(), during));
+  require(longest >= 32, format("the longest run of poll GATEs is only %d", longest));
+  require(during >= 10, format("only %d REPORTs arrived while poll GATEs were going out", during));
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void saturated_upstream(Env& env) {
+  default_tables(env.config, 64);
+  for (int index = 0; index < 64; index++) env.config.llid[index].poll_interval = 16;
+  env.config.disc_random_base_tq = 0x4000;
+  add_onus(env, 64, 0.0);
+  env.model.set_latency_limit(300, false);
+  if (!start(env, 3000000)) return;
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(1.0);
+  env.run(300 * MICROSECOND);
+
+  struct Burst {
+    Cycle start, end;
+  };
+  std::vector<Burst> bursts;
+  Cycle begin = env.now();
+  Cycle span = 2000 * MICROSECOND + 1000;  // 2 ms
+  env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) {
+    if (now >= begin && burst.laser_end <= begin + span) bursts.push_back({burst.start, burst.laser_end});
+  };
+  env.run(span);
+  env.burst_hook = nullptr;
+  if (env.stopped()) return;
+  require(bursts.size() > 100, format("only %zu bursts in 2 ms", bursts.size()));
+  if (bursts.size() < 2) return;
+
+  // Gap to the burst before, against the guard
+  int64_t guard = CYCLES_PER_TQ * env.config.guard_tq;
+  int64_t low = INT64_MAX, high = INT64_MIN, granted = 0;
+  for (size_t index = 0; index < bursts.size(); index++) {
+    granted += bursts[index].end - bursts[index].start;
+    if (index == 0) continue;
+    int64_t gap = bursts[index].start - bursts[index - 1].end;
+    low = std::min(low, gap - guard);
+    high = std::max(high, gap - guard);
+    if (gap - guard > CYCLES_PER_TQ)
+      fprintf(stderr, "gap of %lld cycles before the burst at cycle %lld\n", (long long)gap,
+              (long long)bursts[index].start);
+  }
+  // Ideal: from the first burst's start to the last one's end plus its guard, less one guard per burst
+  int64_t available = bursts.back().end + guard - bursts.front().start;
+  int64_t ideal = available - static_cast<int64_t>(bursts.size()) * guard;
+  double fraction = static_cast<double>(granted) / ideal;
+  status().figure(format("%zu bursts from 64 LLIDs over %.3f ms at the receiver, gap minus guard from %lld to %lld "
+                         "cycles (guard %lld)",
+                         bursts.size(), available / 312500.0, (long long)low, (long long)high, (long long)guard));
+  status().figure(format("granted %lld cycles, ideal %lld cycles (%lld available less %zu guards), granted fraction "
+                         "%.4f",
+                         (long long)granted, (long long)ideal, (long long)available, bursts.size(), fraction));
+  require(low >= -CYCLES_PER_TQ && high <= CYCLES_PER_TQ,
+          format("a gap between bursts is %lld to %lld cycles off the guard", (long long)low, (long long)high));
+  require(fraction >= 0.97, format("granted fraction %.4f is below 0.97", fraction));
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void registration_20km(Env& env) {
+  default_tables(env.config, 16);
+  // A narrow random range for twelve ONUs, so the first windows collide and the backoff climbs
+  env.config.disc_random_base_tq = 64;
+  env.config.disc_max_exponent = 6;
+  // Four groups of four at one distance each, so their requests collide
+  double distances[] = {0.0, 20.0, env.rng.uniform() * 20.0, env.rng.uniform() * 20.0};
+  for (int index = 0; index < 16; index++) {
+    OnuSettings settings;
+    settings.distance_km = distances[index % 4];
+    settings.load_bytes_per_cycle = 0.1;
+    settings.pending_depth = static_cast<int>(env.rng.range(2, 6));
+    env.onus.add(settings);
+  }
+  std::vector<int> exponents;
+  env.downstream_hook = [&](const DownstreamFrame&, const DownstreamMpcp& message) {
+    if (!message.discovery()) return;
+    int exponent = 0;
+    while ((env.config.disc_random_base_tq << exponent) < message.random_range && exponent < 15) exponent++;
+    exponents.push_back(exponent);
+  };
+  env.reset(16);
+  if (!env.bring_up(true)) return;
+  if (!env.register_onus(3000000)) return;
+  Cycle registered = env.now();
+
+  // Windows without collisions bring the backoff down again
+  env.run_until([&] { return !exponents.empty() && exponents.back() == 0; }, 3000000, "the backoff to fall to 0");
+  env.enable(false);
+  if (env.stopped()) return;
+  uint32_t backoff = MO_FIELD_GET(MO_REG_STATUS_BACKOFF, env.read(MO_REG_REG_STATUS));
+  env.run(200 * MICROSECOND);
+
+  int rises = 0, falls = 0, top = 0;
+  std::string sequence;
+  for (size_t index = 0; index < exponents.size(); index++) {
+    sequence += format("%s%d", index ? " " : "", exponents[index]);
+    top = std::max(top, exponents[index]);
+    if (index && exponents[index] > exponents[index - 1]) rises++;
+    if (index && exponents[index] < exponents[index - 1]) falls++;
+  }
+  Cycle nearest = INT64_MAX, farthest = 0;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    nearest = std::min(nearest, env.onus[index].rtt_cycles());
+    farthest = std::max(farthest, env.onus[index].rtt_cycles());
+  }
+  uint64_t collisions = env.model.counts().global[MO_COUNT_COLLISIONS];
+  status().figure(format("16 ONUs with RTTs from %lld to %lld cycles registered by cycle %lld", (long long)nearest,
+                         (long long)farthest, (long long)registered));
+  status().figure(format("discovery windows %zu, collisions %llu, backoff exponents by window: %s", exponents.size(),
+                         (unsigned long long)collisions, sequence.c_str()));
+  status().figure(format("largest exponent %d, %d rises, %d falls, REG_STATUS.BACKOFF %u at the end", top, rises, falls,
+                         backoff));
+  require(collisions >= 2 && rises >= 1 && falls >= 1, "the backoff did not both rise and fall through collisions");
+  require(backoff == 0, format("REG_STATUS.BACKOFF reads %u after a window with exponent 0", backoff));
+  env.finish();
+  traffic_figures(env);
+}
+
+void drift_alarm(Env& env) {
+  default_tables(env.config, 4);
+  add_onus(env, 3, 0.3);
+  if (!start(env)) return;
+  env.run(100 * MICROSECOND);
+  env.clear_cause(MO_IRQ_DRIFT);
+
+  // 40 ns is 12.5 cycles; the ONU model moves in whole cycles, so 13 on one ONU and 9, below the threshold, on another
+  Onu& victim = env.onus[0];
+  int llid = victim.llid();
+  std::vector<Deregistration> deregistrations;
+  env.model.on_deregistration = [&](const Deregistration& event) { deregistrations.push_back(event); };
+  Cycle drifted = env.now();
+  victim.add_upstream_delay(13);
+  env.onus[1].add_upstream_delay(9);
+  victim.set_discovery(false);
+  env.run_until([&] { return !deregistrations.empty(); }, 400 * MICROSECOND, "the drift deregistration");
+  if (env.stopped()) return;
+  Cycle alarm = 0;
+  env.run_until(
+      [&] {
+        if (!alarm && (env.read(MO_REG_IRQ_CAUSE) >> MO_IRQ_DRIFT & 1)) alarm = env.now();
+        return alarm != 0;
+      },
+      20000, "IRQ_CAUSE.DRIFT");
+  if (env.stopped()) return;
+  require(deregistrations[0].llid == llid && deregistrations[0].cause == DeregCause::DRIFT,
+          "the first deregistration after the drift is not the drifted LLID's drift alarm");
+  require(env.read(MO_REG_COUNT(MO_COUNT_DRIFT_ALARMS)) == 1, "COUNT_DRIFT_ALARMS is not 1 after the drift");
+  require(env.model.counts().global[MO_COUNT_DRIFT_ALARMS] == 1, "the model did not see exactly one drift alarm");
+  status().figure(format("LLID %d drifted 13 cycles (41.6 ns) at cycle %lld, deregistered in the model at %lld, "
+                         "IRQ_CAUSE.DRIFT read set at %lld",
+                         llid, (long long)drifted, (long long)deregistrations[0].cycle, (long long)alarm));
+
+  // The drifted ONU registers again with its new reference
+  victim.set_discovery(true);
+  env.enable(true);
+  env.run_until([&] { return victim.state() == Onu::State::ACTIVE && env.model.active_llids() == 3; },
+                1500000, "the drifted ONU to register again");
+  env.enable(false);
+  if (env.stopped()) return;
+  env.run(50 * MICROSECOND);
+
+  // A long run without drift raises no alarm
+  env.clear_cause(MO_IRQ_DRIFT);
+  uint32_t before = env.read(MO_REG_COUNT(MO_COUNT_DRIFT_ALARMS));
+  Cycle quiet_from = env.now();
+  env.run(10000 * MICROSECOND);
+  if (env.stopped()) return;
+  uint32_t after = env.read(MO_REG_COUNT(MO_COUNT_DRIFT_ALARMS));
+  uint32_t cause = env.read(MO_REG_IRQ_CAUSE);
+  status().figure(format("no drift for %.2f ms: drift alarms %u to %u, IRQ_CAUSE 0x%03x at the end",
+                         (env.now() - quiet_from) / 312500.0, before, after, cause));
+  require(after == before && !(cause >> MO_IRQ_DRIFT & 1), "a drift alarm was raised without drift");
+  status().figure(format("MPCPDUs dropped as unregistered %llu, as stale %llu",
+                         (unsigned long long)env.model.counts().global[MO_COUNT_UNREGISTERED],
+                         (unsigned long long)env.model.counts().global[MO_COUNT_STALE_MPCPDUS]));
+  require(deregistrations.size() == 1, format("%zu deregistrations, expected the one drift", deregistrations.size()));
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void rogue_burst(Env& env) {
+  default_tables(env.config, 2);
+  add_onus(env, 1, 0.05, 5.0);
+  if (!start(env)) return;
+  env.run(50 * MICROSECOND);
+
+  // irq_o on the rogue cause alone
+  env.config.irq_mask = 1u << MO_IRQ_ROGUE_BURST;
+  env.write(MO_REG_IRQ_MASK, env.config.irq_mask);
+  env.clear_cause(MO_IRQ_ROGUE_BURST);
+  env.run(8);
+  require(!env.irq.level(), "irq_o high with the rogue cause clear");
+
+  const Cycle length = 60 * CYCLES_PER_TQ;
+  for (int attempt = 0; attempt < 2 && !env.stopped(); attempt++) {
+    // A start at least 1,000 cycles out, clear of every window the OLT has handed out so far
+    Cycle start = env.now() + 1000;
+    while (!env.model.outside_windows(env.olt_time(start) - PCS_RX_LATENCY_CYCLES, length)) start += 200;
+    UpstreamBurst burst;
+    burst.onu = -1;
+    burst.llid = 0x0123;
+    burst.start = start;
+    burst.laser_end = start + length;
+    burst.end = start + length - 10;
+    env.us_source.add_burst(burst, env.now());
+    Cycle seen = -1;
+    env.burst_hook = [&](const UpstreamBurst& item, Cycle now) {
+      if (item.onu < 0) seen = now;
+    };
+    env.run_until([&] { return seen >= 0; }, start - env.now() + 10, "the rogue burst");
+
+    // irq_o follows the event by three cycles, and the event comes the cycle after the start
+    Cycle rise = -1;
+    if (attempt == 0) {
+      env.run_until(
+          [&] {
+            if (rise < 0 && env.irq.level()) rise = env.now() - 1;
+            return rise >= 0;
+          },
+          40, "irq_o after the rogue burst");
+      if (env.stopped()) return;
+      status().figure(format("rogue burst start at cycle %lld, irq_o high from cycle %lld (%lld cycles, "
+                             "1 to the rogue event and 3 to irq_o)",
+                             (long long)seen, (long long)rise, (long long)(rise - seen)));
+      require(rise - seen == 4, format("irq_o rose %lld cycles after the rogue burst start, expected 4",
+                                       (long long)(rise - seen)));
+      require(env.read(MO_REG_IRQ_CAUSE) >> MO_IRQ_ROGUE_BURST & 1, "IRQ_CAUSE.ROGUE_BURST not set");
+    }
+    env.run(200);
+    uint32_t count = env.read(MO_REG_COUNT(MO_COUNT_ROGUE_BURSTS));
+    status().figure(format("COUNT_ROGUE_BURSTS %u after rogue burst %d", count, attempt + 1));
+    require(count == static_cast<uint32_t>(attempt + 1), format("COUNT_ROGUE_BURSTS is %u after %d rogue bursts", count,
+                                                                attempt + 1));
+  }
+  env.burst_hook = nullptr;
+  env.run(100 * MICROSECOND);
+  env.finish();
+  traffic_figures(env);
+}
+
+const char* cause_name(DeregCause cause) {
+  static const char* names[] = {"ONU request", "software", "watchdog", "drift", "ACK timeout", "nack"};
+  return names[static_cast<int>(cause)];
+}
+
+void deregistration_outstanding(Env& env) {
+  default_tables(env.config, 8);
+  for (int index = 0; index < 8; index++) {
+    env.config.llid[index].poll_interval = 2;
+    env.config.llid[index].service_interval = 300;
+  }
+  // Above 64 service intervals, and short enough to expire within the test
+  env.config.watchdog_timeout_tq = 30000;
+  const double distances[] = {1.5, 1.0, 2.0, 1.2, 10.0, 0.5};
+  const double loads[] = {0.3, 0.3, 0.0, 0.3, 0.0, 0.0};
+  for (int index = 0; index < 6; index++) {
+    OnuSettings settings;
+    settings.distance_km = distances[index];
+    settings.load_bytes_per_cycle = loads[index];
+    settings.pending_depth = 4;
+    env.onus.add(settings);
+  }
+  std::vector<Deregistration> events;
+  env.model.on_deregistration = [&](const Deregistration& event) {
+    fprintf(stderr, "deregistration of LLID %d by %s at cycle %lld\n", event.llid, cause_name(event.cause),
+            (long long)event.cycle);
+    events.push_back(event);
+  };
+  auto wait_cause = [&](DeregCause cause, Cycle timeout) {
+    env.run_until([&] {
+      for (const auto& event : events)
+        if (event.cause == cause) return true;
+      return false;
+    }, timeout, format("deregistration by %s", cause_name(cause)));
+    env.run(30 * MICROSECOND);
+  };
+
+  env.reset(16);
+  if (!env.bring_up(true)) return;
+  for (int index = 0; index < 6; index++) env.onus[index].set_discovery(index < 4);
+  env.run_until(
+      [&] {
+        for (int index = 0; index < 4; index++)
+          if (env.onus[index].state() != Onu::State::ACTIVE) return false;
+        return env.model.active_llids() == 4;
+      },
+      1500000, "four ONUs to register");
+  for (int index = 0; index < 6; index++) env.onus[index].set_discovery(false);
+  env.enable(false);
+  env.run(50 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // Software, timed so the ONU still sends in its grant before it hears of the deregistration
+  Onu& first = env.onus[0];
+  int64_t offset = env.olt_time(0);
+  env.run_until(
+      [&] {
+        int64_t arrival = env.model.next_arrival(first.llid());
+        if (arrival < 0) return false;
+        Cycle transmit = arrival - offset - first.up_cycles() - PCS_RX_LATENCY_CYCLES;
+        return transmit - env.now() > 150 && transmit - env.now() < 300;
+      },
+      400 * MICROSECOND, "a grant about to be used");
+  if (env.stopped()) return;
+  env.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(first.llid()));
+  env.model.deregister_software(first.llid(), env.now());
+  env.run(30 * MICROSECOND);
+
+  env.onus[1].request_deregistration();
+  wait_cause(DeregCause::ONU_REQUEST, 400 * MICROSECOND);
+
+  env.onus[2].set_silent(true);
+  wait_cause(DeregCause::WATCHDOG, 800 * MICROSECOND);
+
+  env.onus[3].add_upstream_delay(13);
+  wait_cause(DeregCause::DRIFT, 400 * MICROSECOND);
+
+  // The far ONU's REGISTER_ACK arrives after its timeout, in a grant that is still out. Its grant is placed
+  // behind the discovery window, at least 5,000 TQ after the REGISTER, while the ONU sends from about 800 TQ on.
+  env.config.ack_timeout_tq = 3000;
+  env.write(MO_REG_ACK_TIMEOUT, env.config.ack_timeout_tq);
+  env.enable(true);
+  env.onus[4].set_discovery(true);
+  env.run_until([&] { return env.onus[4].state() == Onu::State::REGISTERED; }, 1500000, "the far ONU's REGISTER");
+  env.onus[4].set_discovery(false);
+  wait_cause(DeregCause::ACK_TIMEOUT, 400 * MICROSECOND);
+  env.config.ack_timeout_tq = 100000;
+  env.write(MO_REG_ACK_TIMEOUT, env.config.ack_timeout_tq);
+
+  env.onus[5].set_ack_flag(ACK_FLAG_NACK);
+  env.onus[5].set_discovery(true);
+  env.run_until([&] { return env.onus[5].state() == Onu::State::REGISTERED; }, 1500000, "the nacking ONU's REGISTER");
+  env.onus[5].set_discovery(false);
+  wait_cause(DeregCause::ACK_NACK, 400 * MICROSECOND);
+  env.enable(false);
+  env.run(200 * MICROSECOND);
+  if (env.stopped()) return;
+
+  std::string summary;
+  for (const auto& event : events)
+    summary += format(" %s (LLID %d, %d out)", cause_name(event.cause), event.llid, event.outstanding);
+  const ModelCounts& counts = env.model.counts();
+  status().figure("deregistrations with grants out:" + summary);
+  status().figure(format("stale bursts %llu, GATEs that left just after their deregistration %d, rogue %llu, missing "
+                         "%llu",
+                         (unsigned long long)counts.global[MO_COUNT_STALE_BURSTS], env.model.stale_gates(),
+                         (unsigned long long)counts.global[MO_COUNT_ROGUE_BURSTS],
+                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS]));
+  require(events.size() == 6, format("%zu deregistrations, expected one for each of the six causes", events.size()));
+  for (const auto& event : events)
+    if (event.cause == DeregCause::SOFTWARE || event.cause == DeregCause::ACK_TIMEOUT ||
+        event.cause == DeregCause::ONU_REQUEST)
+      require(event.outstanding > 0, format("no grant was out at the %s deregistration", cause_name(event.cause)));
+  require(counts.global[MO_COUNT_STALE_BURSTS] >= 2, "fewer than two stale bursts");
+
+  // Restore a watchdog that the quiet tables at the end can live with
+  env.config.watchdog_timeout_tq = 5000000;
+  env.write(MO_REG_WATCHDOG_TIMEOUT, env.config.watchdog_timeout_tq);
+  env.finish();
+  traffic_figures(env);
+}
+
+void timestamp_wrap_grant(Env& env) {
+  default_tables(env.config, 4);
+  for (int index = 0; index < 4; index++) env.config.llid[index].poll_interval = 16;
+  add_onus(env, 4, 1.0);
+  // The wrap comes about 2.5 ms after the load, after registration and inside backlogged traffic
+  env.config.time_load = 0u - 160000u;
+  int64_t wrap = (int64_t(1) << 32) * CYCLES_PER_TQ;
+  struct Span {
+    int64_t arrival, end;
+    int llid;
+  };
+  std::vector<Span> spanning;
+  env.model.on_slot = [&](int64_t arrival, int64_t length, int llid) {
+    if (arrival < wrap && arrival + length > wrap) spanning.push_back({arrival, arrival + length, llid});
+  };
+  if (!start(env)) return;
+  Cycle wrap_cycle = wrap - env.olt_time(0);
+  status().figure(format("registered by cycle %lld, the MPCP clock wraps at cycle %lld", (long long)env.now(),
+                         (long long)wrap_cycle));
+  require(env.now() + 100 * MICROSECOND < wrap_cycle, "registration ran past the clock wrap");
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(1.0);
+
+  int64_t bursts_across = 0;
+  env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) {
+    int64_t arrival = env.olt_time(now) - PCS_RX_LATENCY_CYCLES;
+    if (arrival < wrap && arrival + (burst.laser_end - burst.start) > wrap) bursts_across++;
+  };
+  env.run_until([&] { return env.now() > wrap_cycle + 300 * MICROSECOND; }, 4000000, "the clock wrap");
+  if (env.stopped()) return;
+  for (const auto& span : spanning)
+    status().figure(format("LLID %d granted a burst from %lld to %lld cycles around the wrap", span.llid,
+                           (long long)(span.arrival - wrap), (long long)(span.end - wrap)));
+  require(!spanning.empty() && bursts_across > 0, "no granted burst spans the wrap of the MPCP clock");
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -503,6 +968,13 @@ const std::vector<TestCase>& test_cases() {
       {"random_initial_state", 3000000, random_initial_state},
       {"ds_backpressure", 4000000, ds_backpressure},
       {"two_reports_one_burst", 3000000, two_reports_one_burst},
+      {"fast_grant_256", 8000000, fast_grant_256},
+      {"saturated_upstream", 6000000, saturated_upstream},
+      {"registration_20km", 8000000, registration_20km},
+      {"drift_alarm", 8000000, drift_alarm},
+      {"rogue_burst", 3000000, rogue_burst},
+      {"deregistration_outstanding", 8000000, deregistration_outstanding},
+      {"timestamp_wrap_grant", 6000000, timestamp_wrap_grant},
   };
   return cases;
 }
