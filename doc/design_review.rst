@@ -39,8 +39,8 @@ written yet. Which tests run and pass is stated in the README's results.
      - Every grant carries a tag that its entry keeps. A cancel caused by
        a move gives no completion, and the moved grant keeps its tag. A
        grant leaves service only at its own entry's completion.
-     - ``jumbo_move``, ``move_with_pending_report`` (planned), the DBA
-       pipeline model
+     - ``jumbo_move``, the ``dba`` unit test (moves with a pending
+       REPORT), the DBA pipeline model
    * - DR-3
      - Many idle LLIDs fall due in one sweep pass, and tens of poll GATEs
        queue ahead of a REPORT-driven GATE, which leaves hundreds of
@@ -50,7 +50,7 @@ written yet. Which tests run and pass is stated in the README's results.
        then polls, discovery and REGISTER_ACK grants. The sweep and
        discovery each have one request in the path at most, so at most
        nine frames are ahead. The internal path is budgeted at 86 cycles.
-     - ``fast_grant_idle``, ``poll_flood`` (planned)
+     - ``fast_grant_idle``, ``fast_grant_256`` (failing, see the README)
    * - DR-4
      - With whole-TQ timestamps an ONU's RTT reads as n or n+1 TQ. Gaps
        vary by 1.7 TQ, fixed grants land over 1 TQ off, the receiver strobe
@@ -61,7 +61,8 @@ written yet. Which tests run and pass is stated in the README's results.
        and arrivals are kept in cycles. ONU starts are rounded up to a TQ
        (to nearest for reservations). The drift threshold is in cycles,
        default 10.
-     - ``sub_tq_distances`` (planned), ``drift_alarm`` (planned)
+     - ``fast_grant_idle`` and ``registration_20km`` (sub-TQ distances,
+       receiver strobe to the cycle), ``drift_alarm``
    * - DR-5
      - A discovery window for 0 to 20 km needs over 12,500 TQ, longer
        than every gap of a 125 us calendar. Every window would be skipped
@@ -109,7 +110,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - An entry keeps its window whatever the epoch. A burst in a stale
        entry is counted as stale, not rogue, and gives no completion and
        no missing alarm.
-     - ``dereg_outstanding_grants`` (planned)
+     - ``deregistration_outstanding`` (failing, see the README)
    * - R2-1
      - With 255 saturated LLIDs the tail runs about 2 ms ahead, but the
        walker looks only two periods ahead. Grants beyond it take the
@@ -136,7 +137,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - A REPORT never releases a grant. A grant leaves service only at its
        own entry's completion, which the monitor sends at burst start, and
        a REPORT during service becomes the pending request.
-     - ``two_reports_one_burst``
+     - ``two_reports_one_burst``, the ``dba`` unit test
    * - R2-4
      - In the OFDMA build two grants share one burst. Per-grant entries
        report one as missing, and a move cancels the whole frame's entry,

@@ -149,15 +149,18 @@ Unit tests
    * - ``reg_header``
      - the C register header against ``mo_reg_pkg``, address by address and
        field by field
-   * - ``dba`` (planned)
-     - sizing for every class, token refill exactness against an
-       arbitrary-precision calculation, the minimum-grant rule, the excess
-       pool, grants in service and the pending request, the sweep, the
-       same-LLID stall, refunds
-   * - ``registration`` (planned)
+   * - ``dba``
+     - limited-service sizing and the strict-priority split, grants in
+       service and the pending request, completions with stale tags and
+       epochs, moves, deregistration meeting REPORTs and completions, the
+       sweep, the same-LLID stall, refunds, throughput. Token refill
+       exactness, the minimum-grant rule and the excess pool are planned
+       with the token buckets.
+   * - ``registration``
      - LLID states, the pool, epochs, every deregistration cause and their
-       meetings, the watchdog walk, discovery backoff, the pending-grant
-       check
+       meetings, the watchdog walk, discovery backoff, and the protocol
+       models' registration counterexamples. The full pending-grant check
+       is planned with the calendar.
    * - ``ofdma_allocator`` (planned)
      - block counts, frame opening and closing, member lists, completions
        and cancels per member, moves into later frames
@@ -181,8 +184,8 @@ the requirements, and DR and R2 are the findings of the design review.
        and REPORT again for at least 1 ms.
      - UC4, main path
    * - ``fast_grant_idle``
-     - 256 active LLIDs, idle downstream, REPORT-to-GATE latency on every
-       REPORT at most 300 cycles.
+     - Eight ONUs, idle downstream, REPORT-to-GATE latency on every REPORT
+       at most 300 cycles.
      - UC1, DR-3
    * - ``fast_grant_loaded``
      - As above with 9,600-byte data frames, at most 300 cycles plus the
@@ -214,7 +217,7 @@ the requirements, and DR and R2 are the findings of the design review.
      - An ONU sends two REPORTs in one burst, and exactly one new grant
        follows.
      - R2-3
-   * - ``saturated_upstream`` (planned)
+   * - ``saturated_upstream``
      - 64 LLIDs backlogged for 2 ms. No overlap, every gap equal to the
        guard within 1 TQ, and granted burst time at least 97% of the
        elapsed time minus one guard time per burst.
@@ -224,15 +227,15 @@ the requirements, and DR and R2 are the findings of the design review.
        queues. Every fixed burst arrives within 1 TQ of schedule and the
        REPORT latency bound still holds.
      - UC3, R2-1
-   * - ``registration_distances`` (planned)
+   * - ``registration_20km``
      - ONUs at 0 to 20 km register through colliding discovery windows,
        and the backoff rises and falls.
      - UC4
-   * - ``drift_alarm`` (planned)
+   * - ``drift_alarm``
      - A 40 ns drift raises the alarm and the LLID re-registers. 10 ms
        without drift raise none.
      - UC4, DR-4
-   * - ``rogue_burst`` (planned)
+   * - ``rogue_burst``
      - A burst outside every window is flagged in the cycle after its
        start.
      - UC4
@@ -253,11 +256,12 @@ the requirements, and DR and R2 are the findings of the design review.
      - Service-level tables rewritten and swapped mid-cycle under load. No
        grant changes before the next boundary and no REPORT is lost.
      - UC6
-   * - ``timestamp_wrap`` (planned)
-     - The clock is loaded just below 2^32 TQ so that grants, reservations
-       and a discovery window span the wrap.
+   * - ``timestamp_wrap_grant``
+     - The clock is loaded just below 2^32 TQ so that a granted burst spans
+       the wrap. Reservations and a discovery window across the wrap are
+       planned with the calendar.
      - corner case 1
-   * - ``dereg_outstanding_grants`` (planned)
+   * - ``deregistration_outstanding``
      - Deregistration by each of the six causes while GATEs are out. No
        rogue alarm, no GATE after deregistration, no missing alarm for the
        old epoch, stale bursts counted.
@@ -277,7 +281,7 @@ the requirements, and DR and R2 are the findings of the design review.
        service at every moment, one completion, the LLID keeps being
        served.
      - DR-2
-   * - ``poll_flood`` (planned)
+   * - ``fast_grant_256``
      - 256 registered LLIDs, most idle and polled, with REPORTs arriving
        during poll bursts. Every REPORT-to-GATE latency at most 300 cycles.
      - DR-3
