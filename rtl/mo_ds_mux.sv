@@ -1,8 +1,10 @@
 // Downstream mux: merges control frames from the GATE builder into the MAC data stream.
 // Both sources feed a two-entry output FIFO and switch only between frames, and a waiting
 // control frame blocks data. A control frame is taken in a phase 4 cycle with the FIFO empty,
-// so its first beat is at the head for phase 0, and that beat is shown only in phase 0 cycles.
-// The timestamp, wait time and FCS are filled in as the later beats enter the FIFO.
+// so its first beat is at the head for phase 0, and that beat is shown in that one cycle only.
+// If the PCS refuses it, we discard the beat and hand the frame back to the builder, which
+// checks its deadline again. The timestamp, wait time and FCS are filled in as the later beats
+// enter the FIFO, and the later beats are taken only once the PCS has accepted the first.
 module mo_ds_mux
   import mo_pkg::*;
 (
@@ -26,6 +28,8 @@ module mo_ds_mux
   input  wire_llid_t        ctl_llid_i,
   input  logic              ctl_wait_fill_i,
   input  tq_t               ctl_wait_target_i,
+  output logic              ctl_started_o,
+  output logic              ctl_refused_o,
   // to PCS
   output logic              ds_out_valid_o,
   input  logic              ds_out_ready_i,
@@ -91,6 +95,7 @@ module mo_ds_mux
   logic                         ctl_first;
   logic                         crc_take;
   logic                         control_sof_sent;
+  logic                         control_sof_refused;
   logic                         control_eof_sent;
 
   // Control frame fields
@@ -102,14 +107,16 @@ module mo_ds_mux
   tq_t                          wait_target_q;
   tq_t                          stamp_q;
   tq_t                          wait_time_q;
-  logic                         stamp_ready_q;
+  logic                         started_q;
+  logic                         started_pulse_q;
+  logic                         refused_pulse_q;
 
   // Source selection
   // Ready to the builder does not depend on its valid, and ready to the MAC depends only on
   // the builder valid, so no path runs from ds_out_ready_i to either input.
   assign ctl_start_slot = state_q == MUX_IDLE && now_i.phase == LAST_PHASE && out_count == '0;
   assign ctl_ready_o = push_ready &&
-      (ctl_start_slot || (state_q == MUX_CONTROL && ctl_beat_q <= LAST_CTL_BEAT));
+      (ctl_start_slot || (state_q == MUX_CONTROL && started_q && ctl_beat_q <= LAST_CTL_BEAT));
   assign ds_in_ready_o = push_ready &&
       (state_q == MUX_DATA || (state_q == MUX_IDLE && !ctl_valid_i));
 
@@ -132,33 +139,33 @@ module mo_ds_mux
 
   // FIFO input
   assign mac_beat = '{
-          control: 1'b0,
-          data: ds_in_data_i,
-          keep: ds_in_keep_i,
-          sof: ds_in_sof_i,
-          eof: ds_in_eof_i,
-          llid: ds_in_llid_i
-      };
+      control: 1'b0,
+      data: ds_in_data_i,
+      keep: ds_in_keep_i,
+      sof: ds_in_sof_i,
+      eof: ds_in_eof_i,
+      llid: ds_in_llid_i
+    };
 
   always_comb begin
     push_beat = mac_beat;
     if (ctl_take) begin
       push_beat = '{
-          control: 1'b1,
-          data: ctl_beat,
-          keep: '1,
-          sof: ctl_first,
-          eof: 1'b0,
-          llid: ctl_first ? ctl_llid_i : ctl_llid_q
+        control: 1'b1,
+        data: ctl_beat,
+        keep: '1,
+        sof: ctl_first,
+        eof: 1'b0,
+        llid: ctl_first ? ctl_llid_i : ctl_llid_q
       };
     end else if (crc_take) begin
       push_beat = '{
-          control: 1'b1,
-          data: crc_q,
-          keep: '1,
-          sof: 1'b0,
-          eof: 1'b1,
-          llid: ctl_llid_q
+        control: 1'b1,
+        data: crc_q,
+        keep: '1,
+        sof: 1'b0,
+        eof: 1'b1,
+        llid: ctl_llid_q
       };
     end
   end
@@ -183,14 +190,16 @@ module mo_ds_mux
   );
 
   // PCS side
-  // The first beat of a control frame is shown only in phase 0 cycles. If the PCS does not
-  // take it then, it is hidden again until the next phase 0.
+  // The first beat of a control frame leaves the FIFO in its phase 0 cycle whether the PCS
+  // takes it or not. A refused beat is dropped, because holding it to a later phase 0 would
+  // send the GATE without a fresh deadline check.
   assign head_first = head.control && head.sof;
   assign head_held = head_first && now_i.phase != '0;
   assign ds_out_valid_o = pop_valid && !head_held;
-  assign pop_ready = ds_out_ready_i && !head_held;
+  assign pop_ready = (ds_out_ready_i || head_first) && !head_held;
   assign sent = ds_out_valid_o && ds_out_ready_i;
   assign control_sof_sent = sent && head_first;
+  assign control_sof_refused = ds_out_valid_o && !ds_out_ready_i && head_first;
   assign control_eof_sent = sent && head.control && head.eof;
 
   assign ds_out_data_o = head.data;
@@ -216,7 +225,9 @@ module mo_ds_mux
         end
       end
       MUX_CONTROL: begin
-        if (crc_take) begin
+        if (control_sof_refused) begin
+          state_d = MUX_IDLE;
+        end else if (crc_take) begin
           state_d = MUX_CONTROL_DRAIN;
         end
       end
@@ -231,9 +242,11 @@ module mo_ds_mux
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= MUX_IDLE;
-      ctl_beat_q    <= '0;
-      stamp_ready_q <= 1'b0;
+      state_q         <= MUX_IDLE;
+      ctl_beat_q      <= '0;
+      started_q       <= 1'b0;
+      started_pulse_q <= 1'b0;
+      refused_pulse_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (ctl_first) begin
@@ -242,22 +255,28 @@ module mo_ds_mux
         ctl_beat_q <= ctl_beat_q + 1'b1;
       end
       if (ctl_first) begin
-        stamp_ready_q <= 1'b0;
+        started_q <= 1'b0;
       end else if (control_sof_sent) begin
-        stamp_ready_q <= 1'b1;
+        started_q <= 1'b1;
       end
+      started_pulse_q <= control_sof_sent;
+      refused_pulse_q <= control_sof_refused;
     end
   end
 
+  assign ctl_started_o = started_pulse_q;
+  assign ctl_refused_o = refused_pulse_q;
+
   // Frame check sequence
-  // The register goes back to its start value as the FCS beat is queued, which keeps the
-  // phase compare behind ctl_first out of the CRC path.
+  // The register goes back to its start value as the FCS beat is queued, or in the cycle
+  // after a refused start, which keeps the phase compare behind ctl_first and the PCS ready
+  // out of the CRC path.
   assign crc_state = ~crc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q <= ~mo_crc32_pkg::INIT;
-    end else if (crc_take) begin
+    end else if (crc_take || refused_pulse_q) begin
       crc_q <= ~mo_crc32_pkg::INIT;
     end else if (ctl_take) begin
       crc_q <= ~crc32_step(crc_state, ctl_beat, '1);
@@ -286,9 +305,11 @@ module mo_ds_mux
   `MO_ASSERT_HANDSHAKE(ds_in_handshake_a, ds_in_valid_i, ds_in_ready_o, mac_beat)
   `MO_ASSERT(ds_in_framing_a, data_take && state_q == MUX_DATA |-> !ds_in_sof_i)
 
-  // The builder may withdraw a first beat, but not a later one
-  `MO_ASSERT(ctl_hold_a, ctl_valid_i && !ctl_ready_o && !ctl_sof_i |=> ctl_valid_i)
-  `MO_ASSERT(ctl_stable_a, ctl_valid_i && !ctl_ready_o && !ctl_sof_i |=> $stable(ctl_data_i))
+  // The builder may withdraw a first beat, and a later one only when its start was refused
+  `MO_ASSERT(ctl_hold_a,
+             ctl_valid_i && !ctl_ready_o && !ctl_sof_i && !ctl_refused_o |=> ctl_valid_i)
+  `MO_ASSERT(ctl_stable_a, ctl_valid_i && !ctl_ready_o && !ctl_sof_i && !ctl_refused_o |=> $stable
+                           (ctl_data_i))
   `MO_ASSERT(ctl_unbroken_a, state_q == MUX_CONTROL && ctl_beat_q <= LAST_CTL_BEAT |-> ctl_valid_i)
   `MO_ASSERT(ctl_sof_framing_a, ctl_take |-> ctl_sof_i == (state_q == MUX_IDLE))
   `MO_ASSERT(ctl_eof_framing_a, ctl_take |-> ctl_eof_i == (ctl_beat_q == LAST_CTL_BEAT))
@@ -300,17 +321,25 @@ module mo_ds_mux
   `MO_ASSERT(control_sof_phase_a, ds_out_valid_o && head_first |-> now_i.phase == '0)
   `MO_ASSERT(control_keep_a, ds_out_valid_o && head.control |-> ds_out_keep_o == '1)
   `MO_ASSERT(crc_start_a, ctl_first |-> crc_q == ~mo_crc32_pkg::INIT)
-  `MO_ASSERT(stamp_before_beat_a, ctl_take && ctl_beat_q == STAMP_BEAT |-> stamp_ready_q)
-  `MO_ASSERT(wait_before_beat_a, ctl_take && ctl_beat_q == WAIT_BEAT |-> $past(stamp_ready_q))
+  `MO_ASSERT(stamp_before_beat_a, ctl_take && ctl_beat_q == STAMP_BEAT |-> started_q)
+  `MO_ASSERT(wait_before_beat_a, ctl_take && ctl_beat_q == WAIT_BEAT |-> $past(started_q))
+
+  // Every first beat taken is started or refused at the next phase 0, and a refused frame
+  // leaves nothing behind
+  `MO_ASSERT(start_outcome_a, ctl_first |-> ##2 (ctl_started_o != ctl_refused_o))
+  `MO_ASSERT(outcome_after_take_a, ctl_started_o || ctl_refused_o |-> $past(ctl_first, 2))
+  `MO_ASSERT(refused_empty_a, ctl_refused_o |-> state_q == MUX_IDLE && out_count == '0)
+  `MO_ASSERT(no_later_beat_before_start_a, ctl_take && !ctl_first |-> started_q)
 
   // Only a first control beat may drop valid before the PCS takes it
   `MO_ASSERT(ds_out_hold_a, ds_out_valid_o && !ds_out_ready_i && !head_first |=> ds_out_valid_o)
-  `MO_ASSERT(ds_out_stable_a, ds_out_valid_o && !ds_out_ready_i |=> $stable(head))
+  `MO_ASSERT(ds_out_stable_a, ds_out_valid_o && !ds_out_ready_i && !head_first |=> $stable(head))
   `MO_ASSERT_KNOWN(ds_out_known_a, head, ds_out_valid_o)
   `MO_ASSERT_ALWAYS(no_accept_in_reset_a, !rst_ni |-> !ds_in_ready_o && !ctl_ready_o)
 
   `MO_COVER(control_waits_for_phase_c, state_q == MUX_IDLE && ctl_valid_i && !ctl_start_slot)
   `MO_COVER(headless_beat_dropped_c, data_take && !data_push)
-  `MO_COVER(control_first_beat_refused_c, pop_valid && head_first && !head_held && !ds_out_ready_i)
+  `MO_COVER(control_first_beat_refused_c, control_sof_refused)
+  `MO_COVER(control_refused_twice_c, control_sof_refused ##5 control_sof_refused)
 
 endmodule

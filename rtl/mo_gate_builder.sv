@@ -4,51 +4,57 @@
 // the chosen head against the LLID state and its latest egress TQ, and a head
 // that fails is dropped or handed back to the timeline as a move, with a
 // cancel to the burst monitor. Until the mux takes the first beat the offer is
-// chosen again every cycle, so it may change or be withdrawn.
+// chosen again every cycle, so it may change or be withdrawn. The head leaves
+// its queue only when the mux reports that the PCS accepted the first beat.
+// If the PCS refused it, we choose again with the same checks, so a GATE held
+// back past its deadline is moved or dropped instead of sent late.
 module mo_gate_builder
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-    parameter int unsigned NUM_LLIDS = MAX_LLIDS,
-    parameter variant_e    VARIANT   = VARIANT_TDMA
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS,
+  parameter variant_e    VARIANT   = VARIANT_TDMA
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  time_t                          now_i,
-    input  cfg_t                           cfg_i,
-    // GATE descriptors from timeline
-    input  logic                           gate_valid_i,
-    output logic                           gate_ready_o,
-    input  gate_desc_t                     gate_i,
-    // REGISTER frames from registration
-    input  logic                           register_valid_i,
-    output logic                           register_ready_o,
-    input  register_desc_t                 register_i,
-    output logic                           register_sent_o,
-    input  logic           [         15:0] disc_random_range_i,
-    // LLID state
-    input  logic           [NUM_LLIDS-1:0] active_i,
-    input  epoch_t         [NUM_LLIDS-1:0] epoch_i,
-    // moves to timeline, cancels to burst monitor
-    output logic                           move_valid_o,
-    input  logic                           move_ready_i,
-    output gate_desc_t                     move_o,
-    output logic                           cancel_valid_o,
-    output cancel_t                        cancel_o,
-    // control frames to downstream mux
-    output logic                           ctl_valid_o,
-    input  logic                           ctl_ready_i,
-    output logic           [         31:0] ctl_data_o,
-    output logic                           ctl_sof_o,
-    output logic                           ctl_eof_o,
-    output wire_llid_t                     ctl_llid_o,
-    output logic                           ctl_wait_fill_o,
-    output tq_t                            ctl_wait_target_o,
-    // status
-    output logic                           stat_valid_o,
-    output stat_event_t                    stat_o,
-    output logic                           gate_move_o,
-    output logic                           fixed_gate_drop_o
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  time_t                          now_i,
+  input  cfg_t                           cfg_i,
+  // GATE descriptors from timeline
+  input  logic                           gate_valid_i,
+  output logic                           gate_ready_o,
+  input  gate_desc_t                     gate_i,
+  // REGISTER frames from registration
+  input  logic                           register_valid_i,
+  output logic                           register_ready_o,
+  input  register_desc_t                 register_i,
+  output logic                           register_sent_o,
+  input  logic           [         15:0] disc_random_range_i,
+  // LLID state
+  input  logic           [NUM_LLIDS-1:0] active_i,
+  input  epoch_t         [NUM_LLIDS-1:0] epoch_i,
+  // moves to timeline, cancels to burst monitor
+  output logic                           move_valid_o,
+  input  logic                           move_ready_i,
+  output gate_desc_t                     move_o,
+  output logic                           cancel_valid_o,
+  output cancel_t                        cancel_o,
+  // control frames to downstream mux
+  output logic                           ctl_valid_o,
+  input  logic                           ctl_ready_i,
+  output logic           [         31:0] ctl_data_o,
+  output logic                           ctl_sof_o,
+  output logic                           ctl_eof_o,
+  output wire_llid_t                     ctl_llid_o,
+  output logic                           ctl_wait_fill_o,
+  output tq_t                            ctl_wait_target_o,
+  input  logic                           ctl_started_i,
+  input  logic                           ctl_refused_i,
+  // status
+  output logic                           stat_valid_o,
+  output stat_event_t                    stat_o,
+  output logic                           gate_move_o,
+  output logic                           fixed_gate_drop_o,
+  output logic                           late_gate_drop_o
 );
 
   import mo_mpcp_pkg::*;
@@ -147,18 +153,18 @@ module mo_gate_builder
     assign push[queue] = gate_valid_i && gate_ready_o && target == queue_e'(queue);
 
     mo_fifo #(
-        .WIDTH($bits(queued_gate_t)),
-        .DEPTH(queue_depth(queue_e'(queue)))
+      .WIDTH($bits(queued_gate_t)),
+      .DEPTH(queue_depth(queue_e'(queue)))
     ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push[queue]),
-        .push_ready_o(push_ready[queue]),
-        .push_data_i (incoming),
-        .pop_valid_o (head_valid[queue]),
-        .pop_ready_i (pop[queue]),
-        .pop_data_o  (head[queue]),
-        .count_o     (count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push[queue]),
+      .push_ready_o(push_ready[queue]),
+      .push_data_i (incoming),
+      .pop_valid_o (head_valid[queue]),
+      .pop_ready_i (pop[queue]),
+      .pop_data_o  (head[queue]),
+      .count_o     (count)
     );
 
     logic unused_count;
@@ -168,18 +174,18 @@ module mo_gate_builder
   logic [$clog2(REGISTER_DEPTH+1)-1:0] register_count;
 
   mo_fifo #(
-      .WIDTH($bits(register_desc_t)),
-      .DEPTH(REGISTER_DEPTH)
+    .WIDTH($bits(register_desc_t)),
+    .DEPTH(REGISTER_DEPTH)
   ) u_register_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(register_valid_i),
-      .push_ready_o(register_ready_o),
-      .push_data_i (register_i),
-      .pop_valid_o (register_head_valid),
-      .pop_ready_i (register_pop),
-      .pop_data_o  (register_head),
-      .count_o     (register_count)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(register_valid_i),
+    .push_ready_o(register_ready_o),
+    .push_data_i (register_i),
+    .pop_valid_o (register_head_valid),
+    .pop_ready_i (register_pop),
+    .pop_data_o  (register_head),
+    .count_o     (register_count)
   );
 
   // Head checks
@@ -196,7 +202,7 @@ module mo_gate_builder
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
       released[queue] = queue_e'(queue) != QUEUE_TIMED ||
-          !time_before(now_i, head[queue].release_time);
+        !time_before(now_i, head[queue].release_time);
       urgent[queue] = !tq_before(now_i.tq, head[queue].urgent_tq);
       late[queue] = !tq_before(now_i.tq, head[queue].desc.latest_egress_tq);
       must_move[queue] = late[queue] && movable(head[queue].desc.kind, head[queue].desc.moved);
@@ -219,8 +225,8 @@ module mo_gate_builder
   always_comb begin
     immediate_first = !tq_before(head[QUEUE_TIMED].desc.latest_egress_tq,
                                  head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
-    timed_first = !tq_before(head[QUEUE_SMALL].desc.latest_egress_tq,
-                             head[QUEUE_TIMED].desc.latest_egress_tq);
+    timed_first =
+      !tq_before(head[QUEUE_SMALL].desc.latest_egress_tq, head[QUEUE_TIMED].desc.latest_egress_tq);
     small_first = tq_before(head[QUEUE_SMALL].desc.latest_egress_tq,
                             head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
   end
@@ -311,6 +317,8 @@ module mo_gate_builder
   logic                        sof_accept;
   logic                        eof_accept;
   logic                        in_flight;
+  logic                        start_wait_q;
+  logic                        queues_busy;
   logic                        reload;
   logic                        load;
   logic                        offer;
@@ -321,23 +329,35 @@ module mo_gate_builder
   assign sof_accept = accept && ctl_sof_o;
   assign eof_accept = accept && ctl_eof_o;
   assign in_flight = out_valid_q && beat_q != '0;
-  assign reload = !in_flight || eof_accept;
+  assign reload = !in_flight || eof_accept || ctl_refused_i;
   assign load = reload && !(accept && !ctl_eof_o);
 
-  // The head the mux is taking stays in its queue until this cycle, so no
-  // other action may touch the queues now
+  // The offered head stays in its queue from the mux taking its first beat
+  // until the PCS accepts that beat, and selection may pick it again in the
+  // meantime, so no action may touch the queues until the start is refused
+  assign queues_busy = sof_accept || (start_wait_q && !ctl_refused_i);
   assign offer = !sof_accept && reload && action == ACTION_OFFER;
-  assign drop = !sof_accept && action == ACTION_DROP;
-  assign move = !sof_accept && action == ACTION_MOVE;
+  assign drop = !queues_busy && action == ACTION_DROP;
+  assign move = !queues_busy && action == ACTION_MOVE;
 
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
-      pop[queue] = (sof_accept && out_queue_q == queue_e'(queue)) ||
+      pop[queue] = (ctl_started_i && out_queue_q == queue_e'(queue)) ||
                    ((drop || move) && selected == queue_e'(queue));
     end
   end
 
-  assign register_pop = sof_accept && out_queue_q == QUEUE_REGISTER;
+  assign register_pop = ctl_started_i && out_queue_q == QUEUE_REGISTER;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= 1'b0;
+    end else if (sof_accept) begin
+      start_wait_q <= 1'b1;
+    end else if (ctl_started_i || ctl_refused_i) begin
+      start_wait_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,6 +475,7 @@ module mo_gate_builder
   cancel_t    cancel_q;
   logic       gate_move_q;
   logic       fixed_gate_drop_q;
+  logic       late_gate_drop_q;
   logic       stat_valid_q;
   llid_t      stat_llid_q;
   logic       register_sent_q;
@@ -470,6 +491,7 @@ module mo_gate_builder
       cancel_valid_q <= 1'b0;
       gate_move_q <= 1'b0;
       fixed_gate_drop_q <= 1'b0;
+      late_gate_drop_q <= 1'b0;
       stat_valid_q <= 1'b0;
       register_sent_q <= 1'b0;
     end else begin
@@ -481,6 +503,7 @@ module mo_gate_builder
       cancel_valid_q <= drop || move;
       gate_move_q <= move;
       fixed_gate_drop_q <= drop && !selected_stale && selected_gate.kind == GRANT_FIXED;
+      late_gate_drop_q <= drop && !selected_stale && selected_gate.kind != GRANT_FIXED;
       stat_valid_q <= eof_accept && out_frame_q == FRAME_GATE;
       register_sent_q <= eof_accept && out_frame_q == FRAME_REGISTER;
     end
@@ -505,6 +528,7 @@ module mo_gate_builder
   assign cancel_o = cancel_q;
   assign gate_move_o = gate_move_q;
   assign fixed_gate_drop_o = fixed_gate_drop_q;
+  assign late_gate_drop_o = late_gate_drop_q;
   assign register_sent_o = register_sent_q;
   assign stat_valid_o = stat_valid_q;
   assign stat_o.llid = stat_llid_q;
@@ -553,6 +577,7 @@ module mo_gate_builder
   `MO_ASSERT_KNOWN(gate_known_a, gate_i, gate_valid_i)
   `MO_ASSERT_KNOWN(register_known_a, register_i, register_valid_i)
   `MO_ASSERT_KNOWN(ctl_ready_known_a, ctl_ready_i)
+  `MO_ASSERT_KNOWN(ctl_outcome_known_a, {ctl_started_i, ctl_refused_i})
   `MO_ASSERT_KNOWN(move_ready_known_a, move_ready_i)
   `MO_ASSERT_KNOWN(ctl_known_a, {ctl_data_o, ctl_sof_o, ctl_eof_o, ctl_llid_o}, ctl_valid_o)
   `MO_ASSERT(gate_kind_legal_a, gate_valid_i |-> gate_kind_legal)
@@ -560,16 +585,18 @@ module mo_gate_builder
   `MO_ASSERT_HANDSHAKE(register_handshake_a, register_valid_i, register_ready_o, register_i)
   `MO_ASSERT_HANDSHAKE(move_handshake_a, move_valid_o, move_ready_i, move_o)
 
-  // Once the first beat is taken the rest follow with valid held
-  `MO_ASSERT(frame_held_a, in_flight && !ctl_ready_i |=> in_flight && $stable({beat_q, ctl_data_o}))
+  // Once the first beat is taken the rest follow with valid held, unless the
+  // PCS refuses the start
+  `MO_ASSERT(frame_held_a, in_flight && !ctl_ready_i && !ctl_refused_i |=> in_flight && $stable
+                           ({beat_q, ctl_data_o}))
   `MO_ASSERT(frame_continues_a, accept && !ctl_eof_o |=> in_flight)
   `MO_ASSERT(sideband_stable_a, in_flight |-> $stable({ctl_llid_o, ctl_wait_fill_o,
                                                        ctl_wait_target_o}))
 
   // A GATE is never offered after its latest egress TQ
   `MO_ASSERT(
-      offer_in_time_a,
-      ctl_valid_o && ctl_sof_o && out_frame_q != FRAME_REGISTER && now_stepped |-> offer_in_time)
+    offer_in_time_a,
+    ctl_valid_o && ctl_sof_o && out_frame_q != FRAME_REGISTER && now_stepped |-> offer_in_time)
 
   // A fixed GATE is offered only once it is released, and the offered head is
   // still in its queue
@@ -578,8 +605,19 @@ module mo_gate_builder
   `MO_ASSERT(offered_head_present_a, ctl_valid_o && ctl_sof_o |-> offered_head_valid)
   `MO_ASSERT(one_pop_a, $onehot0({pop, register_pop}))
   `MO_ASSERT(cancel_matches_action_a, cancel_valid_o |-> cancel_o.drop != gate_move_o)
+  `MO_ASSERT(late_drop_is_drop_a,
+             late_gate_drop_o || fixed_gate_drop_o |-> cancel_valid_o && cancel_o.drop)
+
+  // The mux reports one outcome for each first beat it took, and takes no
+  // later beat before the start
+  `MO_ASSERT(outcome_expected_a, ctl_started_i || ctl_refused_i |-> start_wait_q)
+  `MO_ASSERT(one_outcome_a, !(ctl_started_i && ctl_refused_i))
+  `MO_ASSERT(no_beat_before_start_a, start_wait_q && !ctl_started_i |-> !accept)
+  `MO_ASSERT(waiting_head_present_a, start_wait_q |-> offered_head_valid)
 
   `MO_COVER(move_c, move)
+  `MO_COVER(refused_then_moved_c, ctl_refused_i && move)
+  `MO_COVER(late_gate_drop_c, late_gate_drop_o)
   `MO_COVER(withdraw_c, ctl_valid_o && ctl_sof_o && !ctl_ready_i ##1 !ctl_valid_o)
   `MO_COVER(urgent_small_first_c,
             selected == QUEUE_SMALL && eligible[QUEUE_IMMEDIATE] && action == ACTION_OFFER)

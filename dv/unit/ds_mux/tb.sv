@@ -8,6 +8,8 @@ module tb_ds_mux;
   localparam int unsigned MIXED_DATA_FRAMES = 700;
   localparam int unsigned WITHDRAW_DATA_FRAMES = 200;
   localparam int unsigned MID_RESETS = 4;
+  localparam int unsigned REFUSED_FRAMES = 60;
+  localparam int unsigned MIXED_REFUSED_FRAMES = 300;
   localparam longint MAX_CYCLES = 6_000_000;
   localparam longint STALL_LIMIT = 20_000;
 
@@ -18,19 +20,24 @@ module tb_ds_mux;
   localparam int unsigned STAMP_BEAT = 4;
   localparam int unsigned WAIT_BEAT = 6;
   localparam int unsigned LAST_PHASE_VALUE = 4;
+  localparam int unsigned RETRY_CYCLES = 5;
   localparam int unsigned MAX_DATA_BYTES = 9600;
   localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
 
   class frame_c;
-    int                id;
-    bit                control;
-    logic       [31:0] beats       [$];
-    logic       [ 3:0] keeps       [$];
-    wire_llid_t        llid;
-    bit                wait_fill;
-    tq_t               wait_target;
-    longint            offer_cycle;
-    bit                timed;
+    int                 id;
+    bit                 control;
+    logic        [31:0] beats            [$];
+    logic        [ 3:0] keeps            [$];
+    wire_llid_t         llid;
+    bit                 wait_fill;
+    tq_t                wait_target;
+    longint             offer_cycle;
+    bit                 timed;
+    bit                 deadline;
+    tq_t                latest_tq;
+    int unsigned        attempts;
+    tq_t                first_attempt_tq;
   endclass
 
   typedef enum int {
@@ -59,6 +66,8 @@ module tb_ds_mux;
   wire_llid_t            ctl_llid = '0;
   logic                  ctl_wait_fill = 1'b0;
   tq_t                   ctl_wait_target = '0;
+  logic                  ctl_started;
+  logic                  ctl_refused;
   logic                  ds_out_valid;
   logic                  ds_out_ready = 1'b0;
   logic           [31:0] ds_out_data;
@@ -76,6 +85,8 @@ module tb_ds_mux;
   int unsigned           withdraw_percent = 0;
   int unsigned           ready_percent = 100;
   int unsigned           stall_start_percent = 0;
+  int unsigned           refuse_percent = 0;
+  int unsigned           deadline_percent = 0;
 
   // Model state
   int unsigned           rng_state = SEED;
@@ -87,6 +98,8 @@ module tb_ds_mux;
   builder_state_e        builder_state;
   int                    builder_beat;
   int unsigned           stall_cycles;
+  bit                    retry_prompt;
+  longint                refused_cycle;
 
   // Scoreboard state
   frame_c                order                     [                 $];
@@ -102,6 +115,8 @@ module tb_ds_mux;
   logic                  held_eof;
   wire_llid_t            held_llid;
   longint                last_progress;
+  bit                    expect_started;
+  bit                    expect_refused;
   bit                    done = 1'b0;
 
   // Coverage and measurements
@@ -118,6 +133,11 @@ module tb_ds_mux;
   int unsigned           timed_offers;
   int unsigned           timed_phases              [LAST_PHASE_VALUE+1];
   longint                control_latency_max = 0;
+  int unsigned           refused_starts;
+  int unsigned           prompt_retries;
+  int unsigned           late_drops;
+  int unsigned           deadline_frames_out;
+  int unsigned           sent_after_refusal;
 
   always #1.6ns clk = ~clk;
 
@@ -140,6 +160,8 @@ module tb_ds_mux;
     .ctl_llid_i       (ctl_llid),
     .ctl_wait_fill_i  (ctl_wait_fill),
     .ctl_wait_target_i(ctl_wait_target),
+    .ctl_started_o    (ctl_started),
+    .ctl_refused_o    (ctl_refused),
     .ds_out_valid_o   (ds_out_valid),
     .ds_out_ready_i   (ds_out_ready),
     .ds_out_data_o    (ds_out_data),
@@ -240,7 +262,17 @@ module tb_ds_mux;
     frame_object.wait_fill = chance(40);
     frame_object.wait_target = rand32();
     frame_object.offer_cycle = cycle + 1;
+    // A deadline is given only where the first attempt meets it, as the builder offers no late
+    // GATE, and the attempt comes at the second TQ edge at most
+    frame_object.deadline = chance(deadline_percent);
+    frame_object.latest_tq = now.tq + tq_t'(rand_range(2, 7));
     return frame_object;
+  endfunction
+
+  // The builder checks its offer every cycle and a refused frame in the cycle of the refusal
+  // pulse. Either way the next attempt would come at the next TQ edge at the earliest.
+  function automatic bit builder_late(frame_c frame_object);
+    return frame_object.deadline && $signed(now.tq - frame_object.latest_tq) >= 0;
   endfunction
 
   // Everything the PCS must see for a control frame, given the TQ its first beat went out in
@@ -270,10 +302,28 @@ module tb_ds_mux;
     bit data_take;
     bit control_take;
     bit sent;
+    bit control_start;
 
     data_take = ds_in_valid && ds_in_ready;
     control_take = ctl_valid && ctl_ready;
     sent = ds_out_valid && ds_out_ready;
+    control_start = ds_out_valid && ds_out_sof && out_frame == null && order.size() != 0 &&
+        order[0].control;
+
+    // Start and refusal pulses, one cycle after the first beat is shown
+    if (ctl_started !== expect_started || ctl_refused !== expect_refused) begin
+      fail($sformatf(
+           "cycle %0d: ctl_started_o %b ctl_refused_o %b, expected %b %b",
+           cycle,
+           ctl_started,
+           ctl_refused,
+           expect_started,
+           expect_refused
+           ));
+    end
+    expect_started = control_start && ds_out_ready;
+    expect_refused = control_start && !ds_out_ready;
+    if (ctl_refused && control_take) fail($sformatf("cycle %0d: beat taken at a refusal", cycle));
 
     // Priority and blocking of data
     if (control_in_flight && ds_in_ready) begin
@@ -304,6 +354,27 @@ module tb_ds_mux;
       if (order[0].control && !ds_out_ready) first_beat_refused++;
     end
 
+    // A refused frame goes back to the builder, and with nothing else in the way its next
+    // attempt is at the next phase 0
+    if (control_start) begin
+      if (order.size() != 1) fail($sformatf("cycle %0d: control start behind other frames", cycle));
+      if (order[0].attempts == 0) order[0].first_attempt_tq = now.tq;
+      order[0].attempts++;
+      if (retry_prompt && cycle - refused_cycle != longint'(RETRY_CYCLES)) begin
+        fail($sformatf("cycle %0d: retry %0d cycles after the refusal", cycle, cycle - refused_cycle
+             ));
+      end
+      if (retry_prompt) prompt_retries++;
+      retry_prompt = 1'b0;
+      if (!ds_out_ready) begin
+        refused_starts++;
+        refused_cycle = cycle;
+        last_progress = cycle;
+        void'(order.pop_front());
+        control_in_flight = 1'b0;
+      end
+    end
+
     if (sent) begin
       last_progress = cycle;
       if (out_frame == null) begin
@@ -313,6 +384,19 @@ module tb_ds_mux;
         if (out_frame.control) begin
           expect_control(out_frame, now.tq);
           if (now.tq + TX_LATENCY_TQ < now.tq) stamp_wraps++;
+          if (out_frame.deadline) begin
+            if ($signed(now.tq - out_frame.latest_tq) > 0) begin
+              fail($sformatf(
+                   "cycle %0d: control frame %0d starts at TQ %0d after its latest egress TQ %0d",
+                   cycle,
+                   out_frame.id,
+                   now.tq,
+                   out_frame.latest_tq
+                   ));
+            end
+            deadline_frames_out++;
+          end
+          if (out_frame.attempts > 1) sent_after_refusal++;
           if (out_frame.timed) begin
             if (cycle - out_frame.offer_cycle > longint'(CONTROL_LATENCY_MAX)) begin
               fail($sformatf(
@@ -374,8 +458,7 @@ module tb_ds_mux;
       end
     end
 
-    held_last = ds_out_valid && !ds_out_ready && !(ds_out_sof && order.size() != 0 &&
-                                                   out_frame == null && order[0].control);
+    held_last = ds_out_valid && !ds_out_ready && !control_start;
     {held_data, held_keep, held_sof, held_eof, held_llid} = {
       ds_out_data, ds_out_keep, ds_out_sof, ds_out_eof, ds_out_llid
     };
@@ -432,8 +515,15 @@ module tb_ds_mux;
         if (control_take) begin
           builder_state = BUILDER_SEND;
           builder_beat  = 1;
+        end else if (builder_late(builder_frame)) begin
+          late_drops++;
+          last_progress = cycle;
+          retry_prompt  = 1'b0;
+          builder_state = BUILDER_IDLE;
+          ctl_valid <= 1'b0;
         end else if (chance(withdraw_percent)) begin
           withdrawals++;
+          retry_prompt = 1'b0;
           if (chance(50)) begin
             builder_state = BUILDER_IDLE;
             ctl_valid <= 1'b0;
@@ -443,7 +533,31 @@ module tb_ds_mux;
         end
       end
       BUILDER_SEND: begin
-        if (control_take) begin
+        // Refused start: the same frame again, or dropped once late, as the builder moves or
+        // drops a late GATE
+        if (ctl_refused) begin
+          if (builder_late(builder_frame)) begin
+            if (refuse_percent == 100 &&
+                builder_frame.attempts != builder_frame.latest_tq - builder_frame.first_attempt_tq + 1)
+            begin
+              fail($sformatf(
+                   "cycle %0d: frame %0d refused %0d times, expected one attempt a TQ from %0d to %0d",
+                   cycle,
+                   builder_frame.id,
+                   builder_frame.attempts,
+                   builder_frame.first_attempt_tq,
+                   builder_frame.latest_tq
+                   ));
+            end
+            late_drops++;
+            last_progress = cycle;
+            builder_state = BUILDER_IDLE;
+            ctl_valid <= 1'b0;
+          end else begin
+            builder_state = BUILDER_OFFER;
+            retry_prompt  = 1'b1;
+          end
+        end else if (control_take) begin
           builder_beat++;
           if (builder_beat == CTL_BEATS) begin
             builder_state = BUILDER_IDLE;
@@ -455,7 +569,8 @@ module tb_ds_mux;
         ctl_valid <= 1'b0;
         if (control_enable && chance(control_start_percent)) begin
           builder_frame = new_control_frame();
-          builder_frame.timed = output_drained() && ready_percent == 100 && !data_enable;
+          builder_frame.timed = output_drained() && ready_percent == 100 && !data_enable &&
+              refuse_percent == 0;
           if (builder_frame.timed) begin
             timed_offers++;
             timed_phases[(now.phase+1)%(LAST_PHASE_VALUE+1)]++;
@@ -486,6 +601,8 @@ module tb_ds_mux;
     end else if (chance(stall_start_percent)) begin
       stall_cycles = rand_range(4, 40);
       ds_out_ready <= 1'b0;
+    end else if (now.phase == phase_t'(LAST_PHASE_VALUE) && chance(refuse_percent)) begin
+      ds_out_ready <= 1'b0;
     end else begin
       ds_out_ready <= chance(ready_percent);
     end
@@ -505,6 +622,9 @@ module tb_ds_mux;
     data_in_flight = 1'b0;
     control_in_flight = 1'b0;
     held_last = 1'b0;
+    expect_started = 1'b0;
+    expect_refused = 1'b0;
+    retry_prompt = 1'b0;
     ctl_valid <= 1'b0;
   endfunction
 
@@ -558,6 +678,7 @@ module tb_ds_mux;
 
   initial begin
     int unsigned seed_argument;
+    int unsigned refused_before_mix;
     if ($value$plusargs("seed=%d", seed_argument))
       rng_state = SEED ^ (seed_argument * 32'h9E37_79B9);
     if (rng_state == 0) rng_state = SEED;
@@ -604,10 +725,47 @@ module tb_ds_mux;
     data_gap_percent = 30;
     while (data_frames_out < MIXED_DATA_FRAMES + WITHDRAW_DATA_FRAMES) @(posedge clk);
 
+    // A PCS that refuses every start until the frame's latest egress TQ has passed
+    data_enable = 1'b0;
+    withdraw_percent = 0;
+    control_start_percent = 0;
+    wait_drained();
+    refuse_percent = 100;
+    deadline_percent = 100;
+    ready_percent = 100;
+    stall_start_percent = 0;
+    for (int frame = 0; frame < REFUSED_FRAMES; frame++) begin
+      control_start_percent = 100;
+      @(posedge clk);
+      control_start_percent = 0;
+      wait_drained();
+      repeat (rand_range(0, 6)) @(posedge clk);
+    end
+    if (late_drops != REFUSED_FRAMES || deadline_frames_out != 0) begin
+      fail($sformatf(
+           "%0d of %0d refused frames dropped late, %0d sent",
+           late_drops,
+           REFUSED_FRAMES,
+           deadline_frames_out
+           ));
+    end
+
+    // Refusals mixed with data, backpressure and withdrawals, some frames late
+    data_enable = 1'b1;
+    refuse_percent = 50;
+    deadline_percent = 60;
+    ready_percent = 85;
+    stall_start_percent = 1;
+    control_start_percent = 10;
+    withdraw_percent = 5;
+    refused_before_mix = refused_starts;
+    while (refused_starts < refused_before_mix + MIXED_REFUSED_FRAMES) @(posedge clk);
+
     // Drain
     data_enable = 1'b0;
     control_enable = 1'b0;
     withdraw_percent = 0;
+    refuse_percent = 0;
     wait_drained();
     repeat (20) @(posedge clk);
 
@@ -621,6 +779,10 @@ module tb_ds_mux;
     end
     if (resets_done != MID_RESETS) fail("resets in traffic not all done");
     if (headless_beats == 0) fail("no headless MAC beats after a reset");
+    if (late_drops <= REFUSED_FRAMES || prompt_retries == 0 || sent_after_refusal == 0 ||
+        deadline_frames_out == 0) begin
+      fail("late drop, prompt retry or start after a refusal missing in mixed traffic");
+    end
 
     $display("%s: %0d data frames and %0d control frames out, %0d resets in traffic", NAME,
              data_frames_out, control_frames_out, resets_done);
@@ -629,6 +791,9 @@ module tb_ds_mux;
              withdrawals, wait_fills, first_beat_refused);
     $display("%s: ctl_valid_i at an idle boundary to first beat at ds_out: at most %0d cycles",
              NAME, control_latency_max);
+    $display(
+      "%s: %0d refused starts, %0d prompt retries, %0d frames dropped late, %0d sent after a refusal",
+      NAME, refused_starts, prompt_retries, late_drops, sent_after_refusal);
     done = 1'b1;
     $display("PASS %s", NAME);
     $finish;

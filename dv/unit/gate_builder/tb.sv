@@ -10,12 +10,14 @@ module tb_gate_builder;
   localparam int unsigned FRAME_BODY = 4 * FRAME_BEATS;
   localparam int unsigned URGENCY_TQ = 64;
   localparam int unsigned LATENCY_BUDGET = 8;
+  localparam int unsigned OUTCOME_CYCLES = 2;
+  localparam int unsigned LAST_PHASE_VALUE = 4;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam longint WATCHDOG_CYCLES = 1000000;
   localparam longint unsigned SEEDS[3] = '{
-      64'h1234_5678_9ABC_DEF1,
-      64'h0F0F_1E1E_2D2D_3C3C,
-      64'h7777_0000_5555_AAAA
+    64'h1234_5678_9ABC_DEF1,
+    64'h0F0F_1E1E_2D2D_3C3C,
+    64'h7777_0000_5555_AAAA
   };
   localparam tq_t START_TQ[3] = '{32'h0000_1000, 32'hFFFF_F400, 32'h00FF_FC00};
 
@@ -38,6 +40,8 @@ module tb_gate_builder;
   epoch_t         [NUM_LLIDS-1:0] epoch;
   logic                           move_ready;
   logic                           ctl_ready;
+  logic                           ctl_started;
+  logic                           ctl_refused;
 
   // LLID state and random range as the sequence sets them, applied at the next negedge
   logic           [NUM_LLIDS-1:0] active_next;
@@ -57,6 +61,7 @@ module tb_gate_builder;
   logic           [ VARIANTS-1:0] stat_valid;
   logic           [ VARIANTS-1:0] gate_move;
   logic           [ VARIANTS-1:0] fixed_gate_drop;
+  logic           [ VARIANTS-1:0] late_gate_drop;
   gate_desc_t                     move              [VARIANTS];
   cancel_t                        cancel            [VARIANTS];
   logic           [         31:0] ctl_data          [VARIANTS];
@@ -66,40 +71,43 @@ module tb_gate_builder;
 
   for (genvar v = 0; v < VARIANTS; v++) begin : g_dut
     mo_gate_builder #(
-        .NUM_LLIDS(NUM_LLIDS),
-        .VARIANT  (variant_e'(v))
+      .NUM_LLIDS(NUM_LLIDS),
+      .VARIANT  (variant_e'(v))
     ) u_dut (
-        .clk_i              (clk),
-        .rst_ni             (rst_n),
-        .now_i              (now),
-        .cfg_i              (cfg),
-        .gate_valid_i       (gate_valid),
-        .gate_ready_o       (gate_ready[v]),
-        .gate_i             (gate),
-        .register_valid_i   (register_valid),
-        .register_ready_o   (register_ready[v]),
-        .register_i         (register_desc),
-        .register_sent_o    (register_sent[v]),
-        .disc_random_range_i(random_range),
-        .active_i           (active),
-        .epoch_i            (epoch),
-        .move_valid_o       (move_valid[v]),
-        .move_ready_i       (move_ready),
-        .move_o             (move[v]),
-        .cancel_valid_o     (cancel_valid[v]),
-        .cancel_o           (cancel[v]),
-        .ctl_valid_o        (ctl_valid[v]),
-        .ctl_ready_i        (ctl_ready),
-        .ctl_data_o         (ctl_data[v]),
-        .ctl_sof_o          (ctl_sof[v]),
-        .ctl_eof_o          (ctl_eof[v]),
-        .ctl_llid_o         (ctl_llid[v]),
-        .ctl_wait_fill_o    (ctl_wait_fill[v]),
-        .ctl_wait_target_o  (ctl_wait_target[v]),
-        .stat_valid_o       (stat_valid[v]),
-        .stat_o             (stat[v]),
-        .gate_move_o        (gate_move[v]),
-        .fixed_gate_drop_o  (fixed_gate_drop[v])
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .now_i              (now),
+      .cfg_i              (cfg),
+      .gate_valid_i       (gate_valid),
+      .gate_ready_o       (gate_ready[v]),
+      .gate_i             (gate),
+      .register_valid_i   (register_valid),
+      .register_ready_o   (register_ready[v]),
+      .register_i         (register_desc),
+      .register_sent_o    (register_sent[v]),
+      .disc_random_range_i(random_range),
+      .active_i           (active),
+      .epoch_i            (epoch),
+      .move_valid_o       (move_valid[v]),
+      .move_ready_i       (move_ready),
+      .move_o             (move[v]),
+      .cancel_valid_o     (cancel_valid[v]),
+      .cancel_o           (cancel[v]),
+      .ctl_valid_o        (ctl_valid[v]),
+      .ctl_ready_i        (ctl_ready),
+      .ctl_data_o         (ctl_data[v]),
+      .ctl_sof_o          (ctl_sof[v]),
+      .ctl_eof_o          (ctl_eof[v]),
+      .ctl_llid_o         (ctl_llid[v]),
+      .ctl_wait_fill_o    (ctl_wait_fill[v]),
+      .ctl_wait_target_o  (ctl_wait_target[v]),
+      .ctl_started_i      (ctl_started),
+      .ctl_refused_i      (ctl_refused),
+      .stat_valid_o       (stat_valid[v]),
+      .stat_o             (stat[v]),
+      .gate_move_o        (gate_move[v]),
+      .fixed_gate_drop_o  (fixed_gate_drop[v]),
+      .late_gate_drop_o   (late_gate_drop[v])
     );
   end
 
@@ -189,6 +197,10 @@ module tb_gate_builder;
   int moves_seen;
   int drops_seen;
   int fixed_drops_seen;
+  int late_drops_seen;
+  int refusals_seen;
+  int attempts[int];
+  tq_t first_attempt_tq[int];
 
   function automatic queue_e queue_of(item_t item);
     if (item.is_register) return Q_REGISTER;
@@ -228,7 +240,7 @@ module tb_gate_builder;
 
   function automatic void queue_push(item_t item);
     case (queue_of(
-        item
+      item
     ))
       Q_IMMEDIATE: queue_immediate.push_back(item);
       Q_TIMED:     queue_timed.push_back(item);
@@ -330,12 +342,12 @@ module tb_gate_builder;
     foreach (order[i]) begin
       if (eligible(order[i], at, move_busy) && is_urgent(queue_head(order[i]).desc, at)) begin
         if (!found || tq_diff(
-                queue_head(
-                    order[i]
-                ).desc.latest_egress_tq,
-                queue_head(
-                    choice.queue).desc.latest_egress_tq
-            ) < 0) begin
+            queue_head(
+              order[i]
+            ).desc.latest_egress_tq,
+            queue_head(
+              choice.queue).desc.latest_egress_tq
+          ) < 0) begin
           found = 1'b1;
           choice.queue = order[i];
         end
@@ -437,7 +449,7 @@ module tb_gate_builder;
     do begin
       llid = llid_t'(rand32());
     end while (live_llids.exists(
-        int'(llid)
+      int'(llid)
     ));
     return llid;
   endfunction
@@ -487,7 +499,7 @@ module tb_gate_builder;
     item.register_desc.llid_wire = chance(20) ? LLID_BROADCAST : wire_llid_t'(rand_range(0, 255));
     item.register_desc.destination_mac = {16'h0200, rand32()} + 48'(next_id);
     item.register_desc.flag = chance(50) ?
-        REG_FLAG_ACCEPT : (chance(50) ? REG_FLAG_DEREGISTER : REG_FLAG_REFUSE);
+      REG_FLAG_ACCEPT : (chance(50) ? REG_FLAG_DEREGISTER : REG_FLAG_REFUSE);
     item.register_desc.pending_grants = 8'(rand32());
     item.register_desc.epoch = epoch_t'(rand32());
     return item;
@@ -510,15 +522,26 @@ module tb_gate_builder;
   endfunction
 
   // Per-cycle checking
+  // READY_PHASE takes a first beat only in phase 4 cycles, as the mux does
   typedef enum int {
     READY_ALWAYS,
     READY_NEVER,
-    READY_RANDOM
+    READY_RANDOM,
+    READY_PHASE
   } ready_mode_e;
 
   ready_mode_e        ctl_mode;
   ready_mode_e        move_mode;
   int unsigned        ctl_percent;
+
+  // Mux model: the PCS accepts or refuses each first beat, and the mux reports it a fixed
+  // number of cycles after the take, or a random one in random traffic
+  bit                 start_wait;
+  longint             outcome_cycle;
+  bit                 outcome_refused;
+  int unsigned        refuse_percent;
+  int unsigned        refuse_left;
+  bit                 outcome_delay_random;
 
   // Prediction made in one cycle for the next
   bit                 predicted;
@@ -530,6 +553,7 @@ module tb_gate_builder;
   bit                 expect_stat;
   llid_t              expect_stat_llid;
   bit                 expect_register_sent;
+  bit                 expect_late_drop;
   bit                 is_stale_at_choice;
 
   // Frame collection
@@ -552,7 +576,7 @@ module tb_gate_builder;
   function automatic void check_quiet(string when);
     for (int v = 0; v < VARIANTS; v++) begin
       if (ctl_valid[v] || move_valid[v] || cancel_valid[v] || stat_valid[v] || register_sent[v] ||
-          gate_move[v] || fixed_gate_drop[v]) begin
+          gate_move[v] || fixed_gate_drop[v] || late_gate_drop[v]) begin
         fail($sformatf("variant %0d: output active %s", v, when));
       end
       if (gate_ready[v] || register_ready[v]) begin
@@ -599,6 +623,16 @@ module tb_gate_builder;
                                   !is_stale_at_choice)) begin
         fail($sformatf("cycle %0d variant %0d: fixed_gate_drop %b", cycle, v, fixed_gate_drop[v]));
       end
+      if (late_gate_drop[v] !== expect_late_drop) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: late_gate_drop %b, expected %b (item %0d)",
+             cycle,
+             v,
+             late_gate_drop[v],
+             expect_late_drop,
+             expect_choice.item.id
+             ));
+      end
       if (move_valid[v] !== expect_move_valid) begin
         fail($sformatf(
              "cycle %0d variant %0d: move_valid %b, expected %b",
@@ -626,21 +660,18 @@ module tb_gate_builder;
           frame_bytes_t bytes;
           bytes = expected_frame(expect_choice.item, v == 1);
           if (!ctl_sof[v] || ctl_llid[v] !== expected_sideband(
-                  expect_choice.item
-              ) || ctl_data[v] !== {bytes[3], bytes[2], bytes[1], bytes[0]}) begin
+              expect_choice.item
+            ) || ctl_data[v] !== {bytes[3], bytes[2], bytes[1], bytes[0]}) begin
             fail($sformatf(
                  "cycle %0d variant %0d: offer is not item %0d", cycle, v, expect_choice.item.id));
           end
         end
       end
       if (stat_valid[v] !== expect_stat) begin
-        fail($sformatf(
-             "cycle %0d variant %0d: stat_valid %b, expected %b",
-             cycle,
-             v,
-             stat_valid[v],
-             expect_stat
-             ));
+        fail(
+          $sformatf(
+          "cycle %0d variant %0d: stat_valid %b, expected %b", cycle, v, stat_valid[v], expect_stat
+          ));
       end
       if (expect_stat && (stat[v].llid !== expect_stat_llid || stat[v].counter !== STAT_TX_GATES ||
                           stat[v].amount !== 16'd1)) begin
@@ -679,7 +710,11 @@ module tb_gate_builder;
       frame_open  = 1'b1;
       frame_item  = offered_item;
       frame_beats = 0;
-      sent_ids.push_back(frame_item.id);
+      if (!attempts.exists(frame_item.id)) begin
+        attempts[frame_item.id] = 0;
+        first_attempt_tq[frame_item.id] = ceil_tq(now);
+      end
+      attempts[frame_item.id]++;
       if (!frame_item.is_register) begin
         if (tq_diff(ceil_tq(now), frame_item.desc.latest_egress_tq) > 0) begin
           fail($sformatf(
@@ -701,8 +736,8 @@ module tb_gate_builder;
         fail($sformatf("cycle %0d variant %0d: wait fill %b", cycle, v, ctl_wait_fill[v]));
       end
       if (v == 1 && unicast_gate(
-              frame_item
-          ) && ctl_wait_target[v] !== frame_item.desc.start_tq) begin
+          frame_item
+        ) && ctl_wait_target[v] !== frame_item.desc.start_tq) begin
         fail($sformatf("cycle %0d: wait target %h", cycle, ctl_wait_target[v]));
       end
     end
@@ -756,11 +791,16 @@ module tb_gate_builder;
     active = active_next;
     epoch = epoch_next;
     random_range = random_range_next;
+    ctl_started = rst_n && start_wait && cycle == outcome_cycle && !outcome_refused;
+    ctl_refused = rst_n && start_wait && cycle == outcome_cycle && outcome_refused;
     case (ctl_mode)
       READY_ALWAYS: ctl_ready = 1'b1;
       READY_NEVER:  ctl_ready = 1'b0;
+      READY_PHASE:  ctl_ready = frame_open || now.phase == phase_t'(LAST_PHASE_VALUE);
       default:      ctl_ready = chance(ctl_percent);
     endcase
+    // No later beat is taken before the start
+    if (start_wait && !ctl_started) ctl_ready = 1'b0;
     case (move_mode)
       READY_ALWAYS: move_ready = 1'b1;
       READY_NEVER:  move_ready = 1'b0;
@@ -804,7 +844,7 @@ module tb_gate_builder;
              cycle,
              gate_ready[0],
              queue_size(
-                 target
+               target
              ),
              target
              ));
@@ -824,10 +864,12 @@ module tb_gate_builder;
     expect_choice = choose(cycle, move_busy);
     is_stale_at_choice = expect_choice.action != ACT_NONE && !expect_choice.item.is_register &&
                          is_stale(expect_choice.item.desc);
-    if (sof_accept) begin
+    // From the take of a first beat until its start is refused, the offered head is still
+    // queued and nothing may touch the queues
+    if (sof_accept || (start_wait && !ctl_refused)) begin
       expect_choice.action = ACT_NONE;
     end
-    expect_reload = !in_flight || eof_accept;
+    expect_reload = !in_flight || eof_accept || ctl_refused;
     expect_reload = expect_reload && !sof_accept;
     expect_offer  = expect_reload && expect_choice.action == ACT_OFFER;
     if (expect_choice.action == ACT_OFFER && !expect_offer) begin
@@ -843,11 +885,26 @@ module tb_gate_builder;
     expect_stat = eof_accept && unicast_gate(frame_item_at_eof());
     expect_stat_llid = frame_item_at_eof().desc.llid;
     expect_register_sent = eof_accept && frame_item_at_eof().is_register;
+    expect_late_drop = expect_choice.action == ACT_DROP && !is_stale_at_choice &&
+                       expect_choice.item.desc.kind != GRANT_FIXED;
     predicted = 1'b1;
 
     // Model updates, seen from the next cycle on
     if (sof_accept) begin
-      queue_pop(queue_of(offered_item));
+      start_wait = 1'b1;
+      outcome_cycle = cycle + (outcome_delay_random ? rand_range(1, 3) : OUTCOME_CYCLES);
+      outcome_refused = refuse_left != 0 || chance(refuse_percent);
+      if (refuse_left != 0) refuse_left--;
+    end
+    if (ctl_started) begin
+      queue_pop(queue_of(frame_item));
+      sent_ids.push_back(frame_item.id);
+      start_wait = 1'b0;
+    end
+    if (ctl_refused) begin
+      start_wait = 1'b0;
+      frame_open = 1'b0;
+      refusals_seen++;
     end
     if (eof_accept) begin
       retire(frame_item_at_eof());
@@ -858,6 +915,7 @@ module tb_gate_builder;
         dropped_ids.push_back(expect_choice.item.id);
         drops_seen++;
         if (expect_choice.item.desc.kind == GRANT_FIXED && !is_stale_at_choice) fixed_drops_seen++;
+        if (expect_late_drop) late_drops_seen++;
         retire(expect_choice.item);
       end else begin
         moved_ids.push_back(expect_choice.item.id);
@@ -903,7 +961,7 @@ module tb_gate_builder;
     while (pending_gates.size() != 0 || pending_registers.size() != 0 ||
            queue_immediate.size() != 0 || queue_timed.size() != 0 ||
            queue_small.size() != 0 || queue_register.size() != 0 || frame_open ||
-           move_valid[0]) begin
+           start_wait || move_valid[0]) begin
       @(posedge clk);
       if (++waited > limit) fail("queues did not drain");
     end
@@ -916,6 +974,8 @@ module tb_gate_builder;
     frame_open = 1'b0;
     offered_known = 1'b0;
     predicted = 1'b0;
+    start_wait = 1'b0;
+    refuse_left = 0;
     run(cycles);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1039,8 +1099,9 @@ module tb_gate_builder;
     int drops;
 
     // A late dynamic grant moves once, and is dropped when late again
-    ctl_mode = READY_NEVER;
+    ctl_mode  = READY_NEVER;
     move_mode = READY_RANDOM;
+    moved_items.delete();
     moves = moved_ids.size();
     drops = dropped_ids.size();
     first_try = new_gate(GRANT_DYNAMIC, 4);
@@ -1074,6 +1135,119 @@ module tb_gate_builder;
     move_mode = READY_ALWAYS;
     ctl_mode  = READY_ALWAYS;
     wait_idle(400);
+  endtask
+
+  function automatic bit contains(int ids[$], int id);
+    foreach (ids[i]) if (ids[i] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The PCS refuses every start, so each GATE comes back at every TQ edge until its latest
+  // egress TQ has passed and is then moved or dropped by the rules. A moved GATE that comes
+  // back is refused until late again and dropped.
+  task automatic test_refused();
+    item_t items[$];
+    item_t again[$];
+    item_t gate_item;
+    item_t register_item;
+    int late_drops;
+    int fixed_drops;
+    int expected_late_drops;
+    int first;
+
+    ctl_mode = READY_PHASE;
+    move_mode = READY_ALWAYS;
+    refuse_percent = 100;
+    wait_idle(200);
+    moved_items.delete();
+    late_drops = late_drops_seen;
+    fixed_drops = fixed_drops_seen;
+    first = sent_ids.size();
+    items.push_back(new_gate(GRANT_DYNAMIC, 6));
+    items.push_back(new_gate(GRANT_POLL, 9));
+    items.push_back(new_gate(GRANT_REG_ACK, 12));
+    items.push_back(new_fixed(-2, 15));
+    items.push_back(new_gate(GRANT_DISCOVERY, 18));
+    foreach (items[i]) submit(items[i]);
+    wait_idle(2000);
+
+    expected_late_drops = 0;
+    foreach (items[i]) begin
+      int id;
+      id = items[i].id;
+      if (!attempts.exists(id)) fail($sformatf("refused item %0d never offered", id));
+      if (attempts[id] != int'(items[i].desc.latest_egress_tq - first_attempt_tq[id]) + 1) begin
+        fail($sformatf(
+             "refused item %0d had %0d starts from TQ %0d, latest egress TQ %0d",
+             id,
+             attempts[id],
+             first_attempt_tq[id],
+             items[i].desc.latest_egress_tq
+             ));
+      end
+      if (movable(
+          items[i].desc
+        ) != contains(
+          moved_ids, id
+        ) || movable(
+          items[i].desc
+        ) == contains(
+          dropped_ids, id
+        )) begin
+        fail($sformatf(
+             "refused item %0d kind %0d not moved or dropped by the rules", id, items[i].desc.kind
+             ));
+      end
+      if (items[i].desc.kind == GRANT_DISCOVERY) expected_late_drops++;
+    end
+    if (fixed_drops_seen != fixed_drops + 1) fail("late fixed GATE not counted after refusals");
+
+    // The moves come back and are late again
+    while (moved_items.size() != 0) begin
+      item_t item;
+      item = moved_items.pop_front();
+      item.desc.latest_egress_tq = now.tq + tq_t'(4 + 3 * again.size());
+      item.desc.expect_index = exp_index_t'(next_index++);
+      item.desc.start_tq = tq_t'(next_start++) * 32'h0001_0003;
+      live_llids[int'(item.desc.llid)] = 1;
+      again.push_back(item);
+      submit(item);
+    end
+    if (again.size() != 3) fail($sformatf("%0d moves after refusals, expected 3", again.size()));
+    wait_idle(2000);
+    foreach (again[i]) begin
+      if (!contains(dropped_ids, again[i].id) || contains(moved_ids, again[i].id)) begin
+        fail($sformatf("moved item %0d refused until late was not dropped", again[i].id));
+      end
+      expected_late_drops++;
+    end
+    if (late_drops_seen != late_drops + expected_late_drops) begin
+      fail($sformatf(
+           "%0d late drops after refusals, expected %0d",
+           late_drops_seen - late_drops,
+           expected_late_drops
+           ));
+    end
+    if (sent_ids.size() != first) fail("a GATE refused until late was sent");
+
+    // A few refusals within the deadline, then the start is accepted
+    refuse_percent = 0;
+    gate_item = new_gate(GRANT_DYNAMIC, 8);
+    refuse_left = 3;
+    submit(gate_item);
+    wait_idle(1000);
+    register_item = new_register();
+    refuse_left   = 5;
+    submit(register_item);
+    wait_idle(1000);
+    if (sent_ids.size() != first + 2 || sent_ids[first] != gate_item.id ||
+        sent_ids[first+1] != register_item.id) begin
+      fail("GATE or REGISTER refused within its deadline not sent");
+    end
+    if (attempts[gate_item.id] != 4 || attempts[register_item.id] != 6) begin
+      fail("refused GATE or REGISTER not offered again after each refusal");
+    end
+    ctl_mode = READY_ALWAYS;
   endtask
 
   task automatic test_epoch();
@@ -1122,6 +1296,8 @@ module tb_gate_builder;
     ctl_mode = READY_RANDOM;
     ctl_percent = 70;
     move_mode = READY_RANDOM;
+    refuse_percent = 25;
+    outcome_delay_random = 1'b1;
     for (int i = 0; i < cycles; i++) begin
       if (pending_gates.size() < 2 && chance(12)) begin
         int unsigned pick;
@@ -1139,7 +1315,7 @@ module tb_gate_builder;
         item_t item;
         item = moved_items.pop_front();
         item.desc.latest_egress_tq = now.tq +
-            tq_t'(chance(30) ? rand_range(0, 20) : rand_range(100, 2000));
+          tq_t'(chance(30) ? rand_range(0, 20) : rand_range(100, 2000));
         item.desc.expect_index = exp_index_t'(next_index++);
         item.desc.start_tq = tq_t'(next_start++) * 32'h0001_0003;
         if (!live_llids.exists(int'(item.desc.llid))) submit(item);
@@ -1161,8 +1337,10 @@ module tb_gate_builder;
       if (chance(1)) random_range_next = 16'(rand32());
       @(posedge clk);
     end
-    ctl_mode  = READY_ALWAYS;
+    ctl_mode = READY_ALWAYS;
     move_mode = READY_ALWAYS;
+    refuse_percent = 0;
+    outcome_delay_random = 1'b0;
     moved_items.delete();
     wait_idle(5000);
   endtask
@@ -1191,6 +1369,8 @@ module tb_gate_builder;
     ctl_mode = READY_ALWAYS;
     move_mode = READY_ALWAYS;
     ctl_percent = 70;
+    refuse_percent = 0;
+    outcome_delay_random = 1'b0;
     measured_latency = -1;
     latency_id = -1;
     apply_reset(4);
@@ -1200,6 +1380,7 @@ module tb_gate_builder;
     test_urgency();
     test_release();
     test_late();
+    test_refused();
     test_epoch();
     test_registers();
     test_random(RANDOM_CYCLES / 2);
@@ -1212,8 +1393,9 @@ module tb_gate_builder;
     apply_reset(3);
     test_random(RANDOM_CYCLES / 2);
     $display(
-        "after seed %0d: %0d GATEs, %0d REGISTERs, %0d moves, %0d drops (%0d fixed late) in all",
-        seed_index, gate_frames, register_frames, moves_seen, drops_seen, fixed_drops_seen);
+      "after seed %0d: %0d GATEs, %0d REGISTERs, %0d moves, %0d drops (%0d fixed late, %0d other late) and %0d refused starts in all",
+      seed_index, gate_frames, register_frames, moves_seen, drops_seen, fixed_drops_seen,
+      late_drops_seen, refusals_seen);
   endtask
 
   initial begin
@@ -1230,10 +1412,15 @@ module tb_gate_builder;
     register_valid = 1'b0;
     predicted = 1'b0;
     frame_open = 1'b0;
+    start_wait = 1'b0;
+    ctl_started = 1'b0;
+    ctl_refused = 1'b0;
+    refuse_left = 0;
     for (int s = 0; s < 3; s++) begin
       run_seed(s);
     end
-    if (moves_seen == 0 || fixed_drops_seen == 0 || register_frames == 0) begin
+    if (moves_seen == 0 || fixed_drops_seen == 0 || late_drops_seen == 0 || register_frames == 0 ||
+        refusals_seen == 0) begin
       fail("random traffic missed a case");
     end
     $display("PASS %s", name);
