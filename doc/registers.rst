@@ -245,7 +245,7 @@ Register map
      - RO
      - 0x00000000
      - value of the last counter read
-   * - 0x140 to 0x18C
+   * - 0x140 to 0x190
      - ``COUNT0`` to ``COUNT19``
      - RO
      - 0x00000000
@@ -471,7 +471,7 @@ Interrupt causes
      - an MPCPDU dropped by the parser, any reason
    * - 9
      - ``GATE_LATE``
-     - a GATE moved for being late, or a late fixed GATE dropped
+     - a GATE moved or dropped for being late
    * - 10
      - ``POOL_EMPTY``
      - a REGISTER refusal for want of a free LLID
@@ -577,6 +577,10 @@ wraps.
      - 0x18C
      - ``COUNT_STALE_MPCPDUS``
      - MPCPDUs with a stale epoch
+   * - 20
+     - 0x190
+     - ``COUNT_LATE_GATE_DROPS``
+     - GATEs dropped for being late after a move, and late discovery GATEs
 
 Table access
 ============

@@ -57,6 +57,7 @@ module mo_registers_events
     count_event[COUNT_MISSING_BURSTS]     = events_q.missing_burst;
     count_event[COUNT_DAMAGED_FIXED]      = events_q.damaged_fixed;
     count_event[COUNT_STALE_MPCPDUS]      = events_q.stale_mpcpdu;
+    count_event[COUNT_LATE_GATE_DROPS]    = events_q.late_gate_drop;
   end
 
   // Events to interrupt causes
@@ -71,7 +72,8 @@ module mo_registers_events
     cause_event[IRQ_CONFIG_ERROR]  = events_q.config_error;
     cause_event[IRQ_COLLISION]     = events_q.collision;
     cause_event[IRQ_MALFORMED]     = |events_q.drop;
-    cause_event[IRQ_GATE_LATE]     = events_q.gate_move || events_q.fixed_gate_drop;
+    cause_event[IRQ_GATE_LATE]     = events_q.gate_move || events_q.fixed_gate_drop ||
+                                     events_q.late_gate_drop;
     cause_event[IRQ_POOL_EMPTY]    = events_q.register_refusal;
     cause_event[IRQ_STALE_BURST]   = events_q.stale_burst;
   end

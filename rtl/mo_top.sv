@@ -182,7 +182,6 @@ module mo_top
   tq_t         ctl_wait_target;
   logic        ctl_started;
   logic        ctl_refused;
-  logic        unused_late_gate_drop;
 
   // Registers and tables
   logic                      swap_request;
@@ -443,7 +442,7 @@ module mo_top
     .stat_o             (stat[SOURCE_BUILDER]),
     .gate_move_o        (events.gate_move),
     .fixed_gate_drop_o  (events.fixed_gate_drop),
-    .late_gate_drop_o   (unused_late_gate_drop)
+    .late_gate_drop_o   (events.late_gate_drop)
   );
 
   mo_ds_mux u_ds_mux (

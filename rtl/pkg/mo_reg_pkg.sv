@@ -72,7 +72,7 @@ package mo_reg_pkg;
 
   // Global counters, read-only, wrapping
   localparam reg_addr_t REG_COUNT_BASE = 12'h140;
-  localparam int unsigned NUM_GLOBAL_COUNTERS = 20;
+  localparam int unsigned NUM_GLOBAL_COUNTERS = 21;
 
   typedef enum logic [4:0] {
     COUNT_DROP_FCS           = 5'd0,
@@ -94,7 +94,8 @@ package mo_reg_pkg;
     COUNT_REGISTRATIONS      = 5'd16,
     COUNT_MISSING_BURSTS     = 5'd17,
     COUNT_DAMAGED_FIXED      = 5'd18,
-    COUNT_STALE_MPCPDUS      = 5'd19
+    COUNT_STALE_MPCPDUS      = 5'd19,
+    COUNT_LATE_GATE_DROPS    = 5'd20
   } global_counter_e;
 
   // Register reset values
@@ -196,6 +197,7 @@ package mo_reg_pkg;
     logic stale_burst;
     logic gate_move;
     logic fixed_gate_drop;
+    logic late_gate_drop;
     logic drift_alarm;
     logic deregistration;
     logic registration;

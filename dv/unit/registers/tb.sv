@@ -701,6 +701,7 @@ module tb_registers;
     result[COUNT_MISSING_BURSTS]     = pulses.missing_burst;
     result[COUNT_DAMAGED_FIXED]      = pulses.damaged_fixed;
     result[COUNT_STALE_MPCPDUS]      = pulses.stale_mpcpdu;
+    result[COUNT_LATE_GATE_DROPS]    = pulses.late_gate_drop;
     return result;
   endfunction
 
@@ -716,7 +717,7 @@ module tb_registers;
     result[IRQ_CONFIG_ERROR]  = pulses.config_error;
     result[IRQ_COLLISION]     = pulses.collision;
     result[IRQ_MALFORMED]     = |pulses.drop;
-    result[IRQ_GATE_LATE]     = pulses.gate_move | pulses.fixed_gate_drop;
+    result[IRQ_GATE_LATE]     = pulses.gate_move | pulses.fixed_gate_drop | pulses.late_gate_drop;
     result[IRQ_POOL_EMPTY]    = pulses.register_refusal;
     result[IRQ_STALE_BURST]   = pulses.stale_burst;
     return result;
