@@ -419,9 +419,16 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
      - REGISTER descriptors, queue depth 2.
    * - GATE builder to mux
      - valid/ready
-     - One frame at a time. The first beat may be withdrawn before it is
-       accepted, because the builder picks its head again every cycle.
-       From the first beat on, the beats follow with valid held.
+     - One frame at a time. The first beat may be withdrawn before the mux
+       takes it, because the builder picks its head again every cycle. The
+       mux takes a first beat only at phase 4 and shows it to the PCS at
+       the next phase 0. In the cycle after that attempt it pulses
+       ``ctl_started`` (the PCS accepted the beat, and beats 1 to 14
+       follow with valid held) or ``ctl_refused`` (the mux has discarded
+       the beat). The builder keeps the descriptor until ``ctl_started``,
+       and after ``ctl_refused`` it picks again with the stale and late
+       checks below, so a GATE held off by the PCS is moved or dropped
+       exactly as one found late at selection.
    * - GATE builder to timeline
      - valid/ready
      - moves, served first at the timeline.
@@ -981,11 +988,11 @@ Every cycle the builder checks the head it is about to offer.
      - issue a move to the timeline, cancel the entry with ``drop`` clear,
        free the queue slot, count ``gate_move``
    * - dynamic, poll or REGISTER_ACK, already moved
-     - drop, cancel with ``drop`` set
+     - drop, cancel with ``drop`` set, count ``late_gate_drop``
    * - fixed
      - drop, cancel with ``drop`` set, count ``fixed_gate_drop``
    * - discovery
-     - drop, cancel with ``drop`` set
+     - drop, cancel with ``drop`` set, count ``late_gate_drop``
 
 A grant moves at most once. A late fixed GATE is dropped and not moved,
 because a moved fixed grant would be off its schedule.
@@ -1263,7 +1270,9 @@ Deregistration, whatever its cause, moves the LLID from ``ACTIVE`` or
 ``REGISTERING`` to ``FREE``, clears the active bit and increments the epoch
 in the same cycle, queues a REGISTER with the deregister flag (DA the stored
 MAC, the LLID, the new epoch), sends a deregistration with the new epoch to
-the DBA, returns the LLID to the pool and raises the deregistration event. A
+the DBA, returns the LLID to the pool (at the close of the open discovery
+window, if one is open or the LLID was allocated in it, as the Epochs section
+explains) and raises the deregistration event. A
 cause that finds the LLID ``FREE`` is ignored. Causes that meet in one cycle
 are applied one after another, so the first wins and the others find the
 LLID ``FREE``.
@@ -1283,6 +1292,20 @@ So a GATE is never sent and a missing burst is never alarmed for an LLID
 that has gone. The epoch is 8 bits and wraps. An item would have to stay in
 flight across 128 registrations of its LLID to be mistaken, which the
 watchdog and ACK timeouts rule out.
+
+Registration allocates a given LLID at most once per discovery window. A
+window counts as open from its placement until the burst monitor reports its
+close, which comes once the close time has passed at the receiver. An LLID
+freed while a window is open, or allocated since the last window closed, is
+held out of the pool and goes back when the window closes, and the lowest
+free LLID is taken from the rest. For example, an ONU that nacks LLID 0 in
+mid-window and sends a new REGISTER_REQ in the same window is given LLID 1 if
+that is free. The rule bounds how fast an epoch can wrap. A pair (LLID,
+epoch) comes back only after 128 allocations of that LLID, which span at
+least 128 discovery periods, and at least 127 of them follow the
+deregistration that retired the pair. An ONU whose deregistering REGISTER was
+lost still acts on the old pair, so its GATE timeout plus the longest frame
+latency must stay below 127 discovery periods.
 
 OFDMA variant
 =============
@@ -1631,9 +1654,9 @@ updated only for an LLID below ``NUM_LLIDS``.
      - ``COUNT_GATE_MOVES``
      - none
      - ``IRQ_GATE_LATE``
-   * - moved GATE late again
+   * - moved GATE or discovery GATE late
      - dropped
-     - none
+     - ``COUNT_LATE_GATE_DROPS``
      - ``STAT_BURSTS_BAD``
      - ``IRQ_GATE_LATE``
    * - fixed GATE late

@@ -1,8 +1,11 @@
 // LLID pool: one free bit per LLID and the lowest free LLID on offer.
 // The offer comes out of a two-stage priority encoder (lowest bit in each
 // group of 16, then the lowest group), so it trails the free vector by two
-// cycles. Any allocation or free marks the offer unsettled until the encoder
-// has caught up, and an allocation is only allowed on a settled offer.
+// cycles. Any change marks the offer unsettled until the encoder has caught
+// up, and an allocation is only allowed on a settled offer. An LLID freed
+// while a discovery window is open, or allocated since the last window
+// closed, is held out of the free vector until the window closes, so no
+// LLID is allocated twice in one window.
 module mo_llid_pool
   import mo_pkg::*;
 #(
@@ -15,12 +18,16 @@ module mo_llid_pool
   // give an LLID back
   input  logic                  free_valid_i,
   input  llid_t                 free_llid_i,
+  // discovery window in progress, and its close
+  input  logic                  window_open_i,
+  input  logic                  window_close_i,
   // offer
   output logic                  settled_o,
   output logic                  any_free_o,
   output llid_t                 lowest_o,
   // state
   output logic  [NUM_LLIDS-1:0] free_o,
+  output logic  [NUM_LLIDS-1:0] held_o,
   output logic  [     LLID_W:0] free_count_o
 );
 
@@ -49,31 +56,90 @@ module mo_llid_pool
     return index;
   endfunction
 
-  // Free vector and count
+  // Free, held and taken vectors and the counts
+  // Within a cycle a free comes first, then the close, then the allocation.
+  // A close thus releases an LLID freed in its own cycle, and an allocation
+  // in the close cycle counts for the next window.
   logic  [NUM_LLIDS-1:0] free_q;
+  logic  [NUM_LLIDS-1:0] held_q;
+  logic  [NUM_LLIDS-1:0] taken_q;
+  logic  [NUM_LLIDS-1:0] free_d;
+  logic  [NUM_LLIDS-1:0] held_d;
+  logic  [NUM_LLIDS-1:0] taken_d;
   logic  [     LLID_W:0] count_q;
+  logic  [     LLID_W:0] count_d;
+  logic  [     LLID_W:0] held_count_q;
+  logic  [     LLID_W:0] held_count_d;
+  logic  [MAX_LLIDS-1:0] taken_wide;
+  logic                  free_holds;
   llid_t                 lowest_q;
   logic                  change;
 
-  assign change = alloc_i || free_valid_i;
+  assign change = alloc_i || free_valid_i || window_close_i;
+
+  always_comb begin
+    taken_wide = '0;
+    taken_wide[NUM_LLIDS-1:0] = taken_q;
+  end
+
+  assign free_holds = window_open_i || taken_wide[free_llid_i];
+
+  always_comb begin
+    free_d  = free_q;
+    held_d  = held_q;
+    taken_d = taken_q;
+    for (int l = 0; l < NUM_LLIDS; l++) begin
+      if (free_valid_i && free_llid_i == llid_t'(l)) begin
+        if (window_open_i || taken_q[l]) begin
+          held_d[l] = 1'b1;
+        end else begin
+          free_d[l] = 1'b1;
+        end
+      end
+    end
+    if (window_close_i) begin
+      free_d  = free_d | held_d;
+      held_d  = '0;
+      taken_d = '0;
+    end
+    for (int l = 0; l < NUM_LLIDS; l++) begin
+      if (alloc_i && lowest_q == llid_t'(l)) begin
+        free_d[l]  = 1'b0;
+        taken_d[l] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    count_d      = count_q;
+    held_count_d = held_count_q;
+    if (free_valid_i && free_holds) begin
+      held_count_d = held_count_d + 1'b1;
+    end else if (free_valid_i) begin
+      count_d = count_d + 1'b1;
+    end
+    if (window_close_i) begin
+      count_d      = count_d + held_count_d;
+      held_count_d = '0;
+    end
+    if (alloc_i) begin
+      count_d = count_d - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q  <= '1;
-      count_q <= ALL_FREE;
+      free_q       <= '1;
+      held_q       <= '0;
+      taken_q      <= '0;
+      count_q      <= ALL_FREE;
+      held_count_q <= '0;
     end else begin
-      for (int l = 0; l < NUM_LLIDS; l++) begin
-        if (alloc_i && lowest_q == llid_t'(l)) begin
-          free_q[l] <= 1'b0;
-        end else if (free_valid_i && free_llid_i == llid_t'(l)) begin
-          free_q[l] <= 1'b1;
-        end
-      end
-      if (alloc_i && !free_valid_i) begin
-        count_q <= count_q - 1'b1;
-      end else if (free_valid_i && !alloc_i) begin
-        count_q <= count_q + 1'b1;
-      end
+      free_q       <= free_d;
+      held_q       <= held_d;
+      taken_q      <= taken_d;
+      count_q      <= count_d;
+      held_count_q <= held_count_d;
     end
   end
 
@@ -132,6 +198,7 @@ module mo_llid_pool
   assign any_free_o   = any_q;
   assign lowest_o     = lowest_q;
   assign free_o       = free_q;
+  assign held_o       = held_q;
   assign free_count_o = count_q;
 
   // Assertions
@@ -153,10 +220,20 @@ module mo_llid_pool
   `MO_ASSERT(free_was_taken_a,
              free_valid_i |-> 32'(free_llid_i) < NUM_LLIDS && !free_wide[free_llid_i])
   `MO_ASSERT(count_matches_a, 32'(count_q) == $countones(free_q))
+  `MO_ASSERT_KNOWN(window_open_known_a, window_open_i)
+  `MO_ASSERT_KNOWN(window_close_known_a, window_close_i)
+  `MO_ASSERT(held_count_matches_a, 32'(held_count_q) == $countones(held_q))
+  `MO_ASSERT(held_not_free_a, (held_q & free_q) == '0)
+  `MO_ASSERT(taken_not_free_a, (taken_q & free_q) == '0)
+  `MO_ASSERT(alloc_once_per_window_a, alloc_i |-> !taken_wide[lowest_q])
+  `MO_ASSERT(close_releases_held_a, window_close_i |=> held_q == '0)
   `MO_ASSERT(
     settled_offer_a,
     settle_q == '0 |-> any_q == (free_q != '0) && (!any_q || (free_wide[lowest_q] && (free_wide & below_lowest) == '0)))
   `MO_COVER(empty_c, settle_q == '0 && !any_q)
   `MO_COVER(alloc_and_free_c, alloc_i && free_valid_i)
+  `MO_COVER(free_held_in_window_c, free_valid_i && window_open_i)
+  `MO_COVER(free_held_after_alloc_c, free_valid_i && !window_open_i && taken_wide[free_llid_i])
+  `MO_COVER(close_releases_c, window_close_i && held_q != '0)
 
 endmodule

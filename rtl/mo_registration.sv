@@ -391,6 +391,27 @@ module mo_registration
   assign sent_push_data.llid   = register_o.llid_wire[LLID_W-1:0];
   assign sent_push_data.epoch  = register_o.epoch;
 
+  // Discovery window in progress, from its placement to its result
+  // The result comes once the close time has passed at the receiver, but a
+  // REGISTER_REQ of the window can still be on its way here. The pool's
+  // taken bits keep such a late allocation to one per window as well.
+  logic window_placed;
+  logic window_closed;
+  logic window_open_q;
+
+  assign window_placed = disc_window_valid_i && init_done_q;
+  assign window_closed = disc_result_valid_i && init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_open_q <= 1'b0;
+    end else if (window_closed) begin
+      window_open_q <= 1'b0;
+    end else if (window_placed) begin
+      window_open_q <= 1'b1;
+    end
+  end
+
   // LLID pool
   logic                  pool_alloc;
   logic                  pool_free_valid;
@@ -398,20 +419,24 @@ module mo_registration
   logic                  pool_any;
   llid_t                 pool_lowest;
   logic  [NUM_LLIDS-1:0] pool_free;
+  logic  [NUM_LLIDS-1:0] pool_held;
 
   mo_llid_pool #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_pool (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .alloc_i     (pool_alloc),
-    .free_valid_i(pool_free_valid),
-    .free_llid_i (selected_llid),
-    .settled_o   (pool_settled),
-    .any_free_o  (pool_any),
-    .lowest_o    (pool_lowest),
-    .free_o      (pool_free),
-    .free_count_o(free_count_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_i       (pool_alloc),
+    .free_valid_i  (pool_free_valid),
+    .free_llid_i   (selected_llid),
+    .window_open_i (window_open_q),
+    .window_close_i(window_closed),
+    .settled_o     (pool_settled),
+    .any_free_o    (pool_any),
+    .lowest_o      (pool_lowest),
+    .free_o        (pool_free),
+    .held_o        (pool_held),
+    .free_count_o  (free_count_o)
   );
 
   // Discovery
@@ -433,9 +458,9 @@ module mo_registration
     .req_valid_o   (disc_req_valid_o),
     .req_ready_i   (disc_req_ready_i),
     .req_o         (disc_req_o),
-    .window_valid_i(disc_window_valid_i && init_done_q),
+    .window_valid_i(window_placed),
     .window_i      (disc_window_i),
-    .result_valid_i(disc_result_valid_i && init_done_q),
+    .result_valid_i(window_closed),
     .result_i      (disc_result_i),
     .arrival_i     (mpcp_i.arrival),
     .in_window_o   (in_window),
@@ -953,6 +978,32 @@ module mo_registration
     active_before_q <= active_q;
   end
 
+  // LLIDs allocated since the last window closed, and LLIDs freed while the
+  // current window is open. An allocation in a close cycle counts for the
+  // next window, a free in a close cycle for the closing one.
+  logic [NUM_LLIDS-1:0] allocated_q;
+  logic [NUM_LLIDS-1:0] freed_in_window_q;
+  logic [MAX_LLIDS-1:0] allocated_wide;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q       <= '0;
+      freed_in_window_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LLIDS; l++) begin
+        allocated_q[l] <= (allocated_q[l] && !window_closed) ||
+                          (do_allocate && selected_llid == llid_t'(l));
+        freed_in_window_q[l] <= !window_closed && (freed_in_window_q[l] ||
+                                (do_deregister && window_open_q && selected_llid == llid_t'(l)));
+      end
+    end
+  end
+
+  always_comb begin
+    allocated_wide = '0;
+    allocated_wide[NUM_LLIDS-1:0] = allocated_q;
+  end
+
   // Cycles since the last MPCPDU, held at the expected minimum gap
   logic [$clog2(MIN_MPCP_GAP+1)-1:0] mpcp_gap_q;
 
@@ -1006,7 +1057,9 @@ module mo_registration
   `MO_ASSERT(ack_grant_registering_a, ack_push |-> selected_state == LLID_REGISTERING)
   `MO_ASSERT(free_not_active_a, (pool_free & active_q) == '0)
   `MO_ASSERT(command_not_free_a, (pool_free & command_q) == '0)
-  `MO_ASSERT(pool_matches_state_a, pool_free == free_state)
+  `MO_ASSERT(pool_matches_state_a, (pool_free | pool_held) == free_state)
+  `MO_ASSERT(allocate_once_per_window_a, do_allocate |-> !allocated_wide[selected_llid])
+  `MO_ASSERT(freed_in_window_held_a, (pool_free & freed_in_window_q) == '0)
   `MO_ASSERT(active_matches_state_a, active_q == active_state)
   `MO_ASSERT(armed_registering_a, (armed_q & ~registering_state) == '0)
   `MO_ASSERT(epoch_steps_only_a, epoch_legal == '1)
@@ -1024,6 +1077,8 @@ module mo_registration
   `MO_COVER(command_meets_timeout_c, walk_valid && walk_command && walk_expired && !walk_stale_q)
   `MO_COVER(causes_meet_c, dereg_cmd_valid_i && (drift_valid_i || mpcp_valid_i || walk_valid))
   `MO_COVER(pool_empty_c, do_refuse)
+  `MO_COVER(refuse_while_held_c, do_refuse && pool_held != '0)
+  `MO_COVER(window_releases_c, window_closed && pool_held != '0)
   `MO_COVER(last_llid_taken_c, do_allocate && free_count_o == (LLID_W + 1)'(1))
   `MO_COVER(walk_stale_c, walk_step_q == WALK_REQUEST && walk_expired && walk_stale_q)
 

@@ -182,6 +182,11 @@ module registration_harness
   logic           [7:0] m_pending         [ NUM_LLIDS];
   bit                   m_armed           [ NUM_LLIDS];
   longint               m_timer           [ NUM_LLIDS];
+  bit                   m_held            [ NUM_LLIDS];
+  bit                   m_taken           [ NUM_LLIDS];
+  bit                   m_window_open;
+  bit                   accepted_in_window[ NUM_LLIDS];
+  int                   accepts_seen      [ NUM_LLIDS];
   int                   m_exponent;
   int                   expected_events   [NUM_EVENTS];
   int                   seen_events       [NUM_EVENTS];
@@ -210,9 +215,15 @@ module registration_harness
   llid_ctrl_t           captured_ctrl     [         $];
   register_desc_t       captured_registers[         $];
 
+  // An LLID freed while a window is open, or allocated since the last window
+  // closed, is held out of the pool until the window closes
+  function automatic bit in_pool(int l);
+    return m_state[l] == M_FREE && !m_held[l];
+  endfunction
+
   function automatic int lowest_free();
     for (int l = 0; l < NUM_LLIDS; l++) begin
-      if (m_state[l] == M_FREE) return l;
+      if (in_pool(l)) return l;
     end
     return -1;
   endfunction
@@ -220,7 +231,15 @@ module registration_harness
   function automatic int free_total();
     int total = 0;
     for (int l = 0; l < NUM_LLIDS; l++) begin
-      if (m_state[l] == M_FREE) total++;
+      if (in_pool(l)) total++;
+    end
+    return total;
+  endfunction
+
+  function automatic int held_total();
+    int total = 0;
+    for (int l = 0; l < NUM_LLIDS; l++) begin
+      if (m_held[l]) total++;
     end
     return total;
   endfunction
@@ -262,6 +281,7 @@ module registration_harness
     m_state[l] = M_FREE;
     m_epoch[l] = next;
     m_armed[l] = 0;
+    m_held[l]  = m_window_open || m_taken[l];
     expected_events[EV_DEREGISTRATION]++;
   endfunction
 
@@ -334,6 +354,7 @@ module registration_harness
       end
       m_state[l] = M_REGISTERING;
       m_epoch[l] = m_epoch[l] + 1'b1;
+      m_taken[l] = 1;
       m_mac[l] = m.source_mac;
       m_pending[l] = m.pending_grants;
       m_armed[l] = 0;
@@ -425,6 +446,12 @@ module registration_harness
   endfunction
 
   function automatic void model_window_result(bit collision);
+    m_window_open = 0;
+    for (int l = 0; l < NUM_LLIDS; l++) begin
+      m_held[l] = 0;
+      m_taken[l] = 0;
+      accepted_in_window[l] = 0;
+    end
     if (collision) begin
       expected_events[EV_COLLISION]++;
       if (m_exponent >= int'(cfg.disc_max_exponent)) m_exponent = int'(cfg.disc_max_exponent);
@@ -525,8 +552,19 @@ module registration_harness
     return -1;
   endfunction
 
+  function automatic int accepts_of(int l);
+    return accepts_seen[l];
+  endfunction
+
   function automatic void check_register(register_desc_t seen);
     int index;
+    if (seen.flag == REG_FLAG_ACCEPT && seen.llid_wire < wire_llid_t'(NUM_LLIDS)) begin
+      if (accepted_in_window[int'(seen.llid_wire)]) begin
+        fail($sformatf("LLID %0d allocated twice in one discovery window", seen.llid_wire));
+      end
+      accepted_in_window[int'(seen.llid_wire)] = 1;
+      accepts_seen[int'(seen.llid_wire)]++;
+    end
     if (int'(seen.llid_wire) == capture_llid) begin
       captured_registers.push_back(seen);
       return;
@@ -695,6 +733,10 @@ module registration_harness
       m_pending[l] = '0;
       m_armed[l] = 0;
       m_timer[l] = 0;
+      m_held[l] = 0;
+      m_taken[l] = 0;
+      accepted_in_window[l] = 0;
+      accepts_seen[l] = 0;
       onu_silent[l] = 0;
       next_report[l] = 0;
       ack_granted[l] = 0;
@@ -706,6 +748,7 @@ module registration_harness
       seen_events[e] = 0;
     end
     m_exponent = 0;
+    m_window_open = 0;
     last_allocated = -1;
     reg_outstanding = 0;
     req_in_flight = 0;
@@ -900,6 +943,10 @@ module registration_harness
     check_missed_timeouts();
   endfunction
 
+  function automatic bit window_edge_allowed();
+    return req_in_flight == 0 && !deregistration_expected() && !any_may_expire(EXPIRY_MARGIN);
+  endfunction
+
   // Neighbour drives
   function automatic void drive_neighbours();
     register_sent = 0;
@@ -945,7 +992,9 @@ module registration_harness
     register_ready = builder_queue.size() < 2 && (force_range_ready || chance(850));
 
     // Windows, placed and closed
-    if (window_pending && clock_cycles >= window_place_at) begin
+    // A window edge waits until the DUT has applied every allocation and
+    // deregistration the model has, so both see it at the same point.
+    if (window_pending && clock_cycles >= window_place_at && window_edge_allowed()) begin
       for (int w = 2; w > 0; w--) begin
         window_open[w]   = window_open[w-1];
         window_close[w]  = window_close[w-1];
@@ -960,8 +1009,10 @@ module registration_harness
       disc_window.close_time = time_of(window_close[0]);
       window_pending = 0;
       window_active = 1;
+      m_window_open = 1;
       window_result_at = clock_cycles + longint'(result_delay);
-    end else if (window_active && !window_hold && clock_cycles >= window_result_at) begin
+    end else if (window_active && !window_hold && clock_cycles >= window_result_at &&
+                 window_edge_allowed()) begin
       disc_result_valid = 1;
       if (collision_plan.size() != 0) begin
         disc_result.collision = collision_plan.pop_front();
@@ -1281,6 +1332,10 @@ module registration_harness
                               input mac_t mac = '0);
     int unsigned cycles = 0;
     longint arrival;
+    if (lowest_free() < 0 && held_total() != 0) begin
+      release_held();
+      open_window();
+    end
     arrival = window_arrival();
     send_mpcp(make_request(arrival, pending, mac), arrival);
     l = last_allocated;
@@ -1297,12 +1352,22 @@ module registration_harness
     end
   endtask
 
+  // Closes a window so that every held LLID goes back to the pool
+  task automatic release_held();
+    if (held_total() == 0) return;
+    if (!window_active) open_window();
+    close_window(1'b0);
+    settle_and_check("held LLIDs back in the pool");
+    if (held_total() != 0) fail("LLIDs still held after a window closed");
+  endtask
+
   task automatic deregister_all();
     for (int l = 0; l < NUM_LLIDS; l++) begin
       if (m_state[l] != M_FREE)
         command_queue.push_back('{due: clock_cycles, drift: 0, llid: l, epoch: '0, apply: 1});
     end
     settle_and_check("deregister all");
+    release_held();
     if (free_count != (LLID_W + 1)'(NUM_LLIDS)) fail("LLIDs left after deregistering all");
   endtask
 
@@ -1519,32 +1584,48 @@ module registration_harness
   endtask
 
   // Counterexample 2. ONU A holds (0, e) with its deregistering REGISTER
-  // lost. ONU B registers on LLID 0 in every later window and leaves it by a
-  // nack or a software command in mid-window, one allocation a window. The
-  // pair (0, e) comes back only at the 128th allocation, and A's GATE
-  // timeout (100 windows here) has long fired by then.
+  // lost. ONU B registers on LLID 0 in every later window and leaves it in
+  // mid-window by a nack or a software command, then asks again in the same
+  // window and must get another LLID, which it leaves too. The pair (0, e)
+  // comes back only at the 128th allocation of LLID 0, at least 127 periods
+  // after A lost it, and A's GATE timeout (100 periods here) has fired by then.
   task automatic reg_epoch_reuse_spacing();
     int l;
+    int again;
     int first_reuse;
+    int zero_accepts;
+    longint lost_at;
+    longint reuse_at;
+    longint period_cycles;
+    longint onu_timeout_cycles;
     epoch_t held;
     mac_t onu_b;
     note("reg_epoch_reuse_spacing");
     set_discovery(1, 40, 100, 16, 4);
+    period_cycles = 5 * longint'(cfg.disc_period_tq);
+    onu_timeout_cycles = longint'(ONU_TIMEOUT_WINDOWS) * period_cycles;
     open_window();
     register_onu(l);
     if (l != 0) fail("reg_epoch_reuse_spacing: LLID 0 not free");
     held = m_epoch[0];
     send_command(0);
+    lost_at = clock_cycles;
     settle_and_check("pair held by ONU A");
+    if (!m_held[0]) fail("reg_epoch_reuse_spacing: LLID 0 not held after it was freed");
     onu_b = {16'h02DD, random32()};
     first_reuse = -1;
+    reuse_at = -1;
     for (int w = 1; w <= REUSE_WINDOWS; w++) begin
       close_window(1'b0);
       open_window();
+      zero_accepts = accepts_of(0);
       register_onu(l, 0, 8'd2, onu_b);
       if (l != 0) fail($sformatf("reg_epoch_reuse_spacing: window %0d gave LLID %0d", w, l));
-      if (m_epoch[0] == held && first_reuse < 0) first_reuse = w;
-      if (m_epoch[0] == held && w <= ONU_TIMEOUT_WINDOWS) begin
+      if (m_epoch[0] == held && first_reuse < 0) begin
+        first_reuse = w;
+        reuse_at = clock_cycles;
+      end
+      if (m_epoch[0] == held && clock_cycles - lost_at < onu_timeout_cycles) begin
         fail($sformatf("pair (0, %0d) handed to ONU B while ONU A still holds it", held));
       end
       if (w % 2 == 0) begin
@@ -1552,13 +1633,32 @@ module registration_harness
       end else begin
         send_command(0);
       end
-      settle_and_check("reg_epoch_reuse_spacing");
+      settle_and_check("LLID 0 left in mid-window");
+
+      // B asks again in the window that freed LLID 0
+      register_onu(again, 0, 8'd2, onu_b);
+      if (again == 0) begin
+        fail($sformatf("reg_epoch_reuse_spacing: LLID 0 reallocated in window %0d", w));
+      end
+      send_command(again);
+      settle_and_check("second LLID left in mid-window");
+      zero_accepts = accepts_of(0) - zero_accepts;
+      if (zero_accepts != 1) begin
+        fail($sformatf(
+             "reg_epoch_reuse_spacing: LLID 0 accepted %0d times in window %0d", zero_accepts, w));
+      end
     end
-    if (first_reuse < 127) begin
+    if (first_reuse < 128) begin
       fail($sformatf("pair (0, %0d) came back after %0d windows", held, first_reuse));
     end
-    $display("registration %s LLIDs: reg_epoch_reuse_spacing passed (pair back after %0d windows)",
-             NAME, first_reuse);
+    if (reuse_at - lost_at < 127 * (period_cycles - 4)) begin
+      fail($sformatf(
+           "pair (0, %0d) came back %0d cycles after it was lost", held, reuse_at - lost_at));
+    end
+    deregister_all();
+    $display(
+      "registration %s LLIDs: reg_epoch_reuse_spacing passed (pair back after %0d windows, %0d cycles)",
+      NAME, first_reuse, reuse_at - lost_at);
   endtask
 
   // The watchdog takes a silent LLID within one walk of its timeout
@@ -1620,6 +1720,7 @@ module registration_harness
     note("test_pool");
     set_discovery(1, 40, 2000, 16, 4);
     onu_policy = ONU_ACK;
+    release_held();
     open_window();
     for (int i = 0; i < NUM_LLIDS + 2; i++) begin
       arrival = window_arrival();
@@ -1704,6 +1805,7 @@ module registration_harness
     end
     expected_events[EV_DEREGISTRATION]++;
     m_state[l]   = M_FREE;
+    m_held[l]    = m_window_open || m_taken[l];
     m_epoch[l]   = e + 1'b1;
     m_armed[l]   = 0;
     capture_llid = -1;
@@ -1785,6 +1887,7 @@ module registration_harness
       expected_events[EV_UNREGISTERED]++;
       expected_events[EV_DEREGISTRATION]++;
       m_state[l] = M_FREE;
+      m_held[l]  = m_window_open || m_taken[l];
       m_epoch[l] = e + 1'b1;
     end
     capture_llid = -1;
@@ -1826,6 +1929,7 @@ module registration_harness
     expected_events[EV_UNREGISTERED] += seen_events[EV_UNREGISTERED] - unregistered;
     expected_events[EV_DEREGISTRATION]++;
     m_state[l]   = M_FREE;
+    m_held[l]    = m_window_open || m_taken[l];
     m_epoch[l]   = e + 1'b1;
     capture_llid = -1;
     captured_ctrl.delete();
