@@ -454,23 +454,28 @@ the trace comes down to.
 Planned tests
 ~~~~~~~~~~~~~
 
-Each counterexample becomes a test for the RTL testbench.
+Each counterexample becomes a test for the RTL testbench. The three
+registration tests run in the ``registration`` unit test (marked unit). The
+DBA tests are planned as directed cases, and until then the ``dba`` unit test
+covers their ground in random and directed traffic with the one-port RAM
+checked every cycle, a completion met by a deregistration 0 to 9 cycles
+later, one poll in the path, and the output queue never overflowing.
 
 ===================================  =====================================  =====================================  =======
 Test                                 Stimulus                               Expected outcome                       Status
 ===================================  =====================================  =====================================  =======
-``reg_lost_deregister_recovers``     Register one ONU, deregister it by     No GATE for the old epoch leaves the   planned
+``reg_lost_deregister_recovers``     Register one ONU, deregister it by     No GATE for the old epoch leaves the   unit
                                      software command, and drop the         OLT. The ONU model's GATE timeout
                                      REGISTER deregister in the fiber       fires, it answers a later window and
                                      model.                                 its new LLID becomes ACTIVE.
-``reg_epoch_reuse_spacing``          An ONU holds LLID 0 with its           LLID 0 is allocated at most once per   planned
+``reg_epoch_reuse_spacing``          An ONU holds LLID 0 with its           LLID 0 is allocated at most once per   unit
                                      deregister REGISTER lost. A second     window and is not reallocated in the
                                      ONU registers and nacks on LLID 0 in   window that freed it. The old pair
                                      every window, with software            recurs no sooner than 127 discovery
                                      deregistrations in mid-window, for     periods later, after the first ONU's
                                      130 windows.                           timeout. No two ONU models act on one
                                                                             LLID and epoch.
-``reg_window_waits_for_register``    Hold the downstream (PCS ready low     The discovery GATE goes out only       planned
+``reg_window_waits_for_register``    Hold the downstream (PCS ready low     The discovery GATE goes out only       unit
                                      and a 9,600-byte frame) so that a      after the REGISTER. No ONU model
                                      REGISTER is still queued when the      receives a second accept.
                                      next window is due.
