@@ -707,8 +707,8 @@ writes ``STAT_CTRL`` with the LLID, the counter and ``GO``, polls until
 ``GO`` reads 0 and reads ``STAT_DATA``. The value is the counter before or
 after any update in flight, never a mix. While ``GO`` reads 1, writes to
 ``STAT_CTRL`` are ignored. A read made during the reset walk waits until the
-walk is done and returns zero, and an LLID at or above ``NUM_LLIDS`` reads
-zero.
+walk is done and returns the count of the events since reset, and an LLID
+at or above ``NUM_LLIDS`` reads zero.
 
 .. list-table::
    :header-rows: 1

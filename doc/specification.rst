@@ -1738,7 +1738,8 @@ done.
        written
 
 ``STATUS.INIT_DONE`` rises when every walk is done, 256 cycles plus a few
-after reset. The scheduler stays stopped until software enables it.
+after reset, and up to two cycles more for each counter event that the
+statistics walk serves meanwhile. The scheduler stays stopped until software enables it.
 
 No port accepts a transfer while the logic behind it is in reset.
 

@@ -8,46 +8,46 @@ module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-    parameter int unsigned NUM_LLIDS = MAX_LLIDS
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  time_t                             now_i,
-    input  cfg_t                              cfg_i,
-    // bursts from PCS
-    input  logic                              us_burst_start_i,
-    input  logic                              us_burst_end_i,
-    // frames from parser
-    input  logic                              frame_valid_i,
-    input  rx_frame_t                         frame_i,
-    // expected bursts from timeline
-    input  logic                              expect_valid_i,
-    output logic                              expect_ready_o,
-    input  expect_t                           expect_i,
-    output exp_index_t                        expect_index_o,
-    // cancels from GATE builder
-    input  logic                              cancel_valid_i,
-    input  cancel_t                           cancel_i,
-    // LLID state
-    input  logic              [NUM_LLIDS-1:0] active_i,
-    input  epoch_t            [NUM_LLIDS-1:0] epoch_i,
-    // completions to DBA
-    output logic                              completion_valid_o,
-    input  logic                              completion_ready_i,
-    output completion_t                       completion_o,
-    // discovery window results to registration
-    output logic                              disc_result_valid_o,
-    output discovery_result_t                 disc_result_o,
-    // burst receiver reset strobe
-    output logic                              brx_reset_o,
-    // status
-    output logic                              stat_valid_o,
-    output stat_event_t                       stat_o,
-    output logic                              rogue_burst_o,
-    output logic                              stale_burst_o,
-    output logic                              missing_burst_o,
-    output logic                              early_late_burst_o,
-    output logic                              damaged_fixed_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  time_t                             now_i,
+  input  cfg_t                              cfg_i,
+  // bursts from PCS
+  input  logic                              us_burst_start_i,
+  input  logic                              us_burst_end_i,
+  // frames from parser
+  input  logic                              frame_valid_i,
+  input  rx_frame_t                         frame_i,
+  // expected bursts from timeline
+  input  logic                              expect_valid_i,
+  output logic                              expect_ready_o,
+  input  expect_t                           expect_i,
+  output exp_index_t                        expect_index_o,
+  // cancels from GATE builder
+  input  logic                              cancel_valid_i,
+  input  cancel_t                           cancel_i,
+  // LLID state
+  input  logic              [NUM_LLIDS-1:0] active_i,
+  input  epoch_t            [NUM_LLIDS-1:0] epoch_i,
+  // completions to DBA
+  output logic                              completion_valid_o,
+  input  logic                              completion_ready_i,
+  output completion_t                       completion_o,
+  // discovery window results to registration
+  output logic                              disc_result_valid_o,
+  output discovery_result_t                 disc_result_o,
+  // burst receiver reset strobe
+  output logic                              brx_reset_o,
+  // status
+  output logic                              stat_valid_o,
+  output stat_event_t                       stat_o,
+  output logic                              rogue_burst_o,
+  output logic                              stale_burst_o,
+  output logic                              missing_burst_o,
+  output logic                              early_late_burst_o,
+  output logic                              damaged_fixed_o
 );
 
   import mo_burst_monitor_pkg::*;
@@ -57,7 +57,7 @@ module mo_burst_monitor
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned COMPLETION_DEPTH = 4;
+  localparam int unsigned COMPLETION_DEPTH = 8;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
 
   typedef struct packed {
@@ -116,23 +116,23 @@ module mo_burst_monitor
   logic     window_retire;
 
   mo_burst_monitor_list #(
-      .SLOTS(SLOTS)
+    .SLOTS(SLOTS)
   ) u_list (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .now_i          (now_i),
-      .cfg_i          (cfg_i),
-      .expect_valid_i (expect_valid_i),
-      .expect_ready_o (expect_ready_o),
-      .expect_i       (expect_i),
-      .expect_index_o (expect_index_o),
-      .cancel_valid_i (cancel_valid_i),
-      .cancel_i       (cancel_i),
-      .landing_valid_o(landing_valid),
-      .landing_ready_i(landing_ready),
-      .landing_o      (landing),
-      .slot_retire_i  (slot_retire),
-      .window_retire_i(window_retire)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .now_i          (now_i),
+    .cfg_i          (cfg_i),
+    .expect_valid_i (expect_valid_i),
+    .expect_ready_o (expect_ready_o),
+    .expect_i       (expect_i),
+    .expect_index_o (expect_index_o),
+    .cancel_valid_i (cancel_valid_i),
+    .cancel_i       (cancel_i),
+    .landing_valid_o(landing_valid),
+    .landing_ready_i(landing_ready),
+    .landing_o      (landing),
+    .slot_retire_i  (slot_retire),
+    .window_retire_i(window_retire)
   );
 
   // Discovery window
@@ -146,26 +146,26 @@ module mo_burst_monitor
   assign window_load   = landing_valid && landing.kind == GRANT_DISCOVERY && window_idle;
 
   mo_burst_monitor_window u_window (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .now_cycle_i        (now_cycle_q),
-      .next_cycle_i       (next_cycle_q),
-      .idle_o             (window_idle),
-      .load_i             (window_load),
-      .entry_i            (landing),
-      .cancel_valid_i     (cancel_valid_i),
-      .cancel_i           (cancel_i),
-      .us_burst_start_i   (us_burst_start_i),
-      .us_burst_end_i     (us_burst_end_i),
-      .matched_i          (matched),
-      .frame_valid_i      (frame_valid_i),
-      .frame_i            (frame_i),
-      .open_o             (window_open),
-      .strobe_o           (window_strobe),
-      .retire_o           (window_retire),
-      .disc_result_valid_o(disc_result_valid_o),
-      .disc_result_o      (disc_result_o),
-      .damaged_fixed_o    (damaged_fixed_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .now_cycle_i        (now_cycle_q),
+    .next_cycle_i       (next_cycle_q),
+    .idle_o             (window_idle),
+    .load_i             (window_load),
+    .entry_i            (landing),
+    .cancel_valid_i     (cancel_valid_i),
+    .cancel_i           (cancel_i),
+    .us_burst_start_i   (us_burst_start_i),
+    .us_burst_end_i     (us_burst_end_i),
+    .matched_i          (matched),
+    .frame_valid_i      (frame_valid_i),
+    .frame_i            (frame_i),
+    .open_o             (window_open),
+    .strobe_o           (window_strobe),
+    .retire_o           (window_retire),
+    .disc_result_valid_o(disc_result_valid_o),
+    .disc_result_o      (disc_result_o),
+    .damaged_fixed_o    (damaged_fixed_o)
   );
 
   // Slot state against now
@@ -343,22 +343,23 @@ module mo_burst_monitor
   end
 
   mo_fifo #(
-      .WIDTH($bits(completion_t)),
-      .DEPTH(COMPLETION_DEPTH)
+    .WIDTH($bits(completion_t)),
+    .DEPTH(COMPLETION_DEPTH)
   ) u_completions (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(slot_retire && needs_completion),
-      .push_ready_o(completion_push_ready),
-      .push_data_i (completion),
-      .pop_valid_o (completion_valid_o),
-      .pop_ready_i (completion_ready_i),
-      .pop_data_o  (completion_o),
-      .count_o     (completion_count)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(slot_retire && needs_completion),
+    .push_ready_o(completion_push_ready),
+    .push_data_i (completion),
+    .pop_valid_o (completion_valid_o),
+    .pop_ready_i (completion_ready_i),
+    .pop_data_o  (completion_o),
+    .count_o     (completion_count)
   );
 
   // Statistics and events
   logic        counted;
+  logic        front_bad;
   logic        brx_reset_q;
   logic        rogue_q;
   logic        stat_valid_q;
@@ -367,7 +368,10 @@ module mo_burst_monitor
   logic        missing_burst_q;
   logic        early_late_burst_q;
 
-  assign counted = slot_retire && !front.cancelled && !front_stale;
+  // A dropped entry counts as a bad burst, and one cancelled for a move is not
+  // counted because its grant completes again from the later entry
+  assign counted   = slot_retire && !front_stale && (!front.cancelled || front.drop);
+  assign front_bad = front.cancelled || front.result != BURST_ON_TIME;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,13 +388,14 @@ module mo_burst_monitor
       stat_valid_q <= counted;
       if (counted) begin
         stat_q.llid <= front.llid;
-        stat_q.counter <= (front.result == BURST_ON_TIME) ? STAT_BURSTS_OK : STAT_BURSTS_BAD;
+        stat_q.counter <= front_bad ? STAT_BURSTS_BAD : STAT_BURSTS_OK;
         stat_q.amount <= STAT_AMOUNT_W'(1);
       end
       stale_burst_q <= slot_retire && !front.cancelled && front_stale &&
                        front.result != BURST_MISSING;
-      missing_burst_q <= counted && front.result == BURST_MISSING;
-      early_late_burst_q <= counted && front.result inside {BURST_EARLY, BURST_LATE};
+      missing_burst_q <= counted && !front.cancelled && front.result == BURST_MISSING;
+      early_late_burst_q <= counted && !front.cancelled &&
+                            front.result inside {BURST_EARLY, BURST_LATE};
     end
   end
 
@@ -421,13 +426,23 @@ module mo_burst_monitor
   `MO_ASSERT(slot_room_a, land |-> land_position < SLOT_COUNT_W'(SLOTS))
   `MO_ASSERT(slot_count_a, slot_count_q <= SLOT_COUNT_W'(SLOTS))
   `MO_ASSERT(one_result_per_start_a, us_burst_start_i |-> $onehot({matched, rogue, discovery_burst}
-                                                                     ))
+                                                                   ))
 
   // Valid slots stay packed at the front, in arrival order
   for (genvar k = 1; k < SLOTS; k++) begin : g_slot_order
     `MO_ASSERT(slots_packed_a, slot_q[k].valid |-> slot_q[k-1].valid)
     `MO_ASSERT(slots_in_order_a,
                slot_q[k].valid |-> !cycle_before(slot_q[k].strobe, slot_q[k-1].strobe))
+  end
+
+  // A cancel normally comes well before its entry's windows open. It can still
+  // come late when the builder holds a late head that must move while its
+  // move register waits on a stalled timeline, and the slot's result then
+  // stands and the cancel is ignored.
+  for (genvar k = 0; k < SLOTS; k++) begin : g_cancel_covers
+    `MO_COVER(cancel_after_result_c,
+              cancel_valid_i && slot_q[k].valid && cancel_i.index == slot_q[k].index &&
+              slot_updated[k].resolved)
   end
 
   `MO_COVER(early_before_strobe_c, front.resolved && !front.strobe_done)

@@ -2,7 +2,10 @@
 // Events from each source queue in their own FIFO and a round-robin arbiter
 // feeds one read-modify-write pipeline. The one-port RAM alternates read and
 // write slots, so the pipeline takes one event every two cycles and forwards
-// the last word it computed to a following event on the same LLID.
+// the last word it computed to a following event on the same LLID. After
+// reset we zero the RAM in the cycles the pipeline leaves free, and events are
+// served during that walk: an event for an entry the walk has not cleared yet
+// starts from zero instead of the RAM word.
 module mo_statistics
   import mo_pkg::*;
 #(
@@ -77,6 +80,9 @@ module mo_statistics
 
   // Init walk
   logic          [    COUNT_W-1:0]                   walk_count_q;
+  logic          [  NUM_LLIDS-1:0]                   cleared_q;
+  logic                                              walk_skip;
+  logic                                              walk_write;
   logic                                              init_done_q;
 
   // Update pipeline
@@ -85,6 +91,7 @@ module mo_statistics
   logic                                              fetch_valid_q;
   stat_event_t                                       fetch_event_q;
   logic                                              add_valid_q;
+  logic                                              add_fresh_q;
   stat_event_t                                       add_event_q;
   word_t                                             add_raw_q;
   word_t                                             add_base;
@@ -175,7 +182,7 @@ module mo_statistics
   // slot pair.
   assign read_issue = read_state_q == READ_WAIT && read_in_range_q && init_done_q &&
       (!write_slot_q || !write_valid_q);
-  assign event_read = init_done_q && !write_slot_q && !read_issue && grant_valid;
+  assign event_read = !write_slot_q && !read_issue && grant_valid;
   assign event_head = pop_event[grant_source];
 
   always_comb begin
@@ -201,13 +208,34 @@ module mo_statistics
   end
 
   // Init walk
+  // The walk takes the port only in cycles nobody else uses it and steps over
+  // entries an event has already written, so it never zeroes a live counter.
+  addr_t walk_addr;
+
+  assign walk_addr = walk_count_q[ADDR_W-1:0];
+  assign walk_skip = !init_done_q && cleared_q[walk_addr];
+  assign walk_write = !init_done_q && !walk_skip && !(write_slot_q && write_valid_q) && !event_read;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_count_q <= '0;
       init_done_q  <= 1'b0;
-    end else if (!init_done_q) begin
+    end else if (walk_skip || walk_write) begin
       walk_count_q <= walk_count_q + 1'b1;
       init_done_q  <= walk_count_q == LAST_COUNT - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cleared_q <= '0;
+    end else begin
+      if (walk_write) begin
+        cleared_q[walk_addr] <= 1'b1;
+      end
+      if (write_slot_q && write_valid_q) begin
+        cleared_q[write_addr_q] <= 1'b1;
+      end
     end
   end
 
@@ -235,6 +263,7 @@ module mo_statistics
     if (fetch_valid_q) begin
       add_event_q <= fetch_event_q;
       add_raw_q   <= ram_rdata;
+      add_fresh_q <= !cleared_q[fetch_event_q.llid[ADDR_W-1:0]];
     end
     if (add_valid_q) begin
       write_addr_q <= add_event_q.llid[ADDR_W-1:0];
@@ -244,10 +273,16 @@ module mo_statistics
 
   // The event ahead writes its word one cycle after this event read the RAM,
   // so a same-LLID event takes that word from the write register instead.
+  // The cleared bit is sampled in the cycle after the read and no write falls
+  // between the two, so it describes the word that was read. A word not yet
+  // cleared holds whatever the RAM powered up with.
   always_comb begin
-    add_base = add_raw_q;
     if (forward_valid_q && write_addr_q == add_event_q.llid[ADDR_W-1:0]) begin
       add_base = write_word_q;
+    end else if (add_fresh_q) begin
+      add_base = '0;
+    end else begin
+      add_base = add_raw_q;
     end
   end
 
@@ -313,11 +348,7 @@ module mo_statistics
     ram_we    = 1'b0;
     ram_addr  = '0;
     ram_wdata = '0;
-    if (!init_done_q) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = walk_count_q[ADDR_W-1:0];
-    end else if (write_slot_q && write_valid_q) begin
+    if (write_slot_q && write_valid_q) begin
       ram_req   = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = write_addr_q;
@@ -328,6 +359,10 @@ module mo_statistics
     end else if (event_read) begin
       ram_req  = 1'b1;
       ram_addr = event_head.llid[ADDR_W-1:0];
+    end else if (walk_write) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = walk_addr;
     end
   end
 
@@ -353,8 +388,11 @@ module mo_statistics
   `MO_ASSERT(no_overflow_a, !(|lost))
   `MO_ASSERT(write_in_write_slot_a, write_valid_q |-> write_slot_q)
   `MO_ASSERT(read_in_read_slot_a, event_read |-> !write_slot_q)
-  `MO_ASSERT(one_port_user_a, $onehot0({write_slot_q && write_valid_q, read_issue, event_read}))
-  `MO_ASSERT(no_event_in_init_a, !init_done_q |-> !event_read && !read_issue)
+  `MO_ASSERT(one_port_user_a, $onehot0({write_slot_q && write_valid_q, read_issue, event_read,
+                                        walk_write}))
+  `MO_ASSERT(no_read_in_init_a, !init_done_q |-> !read_issue)
+  `MO_ASSERT(walk_writes_uncleared_a, walk_write |-> !cleared_q[walk_addr])
+  `MO_ASSERT(all_cleared_a, init_done_q |-> &cleared_q)
   `MO_ASSERT(read_request_held_a, read_state_q inside {READ_WAIT, READ_DATA} |-> read_valid_i)
   `MO_ASSERT(grant_is_request_a, event_read |-> pop_valid[grant_source])
   `MO_ASSERT(init_done_sticky_a, init_done_q |=> init_done_q)
@@ -370,5 +408,8 @@ module mo_statistics
             add_valid_q && forward_valid_q && write_addr_q == add_event_q.llid[ADDR_W-1:0])
   `MO_COVER(read_beside_write_c, read_issue && write_slot_q)
   `MO_COVER(read_delays_event_c, read_issue && grant_valid && !write_slot_q)
+  `MO_COVER(fresh_event_c, add_valid_q && add_fresh_q)
+  `MO_COVER(walk_waits_c, !init_done_q && !walk_skip && !walk_write)
+  `MO_COVER(walk_skips_c, walk_skip)
 
 endmodule

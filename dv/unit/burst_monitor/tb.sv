@@ -9,18 +9,21 @@ module tb_burst_monitor;
   localparam int unsigned RX_LATENCY = PCS_RX_LATENCY_CYCLES;
   localparam int unsigned NUM_SEEDS = 4;
   localparam longint WATCHDOG_CYCLES = 4000000;
+  // Completions the monitor holds while the DBA is not ready, and the slots
+  localparam int unsigned HELD_COMPLETIONS = 8;
+  localparam int unsigned TB_SLOTS = 4;
   localparam longint unsigned SEEDS[NUM_SEEDS] = '{
-      64'h0123_4567_89AB_CDEF,
-      64'h5A5A_0F0F_C3C3_9696,
-      64'h1111_2222_3333_4444,
-      64'hDEAD_BEEF_0BAD_F00D
+    64'h0123_4567_89AB_CDEF,
+    64'h5A5A_0F0F_C3C3_9696,
+    64'h1111_2222_3333_4444,
+    64'hDEAD_BEEF_0BAD_F00D
   };
   // The second start crosses the 2^32 TQ wrap and the third a 2^24 TQ boundary
   localparam tq_t START_TQ[NUM_SEEDS] = '{
-      32'h0000_0400,
-      32'hFFFF_FB00,
-      32'h00FF_FD00,
-      32'h1234_5678
+    32'h0000_0400,
+    32'hFFFF_FB00,
+    32'h00FF_FD00,
+    32'h1234_5678
   };
 
   string name = "burst_monitor";
@@ -60,37 +63,37 @@ module tb_burst_monitor;
   logic                              damaged_fixed;
 
   mo_burst_monitor #(
-      .NUM_LLIDS(NUM_LLIDS)
+    .NUM_LLIDS(NUM_LLIDS)
   ) u_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .now_i              (now),
-      .cfg_i              (cfg),
-      .us_burst_start_i   (us_burst_start),
-      .us_burst_end_i     (us_burst_end),
-      .frame_valid_i      (frame_valid),
-      .frame_i            (frame),
-      .expect_valid_i     (expect_valid),
-      .expect_ready_o     (expect_ready),
-      .expect_i           (expect_entry),
-      .expect_index_o     (expect_index),
-      .cancel_valid_i     (cancel_valid),
-      .cancel_i           (cancel),
-      .active_i           (active),
-      .epoch_i            (epoch),
-      .completion_valid_o (completion_valid),
-      .completion_ready_i (completion_ready),
-      .completion_o       (completion),
-      .disc_result_valid_o(disc_result_valid),
-      .disc_result_o      (disc_result),
-      .brx_reset_o        (brx_reset),
-      .stat_valid_o       (stat_valid),
-      .stat_o             (stat),
-      .rogue_burst_o      (rogue_burst),
-      .stale_burst_o      (stale_burst),
-      .missing_burst_o    (missing_burst),
-      .early_late_burst_o (early_late_burst),
-      .damaged_fixed_o    (damaged_fixed)
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .now_i              (now),
+    .cfg_i              (cfg),
+    .us_burst_start_i   (us_burst_start),
+    .us_burst_end_i     (us_burst_end),
+    .frame_valid_i      (frame_valid),
+    .frame_i            (frame),
+    .expect_valid_i     (expect_valid),
+    .expect_ready_o     (expect_ready),
+    .expect_i           (expect_entry),
+    .expect_index_o     (expect_index),
+    .cancel_valid_i     (cancel_valid),
+    .cancel_i           (cancel),
+    .active_i           (active),
+    .epoch_i            (epoch),
+    .completion_valid_o (completion_valid),
+    .completion_ready_i (completion_ready),
+    .completion_o       (completion),
+    .disc_result_valid_o(disc_result_valid),
+    .disc_result_o      (disc_result),
+    .brx_reset_o        (brx_reset),
+    .stat_valid_o       (stat_valid),
+    .stat_o             (stat),
+    .rogue_burst_o      (rogue_burst),
+    .stale_burst_o      (stale_burst),
+    .missing_burst_o    (missing_burst),
+    .early_late_burst_o (early_late_burst),
+    .damaged_fixed_o    (damaged_fixed)
   );
 
   function automatic void fail(string reason);
@@ -210,6 +213,7 @@ module tb_burst_monitor;
   epoch_t         llid_epoch           [TB_LLIDS];
   int             stale_credit         [TB_LLIDS];
   longint         last_arrival         [TB_LLIDS];
+  longint         epoch_changed_at     [TB_LLIDS];
   longint         window_free_at;
 
   // Runtime state
@@ -219,6 +223,10 @@ module tb_burst_monitor;
   bit             exact_ready;
   bit             pushed_last;
   int             stall_left;
+  bit             held_mode;
+  bit             held_may_cancel;
+  longint         hold_from;
+  longint         hold_until;
   int             pending_cancels      [       $];
 
   // What the run covered
@@ -236,6 +244,8 @@ module tb_burst_monitor;
   int             count_completions;
   int             count_brx;
   int             count_resets;
+  int             count_dropped_stats;
+  int             count_held;
 
   function automatic void clear_schedule();
     entries.delete();
@@ -290,7 +300,7 @@ module tb_burst_monitor;
     // Now and then the next burst starts in the cycle of this one's last frame
     if (chance(tight_percent)) begin
       busy_until = max2(
-          finish, mix inside {MIX_GOOD, MIX_BAD} ? first : (mix == MIX_NONE ? finish : second)) - 1;
+        finish, mix inside {MIX_GOOD, MIX_BAD} ? first : (mix == MIX_NONE ? finish : second)) - 1;
     end else begin
       busy_until = finish + 6;
     end
@@ -363,12 +373,12 @@ module tb_burst_monitor;
     done.epoch = entry.epoch;
     done.tag = entry.tag;
     record = '{
-        llid: entry.llid,
-        stat: 1'b0,
-        counter: STAT_BURSTS_OK,
-        missing: 1'b0,
-        early_late: 1'b0,
-        stale: 1'b0
+      llid: entry.llid,
+      stat: 1'b0,
+      counter: STAT_BURSTS_OK,
+      missing: 1'b0,
+      early_late: 1'b0,
+      stale: 1'b0
     };
     stale = entry.epoch != llid_epoch[entry.llid];
     if (entry.cancelled) begin
@@ -376,6 +386,12 @@ module tb_burst_monitor;
         done.result = BURST_DROPPED;
         completions.push_back(done);
         count_cancel_dropped++;
+        if (!stale) begin
+          record.stat = 1'b1;
+          record.counter = STAT_BURSTS_BAD;
+          records.push_back(record);
+          count_dropped_stats++;
+        end
       end else begin
         count_cancel_silent++;
       end
@@ -416,11 +432,18 @@ module tb_burst_monitor;
     records.push_back(record);
   endfunction
 
+  // The builder drops a GATE of an old epoch once the new epoch is visible,
+  // so the monitor judges that entry stale when it retires
   function automatic void schedule_cancel(int position);
     entry_t entry;
+    longint earliest;
     longint at;
     entry = entries[position];
-    at = rand_range(int'(entry.push_at) + 6, int'(entry.port_arrival) - lead - 14);
+    earliest = entry.push_at + 6;
+    if (entry.kind != GRANT_DISCOVERY && entry.epoch != llid_epoch[entry.llid]) begin
+      earliest = max2(earliest, epoch_changed_at[entry.llid] + 1);
+    end
+    at = rand_range(int'(earliest), int'(entry.port_arrival) - lead - 14);
     while (cancel_at.exists(at)) at++;
     cancel_at[at] = position;
   endfunction
@@ -455,6 +478,14 @@ module tb_burst_monitor;
     return entry;
   endfunction
 
+  // Leaves room for the cancel of an old-epoch entry after the change
+  function automatic void make_room_for_cancel(ref entry_t entry);
+    if (entry.cancelled && entry.epoch != llid_epoch[entry.llid]) begin
+      entry.port_arrival = max2(entry.port_arrival, epoch_changed_at[entry.llid] + lead + 40);
+      last_arrival[entry.llid] = max2(last_arrival[entry.llid], entry.port_arrival);
+    end
+  endfunction
+
   function automatic grant_kind_e random_kind();
     case (rand32() % 4)
       0: return GRANT_DYNAMIC;
@@ -473,9 +504,16 @@ module tb_burst_monitor;
     bit any_bad;
     longint first_bad;
     entry =
-        new_entry(random_kind(), max2(cursor, busy_until + 1) + early_window + rand_range(0, 30));
+      new_entry(random_kind(), max2(cursor, busy_until + 1) + early_window + rand_range(0, 30));
     entry.cancelled = chance(10);
     entry.drop = chance(50);
+    // Every entry of a held segment needs a completion
+    if (held_mode) begin
+      entry.epoch = llid_epoch[entry.llid];
+      entry.cancelled = held_may_cancel && chance(25);
+      entry.drop = 1'b1;
+    end
+    make_room_for_cancel(entry);
     if (!entry.cancelled) entry.outcome = random_outcome();
     has_burst = 1'b0;
     if (!entry.cancelled && entry.outcome != OUT_MISSING) begin
@@ -539,7 +577,7 @@ module tb_burst_monitor;
     end
     // Registration asks for the next window only once the last one has closed
     open_at = max2(max2(cursor, busy_until + 2), window_free_at + max2(lead, early_window) + 420) +
-        rand_range(0, 10);
+      rand_range(0, 10);
     window = new_entry(GRANT_DISCOVERY, open_at);
     window.llid = llid_t'(rand32());
     window.epoch = epoch_t'(rand32());
@@ -580,10 +618,12 @@ module tb_burst_monitor;
         longint burst_start;
         bit has_burst;
         fixed =
-            new_entry(GRANT_FIXED, max2(inner, busy_until + 1) + early_window + rand_range(0, 20));
+          new_entry(GRANT_FIXED, max2(inner, busy_until + 1) + early_window + rand_range(0, 20));
         if (fixed.port_arrival + late_window + 40 >= close_at) break;
         fixed.cancelled = chance(10);
         fixed.drop = chance(50);
+        make_room_for_cancel(fixed);
+        if (fixed.port_arrival + late_window + 40 >= close_at) break;
         if (!fixed.cancelled) fixed.outcome = random_outcome();
         has_burst = 1'b0;
         if (!fixed.cancelled && fixed.outcome != OUT_MISSING) begin
@@ -677,6 +717,7 @@ module tb_burst_monitor;
       // Entries still waiting to retire are far enough behind
       if (last_arrival[llid] + late_window + 400 < cursor) begin
         epoch_change_at[cursor] = llid;
+        epoch_changed_at[llid] = cursor;
         llid_epoch[llid] = llid_epoch[llid] + 1'b1;
         stale_credit[llid] = 3;
         cursor++;
@@ -697,6 +738,28 @@ module tb_burst_monitor;
     end
     // The first push waits from the first possible cycle
     entries[first].push_at = first_push;
+  endfunction
+
+  // Completion ready stays low while the first HELD_COMPLETIONS entries retire
+  // and the next TB_SLOTS land and strobe. The entry after them lands only
+  // once ready is back, so it comes well after the hold.
+  function automatic void generate_held(longint first_push);
+    int first;
+    first = entries.size();
+    cursor = max2(cycle + 700, busy_until + 1);
+    held_mode = 1'b1;
+    for (int i = 0; i < int'(HELD_COMPLETIONS + TB_SLOTS) + 4; i++) begin
+      held_may_cancel = i < int'(HELD_COMPLETIONS);
+      add_normal(first_push);
+      if (i == int'(HELD_COMPLETIONS + TB_SLOTS) - 1) begin
+        hold_until = entries[$].port_arrival + late_window + 10;
+        cursor = max2(cursor, hold_until + max2(lead, early_window) + 200);
+      end
+    end
+    held_mode = 1'b0;
+    entries[first].push_at = first_push;
+    hold_from = cycle;
+    count_held++;
   endfunction
 
   // 520 entries pushed as fast as the list takes them, all missing
@@ -777,6 +840,9 @@ module tb_burst_monitor;
       completion_ready = 1'b0;
     end else begin
       completion_ready = chance(70);
+    end
+    if (cycle >= hold_from && cycle < hold_until) begin
+      completion_ready = 1'b0;
     end
   endfunction
 
@@ -884,9 +950,9 @@ module tb_burst_monitor;
       entry = entries[next_push];
       if (expect_index !== exp_index_t'(pushes)) begin
         fail(
-            $sformatf(
-            "cycle %0d: expect_index_o %0d, expected %0d", cycle, expect_index, exp_index_t'(pushes)
-            ));
+          $sformatf(
+          "cycle %0d: expect_index_o %0d, expected %0d", cycle, expect_index, exp_index_t'(pushes)
+          ));
       end
       if (cycle > entry.port_arrival - max2(lead, early_window) - 20) begin
         fail($sformatf("cycle %0d: entry pushed too late", cycle));
@@ -987,9 +1053,10 @@ module tb_burst_monitor;
     for (int l = 0; l < int'(NUM_LLIDS); l++) epoch[l] = epoch_t'(rand32());
     active = {8{rand32()}};
     for (int l = 0; l < int'(TB_LLIDS); l++) begin
-      llid_epoch[l]   = epoch[l];
+      llid_epoch[l] = epoch[l];
       stale_credit[l] = 0;
       last_arrival[l] = 0;
+      epoch_changed_at[l] = 0;
     end
     stall_left  = 0;
     exact_ready = 1'b0;
@@ -997,6 +1064,10 @@ module tb_burst_monitor;
 
     // Mixed traffic
     generate_segment(180, cycle + 1);
+    wait_done(cycle + 200000);
+
+    // Eight completions wait for the DBA while later entries land and strobe
+    generate_held(cycle + 1);
     wait_done(cycle + 200000);
 
     // The list fills up, ready drops and comes back as entries retire
@@ -1033,6 +1104,10 @@ module tb_burst_monitor;
     completion_ready = 1'b0;
     busy_until = 0;
     last_event = 0;
+    held_mode = 1'b0;
+    held_may_cancel = 1'b0;
+    hold_from = 0;
+    hold_until = 0;
     window_free_at = 0;
     window_mix = MIX_BAD;
     tight_percent = 20;
@@ -1043,12 +1118,13 @@ module tb_burst_monitor;
     $display("cancelled %0d silent, %0d dropped, windows %0d, collisions %0d, damaged %0d",
              count_cancel_silent, count_cancel_dropped, count_windows, count_collisions,
              count_damaged);
-    $display("completions %0d, strobes %0d, resets %0d", count_completions, count_brx,
-             count_resets);
+    $display("completions %0d, strobes %0d, resets %0d, dropped counted %0d, held %0d",
+             count_completions, count_brx, count_resets, count_dropped_stats, count_held);
     if (count_on_time == 0 || count_early == 0 || count_late == 0 || count_missing == 0 ||
         count_rogue == 0 || count_stale == 0 || count_cancel_silent == 0 ||
         count_cancel_dropped == 0 || count_windows == 0 || count_collisions == 0 ||
-        count_damaged == 0 || count_resets < int'(NUM_SEEDS)) begin
+        count_damaged == 0 || count_resets < int'(NUM_SEEDS) || count_dropped_stats == 0 ||
+        count_held < int'(NUM_SEEDS)) begin
       fail("a case was never exercised");
     end
     $display("PASS %s", name);

@@ -18,6 +18,7 @@ module tb_statistics;
 
   // Traffic: each source holds a token bucket of BURST events refilled one
   // token every REFILL_CYCLES, and reads are at least READ_GAP cycles apart.
+  // At full rate a source sends whenever it holds a token.
   localparam int unsigned BURST = 3;
   localparam int unsigned REFILL_CYCLES = 24;
   localparam int unsigned READ_GAP = 10;
@@ -27,7 +28,9 @@ module tb_statistics;
   // read completes at most READ_BOUND cycles after it is requested.
   localparam longint APPLY_LAG = 100;
   localparam int unsigned READ_BOUND = 16;
+  // Each event served during the walk holds it up for a read and a write slot
   localparam int unsigned INIT_BOUND = NUM_LLIDS + 8;
+  localparam int unsigned INIT_CYCLES_PER_EVENT = 2;
   localparam int unsigned MAX_SUBSET_EVENTS = 12;
 
   typedef struct {
@@ -57,6 +60,10 @@ module tb_statistics;
   bit reads_on = 1'b0;
   bit overflow_expected = 1'b0;
   int unsigned overflow_seen = 0;
+  bit full_rate = 1'b0;
+  int unsigned walk_events[NUM_SOURCES];
+  longint release_cycle = 0;
+  int unsigned release_events = 0;
 
   // Reference counters: value of events older than the log, and the log
   logic [31:0] base[NUM_LLIDS][NUM_STAT_COUNTERS];
@@ -87,6 +94,10 @@ module tb_statistics;
     if (errors > 10) begin
       $fatal(1, "too many errors");
     end
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(0, 99) < percent;
   endfunction
 
   // Reference model
@@ -229,7 +240,7 @@ module tb_statistics;
       end else if (flood_on && source == NUM_SOURCES - 1) begin
         valid_q <= 1'b1;
         event_q <= '{llid: '0, counter: STAT_ERRORS, amount: 16'd1};
-      end else if (rst_n && traffic_on && tokens > 0 && $urandom_range(0, 99) < 30) begin
+      end else if (rst_n && traffic_on && tokens > 0 && (full_rate || chance(30))) begin
         pick = $urandom_range(0, 99);
         next_event.llid = (pick < 60) ? llid_t'($urandom_range(0, HOT_LLIDS - 1)) :
           llid_t'($urandom_range(0, NUM_LLIDS - 1));
@@ -241,6 +252,9 @@ module tb_statistics;
         next_tokens--;
         model_event(next_event);
         events_sent++;
+        if (!init_done) begin
+          walk_events[source]++;
+        end
       end
       tokens <= next_tokens;
     end
@@ -258,6 +272,12 @@ module tb_statistics;
       end
     end
     forwards_offered += same;
+  end
+
+  // Reset release, the start of the walk
+  always @(posedge rst_n) begin
+    release_cycle  = cycle;
+    release_events = events_sent;
   end
 
   // Overflow monitor
@@ -346,12 +366,11 @@ module tb_statistics;
   endtask
 
   task automatic wait_init();
-    int unsigned waited;
-    waited = 0;
+    longint limit;
     while (!init_done) begin
       @(posedge clk);
-      waited++;
-      if (waited > INIT_BOUND) begin
+      limit = INIT_BOUND + INIT_CYCLES_PER_EVENT * (events_sent - release_events);
+      if (cycle - release_cycle > limit) begin
         fail("init walk did not finish");
         break;
       end
@@ -385,6 +404,33 @@ module tb_statistics;
 
     // Let the events queued during the walk drain before the sources burst
     repeat (int'(APPLY_LAG)) @(posedge clk);
+  endtask
+
+  // Reset with every source at full rate through the walk and reads waiting
+  // on it. The final read_all finds every event of the walk counted once.
+  task automatic walk_in_traffic();
+    repeat ($urandom_range(50, 400)) @(posedge clk);
+    traffic_on = 1'b0;
+    reads_on   = 1'b0;
+    rst_n <= 1'b0;
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    model_clear();
+    foreach (walk_events[source]) begin
+      walk_events[source] = 0;
+    end
+    full_rate  = 1'b1;
+    traffic_on = 1'b1;
+    reads_on   = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    wait_init();
+    full_rate = 1'b0;
+    foreach (walk_events[source]) begin
+      if (walk_events[source] < BURST) begin
+        fail($sformatf("source %0d sent %0d events during the walk", source, walk_events[source]));
+      end
+    end
   endtask
 
   // Overflow: one source floods a single LLID with the assertion off
@@ -437,6 +483,15 @@ module tb_statistics;
       repeat (5_000) @(posedge clk);
     end
     read_all();
+
+    // Resets with the sources at full rate through the walk
+    for (int round = 0; round < 3; round++) begin
+      traffic_on = 1'b1;
+      reads_on   = 1'b1;
+      walk_in_traffic();
+      repeat (1_000) @(posedge clk);
+      read_all();
+    end
 
     // Overflow, then a reset to clear the flag and start clean
     flood();
