@@ -145,6 +145,7 @@ void Onu::transmit_request(Cycle now) {
   burst.discovery = true;
   burst.llid = LLID_BROADCAST;
   burst.start = now + up_cycles_ + PCS_RX_LATENCY_CYCLES;
+  burst.rtt = rtt_cycles();
   PortFrame frame;
   frame.sof = burst.start + CYCLES_PER_TQ * (config_.laser_on_tq + config_.sync_tq);
   frame.llid = LLID_BROADCAST;
@@ -243,6 +244,7 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
   burst.llid = static_cast<uint16_t>(llid_);
   burst.epoch = epoch_;
   burst.start = now + up_cycles_ + PCS_RX_LATENCY_CYCLES;
+  burst.rtt = rtt_cycles();
   burst.laser_end = burst.start + CYCLES_PER_TQ * grant.length_tq;
   Cycle data_start = burst.start + CYCLES_PER_TQ * (config_.laser_on_tq + config_.sync_tq);
   Cycle capacity_end = burst.laser_end - CYCLES_PER_TQ * config_.laser_off_tq;

@@ -42,6 +42,11 @@ class Onu {
 
   // Test controls
   void set_load(double bytes_per_cycle) { settings_.load_bytes_per_cycle = bytes_per_cycle; }
+  // Load whose arrivals begin now rather than at the ONU's next burst
+  void start_load(double bytes_per_cycle, Cycle now) {
+    set_load(bytes_per_cycle);
+    arrivals(now);
+  }
   void flush_queues();
   void inject(const InjectedFrame& frame) { injected_.push_back(frame); }
   void set_two_reports(bool enable) { settings_.two_reports = enable; }

@@ -29,6 +29,7 @@ struct UpstreamBurst {
   Cycle start = 0;      // us_burst_start_i
   Cycle laser_end = 0;  // first cycle after the slot at the port
   Cycle end = 0;        // us_burst_end_i
+  Cycle rtt = 0;        // fiber round trip at launch, which a later change of delay does not alter
   std::vector<PortFrame> frames;
 };
 

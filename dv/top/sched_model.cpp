@@ -563,7 +563,9 @@ void SchedulerModel::on_burst_start(const UpstreamBurst& burst, Cycle now) {
   }
   Outstanding entry = llid.outstanding.front();
   int64_t difference = arrival - entry.arrival;
-  int64_t true_rtt = rtt_of_mac ? rtt_of_mac(llid.mac) : entry.rtt;
+  // The delay the burst took on the fiber. A burst launched before a delay step keeps the old one, and one
+  // launched after it arrives with the new one while the GATE was still placed with the old RTT.
+  int64_t true_rtt = burst.rtt;
   if (entry.start + true_rtt != arrival)
     fail(format("burst for LLID %d arrives at %lld, its ONU start and RTT give %lld", burst.llid, (long long)arrival,
                 (long long)(entry.start + true_rtt)));

@@ -492,65 +492,151 @@ void two_reports_one_burst(Env& env) {
 
 void fast_grant_256(Env& env) {
   default_tables(env.config, NUM_LLIDS);
-  // Room for the stop below, which holds every grant back for a poll interval
-  for (int index = 0; index < NUM_LLIDS; index++) env.config.llid[index].service_interval = 2000;
+  // Only the activation poll until the swap below, so that no LLID is due before it
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    env.config.llid[index].poll_interval = 20000;
+    env.config.llid[index].service_interval = 30000;
+  }
+  // Busy LLIDs move to a short window at the swap, so their REPORTs come often
+  env.config.sla[2].max_window = 2000;
   // The widest random range whose window still fits 65,535 TQ, so one window registers most of the population
   env.config.disc_random_base_tq = 0xC000;
   env.config.disc_max_exponent = 0;
   add_onus(env, NUM_LLIDS, 0.0);
   env.model.set_latency_limit(300, false);
+
+  // Poll GATEs, with the other control frames sent since the one before
+  std::vector<Cycle> last_gate(NUM_LLIDS, 0);
+  std::vector<Cycle> poll_gates;
+  std::vector<int> frames_between;
+  std::vector<std::pair<Cycle, int>> data_gates;
+  int others = 0;
+  bool recording = false;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    bool unicast = message.opcode == OPCODE_GATE && !message.discovery() && frame.llid < NUM_LLIDS;
+    if (unicast) last_gate[frame.llid] = frame.sof_cycle;
+    if (!recording) return;
+    if (unicast && message.bitmap == 0) {
+      poll_gates.push_back(frame.sof_cycle);
+      frames_between.push_back(others);
+      others = 0;
+    } else {
+      others++;
+      if (unicast) data_gates.push_back({frame.sof_cycle, frame.llid});
+    }
+  };
   if (!start(env, 4000000)) return;
   status().figure(format("256 ONUs registered by cycle %lld through %d discovery windows", (long long)env.now(),
                          env.model.discovery_windows()));
 
-  // Stop for longer than the poll interval and restart, so every LLID falls due in one sweep pass. Each later
-  // round then goes out as one run of poll GATEs, because a round fits well inside the interval.
-  Cycle poll_cycles = static_cast<Cycle>(env.config.llid[0].poll_interval) * 64 * CYCLES_PER_TQ;
-  std::vector<int> busy;
-  for (int index = 0; index < 32; index++) {
-    busy.push_back(env.onus[index * 8].llid());
-    env.onus[index * 8].set_load(0.3);
+  // The 32 nearest ONUs turn busy, and they are polled with the rest until their first REPORT with data
+  std::vector<int> by_distance(env.onus.size());
+  std::iota(by_distance.begin(), by_distance.end(), 0);
+  std::sort(by_distance.begin(), by_distance.end(),
+            [&](int a, int b) { return env.onus[a].rtt_cycles() < env.onus[b].rtt_cycles(); });
+  std::vector<bool> busy(NUM_LLIDS, false);
+  for (int rank = 0; rank < 32; rank++) {
+    Onu& onu = env.onus[by_distance[rank]];
+    onu.set_load(0.3);
+    busy[onu.llid()] = true;
   }
-  env.write(MO_REG_CTRL, 0);
-  env.model.set_stopped(true);
-  env.run(poll_cycles + 20000);
-  env.model.set_stopped(false);
-  env.enable(false);
-
-  std::vector<Cycle> poll_gates;
-  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
-    if (message.opcode == OPCODE_GATE && !message.discovery() && message.bitmap == 0) poll_gates.push_back(frame.sof_cycle);
-  };
-  std::vector<Cycle> busy_reports;
+  std::vector<std::pair<Cycle, int>> busy_reports;
   env.upstream_hook = [&](const UpstreamFrame& frame) {
-    if (!frame.type.good || frame.type.opcode != OPCODE_REPORT) return;
-    if (std::find(busy.begin(), busy.end(), frame.llid) == busy.end()) return;
+    if (!frame.type.good || frame.type.opcode != OPCODE_REPORT || frame.llid >= NUM_LLIDS || !busy[frame.llid]) return;
     for (int queue = 0; queue < NUM_QUEUES; queue++)
       if (get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue) != 0) {
-        busy_reports.push_back(frame.end_cycle);
+        busy_reports.push_back({frame.end_cycle, frame.llid});
         return;
       }
   };
-  env.run(4 * poll_cycles + 20000);
+
+  // A shorter poll interval through the shadow table. Every LLID has been quiet for longer than it when the swap
+  // takes place, so all of them fall due at that boundary and the sweep polls them in one pass. Later rounds stay
+  // together because a round's polls complete well within the interval.
+  const uint16_t poll_interval = 500;
+  const uint16_t service_interval = 2000;
+  Cycle poll_cycles = static_cast<Cycle>(poll_interval) * 64 * CYCLES_PER_TQ;
+  env.run_until(
+      [&] {
+        for (int llid = 0; llid < NUM_LLIDS; llid++)
+          if (env.model.outstanding(llid) > 0 || env.now() - last_gate[llid] < poll_cycles) return false;
+        return true;
+      },
+      1000000, "every LLID to be idle for a poll interval");
+  if (env.stopped()) return;
+  for (int llid = 0; llid < NUM_LLIDS; llid++) {
+    LlidEntry& entry = env.config.llid[llid];
+    entry.poll_interval = poll_interval;
+    if (busy[llid]) entry.sla_index = 2;
+    LlidEntry written = entry;
+    written.service_interval = service_interval;
+    uint32_t words[MO_TABLE_DATA_WORDS];
+    pack_llid(written, words);
+    env.table_write(MO_TABLE_LLID, static_cast<uint32_t>(llid), words, 2);
+  }
+  Cycle swapped = env.now();
+  recording = true;
+  if (!env.swap_tables()) return;
+
+  // The model checks the new service interval once every LLID has had its poll
+  env.run_until(
+      [&] {
+        for (int llid = 0; llid < NUM_LLIDS; llid++)
+          if (last_gate[llid] < swapped) return false;
+        return true;
+      },
+      200000, "a GATE to every LLID after the swap");
+  if (env.stopped()) return;
+  for (int llid = 0; llid < NUM_LLIDS; llid++) env.config.llid[llid].service_interval = service_interval;
+  env.run(swapped + 4 * poll_cycles + 20000 - env.now());
+  recording = false;
   if (env.stopped()) return;
 
-  // Runs of poll GATEs at most 200 cycles apart, and busy REPORTs whose GATE had to pass one
-  int longest = 0, runs = 0, run = 0;
+  // One poll is in the path at a time, so consecutive poll GATEs of a run are at most the internal path apart, plus
+  // one control frame time for each REPORT-driven GATE that went between them
+  const Cycle path_cycles = 100;
+  const Cycle frame_cycles = 21;
+  struct Run {
+    Cycle first, last;
+    int gates;
+  };
+  std::vector<Run> runs;
   for (size_t index = 0; index < poll_gates.size(); index++) {
-    run = index > 0 && poll_gates[index] - poll_gates[index - 1] <= 200 ? run + 1 : 1;
-    if (run == 8) runs++;
-    longest = std::max(longest, run);
+    bool joined = index > 0 &&
+                  poll_gates[index] - poll_gates[index - 1] <= path_cycles + frame_cycles * frames_between[index];
+    if (joined) {
+      runs.back().last = poll_gates[index];
+      runs.back().gates++;
+    } else {
+      runs.push_back({poll_gates[index], poll_gates[index], 1});
+    }
   }
-  int during = 0;
-  for (Cycle report : busy_reports) {
-    auto after = std::lower_bound(poll_gates.begin(), poll_gates.end(), report);
-    if (after != poll_gates.end() && *after <= report + 300) during++;
+  int longest = 0, long_runs = 0, met = 0;
+  Cycle worst = 0;
+  for (const Run& run : runs) {
+    longest = std::max(longest, run.gates);
+    if (run.gates < 32) continue;
+    long_runs++;
+    for (const auto& report : busy_reports) {
+      if (report.first < run.first || report.first > run.last) continue;
+      met++;
+      for (const auto& gate : data_gates)
+        if (gate.second == report.second && gate.first > report.first) {
+          worst = std::max(worst, gate.first - report.first);
+          break;
+        }
+    }
   }
-  status().figure(format("poll GATEs %zu, runs of 8 or more %d, longest run %d GATEs; busy REPORTs %zu, %d of them "
-                         "met a poll GATE within 300 cycles",
-                         poll_gates.size(), runs, longest, busy_reports.size(), during));
+  std::string lengths;
+  for (const Run& run : runs)
+    if (run.gates >= 32) lengths += format(" %d", run.gates);
+  status().figure(format("poll GATEs %zu in %zu runs, %d runs of 32 or more (lengths%s)", poll_gates.size(),
+                         runs.size(), long_runs, lengths.c_str()));
+  status().figure(format("busy REPORTs %zu, %d of them arrived during a run of 32 or more poll GATEs, their GATEs "
+                         "followed within %lld cycles",
+                         busy_reports.size(), met, (long long)worst));
   require(longest >= 32, format("the longest run of poll GATEs is only %d", longest));
-  require(during >= 10, format("only %d REPORTs arrived while poll GATEs were going out", during));
+  require(met >= 10, format("only %d busy REPORTs arrived during a run of 32 or more poll GATEs", met));
   env.finish();
   latency_figures(env);
   traffic_figures(env);
@@ -563,8 +649,22 @@ void saturated_upstream(Env& env) {
   add_onus(env, 64, 0.0);
   env.model.set_latency_limit(300, false);
   if (!start(env, 3000000)) return;
-  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(1.0);
-  env.run(300 * MICROSECOND);
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].start_load(1.0, env.now());
+
+  // Warm-up: polls and the last discovery window placed before the load pass
+  // first, so the window opens once every LLID has sent two bursts under load
+  std::vector<int> loaded_bursts(64, 0);
+  int warm = 0;
+  env.burst_hook = [&](const UpstreamBurst& burst, Cycle) {
+    if (burst.discovery || burst.llid >= loaded_bursts.size()) return;
+    if (++loaded_bursts[burst.llid] == 2) warm++;
+  };
+  Cycle warm_start = env.now();
+  while (warm < 64 && env.now() - warm_start < 2000 * MICROSECOND && !env.stopped()) env.run(10 * MICROSECOND);
+  env.burst_hook = nullptr;
+  if (env.stopped()) return;
+  require(warm == 64, format("only %d of 64 LLIDs sent two bursts within 2 ms of the load", warm));
+  status().figure(format("warm-up under load %.3f ms", (env.now() - warm_start) / 312500.0));
 
   struct Burst {
     Cycle start, end;
@@ -877,7 +977,11 @@ void deregistration_outstanding(Env& env) {
   env.write(MO_REG_ACK_TIMEOUT, env.config.ack_timeout_tq);
   env.enable(true);
   env.onus[4].set_discovery(true);
-  env.run_until([&] { return env.onus[4].state() == Onu::State::REGISTERED; }, 1500000, "the far ONU's REGISTER");
+  // An ONU can take its REGISTER and the REGISTER_ACK grant in one cycle, so accepted means either state
+  auto accepted = [&](int index) {
+    return env.onus[index].state() == Onu::State::REGISTERED || env.onus[index].state() == Onu::State::ACTIVE;
+  };
+  env.run_until([&] { return accepted(4); }, 1500000, "the far ONU's REGISTER");
   env.onus[4].set_discovery(false);
   wait_cause(DeregCause::ACK_TIMEOUT, 400 * MICROSECOND);
   env.config.ack_timeout_tq = 100000;
@@ -885,7 +989,7 @@ void deregistration_outstanding(Env& env) {
 
   env.onus[5].set_ack_flag(ACK_FLAG_NACK);
   env.onus[5].set_discovery(true);
-  env.run_until([&] { return env.onus[5].state() == Onu::State::REGISTERED; }, 1500000, "the nacking ONU's REGISTER");
+  env.run_until([&] { return accepted(5); }, 1500000, "the nacking ONU's REGISTER");
   env.onus[5].set_discovery(false);
   wait_cause(DeregCause::ACK_NACK, 400 * MICROSECOND);
   env.enable(false);
@@ -898,10 +1002,10 @@ void deregistration_outstanding(Env& env) {
   const ModelCounts& counts = env.model.counts();
   status().figure("deregistrations with grants out:" + summary);
   status().figure(format("stale bursts %llu, GATEs that left just after their deregistration %d, rogue %llu, missing "
-                         "%llu",
+                         "%llu, early or late %d",
                          (unsigned long long)counts.global[MO_COUNT_STALE_BURSTS], env.model.stale_gates(),
                          (unsigned long long)counts.global[MO_COUNT_ROGUE_BURSTS],
-                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS]));
+                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS], env.model.early_late()));
   require(events.size() == 6, format("%zu deregistrations, expected one for each of the six causes", events.size()));
   for (const auto& event : events)
     if (event.cause == DeregCause::SOFTWARE || event.cause == DeregCause::ACK_TIMEOUT ||
@@ -919,7 +1023,17 @@ void deregistration_outstanding(Env& env) {
 void timestamp_wrap_grant(Env& env) {
   default_tables(env.config, 4);
   for (int index = 0; index < 4; index++) env.config.llid[index].poll_interval = 16;
-  add_onus(env, 4, 1.0);
+  // Long bursts from a few near ONUs keep the upstream full, so the guard gaps cover little of it and the clock
+  // wrap lands inside a granted burst
+  env.config.sla[0].max_window = 40000;
+  env.config.sla[1].max_window = 40000;
+  // One distance for every ONU, so each ONU clock wraps at the same place in the upstream, inside one burst
+  for (int index = 0; index < 4; index++) {
+    OnuSettings settings;
+    settings.distance_km = 1.5;
+    settings.load_bytes_per_cycle = 1.5;
+    env.onus.add(settings);
+  }
   // The wrap comes about 2.5 ms after the load, after registration and inside backlogged traffic
   env.config.time_load = 0u - 160000u;
   int64_t wrap = (int64_t(1) << 32) * CYCLES_PER_TQ;
@@ -931,12 +1045,25 @@ void timestamp_wrap_grant(Env& env) {
   env.model.on_slot = [&](int64_t arrival, int64_t length, int llid) {
     if (arrival < wrap && arrival + length > wrap) spanning.push_back({arrival, arrival + length, llid});
   };
+
+  // Grants whose ONU start and end lie on both sides of the wrap of the ONU clock, and GATEs sent before the
+  // wrap for a start after it
+  int onu_spans = 0, gates_across = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
+    if (static_cast<uint64_t>(message.start) + message.length_tq > (uint64_t(1) << 32)) {
+      onu_spans++;
+      status().figure(format("LLID %d granted %d TQ from ONU time 0x%08x, across the wrap of its clock", frame.llid,
+                             message.length_tq, message.start));
+    }
+    if (message.start < message.timestamp && static_cast<int32_t>(message.start - message.timestamp) > 0)
+      gates_across++;
+  };
   if (!start(env)) return;
   Cycle wrap_cycle = wrap - env.olt_time(0);
   status().figure(format("registered by cycle %lld, the MPCP clock wraps at cycle %lld", (long long)env.now(),
                          (long long)wrap_cycle));
   require(env.now() + 100 * MICROSECOND < wrap_cycle, "registration ran past the clock wrap");
-  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(1.0);
 
   int64_t bursts_across = 0;
   env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) {
@@ -946,9 +1073,14 @@ void timestamp_wrap_grant(Env& env) {
   env.run_until([&] { return env.now() > wrap_cycle + 300 * MICROSECOND; }, 4000000, "the clock wrap");
   if (env.stopped()) return;
   for (const auto& span : spanning)
-    status().figure(format("LLID %d granted a burst from %lld to %lld cycles around the wrap", span.llid,
-                           (long long)(span.arrival - wrap), (long long)(span.end - wrap)));
-  require(!spanning.empty() && bursts_across > 0, "no granted burst spans the wrap of the MPCP clock");
+    status().figure(format("LLID %d granted a burst from %lld to %lld cycles around the wrap at the receiver",
+                           span.llid, (long long)(span.arrival - wrap), (long long)(span.end - wrap)));
+  status().figure(format("bursts across the wrap: %zu expected and %lld received at the OLT, %d in ONU time; %d "
+                         "GATEs sent before the wrap for a start after it",
+                         spanning.size(), (long long)bursts_across, onu_spans, gates_across));
+  require(!spanning.empty() && bursts_across > 0, "no granted burst spans the wrap of the MPCP clock at the OLT");
+  require(onu_spans > 0, "no grant spans the wrap of its ONU clock");
+  require(gates_across > 0, "no GATE was sent before the wrap for a start after it");
   env.finish();
   latency_figures(env);
   traffic_figures(env);
