@@ -49,7 +49,8 @@ list_tops = $(if $(filter rtl/$(TOP).sv,$(call list_sources,$(1))),$(TOP),$(shel
 
 build_name = $(basename $(notdir $(1)))
 
-.PHONY: help all lint test elab model clean check-lists lint-jobs elab-jobs test-jobs
+PHONY_SYN := synth pnr
+.PHONY: help all lint test elab model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
 
 help:
 	@echo "Targets:"
@@ -57,6 +58,8 @@ help:
 	@echo "  test   build and run every unit test and the top-level tests"
 	@echo "  elab   Yosys elaboration with latch, loop and driver checks"
 	@echo "  model  run the protocol models in model/ (outside CI)"
+	@echo "  synth  synthesis and pre-layout timing, TOP=<unit> for one unit (outside CI)"
+	@echo "  pnr    layout through detailed routing, TOP=<unit> (outside CI)"
 	@echo "  all    lint, test and elab"
 	@echo "  clean  remove $(BUILD_DIR)/"
 	@echo "Variables: SIM_SEED=$(SIM_SEED) VERILATOR_JOBS=$(VERILATOR_JOBS)"
@@ -270,3 +273,8 @@ test:
 model:
 	@test -f model/Makefile || { echo "model: model/Makefile is missing, so the models cannot run"; exit 1; }
 	@$(MAKE) -C model
+
+# Synthesis and layout
+
+synth pnr:
+	$(MAKE) -C syn $@ $(if $(TOP),TOP=$(TOP))

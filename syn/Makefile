@@ -1,0 +1,86 @@
+# Synthesis and layout of Mellen-OLT with the OpenROAD flow on ASAP7
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+TOP ?= mo_top
+JOBS ?= 4
+BUILD := $(ROOT)/build/syn/$(TOP)
+MACRO_MODELS := $(wildcard $(ROOT)/rtl/macros/*.sv)
+
+# The flow runs from the build folder and keeps every output there
+FLOW = $(MAKE) --no-print-directory -C $(BUILD) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_DIR)/config.mk TOP=$(TOP) NUM_CORES=$(JOBS) \
+  WORK_HOME=$(BUILD) RESULTS_DIR=$(BUILD)/results LOG_DIR=$(BUILD)/logs \
+  REPORTS_DIR=$(BUILD)/reports OBJECTS_DIR=$(BUILD)/objects
+
+# Run one flow step quietly, with the tail of its log on failure
+define run_flow
+log=$(BUILD)/logs/flow_$(1).log; \
+if ! $(FLOW) $(1) >$$log 2>&1; then \
+  tail -n 40 $$log; echo "$(2) $(TOP): flow step $(1) FAILED (log in $$log)"; exit 1; \
+fi
+endef
+
+# Timing runs outside the flow take its variables from the file that make vars
+# writes. That file gives SCRIPTS_DIR relative to the flow folder, so it is
+# made absolute again.
+FLOW_ENV = $(FLOW) vars >/dev/null && set -a && source $(BUILD)/objects/vars.sh && set +a && \
+  export SCRIPTS_DIR=$(FLOW_HOME)/scripts
+
+.PHONY: help synth pnr check-flow
+
+help:
+	@echo "Targets:"
+	@echo "  synth  synthesis, then timing at the WC and BC corners before placement"
+	@echo "  pnr    the flow through detailed routing, then the routed checks (outside CI)"
+	@echo "Variables: TOP=$(TOP) (mo_top or one unit) JOBS=$(JOBS)"
+	@echo "Everything is written to build/syn/<TOP>/"
+
+check-flow:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME must point at the flow folder of OpenROAD-flow-scripts"; exit 1; }
+	@mkdir -p $(BUILD)/logs
+
+# Yosys keeps the frontend messages out of its log, so slang reads the same
+# files first and shows any elaboration error in full
+synth: check-flow
+	@$(FLOW_ENV); \
+	if ! slang -q -D SYNTHESIS --top $(TOP) $$(printf -- '-I %s ' $$VERILOG_INCLUDE_DIRS) \
+	    $$VERILOG_FILES $(MACRO_MODELS) >$(BUILD)/logs/slang.log 2>&1; then \
+	  head -n 40 $(BUILD)/logs/slang.log; echo "synth $(TOP): elaboration FAILED"; exit 1; \
+	fi
+	@$(call run_flow,synth,synth)
+	@cells=$$(awk '$$NF == "cells" && $$1 ~ /^[0-9]+$$/ { print $$1; exit }' \
+	  $(BUILD)/reports/synth_stat.txt); \
+	test -n "$$cells" || { echo "synth $(TOP): no cell count in synth_stat.txt"; exit 1; }; \
+	echo "synth $(TOP): $$cells cells"
+	@rm -f $(BUILD)/reports/synth_timing.txt $(BUILD)/reports/synth_timing.rpt
+	@$(FLOW_ENV); \
+	status=0; \
+	sta -no_init -no_splash -exit $(SYN_DIR)/synth_timing.tcl \
+	  >$(BUILD)/logs/synth_timing.log 2>&1 || status=$$?; \
+	if [ -s $(BUILD)/reports/synth_timing.txt ]; then cat $(BUILD)/reports/synth_timing.txt; fi; \
+	if [ $$status -ne 0 ] || ! grep -q '^timing: met' $(BUILD)/reports/synth_timing.txt 2>/dev/null; then \
+	  grep -E '^(Error|\[ERROR)' $(BUILD)/logs/synth_timing.log || true; \
+	  echo "synth $(TOP): FAILED (paths in build/syn/$(TOP)/reports/synth_timing.rpt)"; exit 1; \
+	fi; \
+	echo "synth $(TOP): passed"
+
+pnr: check-flow
+	@$(call run_flow,route,pnr)
+	@rm -f $(BUILD)/reports/route_check.txt
+	@$(FLOW_ENV); \
+	status=0; \
+	openroad -no_init -no_splash -threads $(JOBS) -exit $(SYN_DIR)/route_check.tcl \
+	  >$(BUILD)/logs/route_check.log 2>&1 || status=$$?; \
+	if [ -s $(BUILD)/reports/route_check.txt ]; then cat $(BUILD)/reports/route_check.txt; fi; \
+	if [ $$status -ne 0 ] || ! grep -q '^routed: passed' $(BUILD)/reports/route_check.txt 2>/dev/null; then \
+	  grep -E '^(Error|\[ERROR)' $(BUILD)/logs/route_check.log || true; \
+	  echo "pnr $(TOP): FAILED (log in build/syn/$(TOP)/logs/route_check.log)"; exit 1; \
+	fi; \
+	echo "pnr $(TOP): passed"

@@ -1,0 +1,50 @@
+# Mellen-OLT on ASAP7 for the OpenROAD flow
+
+MO_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+MO_ROOT := $(patsubst %/,%,$(dir $(MO_SYN_DIR)))
+MO_FILE_LIST := $(MO_ROOT)/rtl/mo_tdma.f
+
+# Design
+# TOP picks one unit for a unit-by-unit run from this config and SDC.
+TOP ?= mo_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(TOP)
+export DESIGN_NICKNAME = $(TOP)
+
+# Sources
+MO_LISTED := $(shell sed -e 's@//.*@@' $(MO_FILE_LIST) | tr -s ' \t' '\n' | grep -v -e '^[-+]' -e '^$$')
+
+# A top that has not joined the file list yet is read together with every
+# other rtl/mo_*.sv file, which slang parses but only elaborates when used.
+MO_LISTED_PATHS := $(addprefix $(MO_ROOT)/,$(MO_LISTED))
+MO_UNLISTED := $(if $(filter rtl/$(TOP).sv,$(MO_LISTED)),,\
+  $(filter-out $(MO_LISTED_PATHS),$(wildcard $(MO_ROOT)/rtl/mo_*.sv)))
+
+export VERILOG_FILES = $(MO_LISTED_PATHS) $(MO_UNLISTED)
+export VERILOG_INCLUDE_DIRS = $(MO_ROOT)/rtl/pkg
+export VERILOG_DEFINES = -D SYNTHESIS
+export SDC_FILE = $(MO_SYN_DIR)/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# RAM macros
+MO_MACROS = fakeram_256x128 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram_256x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MO_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MO_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -46,32 +46,80 @@ protocol models.
 
 ## Results
 
-Figures from `make test` (top-level tests in `dv/top`, fixed seeds):
+Figures printed by `make test` (top-level tests in `dv/top`, fixed seeds):
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | REPORT last byte to GATE first byte, idle downstream | at most 300 cycles | min 28, mean 30.2, max 33 cycles over 62 REPORTs, 8 ONUs | `fast_grant_idle` |
+| Same, 256 LLIDs registered, REPORTs during runs of 224 to 256 poll GATEs | at most 300 cycles | max 154 cycles over 387 REPORTs | `fast_grant_256` |
 | Same, 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,422 cycles over 94 REPORTs | `fast_grant_loaded` |
+| Gap between bursts, 64 backlogged LLIDs over 2 ms | guard within 1 TQ (5 cycles) | guard + 0 to 4 cycles, 381 bursts | `saturated_upstream` |
+| Granted time, same run | at least 97% of the guard-limited ideal | 99.86% | `saturated_upstream` |
+| Drift alarm | 40 ns drift raises it, none without drift | 41.6 ns raises it, 28.8 ns and 9.98 ms without drift raise none | `drift_alarm` |
+| Rogue burst | flagged within one cycle | rogue event 1 cycle after `us_burst_start_i`, `irq_o` 3 cycles later | `rogue_burst` |
+| Registration, 0 to 20 km, colliding windows | every ONU registers | 16 ONUs, 6 windows, 2 collisions, backoff up and down | `registration_20km` |
 | One ONU end to end | at least 1 ms | 37 bursts in 1.1 ms, MPCP clock wrap inside the run | `one_onu_end_to_end` |
+
+Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
+without wire delay (`make synth`, and `make synth TOP=<unit>` for one unit;
+`syn/README.rst` has every unit):
+
+| Block | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
+|---|---|---|---|
+| `mo_top` | 166,957 | 1,332.8 ps | 1,978.9 ps |
+| `mo_gate_builder` (tightest unit) | 47,969 | 1,013.7 ps | 1,808.5 ps |
+| `mo_dba` | 27,450 | 1,016.6 ps | 1,490.4 ps |
+
+These synthesis figures were measured before the last changes to the GATE
+builder, mux, burst monitor, statistics and registration, and have not been
+measured again. Only `mo_ranging` has been taken through layout
+(`make pnr TOP=mo_ranging`): every net routed, no router DRC violation, and
+positive setup and hold slack at both corners.
 
 ## Known issues
 
 Features of the specification that are not built yet:
 - Token buckets, the minimum-grant rule and the excess pool in the DBA. The
-  grant is the reported total capped by the window, so the "no grant beyond
-  its tokens" check runs against the window only.
+  grant is the reported total capped by the window, so the testbench's "no
+  grant beyond its tokens" check runs against the window only.
 - The fixed-grant calendar, its walkers, reservations, trimming and token
-  refunds. `mo_config_tables` reads zero for calendar accesses, and the burst
+  refunds. `mo_config_tables` reads zero for calendar accesses, the burst
   monitor keeps one 512-entry expected list instead of the specification's
-  main and reservation lists.
-- The OFDMA allocator and the OFDMA build (`rtl/mo_ofdma.f`). The GATE builder
-  and mux carry the OFDMA fields and wait-time fill, untested at the top.
+  main and reservation lists, and registration's pending-grant check only
+  refuses a count of zero.
+- The OFDMA allocator and the OFDMA build (`rtl/mo_ofdma.f`). `mo_top`
+  refuses `VARIANT_OFDMA` at elaboration. The GATE builder and mux carry the
+  OFDMA fields and the wait-time fill, tested in their unit tests only.
 - The enable checks, the swap checks and their refusals. `SCHED_RUNNING` means
   enabled with every reset walk done.
-- The coverage, formal and mutant targets, and synthesis and layout results.
+- The coverage, formal and mutant CI targets, layout of every unit but
+  `mo_ranging`, and the gate-level run from X.
 
-Tests and checks not yet run: use cases 1 (at 256 LLIDs), 2, 3, 5 and 6, and
-the planned tests listed in `doc/verification.rst`.
+Tests not yet written: use cases 3, 5 and 6, the corner case of a discovery
+window colliding with fixed grants, and the other planned tests of
+`doc/verification.rst` (most need the calendar, the token buckets or OFDMA).
+The DBA counterexamples of the protocol models are planned as directed tests.
+
+Weaknesses found by reading the design and not yet fixed:
+- A cancel from the GATE builder can reach a burst-monitor entry whose
+  result is already decided: a late head waits while the builder's move
+  register is full, or a stray burst matches the entry early. The cancel is
+  then lost, and for a move the grant's tag completes twice. A stall loop
+  between the timeline, a full builder queue and the move register is
+  possible and not confirmed.
+- In the DBA a REPORT waiting for room in the output queue blocks the
+  completions behind it, so timeline backpressure also holds back the burst
+  monitor's completions.
+- The registration input queue holds four MPCPDUs. Long backpressure from
+  the REGISTER path, or from ranging, the DBA and the timeline during a
+  downstream stall at the full MPCPDU rate, overflows it. Only an assertion
+  reports the loss, and no counter.
+- Registration sends no per-LLID counter events, and a software
+  deregistration is served by the watchdog walk, up to 1,024 cycles later.
+- After the scheduler is restarted the DBA forces no poll, so an LLID whose
+  REPORT was discarded while stopped waits for its poll interval.
+- The macro path of `mo_ram_sp` has two read-select flops without reset, so
+  its read data is unknown until the first read after reset.
 
 ## Building and testing
 
@@ -84,6 +132,8 @@ Every check runs from the repository root and writes to `build/`.
 | `make elab` | Yosys `read_slang` of the whole design with the RAM macros as black boxes, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | the Murphi protocol models in `model/` (needs rumur; not run in CI) |
 | `make all` | lint, test and elab |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and timing at the slow and fast corners before placement, `TOP=<unit>` for one unit (not run in CI) |
+| `make pnr` | the flow through detailed routing with the routed checks, `TOP=<unit>` (not run in CI) |
 
 `.ci/run` is what CI runs: it installs missing Debian packages, checks that
 Verilator, slang and Yosys are on the path, and runs `make lint test elab`.
