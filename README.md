@@ -50,12 +50,12 @@ Figures printed by `make test` (top-level tests in `dv/top`, fixed seeds):
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| REPORT last byte to GATE first byte, idle downstream | at most 300 cycles | min 28, mean 30.2, max 33 cycles over 62 REPORTs, 8 ONUs | `fast_grant_idle` |
+| REPORT last byte to GATE first byte, idle downstream | at most 300 cycles | min 28, mean 30.1, max 33 cycles over 67 REPORTs, 8 ONUs | `fast_grant_idle` |
 | Same, 256 LLIDs registered, REPORTs during runs of 224 to 256 poll GATEs | at most 300 cycles | max 154 cycles over 387 REPORTs | `fast_grant_256` |
-| Same, 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,422 cycles over 94 REPORTs | `fast_grant_loaded` |
+| Same, 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,397 cycles over 67 REPORTs | `fast_grant_loaded` |
 | Gap between bursts, 64 backlogged LLIDs over 2 ms | guard within 1 TQ (5 cycles) | guard + 0 to 4 cycles, 381 bursts | `saturated_upstream` |
 | Granted time, same run | at least 97% of the guard-limited ideal | 99.86% | `saturated_upstream` |
-| Drift alarm | 40 ns drift raises it, none without drift | 41.6 ns raises it, 28.8 ns and 9.98 ms without drift raise none | `drift_alarm` |
+| Drift alarm | 40 ns drift raises it, none without drift | 41.6 ns raises it, 9.98 ms without drift raises none | `drift_alarm` |
 | Rogue burst | flagged within one cycle | rogue event 1 cycle after `us_burst_start_i`, `irq_o` 3 cycles later | `rogue_burst` |
 | Registration, 0 to 20 km, colliding windows | every ONU registers | 16 ONUs, 6 windows, 2 collisions, backoff up and down | `registration_20km` |
 | One ONU end to end | at least 1 ms | 37 bursts in 1.1 ms, MPCP clock wrap inside the run | `one_onu_end_to_end` |
