@@ -66,13 +66,12 @@ without wire delay (`make synth`, and `make synth TOP=<unit>` for one unit;
 
 | Block | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| `mo_top` | 166,957 | 1,332.8 ps | 1,978.9 ps |
-| `mo_gate_builder` (tightest unit) | 47,969 | 1,013.7 ps | 1,808.5 ps |
-| `mo_dba` | 27,450 | 1,016.6 ps | 1,490.4 ps |
+| `mo_top` | 173,325 | 1,286.2 ps | 1,979.9 ps |
 
-These synthesis figures were measured before the last changes to the GATE
-builder, mux, burst monitor, statistics and registration, and have not been
-measured again. Only `mo_ranging` has been taken through layout
+The worst path at the slow corner runs through the GATE builder's queue
+pointers. The per-unit figures in `syn/README.rst` were measured before the
+last changes to the GATE builder, mux, burst monitor, statistics and
+registration. Only `mo_ranging` has been taken through layout
 (`make pnr TOP=mo_ranging`): every net routed, no router DRC violation, and
 positive setup and hold slack at both corners.
 
