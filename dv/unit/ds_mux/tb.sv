@@ -1,6 +1,7 @@
 // Unit testbench of mo_ds_mux
 module tb_ds_mux;
   import mo_pkg::*;
+  import mo_tb_pkg::*;
 
   localparam string NAME = "ds_mux";
   localparam int unsigned SEED = 32'hD5_0C0DE;
@@ -22,7 +23,6 @@ module tb_ds_mux;
   localparam int unsigned LAST_PHASE_VALUE = 4;
   localparam int unsigned RETRY_CYCLES = 5;
   localparam int unsigned MAX_DATA_BYTES = 9600;
-  localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
 
   class frame_c;
     int                 id;
@@ -89,8 +89,6 @@ module tb_ds_mux;
   int unsigned           deadline_percent = 0;
 
   // Model state
-  int unsigned           rng_state = SEED;
-  logic           [31:0] crc_table                 [               256];
   int                    next_id = 0;
   frame_c                mac_frame;
   int                    mac_beat;
@@ -176,41 +174,6 @@ module tb_ds_mux;
     $fatal(1, reason);
   endfunction
 
-  // Random numbers, fixed sequence for a given seed
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rand32() % 100 < percent;
-  endfunction
-
-  // Reference CRC-32, table driven, one byte at a time
-  function automatic void build_crc_table();
-    for (int unsigned index = 0; index < 256; index++) begin
-      logic [31:0] value;
-      value = index;
-      for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        value = value[0] ? (value >> 1) ^ CRC_POLY_REFLECTED : value >> 1;
-      end
-      crc_table[index] = value;
-    end
-  endfunction
-
-  function automatic logic [31:0] crc32_of(byte unsigned bytes[$]);
-    logic [31:0] value;
-    value = '1;
-    foreach (bytes[index]) value = (value >> 8) ^ crc_table[(value[7:0]^bytes[index])];
-    return ~value;
-  endfunction
-
   function automatic void check_crc_reference();
     byte unsigned text[$];
     string check_string;
@@ -218,7 +181,7 @@ module tb_ds_mux;
     for (int index = 0; index < check_string.len(); index++) begin
       text.push_back(check_string[index]);
     end
-    if (crc32_of(text) != 32'hCBF4_3926) fail("CRC reference self-check");
+    if (crc32_of(text, text.size()) != 32'hCBF4_3926) fail("CRC reference self-check");
   endfunction
 
   // A 32-bit field as it sits in a beat, most significant byte first on the wire
@@ -289,7 +252,7 @@ module tb_ds_mux;
     foreach (out_expected[beat]) begin
       for (int lane = 0; lane < 4; lane++) bytes.push_back(out_expected[beat][8*lane+:8]);
     end
-    out_expected.push_back(crc32_of(bytes));
+    out_expected.push_back(crc32_of(bytes, bytes.size()));
   endfunction
 
   function automatic bit output_drained();
@@ -679,10 +642,10 @@ module tb_ds_mux;
   initial begin
     int unsigned seed_argument;
     int unsigned refused_before_mix;
+    rng_state = SEED;
     if ($value$plusargs("seed=%d", seed_argument))
       rng_state = SEED ^ (seed_argument * 32'h9E37_79B9);
     if (rng_state == 0) rng_state = SEED;
-    build_crc_table();
     check_crc_reference();
     now = '{tq: 32'hFFFF_FF80, phase: 3'd2};
     last_progress = 0;

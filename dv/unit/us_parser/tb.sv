@@ -1,6 +1,7 @@
 // Unit testbench of mo_us_parser
 module tb_us_parser;
   import mo_pkg::*;
+  import mo_tb_pkg::*;
   import mo_mpcp_pkg::*;
 
   localparam string NAME = "us_parser";
@@ -15,7 +16,6 @@ module tb_us_parser;
   localparam int unsigned RESULT_LATENCY_MAX = 4;
   localparam int unsigned RX_LATENCY_CYCLES = 37;
   localparam int unsigned CYCLES_IN_TQ = 5;
-  localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
   localparam logic [15:0] BROADCAST = 16'h7FFF;
 
   localparam int unsigned FAULT_FCS = 0;
@@ -108,8 +108,6 @@ module tb_us_parser;
   result_expect_t        drop_expect           [                $];
   result_expect_t        stat_expect           [                $];
 
-  int unsigned           rng_state = SEED;
-  logic           [31:0] crc_table             [              256];
   longint                cycle = 0;
   bit                    done = 1'b0;
 
@@ -164,43 +162,6 @@ module tb_us_parser;
   function automatic void fail(string reason);
     $display("FAIL %s: %s", NAME, reason);
     $fatal(1, reason);
-  endfunction
-
-  // Random numbers, fixed sequence for a given seed
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
-    return low + rand32() % (high - low + 1);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return rand32() % 100 < percent;
-  endfunction
-
-  // Reference CRC-32, table driven, one byte at a time
-  function automatic void build_crc_table();
-    for (int unsigned index = 0; index < 256; index++) begin
-      logic [31:0] value;
-      value = index;
-      for (int bit_index = 0; bit_index < 8; bit_index++) begin
-        value = value[0] ? (value >> 1) ^ CRC_POLY_REFLECTED : value >> 1;
-      end
-      crc_table[index] = value;
-    end
-  endfunction
-
-  function automatic logic [31:0] crc32_of(byte unsigned bytes[$], int count);
-    logic [31:0] value;
-    value = '1;
-    for (int index = 0; index < count; index++) begin
-      value = (value >> 8) ^ crc_table[(value[7:0]^bytes[index])];
-    end
-    return ~value;
   endfunction
 
   function automatic void check_crc_reference();
@@ -948,10 +909,10 @@ module tb_us_parser;
 
   initial begin
     int unsigned seed_argument;
+    rng_state = SEED;
     if ($value$plusargs("seed=%d", seed_argument))
       rng_state = SEED ^ (seed_argument * 32'h9E37_79B9);
     if (rng_state == 0) rng_state = SEED;
-    build_crc_table();
     check_crc_reference();
     now = '{tq: 32'h0000_0001, phase: 3'd3};
     time_jump_tq = '0;
