@@ -27,5 +27,10 @@ rtl/mo_dba_split.sv
 rtl/mo_dba.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv
+rtl/mo_registration_pick.sv
+rtl/mo_registration_inputs.sv
+rtl/mo_registration_walk.sv
+rtl/mo_registration_state.sv
+rtl/mo_registration_outputs.sv
 rtl/mo_registration.sv
 rtl/mo_top.sv

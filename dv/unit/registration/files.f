@@ -6,4 +6,9 @@ rtl/lib/mo_ram_sp.sv
 rtl/lib/mo_fifo.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv
+rtl/mo_registration_pick.sv
+rtl/mo_registration_inputs.sv
+rtl/mo_registration_walk.sv
+rtl/mo_registration_state.sv
+rtl/mo_registration_outputs.sv
 rtl/mo_registration.sv

@@ -24,6 +24,14 @@ module registration_harness
   localparam int REUSE_WINDOWS = 130;
   localparam int ONU_TIMEOUT_WINDOWS = 100;
 
+  // REGISTERs held during a builder stall: two in the builder model below and
+  // the REGISTER queue of registration
+  localparam int BUILDER_SLOTS = 2;
+  localparam int REGISTER_QUEUE_DEPTH = 4;
+
+  // Software command to its deregistration on llid_ctrl, with the DBA ready
+  localparam int COMMAND_BUDGET = 8;
+
   // Event pulses, counted in this order
   localparam int EV_UNREGISTERED = 0;
   localparam int EV_STALE = 1;
@@ -713,12 +721,20 @@ module registration_harness
     bit     apply;
   } command_item_t;
 
-  mpcp_item_t    mpcp_queue        [$];
-  command_item_t command_queue     [$];
+  mpcp_item_t    mpcp_queue            [$];
+  command_item_t command_queue         [$];
   bit            random_traffic;
   bit            probe_after_walk;
   bit            force_range_ready;
   int            range_low_run;
+  int            range_pace;
+  longint        range_last_accept;
+
+  // Software command probe
+  bit            command_probe_armed;
+  int            command_probe_llid;
+  longint        command_probe_start;
+  longint        command_probe_latency;
 
   // Budget probe
   bit            probe_armed;
@@ -904,7 +920,15 @@ module registration_harness
       probe_latency = clock_cycles - probe_start;
       probe_armed   = 0;
     end
-    if (range_valid && range_ready) check_range(range_event);
+    if (range_valid && range_ready) begin
+      range_last_accept = clock_cycles;
+      check_range(range_event);
+    end
+    if (command_probe_armed && command_probe_start >= 0 && ctrl_valid &&
+        ctrl.op == LLID_DEREGISTER && int'(ctrl.llid) == command_probe_llid) begin
+      command_probe_latency = clock_cycles - command_probe_start;
+      command_probe_armed   = 0;
+    end
     if (ctrl_valid && ctrl_ready) check_ctrl(ctrl);
     if (ack_valid && ack_ready) begin
       if (int'(ack_grant.llid) == capture_llid) fail("REGISTER_ACK grant for a captured LLID");
@@ -961,8 +985,9 @@ module registration_harness
       return;
     end
 
-    range_ready = force_range_ready || range_low_run >= 3 || chance(750);
+    range_ready   = force_range_ready || range_low_run >= 3 || chance(750);
     range_low_run = range_ready ? 0 : range_low_run + 1;
+    if (range_pace > 0) range_ready = clock_cycles - range_last_accept >= longint'(range_pace - 1);
     ctrl_ready = force_range_ready || chance(700);
     ack_ready = chance(600);
     disc_req_ready = chance(500);
@@ -1197,6 +1222,9 @@ module registration_harness
           void'(command_queue.pop_front());
           dereg_valid = 1;
           dereg_llid  = llid_t'(command.llid);
+          if (command_probe_armed && command.llid == command_probe_llid) begin
+            command_probe_start = clock_cycles;
+          end
           if (command.apply) model_software(command.llid);
         end
       end
@@ -1661,6 +1689,57 @@ module registration_harness
       NAME, first_reuse, reuse_at - lost_at);
   endtask
 
+  // A REGISTER_REQ that arrived in a window but is taken after the window has
+  // closed allocates for the next window. We free such LLIDs between windows,
+  // by a nack and by a software command, and they must stay out of the pool
+  // until the next window closes. Discovery is turned off across each gap so
+  // that no new window opens there and holds them for the other reason.
+  task automatic reg_taken_after_close();
+    int nacked;
+    int commanded;
+    int next;
+    int back;
+    note("reg_taken_after_close");
+    if (int'(free_count) != NUM_LLIDS) fail("reg_taken_after_close: pool not full at the start");
+    set_discovery(1, 40, 100, 16, 4);
+    open_window();
+    cfg.discovery_enable = 0;
+    close_window(1'b0);
+
+    // Nack in the gap
+    register_onu(nacked, 0);
+    if (nacked != 0) fail($sformatf("reg_taken_after_close: first request got LLID %0d", nacked));
+    send_mpcp(make_ack(nacked, m_epoch[nacked], 1'b0), 0);
+    wait_settled("nack after the close");
+
+    // Software command in the same gap
+    register_onu(commanded);
+    if (commanded != 1) begin
+      fail($sformatf("reg_taken_after_close: LLID %0d after the nack, expected 1", commanded));
+    end
+    send_command(commanded);
+    settle_and_check("LLIDs freed after the close");
+    if (int'(free_count) != NUM_LLIDS - 2) fail("reg_taken_after_close: freed LLIDs not held");
+
+    // Neither comes back in the next window
+    cfg.discovery_enable = 1;
+    open_window();
+    register_onu(next);
+    if (next != 2) begin
+      fail($sformatf("reg_taken_after_close: next window gave LLID %0d, expected 2", next));
+    end
+    cfg.discovery_enable = 0;
+    close_window(1'b0);
+    settle_and_check("next window closed");
+
+    // Released by that close
+    register_onu(back, 0);
+    if (back != 0) fail($sformatf("reg_taken_after_close: LLID %0d after the release", back));
+    cfg.discovery_enable = 1;
+    deregister_all();
+    $display("registration %s LLIDs: reg_taken_after_close passed", NAME);
+  endtask
+
   // The watchdog takes a silent LLID within one walk of its timeout
   task automatic test_watchdog_timing();
     int l;
@@ -1741,13 +1820,12 @@ module registration_harness
   endtask
 
   // Software deregistration in the cycle of a good REGISTER_ACK
-  task automatic test_ack_meets_software(int offset);
+  task automatic test_ack_meets_software(int offset, output bit ack_first);
     int l;
     int registrations;
     int deregistrations;
     int unregistered;
     epoch_t e;
-    bit ack_first;
     note("test_ack_meets_software");
     set_discovery(1, 40, 100, 16, 4);
     open_window();
@@ -1758,9 +1836,9 @@ module registration_harness
     unregistered = seen_events[EV_UNREGISTERED];
     capture_llid = l;
     while (clock_cycles - last_mpcp_cycle < MPCP_GAP + 2) next_cycle();
-    mpcp_queue.push_back('{due: clock_cycles + 2, message: make_ack(l, e, 1'b1), arrival: 0,
+    mpcp_queue.push_back('{due: clock_cycles + 6, message: make_ack(l, e, 1'b1), arrival: 0,
                          apply: 0});
-    command_queue.push_back('{due: clock_cycles + 2 + offset, drift: 0, llid: l, epoch: '0,
+    command_queue.push_back('{due: clock_cycles + 6 + offset, drift: 0, llid: l, epoch: '0,
                             apply: 0});
     wait_cycles(WALK_CYCLES + 200);
     wait_settled("ACK meets software");
@@ -1938,6 +2016,129 @@ module registration_harness
     check_state("second cause and ONU request");
   endtask
 
+  // A software command is served within a few cycles wherever the walk is
+  task automatic test_command_latency();
+    int l;
+    int unsigned cycles;
+    longint worst = 0;
+    note("test_command_latency");
+    set_discovery(1, 40, 100, 16, 4);
+    open_window();
+    for (int trial = 0; trial < 6; trial++) begin
+      register_onu(l);
+      force_range_ready = 1;
+      wait_cycles(int'(pick(0, WALK_CYCLES)));
+      command_probe_llid  = l;
+      command_probe_start = -1;
+      command_probe_armed = 1;
+      send_command(l);
+      cycles = 0;
+      while (command_probe_armed) begin
+        next_cycle();
+        if (++cycles > SETTLE_LIMIT) fail("software command never deregistered its LLID");
+      end
+      force_range_ready = 0;
+      if (command_probe_latency > COMMAND_BUDGET) begin
+        fail($sformatf(
+             "software command took %0d cycles (budget %0d)", command_probe_latency, COMMAND_BUDGET
+             ));
+      end
+      if (command_probe_latency > worst) worst = command_probe_latency;
+      settle_and_check("software command latency");
+    end
+    $display("registration %s LLIDs: software command to deregistration in at most %0d cycles",
+             NAME, worst);
+  endtask
+
+  // The command lands before, in and after the cycle the ACK is applied, so
+  // both orders of the interface document come up
+  task automatic test_ack_sweep();
+    bit ack_first;
+    int ack_orders = 0;
+    int command_orders = 0;
+    for (int offset = -4; offset <= 2; offset++) begin
+      test_ack_meets_software(offset, ack_first);
+      if (ack_first) ack_orders++;
+      else command_orders++;
+    end
+    if (ack_orders == 0 || command_orders == 0) begin
+      fail($sformatf(
+           "ACK meets software: %0d ACK-first and %0d command-first outcomes",
+           ack_orders,
+           command_orders
+           ));
+    end
+  endtask
+
+  // The builder stops while REGISTER_REQs and REPORTs alternate at the full
+  // MPCPDU rate and ranging takes one event every 16 cycles. The REPORTs keep
+  // flowing, REGISTERs fill the builder and the REGISTER queue, and every
+  // REGISTER_REQ after that is refused without a frame and counted. A
+  // software deregistration is still served at once, and its REGISTER goes
+  // out when the builder resumes.
+  task automatic test_register_stall();
+    int l;
+    int slots = 0;
+    int refused = 0;
+    int unsigned cycles = 0;
+    longint arrival;
+    note("test_register_stall");
+    set_discovery(1, 40, 2000, 16, 4);
+    onu_policy = ONU_SILENT;
+    open_window();
+    register_onu(l);
+    while (builder_queue.size() != 0 || sending) next_cycle();
+    builder_stop = 1;
+    range_pace   = MPCP_GAP;
+
+    for (int i = 0; i < 2 * (BUILDER_SLOTS + REGISTER_QUEUE_DEPTH); i++) begin
+      arrival = window_arrival();
+      if (slots < BUILDER_SLOTS + REGISTER_QUEUE_DEPTH) begin
+        send_mpcp(make_request(arrival, 8'd2), arrival);
+        slots++;
+      end else begin
+        send_mpcp(make_request(arrival, 8'd2), arrival, 0);
+        expected_events[EV_REFUSAL]++;
+        refused++;
+      end
+      send_mpcp(make_report(l, m_epoch[l]), 0);
+    end
+    wait_cycles(3 * MPCP_GAP);
+    if (expected_range.size() != 0) begin
+      fail($sformatf("REGISTER stall: %0d range events held back", expected_range.size()));
+    end
+    if (seen_events[EV_REFUSAL] != expected_events[EV_REFUSAL]) begin
+      fail($sformatf(
+           "REGISTER stall: %0d refusals, expected %0d",
+           seen_events[EV_REFUSAL],
+           expected_events[EV_REFUSAL]
+           ));
+    end
+
+    force_range_ready   = 1;
+    command_probe_llid  = l;
+    command_probe_start = -1;
+    command_probe_armed = 1;
+    send_command(l);
+    while (command_probe_armed) begin
+      next_cycle();
+      if (++cycles > SETTLE_LIMIT) fail("REGISTER stall: software command never served");
+    end
+    force_range_ready = 0;
+    if (command_probe_latency > COMMAND_BUDGET) begin
+      fail($sformatf("REGISTER stall: software command took %0d cycles", command_probe_latency));
+    end
+    if (find_register(wire_llid_t'(l)) < 0) fail("REGISTER stall: no deregistering REGISTER owed");
+
+    builder_stop = 0;
+    range_pace   = 0;
+    settle_and_check("REGISTER stall");
+    $display("registration %s LLIDs: REGISTER stall held %0d REGISTERs and refused %0d requests",
+             NAME, slots, refused);
+    close_window(1'b0);
+    deregister_all();
+  endtask
+
   // Two causes for one LLID in one cycle
   task automatic test_two_causes();
     int l;
@@ -2039,6 +2240,9 @@ module registration_harness
     probe_after_walk = 0;
     force_range_ready = 0;
     range_low_run = 0;
+    range_pace = 0;
+    range_last_accept = 0;
+    command_probe_armed = 0;
     onu_policy = ONU_SILENT;
     collision_per_mille = 0;
     result_delay = 200;
@@ -2059,9 +2263,10 @@ module registration_harness
     reg_window_waits_for_register();
     test_watchdog_timing();
     test_pool();
-    for (int offset = -1; offset <= 1; offset++) test_ack_meets_software(offset);
+    test_command_latency();
+    test_ack_sweep();
     if (NUM_LLIDS <= 16) begin
-      for (int offset = -8; offset <= int'(WALK_CYCLES) + 12; offset += 2) begin
+      for (int offset = -8; offset <= int'(WALK_CYCLES) + 12; offset++) begin
         test_watchdog_meets_software(offset);
       end
     end else begin
@@ -2080,9 +2285,11 @@ module registration_harness
     end
     test_two_causes();
     test_drift();
+    test_register_stall();
     reg_lost_deregister_recovers();
     reg_epoch_reuse_spacing();
     deregister_all();
+    reg_taken_after_close();
     run_random(120_000, 1);
     run_random(120_000, 0);
     check_state("end");

@@ -1,0 +1,175 @@
+// Registration inputs: decoded MPCPDUs, drift alarms and software commands.
+// MPCPDUs and drift alarms wait in short FIFOs whose heads the arbiter takes
+// as soon as the outputs they need have room. A software command sets a
+// request bit on its LLID instead, so no burst of commands can overflow, and
+// the lowest requested LLID is offered to the arbiter a cycle later.
+module mo_registration_inputs
+  import mo_pkg::*;
+#(
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+) (
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         enable_i,
+  // from parser, tagged with the window check on arrival
+  input  logic                         mpcp_valid_i,
+  input  mpcp_rx_t                     mpcp_i,
+  input  logic                         mpcp_in_window_i,
+  output logic                         mpcp_head_valid_o,
+  output mpcp_rx_t                     mpcp_head_o,
+  output logic                         mpcp_head_in_window_o,
+  input  logic                         mpcp_pop_i,
+  output logic                         mpcp_busy_o,
+  // from ranging
+  input  logic                         drift_valid_i,
+  input  drift_alarm_t                 drift_i,
+  output logic                         drift_head_valid_o,
+  output drift_alarm_t                 drift_head_o,
+  input  logic                         drift_pop_i,
+  // software deregistration
+  input  logic                         command_valid_i,
+  input  llid_t                        command_llid_i,
+  input  logic         [NUM_LLIDS-1:0] free_i,
+  input  logic         [NUM_LLIDS-1:0] free_next_i,
+  output logic                         command_valid_o,
+  output llid_t                        command_llid_o,
+  output logic         [NUM_LLIDS-1:0] command_o
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned MPCP_DEPTH = 4;
+  localparam int unsigned DRIFT_DEPTH = 4;
+  localparam int unsigned MIN_MPCP_GAP = 16;
+  localparam int unsigned MPCP_COUNT_W = $clog2(MPCP_DEPTH + 1);
+  localparam int unsigned DRIFT_COUNT_W = $clog2(DRIFT_DEPTH + 1);
+  localparam int unsigned GAP_W = $clog2(MIN_MPCP_GAP + 1);
+
+  typedef struct packed {
+    logic     in_window;
+    mpcp_rx_t message;
+  } mpcp_entry_t;
+
+  // Decoded MPCPDUs
+  logic                           mpcp_push;
+  logic                           mpcp_push_ready;
+  mpcp_entry_t                    mpcp_push_data;
+  mpcp_entry_t                    mpcp_head;
+  logic        [MPCP_COUNT_W-1:0] mpcp_count;
+
+  assign mpcp_push = mpcp_valid_i && enable_i;
+  assign mpcp_push_data.in_window = mpcp_in_window_i;
+  assign mpcp_push_data.message = mpcp_i;
+
+  mo_fifo #(
+    .WIDTH($bits(mpcp_entry_t)),
+    .DEPTH(MPCP_DEPTH)
+  ) u_mpcp_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(mpcp_push),
+    .push_ready_o(mpcp_push_ready),
+    .push_data_i (mpcp_push_data),
+    .pop_valid_o (mpcp_head_valid_o),
+    .pop_ready_i (mpcp_pop_i),
+    .pop_data_o  (mpcp_head),
+    .count_o     (mpcp_count)
+  );
+
+  assign mpcp_head_o           = mpcp_head.message;
+  assign mpcp_head_in_window_o = mpcp_head.in_window;
+  assign mpcp_busy_o           = mpcp_valid_i || mpcp_count != '0;
+
+  // Drift alarms
+  logic                     drift_push;
+  logic                     drift_push_ready;
+  logic [DRIFT_COUNT_W-1:0] drift_count;
+
+  assign drift_push = drift_valid_i && enable_i;
+
+  mo_fifo #(
+    .WIDTH($bits(drift_alarm_t)),
+    .DEPTH(DRIFT_DEPTH)
+  ) u_drift_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(drift_push),
+    .push_ready_o(drift_push_ready),
+    .push_data_i (drift_i),
+    .pop_valid_o (drift_head_valid_o),
+    .pop_ready_i (drift_pop_i),
+    .pop_data_o  (drift_head_o),
+    .count_o     (drift_count)
+  );
+
+  // Software commands
+  // A command for an LLID that is free now is dropped. A bit also clears in
+  // the cycle its LLID is freed by any cause, so it never outlives the
+  // registration it was meant for.
+  logic                 command_push;
+  logic [NUM_LLIDS-1:0] command_q;
+
+  assign command_push = command_valid_i && enable_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      command_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LLIDS; l++) begin
+        command_q[l] <= (command_q[l] ||
+                         (command_push && command_llid_i == llid_t'(l) && !free_i[l])) &&
+                        !free_next_i[l];
+      end
+    end
+  end
+
+  mo_registration_pick #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_command_pick (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .request_i(command_q),
+    .valid_o  (command_valid_o),
+    .llid_o   (command_llid_o)
+  );
+
+  assign command_o = command_q;
+
+  logic unused_count;
+
+  assign unused_count = ^drift_count;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Cycles since the last MPCPDU, held at the expected minimum gap
+  logic [GAP_W-1:0] mpcp_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mpcp_gap_q <= GAP_W'(MIN_MPCP_GAP);
+    end else if (mpcp_valid_i) begin
+      mpcp_gap_q <= GAP_W'(1);
+    end else if (mpcp_gap_q != GAP_W'(MIN_MPCP_GAP)) begin
+      mpcp_gap_q <= mpcp_gap_q + 1'b1;
+    end
+  end
+`endif
+
+  `MO_ASSERT_KNOWN(mpcp_valid_known_a, mpcp_valid_i)
+  `MO_ASSERT_KNOWN(mpcp_known_a, mpcp_i, mpcp_valid_i)
+  `MO_ASSERT_KNOWN(drift_valid_known_a, drift_valid_i)
+  `MO_ASSERT_KNOWN(drift_known_a, drift_i, drift_valid_i)
+  `MO_ASSERT_KNOWN(command_valid_known_a, command_valid_i)
+  `MO_ASSERT_KNOWN(command_known_a, command_llid_i, command_valid_i)
+
+  // The queues hold what arrives at one MPCPDU every 16 cycles, given that
+  // every output the head needs drains at that rate
+  `MO_ASSERT(mpcp_rate_a, mpcp_valid_i |-> mpcp_gap_q == GAP_W'(MIN_MPCP_GAP))
+  `MO_ASSERT(mpcp_no_overflow_a, mpcp_push |-> mpcp_push_ready)
+  `MO_ASSERT(drift_no_overflow_a, drift_push |-> drift_push_ready)
+  `MO_ASSERT(command_not_free_a, (command_q & free_i) == '0)
+
+  `MO_COVER(mpcp_queue_full_c, mpcp_count == MPCP_COUNT_W'(MPCP_DEPTH))
+  `MO_COVER(commands_wait_c, $countones(command_q) > 1)
+
+endmodule

@@ -1,0 +1,333 @@
+// Registration outputs: queues to ranging, the DBA, the timeline and the GATE
+// builder. A deregistration only sets an owed bit on its LLID, and the
+// arbiter turns owed bits into deregistering REGISTERs whenever the REGISTER
+// queue has room, so a downstream stall never holds back a deregistration.
+// REGISTERs handed to the builder wait in the sent queue for their
+// register_sent_i pulse, which the arbiter turns into a REGISTER_ACK grant.
+module mo_registration_outputs
+  import mo_pkg::*;
+#(
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+) (
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  // range events
+  input  logic                           range_push_i,
+  input  range_event_t                   range_i,
+  output logic                           range_room_o,
+  output logic                           range_valid_o,
+  input  logic                           range_ready_i,
+  output range_event_t                   range_o,
+  // activations and deregistrations
+  input  logic                           control_push_i,
+  input  llid_ctrl_t                     control_i,
+  output logic                           control_room_o,
+  output logic                           llid_ctrl_valid_o,
+  input  logic                           llid_ctrl_ready_i,
+  output llid_ctrl_t                     llid_ctrl_o,
+  // REGISTER_ACK grants
+  input  logic                           ack_push_i,
+  input  grant_req_t                     ack_i,
+  output logic                           ack_room_o,
+  output logic                           ack_grant_valid_o,
+  input  logic                           ack_grant_ready_i,
+  output grant_req_t                     ack_grant_o,
+  // REGISTERs, formatted the cycle after the arbiter emits them
+  input  logic                           emit_i,
+  input  register_flag_e                 emit_flag_i,
+  input  llid_t                          emit_llid_i,
+  input  epoch_t                         emit_epoch_i,
+  input  mac_t                           emit_mac_i,
+  input  logic           [          7:0] emit_pending_i,
+  input  mac_t                           table_mac_i,
+  input  logic           [          7:0] table_pending_i,
+  output logic                           register_room_o,
+  output logic                           register_valid_o,
+  input  logic                           register_ready_i,
+  output register_desc_t                 register_o,
+  // REGISTERs the builder has sent
+  input  logic                           register_sent_i,
+  output logic                           sent_valid_o,
+  output logic                           sent_accept_o,
+  output llid_t                          sent_llid_o,
+  output epoch_t                         sent_epoch_o,
+  input  logic                           sent_pop_i,
+  // deregistering REGISTERs still owed
+  input  logic                           owed_set_i,
+  input  llid_t                          owed_llid_i,
+  output logic                           owed_valid_o,
+  output llid_t                          owed_llid_o,
+  output logic                           owed_any_o,
+  output logic           [NUM_LLIDS-1:0] owed_o,
+  // a REGISTER not yet sent, or one on its way
+  output logic                           register_busy_o
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned OUTPUT_DEPTH = 4;
+  localparam int unsigned REGISTER_DEPTH = 4;
+  localparam int unsigned SENT_DEPTH = 4;
+  localparam int unsigned OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
+  localparam int unsigned REGISTER_COUNT_W = $clog2(REGISTER_DEPTH + 1);
+  localparam int unsigned SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
+
+  typedef struct packed {
+    logic   accept;
+    llid_t  llid;
+    epoch_t epoch;
+  } sent_entry_t;
+
+  typedef struct packed {
+    register_flag_e flag;
+    llid_t          llid;
+    epoch_t         epoch;
+    mac_t           mac;
+    logic [7:0]     pending_grants;
+  } emit_t;
+
+  // Range, control and ACK queues
+  logic                      range_push_ready;
+  logic                      control_push_ready;
+  logic                      ack_push_ready;
+  logic [OUTPUT_COUNT_W-1:0] range_count;
+  logic [OUTPUT_COUNT_W-1:0] control_count;
+  logic [OUTPUT_COUNT_W-1:0] ack_count;
+
+  mo_fifo #(
+    .WIDTH($bits(range_event_t)),
+    .DEPTH(OUTPUT_DEPTH)
+  ) u_range_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(range_push_i),
+    .push_ready_o(range_push_ready),
+    .push_data_i (range_i),
+    .pop_valid_o (range_valid_o),
+    .pop_ready_i (range_ready_i),
+    .pop_data_o  (range_o),
+    .count_o     (range_count)
+  );
+
+  mo_fifo #(
+    .WIDTH($bits(llid_ctrl_t)),
+    .DEPTH(OUTPUT_DEPTH)
+  ) u_control_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(control_push_i),
+    .push_ready_o(control_push_ready),
+    .push_data_i (control_i),
+    .pop_valid_o (llid_ctrl_valid_o),
+    .pop_ready_i (llid_ctrl_ready_i),
+    .pop_data_o  (llid_ctrl_o),
+    .count_o     (control_count)
+  );
+
+  mo_fifo #(
+    .WIDTH($bits(grant_req_t)),
+    .DEPTH(OUTPUT_DEPTH)
+  ) u_ack_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(ack_push_i),
+    .push_ready_o(ack_push_ready),
+    .push_data_i (ack_i),
+    .pop_valid_o (ack_grant_valid_o),
+    .pop_ready_i (ack_grant_ready_i),
+    .pop_data_o  (ack_grant_o),
+    .count_o     (ack_count)
+  );
+
+  assign range_room_o   = range_push_ready;
+  assign control_room_o = control_push_ready;
+  assign ack_room_o     = ack_push_ready;
+
+  // Emit stage
+  // A deregistering REGISTER takes its MAC and pending grants from the
+  // registration table, which the arbiter reads in the emit cycle.
+  logic  emit_valid_q;
+  emit_t emit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_valid_q <= 1'b0;
+    end else begin
+      emit_valid_q <= emit_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_i) begin
+      emit_q.flag           <= emit_flag_i;
+      emit_q.llid           <= emit_llid_i;
+      emit_q.epoch          <= emit_epoch_i;
+      emit_q.mac            <= emit_mac_i;
+      emit_q.pending_grants <= emit_pending_i;
+    end
+  end
+
+  register_desc_t register_push_data;
+
+  always_comb begin
+    register_push_data.llid_wire       = WIRE_LLID_W'(emit_q.llid);
+    register_push_data.destination_mac = emit_q.mac;
+    register_push_data.flag            = emit_q.flag;
+    register_push_data.pending_grants  = emit_q.pending_grants;
+    register_push_data.epoch           = emit_q.epoch;
+    case (emit_q.flag)
+      REG_FLAG_REFUSE: begin
+        register_push_data.llid_wire = LLID_BROADCAST;
+        register_push_data.epoch     = '0;
+      end
+      REG_FLAG_DEREGISTER: begin
+        register_push_data.destination_mac = table_mac_i;
+        register_push_data.pending_grants  = table_pending_i;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // REGISTER queue
+  // A REGISTER goes to the builder only while its sent entry has room.
+  logic                               register_push_ready;
+  logic                               register_head_valid;
+  logic        [REGISTER_COUNT_W-1:0] register_count;
+  logic                               sent_push;
+  logic                               sent_push_ready;
+  sent_entry_t                        sent_push_data;
+  sent_entry_t                        sent_head;
+  logic                               sent_head_valid;
+  logic        [    SENT_COUNT_W-1:0] sent_count;
+  logic        [    SENT_COUNT_W-1:0] sent_pending_q;
+
+  mo_fifo #(
+    .WIDTH($bits(register_desc_t)),
+    .DEPTH(REGISTER_DEPTH)
+  ) u_register_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(emit_valid_q),
+    .push_ready_o(register_push_ready),
+    .push_data_i (register_push_data),
+    .pop_valid_o (register_head_valid),
+    .pop_ready_i (sent_push),
+    .pop_data_o  (register_o),
+    .count_o     (register_count)
+  );
+
+  assign register_room_o = {1'b0, register_count} + (REGISTER_COUNT_W + 1)'(emit_valid_q) <
+                           (REGISTER_COUNT_W + 1)'(REGISTER_DEPTH);
+
+  assign register_valid_o = register_head_valid && sent_push_ready;
+  assign sent_push = register_valid_o && register_ready_i;
+  assign sent_push_data.accept = register_o.flag == REG_FLAG_ACCEPT;
+  assign sent_push_data.llid = register_o.llid_wire[LLID_W-1:0];
+  assign sent_push_data.epoch = register_o.epoch;
+
+  // Sent queue, in the order the builder sends
+  mo_fifo #(
+    .WIDTH($bits(sent_entry_t)),
+    .DEPTH(SENT_DEPTH)
+  ) u_sent_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(sent_push),
+    .push_ready_o(sent_push_ready),
+    .push_data_i (sent_push_data),
+    .pop_valid_o (sent_head_valid),
+    .pop_ready_i (sent_pop_i),
+    .pop_data_o  (sent_head),
+    .count_o     (sent_count)
+  );
+
+  // Pulses of register_sent_i not yet applied
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_pending_q <= '0;
+    end else if (register_sent_i && !sent_pop_i) begin
+      sent_pending_q <= sent_pending_q + 1'b1;
+    end else if (sent_pop_i && !register_sent_i) begin
+      sent_pending_q <= sent_pending_q - 1'b1;
+    end
+  end
+
+  assign sent_valid_o  = sent_pending_q != '0;
+  assign sent_accept_o = sent_head.accept;
+  assign sent_llid_o   = sent_head.llid;
+  assign sent_epoch_o  = sent_head.epoch;
+
+  // Owed deregistering REGISTERs
+  logic [NUM_LLIDS-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LLIDS; l++) begin
+        if (owed_set_i && owed_llid_i == llid_t'(l)) begin
+          owed_q[l] <= 1'b1;
+        end else if (emit_i && emit_flag_i == REG_FLAG_DEREGISTER && emit_llid_i == llid_t'(l)) begin
+          owed_q[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  mo_registration_pick #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_owed_pick (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .request_i(owed_q),
+    .valid_o  (owed_valid_o),
+    .llid_o   (owed_llid_o)
+  );
+
+  assign owed_any_o      = owed_q != '0;
+  assign owed_o          = owed_q;
+
+  assign register_busy_o = emit_valid_q || register_count != '0 || sent_count != '0 || owed_any_o;
+
+  logic unused_counts;
+
+  assign unused_counts = ^{range_count, control_count, ack_count, sent_head_valid};
+
+  // Assertions
+  logic [MAX_LLIDS-1:0] owed_wide;
+
+  always_comb begin
+    owed_wide = '0;
+    owed_wide[NUM_LLIDS-1:0] = owed_q;
+  end
+
+  `MO_ASSERT_KNOWN(range_ready_known_a, range_ready_i)
+  `MO_ASSERT_KNOWN(control_ready_known_a, llid_ctrl_ready_i)
+  `MO_ASSERT_KNOWN(ack_ready_known_a, ack_grant_ready_i)
+  `MO_ASSERT_KNOWN(register_ready_known_a, register_ready_i)
+  `MO_ASSERT_KNOWN(register_sent_known_a, register_sent_i)
+
+  `MO_ASSERT_HANDSHAKE(range_handshake_a, range_valid_o, range_ready_i, range_o)
+  `MO_ASSERT_HANDSHAKE(control_handshake_a, llid_ctrl_valid_o, llid_ctrl_ready_i, llid_ctrl_o)
+  `MO_ASSERT_HANDSHAKE(ack_handshake_a, ack_grant_valid_o, ack_grant_ready_i, ack_grant_o)
+  `MO_ASSERT_HANDSHAKE(register_handshake_a, register_valid_o, register_ready_i, register_o)
+
+  // The arbiter pushes only into room it has checked
+  `MO_ASSERT(range_room_a, range_push_i |-> range_push_ready)
+  `MO_ASSERT(control_room_a, control_push_i |-> control_push_ready)
+  `MO_ASSERT(ack_room_a, ack_push_i |-> ack_push_ready)
+  `MO_ASSERT(register_room_a, emit_valid_q |-> register_push_ready)
+
+  // Every register_sent_i belongs to a REGISTER the builder holds
+  `MO_ASSERT(sent_expected_a, register_sent_i |-> sent_pending_q < sent_count)
+  `MO_ASSERT(sent_pending_range_a, sent_pending_q <= sent_count)
+
+  // One owed REGISTER per LLID, and only owed ones are emitted
+  `MO_ASSERT(owed_once_a, owed_set_i |-> !owed_wide[owed_llid_i])
+  `MO_ASSERT(owed_emit_a, emit_i && emit_flag_i == REG_FLAG_DEREGISTER |-> owed_wide[emit_llid_i])
+
+  `MO_COVER(register_queue_full_c, register_count == REGISTER_COUNT_W'(REGISTER_DEPTH))
+  `MO_COVER(owed_waits_c, owed_any_o && !register_room_o)
+
+endmodule
