@@ -3,7 +3,9 @@
 // in port cycles, so a burst start is matched in the cycle it is seen and the
 // outcome is registered for the next one. Entries are resolved in place and
 // retire in list order, which is when completions, statistics and events go
-// out, and the receiver reset strobe fires from the same slots.
+// out, and the receiver reset strobe fires from the same slots. A cancel from
+// the GATE builder and the resolution of its entry meet in the slot update, and
+// a cancel that finds its entry already decided is refused in the next cycle.
 module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -28,6 +30,7 @@ module mo_burst_monitor
   // cancels from GATE builder
   input  logic                              cancel_valid_i,
   input  cancel_t                           cancel_i,
+  output logic                              cancel_refused_o,
   // LLID state
   input  logic              [NUM_LLIDS-1:0] active_i,
   input  epoch_t            [NUM_LLIDS-1:0] epoch_i,
@@ -114,6 +117,7 @@ module mo_burst_monitor
   landing_t landing;
   logic     slot_retire;
   logic     window_retire;
+  logic     cancel_listed;
 
   mo_burst_monitor_list #(
     .SLOTS(SLOTS)
@@ -128,6 +132,7 @@ module mo_burst_monitor
     .expect_index_o (expect_index_o),
     .cancel_valid_i (cancel_valid_i),
     .cancel_i       (cancel_i),
+    .cancel_listed_o(cancel_listed),
     .landing_valid_o(landing_valid),
     .landing_ready_i(landing_ready),
     .landing_o      (landing),
@@ -140,6 +145,7 @@ module mo_burst_monitor
   logic window_load;
   logic window_open;
   logic window_strobe;
+  logic window_cancel;
   logic matched;
 
   assign landing_ready = landing.kind != GRANT_DISCOVERY || window_idle;
@@ -155,6 +161,7 @@ module mo_burst_monitor
     .entry_i            (landing),
     .cancel_valid_i     (cancel_valid_i),
     .cancel_i           (cancel_i),
+    .cancel_taken_o     (window_cancel),
     .us_burst_start_i   (us_burst_start_i),
     .us_burst_end_i     (us_burst_end_i),
     .matched_i          (matched),
@@ -252,6 +259,34 @@ module mo_burst_monitor
   assign needs_completion = front.cancelled ? front.drop : !front_stale;
   assign slot_retire = front_done && (!needs_completion || completion_push_ready);
 
+  // Cancels
+  // A slot takes a cancel only while it has no result and none arrives in this
+  // cycle. Otherwise the burst or the expiry has decided the entry first, and
+  // the builder learns from the refusal that its move must not happen.
+  logic [SLOTS-1:0] slot_cancel;
+  logic             cancel_taken;
+  logic             cancel_refused_q;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_cancel[k] = cancel_valid_i && slot_q[k].valid && !slot_q[k].resolved &&
+                       cancel_i.index == slot_q[k].index && !(pending[k] && expired[k]) &&
+                       !(matched && target == SLOT_INDEX_W'(k));
+    end
+  end
+
+  assign cancel_taken = cancel_listed || window_cancel || |slot_cancel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_refused_q <= 1'b0;
+    end else begin
+      cancel_refused_q <= cancel_valid_i && !cancel_taken;
+    end
+  end
+
+  assign cancel_refused_o = cancel_refused_q;
+
   // Slot updates
   slot_t                    slot_updated  [SLOTS];
   slot_t                    slot_d        [SLOTS];
@@ -268,8 +303,7 @@ module mo_burst_monitor
       end else if (matched && target == SLOT_INDEX_W'(k)) begin
         slot_updated[k].resolved = 1'b1;
         slot_updated[k].result   = target_result;
-      end else if (cancel_valid_i && slot_q[k].valid && !slot_q[k].resolved &&
-                   cancel_i.index == slot_q[k].index) begin
+      end else if (slot_cancel[k]) begin
         slot_updated[k].cancelled = 1'b1;
         slot_updated[k].drop = cancel_i.drop;
       end
@@ -435,15 +469,76 @@ module mo_burst_monitor
                slot_q[k].valid |-> !cycle_before(slot_q[k].strobe, slot_q[k-1].strobe))
   end
 
-  // A cancel normally comes well before its entry's windows open. It can still
-  // come late when the builder holds a late head that must move while its
-  // move register waits on a stalled timeline, and the slot's result then
-  // stands and the cancel is ignored.
-  for (genvar k = 0; k < SLOTS; k++) begin : g_cancel_covers
-    `MO_COVER(cancel_after_result_c,
-              cancel_valid_i && slot_q[k].valid && cancel_i.index == slot_q[k].index &&
-              slot_updated[k].resolved)
+  // Every cancel takes effect or is refused in the next cycle, never both
+  `MO_ASSERT(cancel_answered_a, cancel_valid_i |=> cancel_refused_o == !$past(cancel_taken))
+  `MO_ASSERT(cancel_one_place_a, cancel_valid_i |-> $onehot0({cancel_listed, window_cancel,
+                                                              slot_cancel}))
+
+`ifndef SYNTHESIS
+  // Entry and grant bookkeeping for the checks below
+  // open_q marks entries pushed and neither resolved nor retired.
+  logic   [EXP_DEPTH-1:0] open_q;
+  logic   [EXP_DEPTH-1:0] discovery_q;
+  logic   [NUM_LLIDS-1:0] completed_q;
+  epoch_t                 completed_epoch_q[NUM_LLIDS];
+  tag_t                   completed_tag_q  [NUM_LLIDS];
+  logic                   completion_push;
+  logic                   grant_completion;
+  logic                   repeated_tag;
+
+  assign completion_push = slot_retire && needs_completion;
+  assign grant_completion = completion_push && front.kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
+                            32'(front.llid) < NUM_LLIDS;
+  assign repeated_tag = completed_q[front_llid_index] &&
+                        completed_epoch_q[front_llid_index] == front.epoch &&
+                        completed_tag_q[front_llid_index] == front.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      discovery_q <= '0;
+      completed_q <= '0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (slot_q[k].valid && !slot_q[k].resolved && slot_updated[k].resolved) begin
+          open_q[slot_q[k].index] <= 1'b0;
+        end
+      end
+      if (slot_retire) begin
+        open_q[front.index] <= 1'b0;
+      end
+      if (expect_valid_i && expect_ready_o) begin
+        open_q[expect_index_o] <= 1'b1;
+        discovery_q[expect_index_o] <= expect_i.kind == GRANT_DISCOVERY;
+      end
+      if (grant_completion) begin
+        completed_q[front_llid_index] <= 1'b1;
+        completed_epoch_q[front_llid_index] <= front.epoch;
+        completed_tag_q[front_llid_index] <= front.tag;
+      end
+    end
   end
+
+  // A grant completes once. Its tag changes with every grant the DBA issues,
+  // so two completions of one LLID in a row with the same epoch and tag mean
+  // that one grant completed twice, as from the entry it left by a move and
+  // from its new entry.
+  `MO_ASSERT(tag_completes_once_a, grant_completion |-> !repeated_tag)
+
+  // A cancel is taken only by an entry still open, and a refused one found
+  // its entry resolved or gone
+  `MO_ASSERT(
+    cancel_taken_open_a,
+    cancel_valid_i && cancel_taken && !discovery_q[cancel_i.index] |-> open_q[cancel_i.index])
+  `MO_ASSERT(cancel_refused_decided_a,
+             cancel_valid_i && !cancel_taken && !discovery_q[cancel_i.index] |=> !open_q[$past
+             (cancel_i.index)])
+`endif
+
+  `MO_COVER(cancel_refused_c, cancel_refused_o)
+  `MO_COVER(cancel_meets_burst_c,
+            cancel_valid_i && matched && slot_q[target].index == cancel_i.index)
+  `MO_COVER(cancel_meets_expiry_c, cancel_valid_i && |(pending & expired) && !cancel_taken)
 
   `MO_COVER(early_before_strobe_c, front.resolved && !front.strobe_done)
   `MO_COVER(completion_blocked_c, front_done && needs_completion && !completion_push_ready)

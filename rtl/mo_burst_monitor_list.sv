@@ -9,27 +9,28 @@ module mo_burst_monitor_list
   import mo_reg_pkg::*;
   import mo_burst_monitor_pkg::*;
 #(
-    parameter int unsigned SLOTS = 4
+  parameter int unsigned SLOTS = 4
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  time_t      now_i,
-    input  cfg_t       cfg_i,
-    // pushes from timeline
-    input  logic       expect_valid_i,
-    output logic       expect_ready_o,
-    input  expect_t    expect_i,
-    output exp_index_t expect_index_o,
-    // cancels from GATE builder
-    input  logic       cancel_valid_i,
-    input  cancel_t    cancel_i,
-    // entries with their windows, to the slots or the discovery window
-    output logic       landing_valid_o,
-    input  logic       landing_ready_i,
-    output landing_t   landing_o,
-    // entries leaving the monitor
-    input  logic       slot_retire_i,
-    input  logic       window_retire_i
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  time_t      now_i,
+  input  cfg_t       cfg_i,
+  // pushes from timeline
+  input  logic       expect_valid_i,
+  output logic       expect_ready_o,
+  input  expect_t    expect_i,
+  output exp_index_t expect_index_o,
+  // cancels from GATE builder
+  input  logic       cancel_valid_i,
+  input  cancel_t    cancel_i,
+  output logic       cancel_listed_o,
+  // entries with their windows, to the slots or the discovery window
+  output logic       landing_valid_o,
+  input  logic       landing_ready_i,
+  output landing_t   landing_o,
+  // entries leaving the monitor
+  input  logic       slot_retire_i,
+  input  logic       window_retire_i
 );
 
   `include "mo_assert.svh"
@@ -53,11 +54,13 @@ module mo_burst_monitor_list
   logic read;
   logic hold;
   logic discovery_landed;
+  logic landed;
 
   assign push = expect_valid_i && ready_q;
   assign hold = landing_valid_o && !landing_ready_i;
   assign read = !push && !hold && stored_q != '0 && credits_q != '0;
-  assign discovery_landed = landing_valid_o && landing_ready_i && landing_o.kind == GRANT_DISCOVERY;
+  assign landed = landing_valid_o && landing_ready_i;
+  assign discovery_landed = landed && landing_o.kind == GRANT_DISCOVERY;
 
   always_comb begin
     live_d = live_q + COUNT_W'(push) - COUNT_W'(slot_retire_i) - COUNT_W'(window_retire_i);
@@ -84,6 +87,26 @@ module mo_burst_monitor_list
 
   assign expect_ready_o = ready_q;
   assign expect_index_o = write_ptr_q;
+
+  // Entries not landed yet
+  // They sit in the RAM or the read-ahead pipeline, in index order from
+  // land_ptr_q, and none of them can have a result yet.
+  exp_index_t               land_ptr_q;
+  logic       [COUNT_W-1:0] queued_q;
+  exp_index_t               cancel_offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_ptr_q <= '0;
+      queued_q   <= '0;
+    end else begin
+      land_ptr_q <= land_ptr_q + EXP_INDEX_W'(landed);
+      queued_q   <= queued_q + COUNT_W'(push) - COUNT_W'(landed);
+    end
+  end
+
+  assign cancel_offset   = cancel_i.index - land_ptr_q;
+  assign cancel_listed_o = COUNT_W'(cancel_offset) < queued_q;
 
   // Cancel bits, cleared when the index is pushed again
   logic [EXP_DEPTH-1:0] cancelled_q;
@@ -120,15 +143,15 @@ module mo_burst_monitor_list
   end
 
   mo_ram_sp #(
-      .DEPTH(EXP_DEPTH),
-      .WIDTH(LIST_WORD_W)
+    .DEPTH(EXP_DEPTH),
+    .WIDTH(LIST_WORD_W)
   ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (push || read),
-      .we_i   (push),
-      .addr_i (push ? write_ptr_q : read_ptr_q),
-      .wdata_i(push_word),
-      .rdata_o(read_word)
+    .clk_i  (clk_i),
+    .req_i  (push || read),
+    .we_i   (push),
+    .addr_i (push ? write_ptr_q : read_ptr_q),
+    .wdata_i(push_word),
+    .rdata_o(read_word)
   );
 
   // Read-ahead pipeline
@@ -308,6 +331,8 @@ module mo_burst_monitor_list
   `MO_ASSERT_KNOWN(cancel_known_a, cancel_i, cancel_valid_i)
   `MO_ASSERT_HANDSHAKE(expect_handshake_a, expect_valid_i, expect_ready_o, expect_i)
   `MO_ASSERT(live_in_range_a, live_q <= FULL_COUNT && stored_q <= live_q)
+  `MO_ASSERT(queued_in_range_a, stored_q <= queued_q && queued_q <= live_q)
+  `MO_ASSERT(landing_in_sequence_a, landing_valid_o |-> landing_q.index == land_ptr_q)
   `MO_ASSERT(push_not_full_a, push |-> live_q != FULL_COUNT)
   `MO_ASSERT(push_every_other_cycle_a, push |=> !expect_ready_o)
   `MO_ASSERT(credits_in_range_a, credits_q <= CREDIT_W'(SLOTS))

@@ -8,29 +8,30 @@ module mo_burst_monitor_window
   import mo_pkg::*;
   import mo_burst_monitor_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  cycle_t            now_cycle_i,
-    input  cycle_t            next_cycle_i,
-    // discovery entries from the list
-    output logic              idle_o,
-    input  logic              load_i,
-    input  landing_t          entry_i,
-    input  logic              cancel_valid_i,
-    input  cancel_t           cancel_i,
-    // bursts and frames
-    input  logic              us_burst_start_i,
-    input  logic              us_burst_end_i,
-    input  logic              matched_i,
-    input  logic              frame_valid_i,
-    input  rx_frame_t         frame_i,
-    // window state
-    output logic              open_o,
-    output logic              strobe_o,
-    output logic              retire_o,
-    output logic              disc_result_valid_o,
-    output discovery_result_t disc_result_o,
-    output logic              damaged_fixed_o
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  cycle_t            now_cycle_i,
+  input  cycle_t            next_cycle_i,
+  // discovery entries from the list
+  output logic              idle_o,
+  input  logic              load_i,
+  input  landing_t          entry_i,
+  input  logic              cancel_valid_i,
+  input  cancel_t           cancel_i,
+  output logic              cancel_taken_o,
+  // bursts and frames
+  input  logic              us_burst_start_i,
+  input  logic              us_burst_end_i,
+  input  logic              matched_i,
+  input  logic              frame_valid_i,
+  input  rx_frame_t         frame_i,
+  // window state
+  output logic              open_o,
+  output logic              strobe_o,
+  output logic              retire_o,
+  output logic              disc_result_valid_o,
+  output discovery_result_t disc_result_o,
+  output logic              damaged_fixed_o
 );
 
   `include "mo_assert.svh"
@@ -72,12 +73,13 @@ module mo_burst_monitor_window
   assign time_up = !cycle_before(now_cycle_i, close_q);
   assign open_o = valid_q && !cancelled_q && opened && !time_up;
   assign strobe_o = valid_q && !cancelled_q && !strobe_done_q && !cycle_before(
-      next_cycle_i, strobe_q
+    next_cycle_i, strobe_q
   );
 
-  // A cancel can only come before the GATE went out, so one that meets an
-  // open window belongs to a later entry with the same index
+  // A window that has opened keeps running, and a cancel that comes after
+  // that is refused
   assign cancel_hit = cancel_valid_i && valid_q && !opened && cancel_i.index == index_q;
+  assign cancel_taken_o = cancel_hit;
 
   assign retire_o = valid_q && (cancelled_q || (time_up && !(ctx_active_q && ctx_window_q)));
   assign idle_o = !valid_q;

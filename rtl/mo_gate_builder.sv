@@ -7,7 +7,10 @@
 // chosen again every cycle, so it may change or be withdrawn. The head leaves
 // its queue only when the mux reports that the PCS accepted the first beat.
 // If the PCS refused it, we choose again with the same checks, so a GATE held
-// back past its deadline is moved or dropped instead of sent late.
+// back past its deadline is moved or dropped instead of sent late. A move goes
+// to the timeline only once the burst monitor has taken its cancel, because a
+// refused cancel means the entry already has its result and the grant has
+// completed.
 module mo_gate_builder
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -23,6 +26,7 @@ module mo_gate_builder
   input  logic                           gate_valid_i,
   output logic                           gate_ready_o,
   input  gate_desc_t                     gate_i,
+  input  logic                           gate_waiting_i,
   // REGISTER frames from registration
   input  logic                           register_valid_i,
   output logic                           register_ready_o,
@@ -36,8 +40,10 @@ module mo_gate_builder
   output logic                           move_valid_o,
   input  logic                           move_ready_i,
   output gate_desc_t                     move_o,
+  output logic                           move_pending_o,
   output logic                           cancel_valid_o,
   output cancel_t                        cancel_o,
+  input  logic                           cancel_refused_i,
   // control frames to downstream mux
   output logic                           ctl_valid_o,
   input  logic                           ctl_ready_i,
@@ -92,6 +98,15 @@ module mo_gate_builder
     ACTION_DROP  = 2'd2,
     ACTION_MOVE  = 2'd3
   } action_e;
+
+  // A move register holds the moved GATE while its cancel goes out and the
+  // monitor answers, and then while the timeline takes it
+  typedef enum logic [1:0] {
+    MOVE_IDLE   = 2'd0,
+    MOVE_CANCEL = 2'd1,
+    MOVE_ANSWER = 2'd2,
+    MOVE_OFFER  = 2'd3
+  } move_state_e;
 
   // Queued GATE with its thresholds worked out on the way in
   typedef struct packed {
@@ -192,12 +207,18 @@ module mo_gate_builder
   // A head chosen in this cycle is offered in the next one at the earliest,
   // and the next phase-0 cycle after that is (now.tq + 1, 0), so the head is
   // late once now.tq reaches its latest egress TQ.
-  logic [NUM_GATE_QUEUES-1:0] released;
-  logic [NUM_GATE_QUEUES-1:0] urgent;
-  logic [NUM_GATE_QUEUES-1:0] late;
-  logic [NUM_GATE_QUEUES-1:0] must_move;
-  logic [NUM_GATE_QUEUES-1:0] eligible;
-  logic                       move_valid_q;
+  logic        [NUM_GATE_QUEUES-1:0] released;
+  logic        [NUM_GATE_QUEUES-1:0] urgent;
+  logic        [NUM_GATE_QUEUES-1:0] late;
+  logic        [NUM_GATE_QUEUES-1:0] must_move;
+  logic        [NUM_GATE_QUEUES-1:0] move_allowed;
+  logic        [NUM_GATE_QUEUES-1:0] eligible;
+  logic                              timeline_blocked;
+  move_state_e                       move_state_q;
+
+  // The timeline holds a GATE it cannot push because the builder queue for it
+  // is full
+  assign timeline_blocked = gate_waiting_i && !gate_ready_o;
 
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
@@ -206,8 +227,14 @@ module mo_gate_builder
       urgent[queue] = !tq_before(now_i.tq, head[queue].urgent_tq);
       late[queue] = !tq_before(now_i.tq, head[queue].desc.latest_egress_tq);
       must_move[queue] = late[queue] && movable(head[queue].desc.kind, head[queue].desc.moved);
-      // A head that must move waits while the move register is still full
-      eligible[queue] = head_valid[queue] && released[queue] && !(must_move[queue] && move_valid_q);
+      // A head that must move waits for the move register. It also waits while
+      // the timeline is blocked on another queue, because the timeline takes
+      // the move only after that push, and the head's own queue could then
+      // fill up behind it for good.
+      move_allowed[queue] = move_state_q == MOVE_IDLE &&
+                            !(timeline_blocked && target != queue_e'(queue));
+      eligible[queue] = head_valid[queue] && released[queue] &&
+                        (!must_move[queue] || move_allowed[queue]);
     end
   end
 
@@ -469,25 +496,48 @@ module mo_gate_builder
   assign ctl_wait_target_o = out_gate_q.start_tq;
 
   // Moves, cancels and events
-  gate_desc_t moved_gate;
-  gate_desc_t move_q;
-  logic       cancel_valid_q;
-  cancel_t    cancel_q;
-  logic       gate_move_q;
-  logic       fixed_gate_drop_q;
-  logic       late_gate_drop_q;
-  logic       stat_valid_q;
-  llid_t      stat_llid_q;
-  logic       register_sent_q;
+  gate_desc_t  moved_gate;
+  gate_desc_t  move_q;
+  move_state_e move_state_d;
+  logic        move_taken;
+  logic        cancel_valid_q;
+  cancel_t     cancel_q;
+  logic        gate_move_q;
+  logic        fixed_gate_drop_q;
+  logic        late_gate_drop_q;
+  logic        stat_valid_q;
+  llid_t       stat_llid_q;
+  logic        register_sent_q;
 
   always_comb begin
     moved_gate = selected_gate;
     moved_gate.moved = 1'b1;
   end
 
+  // The monitor answers a cancel in the cycle after it
+  assign move_taken = move_state_q == MOVE_ANSWER && !cancel_refused_i;
+
+  always_comb begin
+    move_state_d = move_state_q;
+    case (move_state_q)
+      MOVE_IDLE: begin
+        if (move) begin
+          move_state_d = MOVE_CANCEL;
+        end
+      end
+      MOVE_CANCEL: move_state_d = MOVE_ANSWER;
+      MOVE_ANSWER: move_state_d = cancel_refused_i ? MOVE_IDLE : MOVE_OFFER;
+      default: begin
+        if (move_ready_i) begin
+          move_state_d = MOVE_IDLE;
+        end
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      move_valid_q <= 1'b0;
+      move_state_q <= MOVE_IDLE;
       cancel_valid_q <= 1'b0;
       gate_move_q <= 1'b0;
       fixed_gate_drop_q <= 1'b0;
@@ -495,13 +545,9 @@ module mo_gate_builder
       stat_valid_q <= 1'b0;
       register_sent_q <= 1'b0;
     end else begin
-      if (move) begin
-        move_valid_q <= 1'b1;
-      end else if (move_ready_i) begin
-        move_valid_q <= 1'b0;
-      end
+      move_state_q <= move_state_d;
       cancel_valid_q <= drop || move;
-      gate_move_q <= move;
+      gate_move_q <= move_taken;
       fixed_gate_drop_q <= drop && !selected_stale && selected_gate.kind == GRANT_FIXED;
       late_gate_drop_q <= drop && !selected_stale && selected_gate.kind != GRANT_FIXED;
       stat_valid_q <= eof_accept && out_frame_q == FRAME_GATE;
@@ -522,7 +568,8 @@ module mo_gate_builder
     end
   end
 
-  assign move_valid_o = move_valid_q;
+  assign move_valid_o = move_state_q == MOVE_OFFER;
+  assign move_pending_o = move_state_q inside {MOVE_CANCEL, MOVE_ANSWER};
   assign move_o = move_q;
   assign cancel_valid_o = cancel_valid_q;
   assign cancel_o = cancel_q;
@@ -579,6 +626,7 @@ module mo_gate_builder
   `MO_ASSERT_KNOWN(ctl_ready_known_a, ctl_ready_i)
   `MO_ASSERT_KNOWN(ctl_outcome_known_a, {ctl_started_i, ctl_refused_i})
   `MO_ASSERT_KNOWN(move_ready_known_a, move_ready_i)
+  `MO_ASSERT_KNOWN(timeline_known_a, {gate_waiting_i, cancel_refused_i})
   `MO_ASSERT_KNOWN(ctl_known_a, {ctl_data_o, ctl_sof_o, ctl_eof_o, ctl_llid_o}, ctl_valid_o)
   `MO_ASSERT(gate_kind_legal_a, gate_valid_i |-> gate_kind_legal)
   `MO_ASSERT_HANDSHAKE(gate_handshake_a, gate_valid_i, gate_ready_o, gate_i)
@@ -604,7 +652,16 @@ module mo_gate_builder
              ctl_valid_o && ctl_sof_o && out_queue_q == QUEUE_TIMED |-> timed_head_released)
   `MO_ASSERT(offered_head_present_a, ctl_valid_o && ctl_sof_o |-> offered_head_valid)
   `MO_ASSERT(one_pop_a, $onehot0({pop, register_pop}))
-  `MO_ASSERT(cancel_matches_action_a, cancel_valid_o |-> cancel_o.drop != gate_move_o)
+  `MO_ASSERT(cancel_matches_action_a,
+             cancel_valid_o |-> cancel_o.drop != (move_state_q == MOVE_CANCEL))
+  `MO_ASSERT(move_only_when_idle_a, move |-> move_state_q == MOVE_IDLE)
+
+  // A move reaches the timeline only after the monitor took its cancel, and
+  // the monitor answers only cancels
+  `MO_ASSERT(move_after_answer_a, $rose(move_valid_o) |-> $past(move_state_q)
+                                  == MOVE_ANSWER && !$past(cancel_refused_i))
+  `MO_ASSERT(answer_for_cancel_a, cancel_refused_i |-> $past(cancel_valid_o))
+  `MO_ASSERT(gate_move_on_offer_a, gate_move_o |-> $rose(move_valid_o))
   `MO_ASSERT(late_drop_is_drop_a,
              late_gate_drop_o || fixed_gate_drop_o |-> cancel_valid_o && cancel_o.drop)
 
@@ -616,6 +673,9 @@ module mo_gate_builder
   `MO_ASSERT(waiting_head_present_a, start_wait_q |-> offered_head_valid)
 
   `MO_COVER(move_c, move)
+  `MO_COVER(move_refused_c, move_state_q == MOVE_ANSWER && cancel_refused_i)
+  `MO_COVER(move_held_for_timeline_c,
+            move_state_q == MOVE_IDLE && timeline_blocked && |(must_move & head_valid & ~eligible))
   `MO_COVER(refused_then_moved_c, ctl_refused_i && move)
   `MO_COVER(late_gate_drop_c, late_gate_drop_o)
   `MO_COVER(withdraw_c, ctl_valid_o && ctl_sof_o && !ctl_ready_i ##1 !ctl_valid_o)

@@ -12,6 +12,7 @@ rtl/mo_time_base.sv
 rtl/mo_ranging.sv
 rtl/mo_timeline.sv
 rtl/mo_statistics.sv
+rtl/mo_config_check.sv
 rtl/mo_config_tables.sv
 rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv

@@ -25,6 +25,7 @@ module mo_timeline
   input  logic              move_valid_i,
   output logic              move_ready_o,
   input  gate_desc_t        move_i,
+  input  logic              move_pending_i,
   // placed discovery window to registration
   output logic              disc_window_valid_o,
   output discovery_window_t disc_window_o,
@@ -43,6 +44,7 @@ module mo_timeline
   output logic              gate_valid_o,
   input  logic              gate_ready_i,
   output gate_desc_t        gate_o,
+  output logic              gate_waiting_o,
   // trimmed bytes back to DBA
   output logic              refund_valid_o,
   input  logic              refund_ready_i,
@@ -132,6 +134,7 @@ module mo_timeline
   // Input arbitration
   logic       s1_valid_q;
   logic       input_free;
+  logic       move_first;
   logic       take_move;
   logic       take_grant;
   logic       take_ack;
@@ -140,12 +143,15 @@ module mo_timeline
   grant_req_t taken_grant;
   gate_desc_t taken_desc;
 
+  // A move still waiting for the burst monitor's answer holds off the other
+  // requests, so the first free input cycle goes to it as if it were valid
   assign input_free        = accepting_q && !s1_valid_q;
+  assign move_first        = move_valid_i || move_pending_i;
 
   assign move_ready_o      = input_free;
-  assign grant_ready_o     = input_free && !move_valid_i;
-  assign ack_grant_ready_o = input_free && !move_valid_i && !grant_valid_i;
-  assign disc_req_ready_o  = input_free && !move_valid_i && !grant_valid_i && !ack_grant_valid_i;
+  assign grant_ready_o     = input_free && !move_first;
+  assign ack_grant_ready_o = input_free && !move_first && !grant_valid_i;
+  assign disc_req_ready_o  = input_free && !move_first && !grant_valid_i && !ack_grant_valid_i;
 
   assign take_move         = move_valid_i && move_ready_o;
   assign take_grant        = grant_valid_i && grant_ready_o;
@@ -485,6 +491,7 @@ module mo_timeline
   assign expect_o.length_tq = out_desc_q.length_tq;
 
   assign gate_valid_o       = push;
+  assign gate_waiting_o     = out_valid_q;
 
   always_comb begin
     gate_o              = out_desc_q;

@@ -13,17 +13,17 @@ module tb_burst_monitor;
   localparam int unsigned HELD_COMPLETIONS = 8;
   localparam int unsigned TB_SLOTS = 4;
   localparam longint unsigned SEEDS[NUM_SEEDS] = '{
-    64'h0123_4567_89AB_CDEF,
-    64'h5A5A_0F0F_C3C3_9696,
-    64'h1111_2222_3333_4444,
-    64'hDEAD_BEEF_0BAD_F00D
+      64'h0123_4567_89AB_CDEF,
+      64'h5A5A_0F0F_C3C3_9696,
+      64'h1111_2222_3333_4444,
+      64'hDEAD_BEEF_0BAD_F00D
   };
   // The second start crosses the 2^32 TQ wrap and the third a 2^24 TQ boundary
   localparam tq_t START_TQ[NUM_SEEDS] = '{
-    32'h0000_0400,
-    32'hFFFF_FB00,
-    32'h00FF_FD00,
-    32'h1234_5678
+      32'h0000_0400,
+      32'hFFFF_FB00,
+      32'h00FF_FD00,
+      32'h1234_5678
   };
 
   string name = "burst_monitor";
@@ -46,6 +46,7 @@ module tb_burst_monitor;
   exp_index_t                        expect_index;
   logic                              cancel_valid;
   cancel_t                           cancel;
+  logic                              cancel_refused;
   logic              [NUM_LLIDS-1:0] active;
   epoch_t            [NUM_LLIDS-1:0] epoch;
   logic                              completion_valid;
@@ -63,37 +64,38 @@ module tb_burst_monitor;
   logic                              damaged_fixed;
 
   mo_burst_monitor #(
-    .NUM_LLIDS(NUM_LLIDS)
+      .NUM_LLIDS(NUM_LLIDS)
   ) u_dut (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .now_i              (now),
-    .cfg_i              (cfg),
-    .us_burst_start_i   (us_burst_start),
-    .us_burst_end_i     (us_burst_end),
-    .frame_valid_i      (frame_valid),
-    .frame_i            (frame),
-    .expect_valid_i     (expect_valid),
-    .expect_ready_o     (expect_ready),
-    .expect_i           (expect_entry),
-    .expect_index_o     (expect_index),
-    .cancel_valid_i     (cancel_valid),
-    .cancel_i           (cancel),
-    .active_i           (active),
-    .epoch_i            (epoch),
-    .completion_valid_o (completion_valid),
-    .completion_ready_i (completion_ready),
-    .completion_o       (completion),
-    .disc_result_valid_o(disc_result_valid),
-    .disc_result_o      (disc_result),
-    .brx_reset_o        (brx_reset),
-    .stat_valid_o       (stat_valid),
-    .stat_o             (stat),
-    .rogue_burst_o      (rogue_burst),
-    .stale_burst_o      (stale_burst),
-    .missing_burst_o    (missing_burst),
-    .early_late_burst_o (early_late_burst),
-    .damaged_fixed_o    (damaged_fixed)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .now_i              (now),
+      .cfg_i              (cfg),
+      .us_burst_start_i   (us_burst_start),
+      .us_burst_end_i     (us_burst_end),
+      .frame_valid_i      (frame_valid),
+      .frame_i            (frame),
+      .expect_valid_i     (expect_valid),
+      .expect_ready_o     (expect_ready),
+      .expect_i           (expect_entry),
+      .expect_index_o     (expect_index),
+      .cancel_valid_i     (cancel_valid),
+      .cancel_i           (cancel),
+      .cancel_refused_o   (cancel_refused),
+      .active_i           (active),
+      .epoch_i            (epoch),
+      .completion_valid_o (completion_valid),
+      .completion_ready_i (completion_ready),
+      .completion_o       (completion),
+      .disc_result_valid_o(disc_result_valid),
+      .disc_result_o      (disc_result),
+      .brx_reset_o        (brx_reset),
+      .stat_valid_o       (stat_valid),
+      .stat_o             (stat),
+      .rogue_burst_o      (rogue_burst),
+      .stale_burst_o      (stale_burst),
+      .missing_burst_o    (missing_burst),
+      .early_late_burst_o (early_late_burst),
+      .damaged_fixed_o    (damaged_fixed)
   );
 
   function automatic void fail(string reason);
@@ -162,6 +164,14 @@ module tb_burst_monitor;
     outcome_e    outcome;
     bit          pushed;
     exp_index_t  index;
+    // Race cases: a cancel that may meet the entry's result, and the entry a
+    // move would make, pushed only if the cancel was taken
+    bit          race;
+    longint      race_cancel_at;
+    bit          race_drop;
+    bit          expect_refused;
+    bit          refused;
+    int          moved_from;
   } entry_t;
 
   typedef struct {
@@ -228,6 +238,10 @@ module tb_burst_monitor;
   longint         hold_from;
   longint         hold_until;
   int             pending_cancels      [       $];
+  tag_t           next_tag             [TB_LLIDS];
+  int             race_cancel_at       [longint];
+  int             answer_position;
+  longint         answer_at;
 
   // What the run covered
   int             count_on_time;
@@ -246,6 +260,8 @@ module tb_burst_monitor;
   int             count_resets;
   int             count_dropped_stats;
   int             count_held;
+  int             count_race_taken;
+  int             count_race_refused;
 
   function automatic void clear_schedule();
     entries.delete();
@@ -261,6 +277,8 @@ module tb_burst_monitor;
     records.delete();
     window_results.delete();
     pending_cancels.delete();
+    race_cancel_at.delete();
+    answer_at = -1;
     next_push = 0;
   endfunction
 
@@ -300,7 +318,7 @@ module tb_burst_monitor;
     // Now and then the next burst starts in the cycle of this one's last frame
     if (chance(tight_percent)) begin
       busy_until = max2(
-        finish, mix inside {MIX_GOOD, MIX_BAD} ? first : (mix == MIX_NONE ? finish : second)) - 1;
+          finish, mix inside {MIX_GOOD, MIX_BAD} ? first : (mix == MIX_NONE ? finish : second)) - 1;
     end else begin
       busy_until = finish + 6;
     end
@@ -373,14 +391,15 @@ module tb_burst_monitor;
     done.epoch = entry.epoch;
     done.tag = entry.tag;
     record = '{
-      llid: entry.llid,
-      stat: 1'b0,
-      counter: STAT_BURSTS_OK,
-      missing: 1'b0,
-      early_late: 1'b0,
-      stale: 1'b0
+        llid: entry.llid,
+        stat: 1'b0,
+        counter: STAT_BURSTS_OK,
+        missing: 1'b0,
+        early_late: 1'b0,
+        stale: 1'b0
     };
     stale = entry.epoch != llid_epoch[entry.llid];
+    take_tag(entry, entry.cancelled ? entry.drop : !stale);
     if (entry.cancelled) begin
       if (entry.drop) begin
         done.result = BURST_DROPPED;
@@ -467,15 +486,30 @@ module tb_burst_monitor;
       // A grant issued before the deregistration
       if (chance(70)) entry.epoch = entry.epoch - 1'b1;
     end
-    entry.tag = tag_t'(rand32());
+    entry.tag = (kind inside {GRANT_DYNAMIC, GRANT_POLL}) ? next_tag[entry.llid] : tag_t'(rand32());
     entry.port_arrival = port_arrival;
     entry.length_tq = 0;
     entry.cancelled = 1'b0;
     entry.drop = 1'b0;
     entry.outcome = OUT_MISSING;
     entry.pushed = 1'b0;
+    entry.race = 1'b0;
+    entry.race_cancel_at = 0;
+    entry.race_drop = 1'b0;
+    entry.expect_refused = 1'b0;
+    entry.refused = 1'b0;
+    entry.moved_from = -1;
     last_arrival[entry.llid] = port_arrival;
     return entry;
+  endfunction
+
+  // The DBA gives each dynamic or poll grant of an LLID the next tag. An entry
+  // that gives no completion leaves its tag to the next one, as a moved grant
+  // keeps it.
+  function automatic void take_tag(entry_t entry, bit completes);
+    if (completes && entry.kind inside {GRANT_DYNAMIC, GRANT_POLL}) begin
+      next_tag[entry.llid] = entry.tag + 1'b1;
+    end
   endfunction
 
   // Leaves room for the cancel of an old-epoch entry after the change
@@ -504,7 +538,7 @@ module tb_burst_monitor;
     bit any_bad;
     longint first_bad;
     entry =
-      new_entry(random_kind(), max2(cursor, busy_until + 1) + early_window + rand_range(0, 30));
+        new_entry(random_kind(), max2(cursor, busy_until + 1) + early_window + rand_range(0, 30));
     entry.cancelled = chance(10);
     entry.drop = chance(50);
     // Every entry of a held segment needs a completion
@@ -577,7 +611,7 @@ module tb_burst_monitor;
     end
     // Registration asks for the next window only once the last one has closed
     open_at = max2(max2(cursor, busy_until + 2), window_free_at + max2(lead, early_window) + 420) +
-      rand_range(0, 10);
+        rand_range(0, 10);
     window = new_entry(GRANT_DISCOVERY, open_at);
     window.llid = llid_t'(rand32());
     window.epoch = epoch_t'(rand32());
@@ -618,7 +652,7 @@ module tb_burst_monitor;
         longint burst_start;
         bit has_burst;
         fixed =
-          new_entry(GRANT_FIXED, max2(inner, busy_until + 1) + early_window + rand_range(0, 20));
+            new_entry(GRANT_FIXED, max2(inner, busy_until + 1) + early_window + rand_range(0, 20));
         if (fixed.port_arrival + late_window + 40 >= close_at) break;
         fixed.cancelled = chance(10);
         fixed.drop = chance(50);
@@ -777,6 +811,116 @@ module tb_burst_monitor;
     last_event = cursor + late_window + 2;
   endfunction
 
+  // Cancels that meet the result of their entry. A late head can wait for the
+  // builder's move register past its window, and a stray burst can match the
+  // entry early. The cancel is refused when the expiry or the burst comes first
+  // or in the same cycle, and then no moved entry may follow. A cancel one
+  // cycle ahead is taken and the moved entry completes in its place.
+  typedef enum int {
+    RACE_AT_EXPIRY,
+    RACE_AFTER_EXPIRY,
+    RACE_AFTER_RETIRE,
+    RACE_BEFORE_EXPIRY,
+    RACE_AT_BURST,
+    RACE_AFTER_BURST,
+    RACE_BEFORE_BURST,
+    RACE_DROP_AFTER_EXPIRY
+  } race_e;
+  localparam int unsigned NUM_RACES = 8;
+
+  function automatic void add_race(race_e race);
+    entry_t entry;
+    entry_t moved;
+    longint burst_start;
+    longint expiry;
+    bit any_good;
+    bit any_bad;
+    longint first_bad;
+    bit refused;
+
+    entry = new_entry(
+        chance(
+            50
+        ) ? GRANT_DYNAMIC : GRANT_POLL,
+        max2(
+            cursor, busy_until + 1
+        ) + max2(
+            lead, early_window) + 120
+    );
+    entry.epoch = llid_epoch[entry.llid];
+    entry.race = 1'b1;
+    entry.race_drop = race == RACE_DROP_AFTER_EXPIRY;
+    entry.push_at = max2(cycle + 10, entry.port_arrival - max2(lead, early_window) - 60);
+    if (entries.size() != 0) entry.push_at = max2(entry.push_at, entries[$].push_at + 2);
+    expiry = entry.port_arrival + late_window + 1;
+    burst_start = 0;
+    case (race)
+      RACE_AT_EXPIRY, RACE_DROP_AFTER_EXPIRY: entry.race_cancel_at = expiry;
+      RACE_AFTER_EXPIRY: entry.race_cancel_at = expiry + rand_range(1, 6);
+      RACE_AFTER_RETIRE: entry.race_cancel_at = expiry + 80;
+      RACE_BEFORE_EXPIRY: entry.race_cancel_at = expiry - 1;
+      RACE_AT_BURST: begin
+        burst_start = entry.port_arrival - early_window;
+        entry.race_cancel_at = burst_start;
+      end
+      RACE_AFTER_BURST: begin
+        burst_start = entry.port_arrival - rand_range(tolerance + 1, early_window);
+        entry.race_cancel_at = burst_start + rand_range(1, 4);
+      end
+      default: begin
+        burst_start = entry.port_arrival;
+        entry.race_cancel_at = burst_start - 1;
+      end
+    endcase
+    refused = race != RACE_BEFORE_EXPIRY && race != RACE_BEFORE_BURST;
+    entry.expect_refused = refused;
+    entry.outcome = (burst_start != 0) ? OUT_EARLY : OUT_MISSING;
+    if (burst_start != 0) begin
+      add_burst(burst_start, MIX_GOOD, any_good, any_bad, first_bad);
+      // With the entry cancelled nothing else is expected there
+      if (!refused) begin
+        rogue_at[burst_start+1] = 1'b1;
+        count_rogue++;
+      end
+    end
+    entries.push_back(entry);
+    race_cancel_at[entry.race_cancel_at] = entries.size() - 1;
+
+    // A refused cancel leaves the entry's own result, and the strobe has gone
+    // out before any of these cancels
+    if (refused) begin
+      expect_entry_results(entry);
+    end else begin
+      brx_at[entry.port_arrival-lead] = 1'b1;
+      count_cancel_silent++;
+    end
+
+    // The move, with the grant's tag, placed once the answer is in. After a
+    // refusal there is no move, no GATE and no burst.
+    moved = entry;
+    moved.race = 1'b0;
+    moved.moved_from = entries.size() - 1;
+    moved.push_at = entry.race_cancel_at + 3;
+    moved.port_arrival = max2(entry.race_cancel_at + 80, busy_until + 1) +
+        max2(lead, early_window) + rand_range(60, 120);
+    moved.outcome = OUT_ON_TIME;
+    if (!refused) begin
+      add_burst(moved.port_arrival + start_offset(OUT_ON_TIME), random_mix(), any_good, any_bad,
+                first_bad);
+    end
+    entries.push_back(moved);
+    if (!refused) expect_entry_results(moved);
+    cursor = moved.port_arrival + late_window + rand_range(40, 80);
+    last_event = max2(last_event, cursor);
+  endfunction
+
+  function automatic void generate_races();
+    cursor = max2(cycle + 700, busy_until + 1);
+    for (int round = 0; round < 3; round++) begin
+      for (int race = 0; race < int'(NUM_RACES); race++) add_race(race_e'(race));
+    end
+  endfunction
+
   // Per-cycle driving and checking, in one process
   always @(negedge clk) begin
     drive_inputs();
@@ -814,7 +958,25 @@ module tb_burst_monitor;
       if (cycle > entry.port_arrival - lead - 4) fail("cancel driven too late");
       cancel_valid = 1'b1;
       cancel.index = entry.index;
-      cancel.drop  = entry.drop;
+      cancel.drop = entry.drop;
+      answer_position = -1;
+      answer_at = cycle + 1;
+    end
+    if (race_cancel_at.exists(cycle)) begin
+      int position;
+      position = race_cancel_at[cycle];
+      if (cancel_valid || !entries[position].pushed) fail("race cancel cannot be driven");
+      cancel_valid = 1'b1;
+      cancel.index = entries[position].index;
+      cancel.drop = entries[position].race_drop;
+      answer_position = position;
+      answer_at = cycle + 1;
+    end
+
+    // As the builder does, a move whose cancel was refused is not placed
+    while (next_push < entries.size() && entries[next_push].moved_from >= 0 &&
+           entries[next_push].push_at <= cycle && entries[entries[next_push].moved_from].refused) begin
+      next_push++;
     end
 
     expect_valid = rst_n && next_push < entries.size() && entries[next_push].push_at <= cycle;
@@ -879,6 +1041,19 @@ module tb_burst_monitor;
       fail($sformatf("cycle %0d: damaged_fixed_o %b, expected %b", cycle, damaged_fixed, expected));
     end
     damaged_at.delete(cycle);
+
+    // Cancels are refused exactly when they meet a decided entry
+    expected = answer_at == cycle && answer_position >= 0 && entries[answer_position].expect_refused;
+    if (cancel_refused !== expected) begin
+      fail($sformatf("cycle %0d: cancel_refused_o %b, expected %b", cycle, cancel_refused, expected
+           ));
+    end
+    if (cancel_refused) begin
+      entries[answer_position].refused = 1'b1;
+      count_race_refused++;
+    end else if (answer_at == cycle && answer_position >= 0) begin
+      count_race_taken++;
+    end
 
     // Completions in list order
     if (completion_valid && completion_ready) begin
@@ -950,9 +1125,9 @@ module tb_burst_monitor;
       entry = entries[next_push];
       if (expect_index !== exp_index_t'(pushes)) begin
         fail(
-          $sformatf(
-          "cycle %0d: expect_index_o %0d, expected %0d", cycle, expect_index, exp_index_t'(pushes)
-          ));
+            $sformatf(
+            "cycle %0d: expect_index_o %0d, expected %0d", cycle, expect_index, exp_index_t'(pushes)
+            ));
       end
       if (cycle > entry.port_arrival - max2(lead, early_window) - 20) begin
         fail($sformatf("cycle %0d: entry pushed too late", cycle));
@@ -1057,6 +1232,7 @@ module tb_burst_monitor;
       stale_credit[l] = 0;
       last_arrival[l] = 0;
       epoch_changed_at[l] = 0;
+      next_tag[l] = tag_t'(rand32());
     end
     stall_left  = 0;
     exact_ready = 1'b0;
@@ -1064,6 +1240,10 @@ module tb_burst_monitor;
 
     // Mixed traffic
     generate_segment(180, cycle + 1);
+    wait_done(cycle + 200000);
+
+    // Cancels against results decided first, and just before them
+    generate_races();
     wait_done(cycle + 200000);
 
     // Eight completions wait for the DBA while later entries land and strobe
@@ -1120,11 +1300,12 @@ module tb_burst_monitor;
              count_damaged);
     $display("completions %0d, strobes %0d, resets %0d, dropped counted %0d, held %0d",
              count_completions, count_brx, count_resets, count_dropped_stats, count_held);
+    $display("race cancels: %0d refused, %0d taken", count_race_refused, count_race_taken);
     if (count_on_time == 0 || count_early == 0 || count_late == 0 || count_missing == 0 ||
         count_rogue == 0 || count_stale == 0 || count_cancel_silent == 0 ||
         count_cancel_dropped == 0 || count_windows == 0 || count_collisions == 0 ||
         count_damaged == 0 || count_resets < int'(NUM_SEEDS) || count_dropped_stats == 0 ||
-        count_held < int'(NUM_SEEDS)) begin
+        count_held < int'(NUM_SEEDS) || count_race_refused == 0 || count_race_taken == 0) begin
       fail("a case was never exercised");
     end
     $display("PASS %s", name);

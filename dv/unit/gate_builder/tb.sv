@@ -15,9 +15,9 @@ module tb_gate_builder;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam longint WATCHDOG_CYCLES = 1000000;
   localparam longint unsigned SEEDS[3] = '{
-    64'h1234_5678_9ABC_DEF1,
-    64'h0F0F_1E1E_2D2D_3C3C,
-    64'h7777_0000_5555_AAAA
+      64'h1234_5678_9ABC_DEF1,
+      64'h0F0F_1E1E_2D2D_3C3C,
+      64'h7777_0000_5555_AAAA
   };
   localparam tq_t START_TQ[3] = '{32'h0000_1000, 32'hFFFF_F400, 32'h00FF_FC00};
 
@@ -39,6 +39,8 @@ module tb_gate_builder;
   logic           [NUM_LLIDS-1:0] active;
   epoch_t         [NUM_LLIDS-1:0] epoch;
   logic                           move_ready;
+  logic                           gate_waiting;
+  logic                           cancel_refused;
   logic                           ctl_ready;
   logic                           ctl_started;
   logic                           ctl_refused;
@@ -53,6 +55,7 @@ module tb_gate_builder;
   logic           [ VARIANTS-1:0] register_ready;
   logic           [ VARIANTS-1:0] register_sent;
   logic           [ VARIANTS-1:0] move_valid;
+  logic           [ VARIANTS-1:0] move_pending;
   logic           [ VARIANTS-1:0] cancel_valid;
   logic           [ VARIANTS-1:0] ctl_valid;
   logic           [ VARIANTS-1:0] ctl_sof;
@@ -71,43 +74,46 @@ module tb_gate_builder;
 
   for (genvar v = 0; v < VARIANTS; v++) begin : g_dut
     mo_gate_builder #(
-      .NUM_LLIDS(NUM_LLIDS),
-      .VARIANT  (variant_e'(v))
+        .NUM_LLIDS(NUM_LLIDS),
+        .VARIANT  (variant_e'(v))
     ) u_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .now_i              (now),
-      .cfg_i              (cfg),
-      .gate_valid_i       (gate_valid),
-      .gate_ready_o       (gate_ready[v]),
-      .gate_i             (gate),
-      .register_valid_i   (register_valid),
-      .register_ready_o   (register_ready[v]),
-      .register_i         (register_desc),
-      .register_sent_o    (register_sent[v]),
-      .disc_random_range_i(random_range),
-      .active_i           (active),
-      .epoch_i            (epoch),
-      .move_valid_o       (move_valid[v]),
-      .move_ready_i       (move_ready),
-      .move_o             (move[v]),
-      .cancel_valid_o     (cancel_valid[v]),
-      .cancel_o           (cancel[v]),
-      .ctl_valid_o        (ctl_valid[v]),
-      .ctl_ready_i        (ctl_ready),
-      .ctl_data_o         (ctl_data[v]),
-      .ctl_sof_o          (ctl_sof[v]),
-      .ctl_eof_o          (ctl_eof[v]),
-      .ctl_llid_o         (ctl_llid[v]),
-      .ctl_wait_fill_o    (ctl_wait_fill[v]),
-      .ctl_wait_target_o  (ctl_wait_target[v]),
-      .ctl_started_i      (ctl_started),
-      .ctl_refused_i      (ctl_refused),
-      .stat_valid_o       (stat_valid[v]),
-      .stat_o             (stat[v]),
-      .gate_move_o        (gate_move[v]),
-      .fixed_gate_drop_o  (fixed_gate_drop[v]),
-      .late_gate_drop_o   (late_gate_drop[v])
+        .clk_i              (clk),
+        .rst_ni             (rst_n),
+        .now_i              (now),
+        .cfg_i              (cfg),
+        .gate_valid_i       (gate_valid),
+        .gate_ready_o       (gate_ready[v]),
+        .gate_i             (gate),
+        .gate_waiting_i     (gate_waiting),
+        .register_valid_i   (register_valid),
+        .register_ready_o   (register_ready[v]),
+        .register_i         (register_desc),
+        .register_sent_o    (register_sent[v]),
+        .disc_random_range_i(random_range),
+        .active_i           (active),
+        .epoch_i            (epoch),
+        .move_valid_o       (move_valid[v]),
+        .move_ready_i       (move_ready),
+        .move_o             (move[v]),
+        .move_pending_o     (move_pending[v]),
+        .cancel_valid_o     (cancel_valid[v]),
+        .cancel_o           (cancel[v]),
+        .cancel_refused_i   (cancel_refused),
+        .ctl_valid_o        (ctl_valid[v]),
+        .ctl_ready_i        (ctl_ready),
+        .ctl_data_o         (ctl_data[v]),
+        .ctl_sof_o          (ctl_sof[v]),
+        .ctl_eof_o          (ctl_eof[v]),
+        .ctl_llid_o         (ctl_llid[v]),
+        .ctl_wait_fill_o    (ctl_wait_fill[v]),
+        .ctl_wait_target_o  (ctl_wait_target[v]),
+        .ctl_started_i      (ctl_started),
+        .ctl_refused_i      (ctl_refused),
+        .stat_valid_o       (stat_valid[v]),
+        .stat_o             (stat[v]),
+        .gate_move_o        (gate_move[v]),
+        .fixed_gate_drop_o  (fixed_gate_drop[v]),
+        .late_gate_drop_o   (late_gate_drop[v])
     );
   end
 
@@ -240,7 +246,7 @@ module tb_gate_builder;
 
   function automatic void queue_push(item_t item);
     case (queue_of(
-      item
+        item
     ))
       Q_IMMEDIATE: queue_immediate.push_back(item);
       Q_TIMED:     queue_timed.push_back(item);
@@ -320,13 +326,24 @@ module tb_gate_builder;
     item_t   item;
   } choice_t;
 
+  // A head that must move waits for the move register, and while the timeline
+  // is blocked on another full queue
+  queue_e blocked_queue;
+  bit     timeline_blocked;
+
   function automatic bit eligible(queue_e queue, longint at, bit move_busy);
     item_t item;
     if (queue_size(queue) == 0) return 1'b0;
     item = queue_head(queue);
     if (item.visible > at) return 1'b0;
     if (queue == Q_TIMED && !is_released(item, at)) return 1'b0;
-    if (is_late(item.desc, at) && movable(item.desc) && move_busy) return 1'b0;
+    if (is_late(
+            item.desc, at
+        ) && movable(
+            item.desc
+        ) && (move_busy || (timeline_blocked && blocked_queue != queue))) begin
+      return 1'b0;
+    end
     return 1'b1;
   endfunction
 
@@ -342,12 +359,12 @@ module tb_gate_builder;
     foreach (order[i]) begin
       if (eligible(order[i], at, move_busy) && is_urgent(queue_head(order[i]).desc, at)) begin
         if (!found || tq_diff(
-            queue_head(
-              order[i]
-            ).desc.latest_egress_tq,
-            queue_head(
-              choice.queue).desc.latest_egress_tq
-          ) < 0) begin
+                queue_head(
+                    order[i]
+                ).desc.latest_egress_tq,
+                queue_head(
+                    choice.queue).desc.latest_egress_tq
+            ) < 0) begin
           found = 1'b1;
           choice.queue = order[i];
         end
@@ -449,7 +466,7 @@ module tb_gate_builder;
     do begin
       llid = llid_t'(rand32());
     end while (live_llids.exists(
-      int'(llid)
+        int'(llid)
     ));
     return llid;
   endfunction
@@ -499,7 +516,7 @@ module tb_gate_builder;
     item.register_desc.llid_wire = chance(20) ? LLID_BROADCAST : wire_llid_t'(rand_range(0, 255));
     item.register_desc.destination_mac = {16'h0200, rand32()} + 48'(next_id);
     item.register_desc.flag = chance(50) ?
-      REG_FLAG_ACCEPT : (chance(50) ? REG_FLAG_DEREGISTER : REG_FLAG_REFUSE);
+        REG_FLAG_ACCEPT : (chance(50) ? REG_FLAG_DEREGISTER : REG_FLAG_REFUSE);
     item.register_desc.pending_grants = 8'(rand32());
     item.register_desc.epoch = epoch_t'(rand32());
     return item;
@@ -530,9 +547,31 @@ module tb_gate_builder;
     READY_PHASE
   } ready_mode_e;
 
-  ready_mode_e        ctl_mode;
-  ready_mode_e        move_mode;
-  int unsigned        ctl_percent;
+  ready_mode_e ctl_mode;
+  ready_mode_e move_mode;
+  int unsigned ctl_percent;
+
+  // Move register as the testbench follows it, and the burst monitor's
+  // answers. With timeline_model set, move_ready stands for a timeline whose
+  // pipeline the DBA keeps full. Each push frees its input a few cycles later,
+  // and that cycle goes to a move only if one is held or offered by then.
+  typedef enum int {
+    MOVE_IDLE,
+    MOVE_CANCEL,
+    MOVE_ANSWER,
+    MOVE_OFFER
+  } move_state_e;
+
+  localparam int unsigned TIMELINE_REFILL = 5;
+
+  move_state_e        move_state;
+  bit                 cancel_last;
+  int unsigned        answer_refuse_percent;
+  bit                 refuse_next_move;
+  bit                 timeline_model;
+  int                 timeline_bubbles;
+  longint             bubble_at             [       $];
+  int                 moves_refused;
 
   // Mux model: the PCS accepts or refuses each first beat, and the mux reports it a fixed
   // number of cycles after the take, or a random one in random traffic
@@ -554,19 +593,21 @@ module tb_gate_builder;
   llid_t              expect_stat_llid;
   bit                 expect_register_sent;
   bit                 expect_late_drop;
+  bit                 expect_gate_move;
+  move_state_e        expect_move_state;
   bit                 is_stale_at_choice;
 
   // Frame collection
   bit                 frame_open;
   item_t              frame_item;
   int                 frame_beats;
-  logic        [31:0] frame_data           [VARIANTS] [FRAME_BEATS];
+  logic        [31:0] frame_data            [VARIANTS] [FRAME_BEATS];
   item_t              offered_item;
   bit                 offered_known;
   longint             latency_push_cycle;
   int                 latency_id;
   int                 measured_latency;
-  item_t              moved_items          [       $];
+  item_t              moved_items           [       $];
 
   // The item whose frame ends in this cycle
   function automatic item_t frame_item_at_eof();
@@ -575,7 +616,8 @@ module tb_gate_builder;
 
   function automatic void check_quiet(string when);
     for (int v = 0; v < VARIANTS; v++) begin
-      if (ctl_valid[v] || move_valid[v] || cancel_valid[v] || stat_valid[v] || register_sent[v] ||
+      if (ctl_valid[v] || move_valid[v] || move_pending[v] || cancel_valid[v] || stat_valid[v] ||
+          register_sent[v] ||
           gate_move[v] || fixed_gate_drop[v] || late_gate_drop[v]) begin
         fail($sformatf("variant %0d: output active %s", v, when));
       end
@@ -615,8 +657,11 @@ module tb_gate_builder;
              expect_choice.action == ACT_DROP
              ));
       end
-      if (gate_move[v] !== (expect_choice.action == ACT_MOVE)) begin
+      if (gate_move[v] !== expect_gate_move) begin
         fail($sformatf("cycle %0d variant %0d: gate_move %b", cycle, v, gate_move[v]));
+      end
+      if (move_pending[v] !== (expect_move_state inside {MOVE_CANCEL, MOVE_ANSWER})) begin
+        fail($sformatf("cycle %0d variant %0d: move_pending %b", cycle, v, move_pending[v]));
       end
       if (fixed_gate_drop[v] !== (expect_choice.action == ACT_DROP &&
                                   expect_choice.item.desc.kind == GRANT_FIXED &&
@@ -660,18 +705,21 @@ module tb_gate_builder;
           frame_bytes_t bytes;
           bytes = expected_frame(expect_choice.item, v == 1);
           if (!ctl_sof[v] || ctl_llid[v] !== expected_sideband(
-              expect_choice.item
-            ) || ctl_data[v] !== {bytes[3], bytes[2], bytes[1], bytes[0]}) begin
+                  expect_choice.item
+              ) || ctl_data[v] !== {bytes[3], bytes[2], bytes[1], bytes[0]}) begin
             fail($sformatf(
                  "cycle %0d variant %0d: offer is not item %0d", cycle, v, expect_choice.item.id));
           end
         end
       end
       if (stat_valid[v] !== expect_stat) begin
-        fail(
-          $sformatf(
-          "cycle %0d variant %0d: stat_valid %b, expected %b", cycle, v, stat_valid[v], expect_stat
-          ));
+        fail($sformatf(
+             "cycle %0d variant %0d: stat_valid %b, expected %b",
+             cycle,
+             v,
+             stat_valid[v],
+             expect_stat
+             ));
       end
       if (expect_stat && (stat[v].llid !== expect_stat_llid || stat[v].counter !== STAT_TX_GATES ||
                           stat[v].amount !== 16'd1)) begin
@@ -736,8 +784,8 @@ module tb_gate_builder;
         fail($sformatf("cycle %0d variant %0d: wait fill %b", cycle, v, ctl_wait_fill[v]));
       end
       if (v == 1 && unicast_gate(
-          frame_item
-        ) && ctl_wait_target[v] !== frame_item.desc.start_tq) begin
+              frame_item
+          ) && ctl_wait_target[v] !== frame_item.desc.start_tq) begin
         fail($sformatf("cycle %0d: wait target %h", cycle, ctl_wait_target[v]));
       end
     end
@@ -806,9 +854,28 @@ module tb_gate_builder;
       READY_NEVER:  move_ready = 1'b0;
       default:      move_ready = chance(50);
     endcase
+    // A free input cycle goes to a move, held or offered, or else to the DBA
+    while (bubble_at.size() != 0 && bubble_at[0] <= cycle) begin
+      void'(bubble_at.pop_front());
+      if (move_valid[0] || move_pending[0]) timeline_bubbles++;
+    end
+    if (timeline_model) move_ready = pending_gates.size() == 0 || timeline_bubbles != 0;
+
+    // The monitor answers every cancel in the next cycle. A move is refused
+    // when asked for, other cancels at random.
+    cancel_refused = 1'b0;
+    if (rst_n && cancel_last) begin
+      if (move_state == MOVE_ANSWER) begin
+        cancel_refused   = refuse_next_move || chance(answer_refuse_percent);
+        refuse_next_move = 1'b0;
+      end else begin
+        cancel_refused = chance(answer_refuse_percent);
+      end
+    end
 
     // Pushes, held until taken
-    gate_valid = rst_n && pending_gates.size() != 0;
+    gate_valid   = rst_n && pending_gates.size() != 0;
+    gate_waiting = gate_valid;
     if (gate_valid) gate = pending_gates[0].desc;
     register_valid = rst_n && pending_registers.size() != 0;
     if (register_valid) register_desc = pending_registers[0].register_desc;
@@ -844,7 +911,7 @@ module tb_gate_builder;
              cycle,
              gate_ready[0],
              queue_size(
-               target
+                 target
              ),
              target
              ));
@@ -860,7 +927,9 @@ module tb_gate_builder;
     sof_accept = ctl_valid[0] && ctl_ready && ctl_sof[0];
     eof_accept = ctl_valid[0] && ctl_ready && ctl_eof[0];
     in_flight = ctl_valid[0] && !ctl_sof[0];
-    move_busy = move_valid[0];
+    move_busy = move_state != MOVE_IDLE;
+    timeline_blocked = gate_valid && !gate_ready[0];
+    blocked_queue = gate_valid ? queue_of(pending_gates[0]) : Q_REGISTER;
     expect_choice = choose(cycle, move_busy);
     is_stale_at_choice = expect_choice.action != ACT_NONE && !expect_choice.item.is_register &&
                          is_stale(expect_choice.item.desc);
@@ -875,12 +944,17 @@ module tb_gate_builder;
     if (expect_choice.action == ACT_OFFER && !expect_offer) begin
       expect_choice.action = ACT_NONE;
     end
-    expect_move_valid = (expect_choice.action == ACT_MOVE) || (move_valid[0] && !move_ready);
+    case (move_state)
+      MOVE_IDLE:   expect_move_state = expect_choice.action == ACT_MOVE ? MOVE_CANCEL : MOVE_IDLE;
+      MOVE_CANCEL: expect_move_state = MOVE_ANSWER;
+      MOVE_ANSWER: expect_move_state = cancel_refused ? MOVE_IDLE : MOVE_OFFER;
+      default:     expect_move_state = move_ready ? MOVE_IDLE : MOVE_OFFER;
+    endcase
+    expect_move_valid = expect_move_state == MOVE_OFFER;
+    expect_gate_move  = move_state == MOVE_ANSWER && !cancel_refused;
     if (expect_choice.action == ACT_MOVE) begin
       expect_move = expect_choice.item.desc;
       expect_move.moved = 1'b1;
-    end else if (move_valid[0]) begin
-      expect_move = move[0];
     end
     expect_stat = eof_accept && unicast_gate(frame_item_at_eof());
     expect_stat_llid = frame_item_at_eof().desc.llid;
@@ -888,6 +962,12 @@ module tb_gate_builder;
     expect_late_drop = expect_choice.action == ACT_DROP && !is_stale_at_choice &&
                        expect_choice.item.desc.kind != GRANT_FIXED;
     predicted = 1'b1;
+    if (move_state == MOVE_ANSWER && cancel_refused) moves_refused++;
+    if (move_valid[0] && move_ready && timeline_model && pending_gates.size() != 0) begin
+      timeline_bubbles--;
+    end
+    move_state  = expect_move_state;
+    cancel_last = cancel_valid[0];
 
     // Model updates, seen from the next cycle on
     if (sof_accept) begin
@@ -938,6 +1018,7 @@ module tb_gate_builder;
     end
     if (gate_push) begin
       item_t item;
+      if (timeline_model) bubble_at.push_back(cycle + TIMELINE_REFILL);
       if (pending_gates[0].id == latency_id) latency_push_cycle = cycle;
       item = pending_gates.pop_front();
       item.visible = cycle + 1;
@@ -961,7 +1042,7 @@ module tb_gate_builder;
     while (pending_gates.size() != 0 || pending_registers.size() != 0 ||
            queue_immediate.size() != 0 || queue_timed.size() != 0 ||
            queue_small.size() != 0 || queue_register.size() != 0 || frame_open ||
-           start_wait || move_valid[0]) begin
+           start_wait || move_state != MOVE_IDLE) begin
       @(posedge clk);
       if (++waited > limit) fail("queues did not drain");
     end
@@ -976,6 +1057,11 @@ module tb_gate_builder;
     predicted = 1'b0;
     start_wait = 1'b0;
     refuse_left = 0;
+    move_state = MOVE_IDLE;
+    cancel_last = 1'b0;
+    refuse_next_move = 1'b0;
+    timeline_bubbles = 0;
+    bubble_at.delete();
     run(cycles);
     @(negedge clk);
     rst_n = 1'b1;
@@ -984,6 +1070,7 @@ module tb_gate_builder;
     // A push waits from the first cycle after reset
     submit(new_gate(GRANT_DYNAMIC, 2000));
     gate_valid = 1'b1;
+    gate_waiting = 1'b1;
     gate = pending_gates[0].desc;
     #1;
     for (int v = 0; v < VARIANTS; v++) begin
@@ -1186,14 +1273,14 @@ module tb_gate_builder;
              ));
       end
       if (movable(
-          items[i].desc
-        ) != contains(
-          moved_ids, id
-        ) || movable(
-          items[i].desc
-        ) == contains(
-          dropped_ids, id
-        )) begin
+              items[i].desc
+          ) != contains(
+              moved_ids, id
+          ) || movable(
+              items[i].desc
+          ) == contains(
+              dropped_ids, id
+          )) begin
         fail($sformatf(
              "refused item %0d kind %0d not moved or dropped by the rules", id, items[i].desc.kind
              ));
@@ -1250,6 +1337,107 @@ module tb_gate_builder;
     ctl_mode = READY_ALWAYS;
   endtask
 
+  // A late head can wait for the move register for as long as the timeline
+  // leaves the move there, so its cancel can reach the monitor after the entry
+  // already has its result. The move then waits for the monitor's answer, and
+  // a refused cancel ends it without a move.
+  task automatic test_move_answer();
+    item_t first_try;
+    item_t second_try;
+    item_t third_try;
+    int refused;
+    int moves;
+
+    ctl_mode  = READY_NEVER;
+    move_mode = READY_NEVER;
+    moved_items.delete();
+    refused = moves_refused;
+    moves = moved_ids.size();
+    first_try = new_gate(GRANT_DYNAMIC, 4);
+    second_try = new_gate(GRANT_DYNAMIC, 6);
+    submit(first_try);
+    submit(second_try);
+    run(200);
+    if (moved_ids.size() != moves + 1 || moved_ids[$] != first_try.id) begin
+      fail("first late head did not move");
+    end
+    if (queue_immediate.size() != 1 || queue_immediate[0].id != second_try.id) begin
+      fail("second late head did not wait for the move register");
+    end
+
+    // The register frees, the second head moves and its cancel is refused
+    refuse_next_move = 1'b1;
+    move_mode = READY_ALWAYS;
+    run(20);
+    if (moved_items.size() != 1 || moved_items[0].desc.expect_index != first_try.desc.expect_index)
+    begin
+      fail("move with a taken cancel did not reach the timeline");
+    end
+    if (moves_refused != refused + 1 || queue_immediate.size() != 0) begin
+      fail("move with a refused cancel was not dropped");
+    end
+
+    // A taken cancel, and the move goes out
+    third_try = new_gate(GRANT_REG_ACK, 4);
+    submit(third_try);
+    run(60);
+    if (moved_items.size() != 2 || moved_items[1].desc.expect_index != third_try.desc.expect_index)
+    begin
+      fail("REGISTER_ACK move with a taken cancel missing");
+    end
+    moved_items.delete();
+    ctl_mode = READY_ALWAYS;
+    wait_idle(400);
+  endtask
+
+  // The timeline holds a poll for the full small queue, and its pipeline is
+  // full, so it takes a move only after that poll is pushed. A late dynamic
+  // head that took the move register then would leave the small queue with a
+  // late head and no register for good. It waits, the late poll moves first,
+  // and everything drains.
+  task automatic test_stall_loop();
+    item_t dynamic_item;
+    item_t polls[$];
+    item_t held;
+    int moves;
+    int waited;
+
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    ctl_mode = READY_NEVER;
+    move_mode = READY_NEVER;
+    timeline_model = 1'b1;
+    moved_items.delete();
+    moves = moved_ids.size();
+    dynamic_item = new_gate(GRANT_DYNAMIC, 10);
+    for (int i = 0; i < 4; i++) polls.push_back(new_gate(GRANT_POLL, 40 + i));
+    held = new_gate(GRANT_POLL, 3000);
+    submit(dynamic_item);
+    foreach (polls[i]) submit(polls[i]);
+    submit(held);
+
+    waited = 0;
+    while (pending_gates.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 2000)
+        fail("stall loop: the timeline's poll for the full small queue is never taken");
+    end
+    while (moved_items.size() != 5) begin
+      @(posedge clk);
+      if (++waited > 3000) fail("stall loop: moves stopped");
+    end
+    if (moved_ids.size() != moves + 5 || moved_ids[moves] != polls[0].id ||
+        moved_ids[moves+1] != dynamic_item.id) begin
+      fail("the late poll did not move ahead of the late dynamic head");
+    end
+    timeline_model = 1'b0;
+    move_mode = READY_ALWAYS;
+    ctl_mode = READY_ALWAYS;
+    moved_items.delete();
+    wait_idle(1000);
+  endtask
+
   task automatic test_epoch();
     item_t stale;
     item_t inactive;
@@ -1297,6 +1485,7 @@ module tb_gate_builder;
     ctl_percent = 70;
     move_mode = READY_RANDOM;
     refuse_percent = 25;
+    answer_refuse_percent = 10;
     outcome_delay_random = 1'b1;
     for (int i = 0; i < cycles; i++) begin
       if (pending_gates.size() < 2 && chance(12)) begin
@@ -1315,7 +1504,7 @@ module tb_gate_builder;
         item_t item;
         item = moved_items.pop_front();
         item.desc.latest_egress_tq = now.tq +
-          tq_t'(chance(30) ? rand_range(0, 20) : rand_range(100, 2000));
+            tq_t'(chance(30) ? rand_range(0, 20) : rand_range(100, 2000));
         item.desc.expect_index = exp_index_t'(next_index++);
         item.desc.start_tq = tq_t'(next_start++) * 32'h0001_0003;
         if (!live_llids.exists(int'(item.desc.llid))) submit(item);
@@ -1340,6 +1529,7 @@ module tb_gate_builder;
     ctl_mode = READY_ALWAYS;
     move_mode = READY_ALWAYS;
     refuse_percent = 0;
+    answer_refuse_percent = 0;
     outcome_delay_random = 1'b0;
     moved_items.delete();
     wait_idle(5000);
@@ -1381,6 +1571,8 @@ module tb_gate_builder;
     test_release();
     test_late();
     test_refused();
+    test_move_answer();
+    test_stall_loop();
     test_epoch();
     test_registers();
     test_random(RANDOM_CYCLES / 2);
@@ -1393,9 +1585,9 @@ module tb_gate_builder;
     apply_reset(3);
     test_random(RANDOM_CYCLES / 2);
     $display(
-      "after seed %0d: %0d GATEs, %0d REGISTERs, %0d moves, %0d drops (%0d fixed late, %0d other late) and %0d refused starts in all",
-      seed_index, gate_frames, register_frames, moves_seen, drops_seen, fixed_drops_seen,
-      late_drops_seen, refusals_seen);
+        "after seed %0d: %0d GATEs, %0d REGISTERs, %0d moves, %0d drops (%0d fixed late, %0d other late) and %0d refused starts in all",
+        seed_index, gate_frames, register_frames, moves_seen, drops_seen, fixed_drops_seen,
+        late_drops_seen, refusals_seen);
   endtask
 
   initial begin
@@ -1408,6 +1600,14 @@ module tb_gate_builder;
     now = time_at(0);
     ctl_ready = 1'b0;
     move_ready = 1'b0;
+    gate_waiting = 1'b0;
+    cancel_refused = 1'b0;
+    answer_refuse_percent = 0;
+    timeline_model = 1'b0;
+    move_state = MOVE_IDLE;
+    cancel_last = 1'b0;
+    refuse_next_move = 1'b0;
+    timeline_bubbles = 0;
     gate_valid = 1'b0;
     register_valid = 1'b0;
     predicted = 1'b0;
@@ -1420,7 +1620,7 @@ module tb_gate_builder;
       run_seed(s);
     end
     if (moves_seen == 0 || fixed_drops_seen == 0 || late_drops_seen == 0 || register_frames == 0 ||
-        refusals_seen == 0) begin
+        refusals_seen == 0 || moves_refused == 0) begin
       fail("random traffic missed a case");
     end
     $display("PASS %s", name);

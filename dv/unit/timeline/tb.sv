@@ -104,6 +104,7 @@ module tb_timeline;
     .move_valid_i       (move_valid),
     .move_ready_o       (move_ready),
     .move_i             (move),
+    .move_pending_i     (1'b0),
     .disc_window_valid_o(window_valid),
     .disc_window_o      (window),
     .rtt_req_valid_o    (lookup_valid),
@@ -118,6 +119,7 @@ module tb_timeline;
     .gate_valid_o       (gate_valid),
     .gate_ready_i       (gate_ready),
     .gate_o             (gate),
+    .gate_waiting_o     (),
     .refund_valid_o     (refund_valid),
     .refund_ready_i     (refund_ready),
     .refund_o           (refund)
