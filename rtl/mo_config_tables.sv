@@ -1,15 +1,18 @@
 // Service-level and LLID tables, each held as an active and a shadow bank.
 // The DBA reads the active banks through a fixed four-cycle pipeline (LLID
 // entry, then the service-level entry it points at), and software reads and
-// writes the shadow banks in the cycles each RAM is left free. A swap flips
-// the active bank at a cycle boundary and then copies the new active banks
-// into the new shadow banks before software may touch them again.
+// writes the shadow banks in the cycles each RAM is left free. A swap first
+// walks the shadow banks through the swap checks, flips the active bank at the
+// next cycle boundary if they pass, and then copies the new active banks into
+// the new shadow banks before software may touch them again. A second walker
+// runs the same checks over the active banks for the scheduler enable.
 module mo_config_tables
   import mo_pkg::*;
   import mo_reg_pkg::*;
 (
   input  logic                  clk_i,
   input  logic                  rst_ni,
+  input  cfg_t                  cfg_i,
   input  logic                  cycle_boundary_i,
   // software access to shadow banks
   input  logic                  table_req_valid_i,
@@ -23,6 +26,11 @@ module mo_config_tables
   // swap
   input  logic                  swap_request_i,
   output logic                  swap_pending_o,
+  output logic                  swap_refused_o,
+  // checks of the active banks for the scheduler enable
+  input  logic                  active_check_request_i,
+  output logic                  active_check_done_o,
+  output logic                  active_check_pass_o,
   // DBA look-up of the active banks, fixed latency
   input  logic                  dba_req_i,
   input  llid_t                 dba_llid_i,
@@ -57,6 +65,7 @@ module mo_config_tables
 
   typedef enum logic [1:0] {
     SWAP_IDLE,
+    SWAP_CHECK,
     SWAP_WAIT,
     SWAP_REFRESH
   } swap_state_e;
@@ -82,6 +91,19 @@ module mo_config_tables
   logic                                          swap_again_q;
   logic                                          swap_now;
   logic                                          refresh_done;
+  logic                                          swap_refused_q;
+
+  // Check walkers, one on each bank role
+  logic                                          swap_check_run;
+  logic                                          swap_check_free;
+  logic                                          swap_check_read;
+  index_t                                        swap_check_index;
+  logic                                          swap_check_done;
+  logic                                          swap_check_pass;
+  logic                                          active_check_run;
+  logic                                          active_check_free;
+  logic                                          active_check_read;
+  index_t                                        active_check_index;
 
   // Init walk
   logic          [   COUNT_W-1:0]                walk_count_q;
@@ -202,6 +224,54 @@ module mo_config_tables
     end
   end
 
+  // Swap checks on the shadow banks
+  // The walk waits for a software access accepted before the swap request, so
+  // it sees that access's entry.
+  assign swap_check_run = swap_state_q == SWAP_CHECK && init_done_q &&
+      access_state_q == ACCESS_IDLE;
+  assign swap_check_free = !dba_use[SLA][shadow] && !dba_use[LLID][shadow];
+
+  mo_config_check #(
+    .ENTRIES(ENTRIES)
+  ) u_swap_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .run_i             (swap_check_run),
+    .restart_i         (1'b0),
+    .min_grant_bytes_i (cfg_i.min_grant_bytes),
+    .watchdog_timeout_i(cfg_i.watchdog_timeout_tq),
+    .free_i            (swap_check_free),
+    .read_o            (swap_check_read),
+    .index_o           (swap_check_index),
+    .sla_i             (sla_entry_t'(ram_rdata[SLA][shadow])),
+    .llid_i            (llid_entry_t'(ram_rdata[LLID][shadow][LLID_ENTRY_W-1:0])),
+    .done_o            (swap_check_done),
+    .pass_o            (swap_check_pass)
+  );
+
+  // Checks on the active banks
+  // A swap restarts the walk, which then reads the banks just brought in.
+  assign active_check_run  = active_check_request_i && init_done_q;
+  assign active_check_free = !dba_use[SLA][active_q] && !dba_use[LLID][active_q];
+
+  mo_config_check #(
+    .ENTRIES(ENTRIES)
+  ) u_active_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .run_i             (active_check_run),
+    .restart_i         (swap_now),
+    .min_grant_bytes_i (cfg_i.min_grant_bytes),
+    .watchdog_timeout_i(cfg_i.watchdog_timeout_tq),
+    .free_i            (active_check_free),
+    .read_o            (active_check_read),
+    .index_o           (active_check_index),
+    .sla_i             (sla_entry_t'(ram_rdata[SLA][active_q])),
+    .llid_i            (llid_entry_t'(ram_rdata[LLID][active_q][LLID_ENTRY_W-1:0])),
+    .done_o            (active_check_done_o),
+    .pass_o            (active_check_pass_o)
+  );
+
   // Swap
   // A boundary that finds a software access in flight is let pass, so that
   // access always completes in the bank it was accepted for.
@@ -211,14 +281,22 @@ module mo_config_tables
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      swap_state_q <= SWAP_IDLE;
-      swap_again_q <= 1'b0;
-      active_q     <= 1'b0;
+      swap_state_q   <= SWAP_IDLE;
+      swap_again_q   <= 1'b0;
+      swap_refused_q <= 1'b0;
+      active_q       <= 1'b0;
     end else begin
+      swap_refused_q <= 1'b0;
       case (swap_state_q)
         SWAP_IDLE: begin
           if (swap_request_i) begin
-            swap_state_q <= SWAP_WAIT;
+            swap_state_q <= SWAP_CHECK;
+          end
+        end
+        SWAP_CHECK: begin
+          if (swap_check_done) begin
+            swap_state_q   <= swap_check_pass ? SWAP_WAIT : SWAP_IDLE;
+            swap_refused_q <= !swap_check_pass;
           end
         end
         SWAP_WAIT: begin
@@ -232,7 +310,7 @@ module mo_config_tables
             swap_again_q <= 1'b1;
           end
           if (refresh_done) begin
-            swap_state_q <= (swap_again_q || swap_request_i) ? SWAP_WAIT : SWAP_IDLE;
+            swap_state_q <= (swap_again_q || swap_request_i) ? SWAP_CHECK : SWAP_IDLE;
             swap_again_q <= 1'b0;
           end
         end
@@ -242,6 +320,7 @@ module mo_config_tables
   end
 
   assign swap_pending_o = swap_state_q != SWAP_IDLE;
+  assign swap_refused_o = swap_refused_q;
 
   // Refresh of the new shadow bank from the new active bank
   // A read waits for a cycle the DBA leaves the active RAM free, and its entry
@@ -250,7 +329,8 @@ module mo_config_tables
     assign copy_write[table_id] = copy_full_q[table_id] && !dba_use[table_id][shadow];
     assign copy_read[table_id] = swap_state_q == SWAP_REFRESH &&
         copy_count_q[table_id] != LAST_COUNT && !copy_read_q[table_id] &&
-        !dba_use[table_id][active_q] && (!copy_full_q[table_id] || copy_write[table_id]);
+        !dba_use[table_id][active_q] && !active_check_read &&
+        (!copy_full_q[table_id] || copy_write[table_id]);
     assign copy_done[table_id] = copy_count_q[table_id] == LAST_COUNT &&
         !copy_read_q[table_id] && !copy_full_q[table_id];
 
@@ -358,6 +438,12 @@ module mo_config_tables
           ram_req[table_id][bank]  = 1'b1;
           ram_we[table_id][bank]   = 1'b1;
           ram_addr[table_id][bank] = walk_count_q[INDEX_W-1:0];
+        end else if (active_check_read && active_q == 1'(bank)) begin
+          ram_req[table_id][bank]  = 1'b1;
+          ram_addr[table_id][bank] = active_check_index;
+        end else if (swap_check_read && shadow == 1'(bank)) begin
+          ram_req[table_id][bank]  = 1'b1;
+          ram_addr[table_id][bank] = swap_check_index;
         end else if (copy_write[table_id] && shadow == 1'(bank)) begin
           ram_req[table_id][bank]   = 1'b1;
           ram_we[table_id][bank]    = 1'b1;
@@ -379,6 +465,9 @@ module mo_config_tables
 
   assign init_done_o = init_done_q;
 
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
   // Assertions
   `MO_ASSERT_HANDSHAKE(table_req_a, table_req_valid_i, table_req_ready_o, {
                        table_select_i, table_index_i, table_write_i, table_wdata_i})
@@ -394,10 +483,17 @@ module mo_config_tables
   `MO_ASSERT(init_done_sticky_a, init_done_q |=> init_done_q)
   `MO_ASSERT(response_one_cycle_a, rsp_valid_q |=> !rsp_valid_q)
   `MO_ASSERT(copy_in_range_a, copy_count_q[SLA] <= LAST_COUNT && copy_count_q[LLID] <= LAST_COUNT)
+  `MO_ASSERT(swap_check_alone_a, swap_check_read |-> !(|copy_write) && !access_issue)
+  `MO_ASSERT(active_check_alone_a, active_check_read |-> !(|copy_read))
+  `MO_ASSERT(checks_after_init_a, swap_check_read || active_check_read |-> init_done_q)
+  `MO_ASSERT(refusal_keeps_banks_a, swap_refused_q |-> $stable(active_q))
 
   `MO_COVER(swap_with_lookups_c, swap_now && dba_req_i && |lookup_valid_q)
   `MO_COVER(boundary_passed_for_access_c,
             swap_state_q == SWAP_WAIT && cycle_boundary_i && access_state_q != ACCESS_IDLE)
   `MO_COVER(copy_waits_for_dba_c, swap_state_q == SWAP_REFRESH && dba_use[SLA][active_q])
+  `MO_COVER(swap_refused_c, swap_refused_q)
+  `MO_COVER(active_check_restarted_c, active_check_run && swap_now)
+  `MO_COVER(both_checks_read_c, swap_check_read && active_check_read)
 
 endmodule

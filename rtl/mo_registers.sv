@@ -3,6 +3,8 @@
 // per-LLID counters. The AXI slave presents each access one cycle after its
 // handshake and the event block registers the event pulses once on entry, so
 // a read meets a write or an event of its own cycle before either takes effect.
+// Setting CTRL.SCHED_ENABLE starts the enable checks, and the units see the
+// scheduler enabled only once they pass.
 module mo_registers
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -54,6 +56,10 @@ module mo_registers
   output stat_counter_e                      stat_read_counter_o,
   input  logic                               stat_read_done_i,
   input  logic          [STAT_COUNTER_W-1:0] stat_read_data_i,
+  // checks of the active tables for the scheduler enable
+  output logic                               active_check_request_o,
+  input  logic                               active_check_done_i,
+  input  logic                               active_check_pass_i,
   // status
   input  time_t                              now_i,
   input  events_t                            events_i,
@@ -127,6 +133,65 @@ module mo_registers
     eq_margin_tq: 16'd625
   };
 
+  // Enable checks
+  localparam int unsigned RELEASE_LEAD_MARGIN_TQ = 540;
+  localparam int unsigned SWEEP_STEP_MIN = 2;
+  localparam int unsigned SWEEP_STEP_MAX = 4096;
+  localparam int unsigned GUARD_CYCLES_PER_TQ = CYCLES_PER_TQ;
+  localparam logic [23:0] CYCLE_PERIOD_MIN = 24'h10_0000;
+  localparam int unsigned LEAD_SUM_W = 18;
+  localparam int unsigned GUARD_CYCLES_W = 11;
+  localparam int unsigned WINDOW_SUM_W = 17;
+
+  // Fields the enable checks read; a change restarts them
+  localparam cfg_t CHECKED_FIELDS = '{
+    cycle_period: '1,
+    guard_tq: '1,
+    proc_margin_tq: '1,
+    gate_lead_tq: '1,
+    coding_mult: '1,
+    release_lead_tq: '1,
+    min_grant_bytes: '1,
+    brx_lead_cycles: '1,
+    on_time_tol_cycles: '1,
+    early_window_cycles: '1,
+    late_window_cycles: '1,
+    disc_rtt_range_tq: '1,
+    watchdog_timeout_tq: '1,
+    sweep_step_cycles: '1,
+    default: '0
+  };
+
+  // Registers the running scheduler depends on
+  localparam cfg_t LOCKED_FIELDS = '{
+    cycle_period: '1,
+    laser_on_tq: '1,
+    laser_off_tq: '1,
+    sync_tq: '1,
+    guard_tq: '1,
+    proc_margin_tq: '1,
+    gate_lead_tq: '1,
+    coding_mult: '1,
+    release_lead_tq: '1,
+    min_grant_bytes: '1,
+    brx_lead_cycles: '1,
+    on_time_tol_cycles: '1,
+    early_window_cycles: '1,
+    late_window_cycles: '1,
+    disc_rtt_range_tq: '1,
+    sweep_step_cycles: '1,
+    ofdma_symbol_tq: '1,
+    ofdma_block_recip: '1,
+    eq_margin_tq: '1,
+    default: '0
+  };
+
+  typedef enum logic [1:0] {
+    SCHED_STOPPED,
+    SCHED_CHECKING,
+    SCHED_RUNNING
+  } sched_state_e;
+
   // AXI slave
   logic       write_valid;
   word_addr_t write_addr;
@@ -170,65 +235,92 @@ module mo_registers
   );
 
   // Register state
-  cfg_t                                            cfg_q;
-  cfg_t                                            cfg_d;
-  tq_t                                             time_load_value_q;
-  tq_t                                             time_load_value_d;
-  logic  [     NUM_IRQ_CAUSES-1:0]                 irq_mask_q;
-  logic  [     NUM_IRQ_CAUSES-1:0]                 irq_cause;
-  logic  [     NUM_IRQ_CAUSES-1:0]                 cause_clear;
-  logic  [NUM_GLOBAL_COUNTERS-1:0][          31:0] count;
-  logic  [     NUM_IRQ_CAUSES-1:0]                 irq_mask_d;
-  logic                                            sched_running;
+  cfg_t                                                   cfg_q;
+  cfg_t                                                   cfg_d;
+  tq_t                                                    time_load_value_q;
+  tq_t                                                    time_load_value_d;
+  logic         [     NUM_IRQ_CAUSES-1:0]                 irq_mask_q;
+  logic         [     NUM_IRQ_CAUSES-1:0]                 irq_cause;
+  logic         [     NUM_IRQ_CAUSES-1:0]                 cause_clear;
+  logic         [NUM_GLOBAL_COUNTERS-1:0][          31:0] count;
+  logic         [     NUM_IRQ_CAUSES-1:0]                 irq_mask_d;
+  events_t                                                events_all;
+
+  // Scheduler enable
+  sched_state_e                                           sched_state_q;
+  sched_state_e                                           sched_state_d;
+  logic                                                   sched_running;
+  logic                                                   check_request_q;
+  logic                                                   check_request_d;
+  logic                                                   checked_change;
+  logic                                                   enable_refused;
+  logic                                                   settings_ok;
+  cfg_t                                                   cfg_next;
+
+  // Enable check pipeline on the register values
+  logic         [         LEAD_SUM_W-1:0]                 lead_range_margin_q;
+  logic         [         LEAD_SUM_W-1:0]                 lead_gate_q;
+  logic         [         LEAD_SUM_W-1:0]                 lead_sum_q;
+  logic         [     GUARD_CYCLES_W-1:0]                 guard_cycles_q;
+  logic         [       WINDOW_SUM_W-1:0]                 window_sum_q;
+  logic                                                   sweep_ok_q;
+  logic                                                   tolerance_ok_q;
+  logic                                                   period_ok_q;
+  logic                                                   coding_ok_q;
+  logic                                                   brx_ok_q;
+  logic                                                   window_ok_q;
+  logic                                                   fixed_ok_q;
+  logic                                                   lead_ok_q;
+  logic                                                   others_ok_q;
 
   // Command pulses
-  logic                                            time_load_q;
-  logic                                            time_load_d;
-  logic                                            swap_request_q;
-  logic                                            swap_request_d;
-  logic                                            swap_wait_q;
-  logic                                            swap_wait_d;
-  logic                                            swap_command;
-  logic                                            dereg_valid_q;
-  logic                                            dereg_valid_d;
-  llid_t                                           dereg_llid_q;
-  llid_t                                           dereg_llid_d;
+  logic                                                   time_load_q;
+  logic                                                   time_load_d;
+  logic                                                   swap_request_q;
+  logic                                                   swap_request_d;
+  logic                                                   swap_wait_q;
+  logic                                                   swap_wait_d;
+  logic                                                   swap_command;
+  logic                                                   dereg_valid_q;
+  logic                                                   dereg_valid_d;
+  llid_t                                                  dereg_llid_q;
+  llid_t                                                  dereg_llid_d;
 
   // Indirect table access
-  logic  [      TABLE_INDEX_W-1:0]                 table_index_q;
-  logic  [      TABLE_INDEX_W-1:0]                 table_index_d;
-  logic  [     TABLE_SELECT_W-1:0]                 table_select_q;
-  logic  [     TABLE_SELECT_W-1:0]                 table_select_d;
-  logic                                            table_write_q;
-  logic                                            table_write_d;
-  logic                                            table_busy_q;
-  logic                                            table_busy_d;
-  logic                                            table_req_valid_q;
-  logic                                            table_req_valid_d;
-  logic                                            table_skip_q;
-  logic                                            table_skip_d;
-  logic  [        TABLE_WORDS-1:0][AXI_DATA_W-1:0] table_data_q;
-  logic  [        TABLE_WORDS-1:0][AXI_DATA_W-1:0] table_data_d;
+  logic         [      TABLE_INDEX_W-1:0]                 table_index_q;
+  logic         [      TABLE_INDEX_W-1:0]                 table_index_d;
+  logic         [     TABLE_SELECT_W-1:0]                 table_select_q;
+  logic         [     TABLE_SELECT_W-1:0]                 table_select_d;
+  logic                                                   table_write_q;
+  logic                                                   table_write_d;
+  logic                                                   table_busy_q;
+  logic                                                   table_busy_d;
+  logic                                                   table_req_valid_q;
+  logic                                                   table_req_valid_d;
+  logic                                                   table_skip_q;
+  logic                                                   table_skip_d;
+  logic         [        TABLE_WORDS-1:0][AXI_DATA_W-1:0] table_data_q;
+  logic         [        TABLE_WORDS-1:0][AXI_DATA_W-1:0] table_data_d;
 
   // Indirect counter read
-  llid_t                                           stat_llid_q;
-  llid_t                                           stat_llid_d;
-  logic  [STAT_CTRL_COUNTER_W-1:0]                 stat_counter_q;
-  logic  [STAT_CTRL_COUNTER_W-1:0]                 stat_counter_d;
-  logic                                            stat_busy_q;
-  logic                                            stat_busy_d;
-  logic  [     STAT_COUNTER_W-1:0]                 stat_data_q;
-  logic  [     STAT_COUNTER_W-1:0]                 stat_data_d;
+  llid_t                                                  stat_llid_q;
+  llid_t                                                  stat_llid_d;
+  logic         [STAT_CTRL_COUNTER_W-1:0]                 stat_counter_q;
+  logic         [STAT_CTRL_COUNTER_W-1:0]                 stat_counter_d;
+  logic                                                   stat_busy_q;
+  logic                                                   stat_busy_d;
+  logic         [     STAT_COUNTER_W-1:0]                 stat_data_q;
+  logic         [     STAT_COUNTER_W-1:0]                 stat_data_d;
 
   // Register images
-  word_t                                           info_image;
-  word_t                                           ctrl_image;
-  word_t                                           status_image;
-  word_t                                           burst_overhead_image;
-  word_t                                           disc_random_image;
-  word_t                                           reg_status_image;
-  word_t                                           table_ctrl_image;
-  word_t                                           stat_ctrl_image;
+  word_t                                                  info_image;
+  word_t                                                  ctrl_image;
+  word_t                                                  status_image;
+  word_t                                                  burst_overhead_image;
+  word_t                                                  disc_random_image;
+  word_t                                                  reg_status_image;
+  word_t                                                  table_ctrl_image;
+  word_t                                                  stat_ctrl_image;
 
   // Strobe merge
   function automatic word_t merge(word_t old_value, word_t data, strb_t strb);
@@ -269,10 +361,16 @@ module mo_registers
   endfunction
 
   // Event pulses, global counters and interrupt causes
+  // An enable refusal joins the configuration errors of the units
+  always_comb begin
+    events_all              = events_i;
+    events_all.config_error = events_i.config_error || enable_refused;
+  end
+
   mo_registers_events u_events (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .events_i     (events_i),
+    .events_i     (events_all),
     .cause_clear_i(cause_clear),
     .irq_mask_i   (irq_mask_q),
     .count_o      (count),
@@ -280,7 +378,7 @@ module mo_registers
     .irq_o        (irq_o)
   );
 
-  assign sched_running = cfg_q.sched_enable && init_done_i;
+  assign sched_running = sched_state_q == SCHED_RUNNING;
 
   // Images of registers with several fields
   always_comb begin
@@ -586,27 +684,9 @@ module mo_registers
       endcase
     end
 
-    // Registers the running scheduler depends on keep their values
+    // Locked registers keep their values while the scheduler runs
     if (sched_running) begin
-      cfg_d.cycle_period        = cfg_q.cycle_period;
-      cfg_d.laser_on_tq         = cfg_q.laser_on_tq;
-      cfg_d.laser_off_tq        = cfg_q.laser_off_tq;
-      cfg_d.sync_tq             = cfg_q.sync_tq;
-      cfg_d.guard_tq            = cfg_q.guard_tq;
-      cfg_d.proc_margin_tq      = cfg_q.proc_margin_tq;
-      cfg_d.gate_lead_tq        = cfg_q.gate_lead_tq;
-      cfg_d.coding_mult         = cfg_q.coding_mult;
-      cfg_d.release_lead_tq     = cfg_q.release_lead_tq;
-      cfg_d.min_grant_bytes     = cfg_q.min_grant_bytes;
-      cfg_d.brx_lead_cycles     = cfg_q.brx_lead_cycles;
-      cfg_d.on_time_tol_cycles  = cfg_q.on_time_tol_cycles;
-      cfg_d.early_window_cycles = cfg_q.early_window_cycles;
-      cfg_d.late_window_cycles  = cfg_q.late_window_cycles;
-      cfg_d.disc_rtt_range_tq   = cfg_q.disc_rtt_range_tq;
-      cfg_d.sweep_step_cycles   = cfg_q.sweep_step_cycles;
-      cfg_d.ofdma_symbol_tq     = cfg_q.ofdma_symbol_tq;
-      cfg_d.ofdma_block_recip   = cfg_q.ofdma_block_recip;
-      cfg_d.eq_margin_tq        = cfg_q.eq_margin_tq;
+      cfg_d = (cfg_d & ~LOCKED_FIELDS) | (cfg_q & LOCKED_FIELDS);
     end
 
     // Table handshake and response; an LLID index beyond NUM_LLIDS ends at
@@ -635,6 +715,91 @@ module mo_registers
     end
   end
 
+  // Enable check pipeline
+  // The stages run on every cycle from the current registers. A change to a
+  // checked field restarts the table walk, which takes far longer than these
+  // three stages, so the result is settled whenever the walk is done.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_range_margin_q <= '0;
+      lead_gate_q         <= '0;
+      guard_cycles_q      <= '0;
+      window_sum_q        <= '0;
+      sweep_ok_q          <= 1'b0;
+      tolerance_ok_q      <= 1'b0;
+      period_ok_q         <= 1'b0;
+      coding_ok_q         <= 1'b0;
+      lead_sum_q          <= '0;
+      brx_ok_q            <= 1'b0;
+      window_ok_q         <= 1'b0;
+      fixed_ok_q          <= 1'b0;
+      lead_ok_q           <= 1'b0;
+      others_ok_q         <= 1'b0;
+    end else begin
+      lead_range_margin_q <= LEAD_SUM_W'(cfg_q.disc_rtt_range_tq) +
+          LEAD_SUM_W'(cfg_q.proc_margin_tq);
+      lead_gate_q <= LEAD_SUM_W'(cfg_q.gate_lead_tq) + LEAD_SUM_W'(RELEASE_LEAD_MARGIN_TQ);
+      guard_cycles_q <= GUARD_CYCLES_W'(cfg_q.guard_tq) * GUARD_CYCLES_W'(GUARD_CYCLES_PER_TQ);
+      window_sum_q <= WINDOW_SUM_W'(cfg_q.early_window_cycles) +
+          WINDOW_SUM_W'(cfg_q.late_window_cycles);
+      sweep_ok_q <= cfg_q.sweep_step_cycles >= 16'(SWEEP_STEP_MIN) &&
+          cfg_q.sweep_step_cycles <= 16'(SWEEP_STEP_MAX);
+      tolerance_ok_q <= cfg_q.on_time_tol_cycles <= cfg_q.early_window_cycles &&
+          cfg_q.on_time_tol_cycles <= cfg_q.late_window_cycles;
+      period_ok_q <= cfg_q.cycle_period >= CYCLE_PERIOD_MIN;
+      coding_ok_q <= cfg_q.coding_mult != '0;
+
+      lead_sum_q <= lead_range_margin_q + lead_gate_q;
+      brx_ok_q <= cfg_q.brx_lead_cycles < 16'(guard_cycles_q);
+      window_ok_q <= window_sum_q < WINDOW_SUM_W'(guard_cycles_q);
+      fixed_ok_q <= sweep_ok_q && tolerance_ok_q && period_ok_q && coding_ok_q;
+
+      lead_ok_q <= cfg_q.release_lead_tq >= 20'(lead_sum_q);
+      others_ok_q <= brx_ok_q && window_ok_q && fixed_ok_q;
+    end
+  end
+
+  assign settings_ok = lead_ok_q && others_ok_q;
+
+  // Scheduler enable
+  // The checks start once the reset walks are done. A refusal clears
+  // CTRL.SCHED_ENABLE, and clearing it stops the checks or the scheduler at once.
+  always_comb begin
+    cfg_next       = cfg_d;
+    sched_state_d  = sched_state_q;
+    enable_refused = 1'b0;
+    checked_change = ((cfg_d ^ cfg_q) & CHECKED_FIELDS) != '0;
+
+    if (!cfg_d.sched_enable) begin
+      sched_state_d = SCHED_STOPPED;
+    end else begin
+      case (sched_state_q)
+        SCHED_STOPPED: begin
+          if (cfg_q.sched_enable && init_done_i) begin
+            sched_state_d = SCHED_CHECKING;
+          end
+        end
+        SCHED_CHECKING: begin
+          if (check_request_q && active_check_done_i && !checked_change) begin
+            if (active_check_pass_i && settings_ok) begin
+              sched_state_d = SCHED_RUNNING;
+            end else begin
+              sched_state_d         = SCHED_STOPPED;
+              enable_refused        = 1'b1;
+              cfg_next.sched_enable = 1'b0;
+            end
+          end
+        end
+        SCHED_RUNNING: ;
+        default: sched_state_d = SCHED_STOPPED;
+      endcase
+    end
+  end
+
+  // The table walk is dropped for one cycle after a checked field changes, so
+  // it starts again with the new value.
+  assign check_request_d = sched_state_d == SCHED_CHECKING && !checked_change;
+
   // A swap is held back while an indirect table access is in flight, so an
   // access issued before the swap command always lands in the bank it swaps in.
   assign swap_request_d = (swap_wait_q || swap_command) && !table_busy_q;
@@ -644,6 +809,8 @@ module mo_registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q             <= CFG_RESET;
+      sched_state_q     <= SCHED_STOPPED;
+      check_request_q   <= 1'b0;
       time_load_value_q <= '0;
       irq_mask_q        <= '0;
       time_load_q       <= 1'b0;
@@ -663,7 +830,9 @@ module mo_registers
       stat_busy_q       <= 1'b0;
       stat_data_q       <= '0;
     end else begin
-      cfg_q             <= cfg_d;
+      cfg_q             <= cfg_next;
+      sched_state_q     <= sched_state_d;
+      check_request_q   <= check_request_d;
       time_load_value_q <= time_load_value_d;
       irq_mask_q        <= irq_mask_d;
       time_load_q       <= time_load_d;
@@ -686,24 +855,25 @@ module mo_registers
   end
 
   // Outputs
-  // Units see the scheduler enabled only once every reset walk is done
+  // Units see the scheduler enabled only once the enable checks have passed
   always_comb begin
     cfg_o              = cfg_q;
     cfg_o.sched_enable = sched_running;
   end
-  assign time_load_o         = time_load_q;
-  assign time_load_value_o   = time_load_value_q;
-  assign swap_request_o      = swap_request_q;
-  assign dereg_cmd_valid_o   = dereg_valid_q;
-  assign dereg_cmd_llid_o    = dereg_llid_q;
-  assign table_req_valid_o   = table_req_valid_q;
-  assign table_select_o      = table_select_e'(table_select_q);
-  assign table_index_o       = table_index_q;
-  assign table_write_o       = table_write_q;
-  assign table_wdata_o       = table_data_q;
-  assign stat_read_valid_o   = stat_busy_q;
-  assign stat_read_llid_o    = stat_llid_q;
-  assign stat_read_counter_o = stat_counter_e'(stat_counter_q);
+  assign time_load_o            = time_load_q;
+  assign time_load_value_o      = time_load_value_q;
+  assign swap_request_o         = swap_request_q;
+  assign active_check_request_o = check_request_q;
+  assign dereg_cmd_valid_o      = dereg_valid_q;
+  assign dereg_cmd_llid_o       = dereg_llid_q;
+  assign table_req_valid_o      = table_req_valid_q;
+  assign table_select_o         = table_select_e'(table_select_q);
+  assign table_index_o          = table_index_q;
+  assign table_write_o          = table_write_q;
+  assign table_wdata_o          = table_data_q;
+  assign stat_read_valid_o      = stat_busy_q;
+  assign stat_read_llid_o       = stat_llid_q;
+  assign stat_read_counter_o    = stat_counter_e'(stat_counter_q);
 
   logic unused_inputs;
   assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, now_i.phase};
@@ -719,8 +889,18 @@ module mo_registers
                                                                                   stat_counter_q}))
   `MO_ASSERT(swap_not_during_access_a, swap_request_q |-> !$past(table_busy_q))
   `MO_ASSERT(one_swap_source_a, !(swap_request_q && swap_wait_q))
+  `MO_ASSERT(running_needs_enable_a, sched_running |-> cfg_q.sched_enable && init_done_i)
+  `MO_ASSERT(running_only_after_checks_a, sched_running && !$past(sched_running) |-> $past
+                                          (sched_state_q == SCHED_CHECKING))
+  `MO_ASSERT(locked_while_running_a, sched_running && $past(sched_running) |-> $stable
+                                     (cfg_q & LOCKED_FIELDS))
+  `MO_ASSERT_KNOWN(check_result_known_a, {active_check_done_i, active_check_pass_i},
+                   check_request_q)
 
   `MO_COVER(swap_held_c, swap_wait_q)
+  `MO_COVER(enable_refused_c, enable_refused)
+  `MO_COVER(check_restarted_c, sched_state_q == SCHED_CHECKING && checked_change)
+  `MO_COVER(enable_cleared_in_check_c, sched_state_q == SCHED_CHECKING && !cfg_d.sched_enable)
   `MO_COVER(read_write_same_register_c, read_valid && write_valid && read_addr == write_addr)
 
 endmodule

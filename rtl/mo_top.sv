@@ -11,58 +11,58 @@ module mo_top
   // downstream from MAC
   input  logic                    ds_in_valid_i,
   output logic                    ds_in_ready_o,
-  input  logic [31:0]             ds_in_data_i,
-  input  logic [3:0]              ds_in_keep_i,
+  input  logic [            31:0] ds_in_data_i,
+  input  logic [             3:0] ds_in_keep_i,
   input  logic                    ds_in_sof_i,
   input  logic                    ds_in_eof_i,
-  input  logic [15:0]             ds_in_llid_i,
+  input  logic [            15:0] ds_in_llid_i,
   // downstream to PCS
   output logic                    ds_out_valid_o,
   input  logic                    ds_out_ready_i,
-  output logic [31:0]             ds_out_data_o,
-  output logic [3:0]              ds_out_keep_o,
+  output logic [            31:0] ds_out_data_o,
+  output logic [             3:0] ds_out_keep_o,
   output logic                    ds_out_sof_o,
   output logic                    ds_out_eof_o,
-  output logic [15:0]             ds_out_llid_o,
+  output logic [            15:0] ds_out_llid_o,
   // upstream from PCS
   input  logic                    us_in_valid_i,
-  input  logic [31:0]             us_in_data_i,
-  input  logic [3:0]              us_in_keep_i,
+  input  logic [            31:0] us_in_data_i,
+  input  logic [             3:0] us_in_keep_i,
   input  logic                    us_in_sof_i,
   input  logic                    us_in_eof_i,
-  input  logic [15:0]             us_in_llid_i,
+  input  logic [            15:0] us_in_llid_i,
   input  logic                    us_burst_start_i,
   input  logic                    us_burst_end_i,
   // upstream to MAC
   output logic                    us_out_valid_o,
-  output logic [31:0]             us_out_data_o,
-  output logic [3:0]              us_out_keep_o,
+  output logic [            31:0] us_out_data_o,
+  output logic [             3:0] us_out_keep_o,
   output logic                    us_out_sof_o,
   output logic                    us_out_eof_o,
-  output logic [15:0]             us_out_llid_o,
+  output logic [            15:0] us_out_llid_o,
   output logic                    us_out_fcs_err_o,
   // burst receiver
   output logic                    brx_reset_o,
   // AXI4-Lite configuration
   input  logic                    s_axil_awvalid_i,
   output logic                    s_axil_awready_o,
-  input  logic [AXI_ADDR_W-1:0]   s_axil_awaddr_i,
-  input  logic [2:0]              s_axil_awprot_i,
+  input  logic [  AXI_ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [             2:0] s_axil_awprot_i,
   input  logic                    s_axil_wvalid_i,
   output logic                    s_axil_wready_o,
-  input  logic [AXI_DATA_W-1:0]   s_axil_wdata_i,
+  input  logic [  AXI_DATA_W-1:0] s_axil_wdata_i,
   input  logic [AXI_DATA_W/8-1:0] s_axil_wstrb_i,
   output logic                    s_axil_bvalid_o,
   input  logic                    s_axil_bready_i,
-  output logic [1:0]              s_axil_bresp_o,
+  output logic [             1:0] s_axil_bresp_o,
   input  logic                    s_axil_arvalid_i,
   output logic                    s_axil_arready_o,
-  input  logic [AXI_ADDR_W-1:0]   s_axil_araddr_i,
-  input  logic [2:0]              s_axil_arprot_i,
+  input  logic [  AXI_ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [             2:0] s_axil_arprot_i,
   output logic                    s_axil_rvalid_o,
   input  logic                    s_axil_rready_i,
-  output logic [AXI_DATA_W-1:0]   s_axil_rdata_o,
-  output logic [1:0]              s_axil_rresp_o,
+  output logic [  AXI_DATA_W-1:0] s_axil_rdata_o,
+  output logic [             1:0] s_axil_rresp_o,
   // interrupt
   output logic                    irq_o
 );
@@ -71,9 +71,9 @@ module mo_top
 
   // Only the TDMA datapath is built, and the RAM wrapper maps 256 LLIDs or
   // small proof sizes whose tables fit in flops
-  `MO_STATIC_ASSERT(VARIANT == VARIANT_TDMA && NUM_LLIDS >= 2 &&
-                    (NUM_LLIDS <= 16 || NUM_LLIDS == MAX_LLIDS),
-                    "mo_top: VARIANT must be TDMA and NUM_LLIDS 2 to 16 or 256")
+  `MO_STATIC_ASSERT(
+    VARIANT == VARIANT_TDMA && NUM_LLIDS >= 2 && (NUM_LLIDS <= 16 || NUM_LLIDS == MAX_LLIDS),
+    "mo_top: VARIANT must be TDMA and NUM_LLIDS 2 to 16 or 256")
 
   // Reset
   logic rst_n;
@@ -85,120 +85,128 @@ module mo_top
   );
 
   // Configuration and time
-  cfg_t  cfg;
-  time_t now;
-  logic  cycle_boundary;
-  logic  time_load;
-  tq_t   time_load_value;
+  cfg_t                                   cfg;
+  time_t                                  now;
+  logic                                   cycle_boundary;
+  logic                                   time_load;
+  tq_t                                    time_load_value;
 
   // LLID state
-  logic   [NUM_LLIDS-1:0] active;
-  epoch_t [NUM_LLIDS-1:0] epoch;
+  logic              [     NUM_LLIDS-1:0] active;
+  epoch_t            [     NUM_LLIDS-1:0] epoch;
 
   // Parser outputs
-  logic         mpcp_valid;
-  mpcp_rx_t     mpcp;
-  logic         frame_valid;
-  rx_frame_t    frame;
-  logic         drop_valid;
-  drop_reason_e drop_reason;
+  logic                                   mpcp_valid;
+  mpcp_rx_t                               mpcp;
+  logic                                   frame_valid;
+  rx_frame_t                              frame;
+  logic                                   drop_valid;
+  drop_reason_e                           drop_reason;
 
   // Registration to ranging, DBA, timeline and builder
-  logic              range_valid;
-  logic              range_ready;
-  range_event_t      range_event;
-  logic              drift_valid;
-  drift_alarm_t      drift;
-  logic              llid_ctrl_valid;
-  logic              llid_ctrl_ready;
-  llid_ctrl_t        llid_ctrl;
-  logic              disc_req_valid;
-  logic              disc_req_ready;
-  discovery_req_t    disc_req;
-  logic              disc_window_valid;
-  discovery_window_t disc_window;
-  logic              ack_grant_valid;
-  logic              ack_grant_ready;
-  grant_req_t        ack_grant;
-  logic              disc_result_valid;
-  discovery_result_t disc_result;
-  logic              register_valid;
-  logic              register_ready;
-  register_desc_t    register_desc;
-  logic              register_sent;
-  logic [15:0]       disc_random_range;
-  logic              dereg_cmd_valid;
-  llid_t             dereg_cmd_llid;
-  logic [3:0]        backoff_exponent;
-  logic [LLID_W:0]   free_count;
+  logic                                   range_valid;
+  logic                                   range_ready;
+  range_event_t                           range_event;
+  logic                                   drift_valid;
+  drift_alarm_t                           drift;
+  logic                                   llid_ctrl_valid;
+  logic                                   llid_ctrl_ready;
+  llid_ctrl_t                             llid_ctrl;
+  logic                                   disc_req_valid;
+  logic                                   disc_req_ready;
+  discovery_req_t                         disc_req;
+  logic                                   disc_window_valid;
+  discovery_window_t                      disc_window;
+  logic                                   ack_grant_valid;
+  logic                                   ack_grant_ready;
+  grant_req_t                             ack_grant;
+  logic                                   disc_result_valid;
+  discovery_result_t                      disc_result;
+  logic                                   register_valid;
+  logic                                   register_ready;
+  register_desc_t                         register_desc;
+  logic                                   register_sent;
+  logic              [              15:0] disc_random_range;
+  logic                                   dereg_cmd_valid;
+  llid_t                                  dereg_cmd_llid;
+  logic              [               3:0] backoff_exponent;
+  logic              [          LLID_W:0] free_count;
 
   // Ranging to DBA and timeline
-  logic    report_valid;
-  logic    report_ready;
-  report_t report;
-  logic    rtt_req_valid;
-  logic    rtt_req_ready;
-  llid_t   rtt_req_llid;
-  logic    rtt_rsp_valid;
-  rtt_t    rtt_rsp;
+  logic                                   report_valid;
+  logic                                   report_ready;
+  report_t                                report;
+  logic                                   rtt_req_valid;
+  logic                                   rtt_req_ready;
+  llid_t                                  rtt_req_llid;
+  logic                                   rtt_rsp_valid;
+  rtt_t                                   rtt_rsp;
 
   // DBA
-  logic        completion_valid;
-  logic        completion_ready;
-  completion_t completion;
-  logic        refund_valid;
-  logic        refund_ready;
-  refund_t     refund;
-  logic        table_req;
-  llid_t       table_llid;
-  sla_entry_t  table_sla;
-  llid_entry_t table_llid_entry;
-  logic        grant_valid;
-  logic        grant_ready;
-  grant_req_t  grant;
+  logic                                   completion_valid;
+  logic                                   completion_ready;
+  completion_t                            completion;
+  logic                                   refund_valid;
+  logic                                   refund_ready;
+  refund_t                                refund;
+  logic                                   table_req;
+  llid_t                                  table_llid;
+  sla_entry_t                             table_sla;
+  llid_entry_t                            table_llid_entry;
+  logic                                   grant_valid;
+  logic                                   grant_ready;
+  grant_req_t                             grant;
 
   // Timeline, builder and burst monitor
-  logic        expect_valid;
-  logic        expect_ready;
-  expect_t     expect_entry;
-  exp_index_t  expect_index;
-  logic        gate_valid;
-  logic        gate_ready;
-  gate_desc_t  gate;
-  logic        move_valid;
-  logic        move_ready;
-  gate_desc_t  move;
-  logic        cancel_valid;
-  cancel_t     cancel;
+  logic                                   expect_valid;
+  logic                                   expect_ready;
+  expect_t                                expect_entry;
+  exp_index_t                             expect_index;
+  logic                                   gate_valid;
+  logic                                   gate_ready;
+  gate_desc_t                             gate;
+  logic                                   move_valid;
+  logic                                   move_ready;
+  gate_desc_t                             move;
+  logic                                   move_pending;
+  logic                                   cancel_valid;
+  cancel_t                                cancel;
+  logic                                   cancel_refused;
+  logic                                   gate_waiting;
 
   // Control frames to the mux
-  logic        ctl_valid;
-  logic        ctl_ready;
-  logic [31:0] ctl_data;
-  logic        ctl_sof;
-  logic        ctl_eof;
-  wire_llid_t  ctl_llid;
-  logic        ctl_wait_fill;
-  tq_t         ctl_wait_target;
-  logic        ctl_started;
-  logic        ctl_refused;
+  logic                                   ctl_valid;
+  logic                                   ctl_ready;
+  logic              [              31:0] ctl_data;
+  logic                                   ctl_sof;
+  logic                                   ctl_eof;
+  wire_llid_t                             ctl_llid;
+  logic                                   ctl_wait_fill;
+  tq_t                                    ctl_wait_target;
+  logic                                   ctl_started;
+  logic                                   ctl_refused;
 
   // Registers and tables
-  logic                      swap_request;
-  logic                      swap_pending;
-  logic                      table_req_valid;
-  logic                      table_req_ready;
-  table_select_e             table_select;
-  logic [7:0]                table_index;
-  logic                      table_write;
-  logic [127:0]              table_wdata;
-  logic                      table_rsp_valid;
-  logic [127:0]              table_rdata;
-  logic                      stat_read_valid;
-  llid_t                     stat_read_llid;
-  stat_counter_e             stat_read_counter;
-  logic                      stat_read_done;
-  logic [STAT_COUNTER_W-1:0] stat_read_data;
+  logic                                   swap_request;
+  logic                                   swap_pending;
+  logic                                   swap_refused;
+  events_t                                register_events;
+  logic                                   active_check_request;
+  logic                                   active_check_done;
+  logic                                   active_check_pass;
+  logic                                   table_req_valid;
+  logic                                   table_req_ready;
+  table_select_e                          table_select;
+  logic              [               7:0] table_index;
+  logic                                   table_write;
+  logic              [             127:0] table_wdata;
+  logic                                   table_rsp_valid;
+  logic              [             127:0] table_rdata;
+  logic                                   stat_read_valid;
+  llid_t                                  stat_read_llid;
+  stat_counter_e                          stat_read_counter;
+  logic                                   stat_read_done;
+  logic              [STAT_COUNTER_W-1:0] stat_read_data;
 
   // Statistics sources
   typedef enum int unsigned {
@@ -214,13 +222,13 @@ module mo_top
   stat_event_t [NUM_STAT_SOURCES-1:0] stat;
 
   // Status and events
-  events_t events;
-  logic    init_done_registration;
-  logic    init_done_ranging;
-  logic    init_done_dba;
-  logic    init_done_statistics;
-  logic    init_done_tables;
-  logic    statistics_overflow;
+  events_t                            events;
+  logic                               init_done_registration;
+  logic                               init_done_ranging;
+  logic                               init_done_dba;
+  logic                               init_done_statistics;
+  logic                               init_done_tables;
+  logic                               statistics_overflow;
 
   mo_time_base u_time_base (
     .clk_i            (clk_i),
@@ -386,6 +394,7 @@ module mo_top
     .move_valid_i       (move_valid),
     .move_ready_o       (move_ready),
     .move_i             (move),
+    .move_pending_i     (move_pending),
     .disc_window_valid_o(disc_window_valid),
     .disc_window_o      (disc_window),
     .rtt_req_valid_o    (rtt_req_valid),
@@ -400,6 +409,7 @@ module mo_top
     .gate_valid_o       (gate_valid),
     .gate_ready_i       (gate_ready),
     .gate_o             (gate),
+    .gate_waiting_o     (gate_waiting),
     .refund_valid_o     (refund_valid),
     .refund_ready_i     (refund_ready),
     .refund_o           (refund)
@@ -416,6 +426,7 @@ module mo_top
     .gate_valid_i       (gate_valid),
     .gate_ready_o       (gate_ready),
     .gate_i             (gate),
+    .gate_waiting_i     (gate_waiting),
     .register_valid_i   (register_valid),
     .register_ready_o   (register_ready),
     .register_i         (register_desc),
@@ -426,8 +437,10 @@ module mo_top
     .move_valid_o       (move_valid),
     .move_ready_i       (move_ready),
     .move_o             (move),
+    .move_pending_o     (move_pending),
     .cancel_valid_o     (cancel_valid),
     .cancel_o           (cancel),
+    .cancel_refused_i   (cancel_refused),
     .ctl_valid_o        (ctl_valid),
     .ctl_ready_i        (ctl_ready),
     .ctl_data_o         (ctl_data),
@@ -492,6 +505,7 @@ module mo_top
     .expect_index_o     (expect_index),
     .cancel_valid_i     (cancel_valid),
     .cancel_i           (cancel),
+    .cancel_refused_o   (cancel_refused),
     .active_i           (active),
     .epoch_i            (epoch),
     .completion_valid_o (completion_valid),
@@ -527,24 +541,29 @@ module mo_top
   );
 
   mo_config_tables u_config_tables (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .cycle_boundary_i (cycle_boundary),
-    .table_req_valid_i(table_req_valid),
-    .table_req_ready_o(table_req_ready),
-    .table_select_i   (table_select),
-    .table_index_i    (table_index),
-    .table_write_i    (table_write),
-    .table_wdata_i    (table_wdata),
-    .table_rsp_valid_o(table_rsp_valid),
-    .table_rdata_o    (table_rdata),
-    .swap_request_i   (swap_request),
-    .swap_pending_o   (swap_pending),
-    .dba_req_i        (table_req),
-    .dba_llid_i       (table_llid),
-    .dba_sla_o        (table_sla),
-    .dba_llid_o       (table_llid_entry),
-    .init_done_o      (init_done_tables)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .cfg_i                 (cfg),
+    .cycle_boundary_i      (cycle_boundary),
+    .table_req_valid_i     (table_req_valid),
+    .table_req_ready_o     (table_req_ready),
+    .table_select_i        (table_select),
+    .table_index_i         (table_index),
+    .table_write_i         (table_write),
+    .table_wdata_i         (table_wdata),
+    .table_rsp_valid_o     (table_rsp_valid),
+    .table_rdata_o         (table_rdata),
+    .swap_request_i        (swap_request),
+    .swap_pending_o        (swap_pending),
+    .swap_refused_o        (swap_refused),
+    .active_check_request_i(active_check_request),
+    .active_check_done_o   (active_check_done),
+    .active_check_pass_o   (active_check_pass),
+    .dba_req_i             (table_req),
+    .dba_llid_i            (table_llid),
+    .dba_sla_o             (table_sla),
+    .dba_llid_o            (table_llid_entry),
+    .init_done_o           (init_done_tables)
   );
 
   // Drop reasons and drift alarms as event pulses
@@ -557,65 +576,74 @@ module mo_top
 
   assign events.drift_alarm = drift_valid;
 
+  // A refused swap is a configuration error
+  always_comb begin
+    register_events              = events;
+    register_events.config_error = events.config_error || swap_refused;
+  end
+
   mo_registers #(
     .NUM_LLIDS(NUM_LLIDS),
     .VARIANT  (VARIANT)
   ) u_registers (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .s_axil_awvalid_i   (s_axil_awvalid_i),
-    .s_axil_awready_o   (s_axil_awready_o),
-    .s_axil_awaddr_i    (s_axil_awaddr_i),
-    .s_axil_awprot_i    (s_axil_awprot_i),
-    .s_axil_wvalid_i    (s_axil_wvalid_i),
-    .s_axil_wready_o    (s_axil_wready_o),
-    .s_axil_wdata_i     (s_axil_wdata_i),
-    .s_axil_wstrb_i     (s_axil_wstrb_i),
-    .s_axil_bvalid_o    (s_axil_bvalid_o),
-    .s_axil_bready_i    (s_axil_bready_i),
-    .s_axil_bresp_o     (s_axil_bresp_o),
-    .s_axil_arvalid_i   (s_axil_arvalid_i),
-    .s_axil_arready_o   (s_axil_arready_o),
-    .s_axil_araddr_i    (s_axil_araddr_i),
-    .s_axil_arprot_i    (s_axil_arprot_i),
-    .s_axil_rvalid_o    (s_axil_rvalid_o),
-    .s_axil_rready_i    (s_axil_rready_i),
-    .s_axil_rdata_o     (s_axil_rdata_o),
-    .s_axil_rresp_o     (s_axil_rresp_o),
-    .cfg_o              (cfg),
-    .time_load_o        (time_load),
-    .time_load_value_o  (time_load_value),
-    .swap_request_o     (swap_request),
-    .dereg_cmd_valid_o  (dereg_cmd_valid),
-    .dereg_cmd_llid_o   (dereg_cmd_llid),
-    .table_req_valid_o  (table_req_valid),
-    .table_req_ready_i  (table_req_ready),
-    .table_select_o     (table_select),
-    .table_index_o      (table_index),
-    .table_write_o      (table_write),
-    .table_wdata_o      (table_wdata),
-    .table_rsp_valid_i  (table_rsp_valid),
-    .table_rdata_i      (table_rdata),
-    .stat_read_valid_o  (stat_read_valid),
-    .stat_read_llid_o   (stat_read_llid),
+    .clk_i(clk_i),
+    .rst_ni(rst_n),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_awaddr_i(s_axil_awaddr_i),
+    .s_axil_awprot_i(s_axil_awprot_i),
+    .s_axil_wvalid_i(s_axil_wvalid_i),
+    .s_axil_wready_o(s_axil_wready_o),
+    .s_axil_wdata_i(s_axil_wdata_i),
+    .s_axil_wstrb_i(s_axil_wstrb_i),
+    .s_axil_bvalid_o(s_axil_bvalid_o),
+    .s_axil_bready_i(s_axil_bready_i),
+    .s_axil_bresp_o(s_axil_bresp_o),
+    .s_axil_arvalid_i(s_axil_arvalid_i),
+    .s_axil_arready_o(s_axil_arready_o),
+    .s_axil_araddr_i(s_axil_araddr_i),
+    .s_axil_arprot_i(s_axil_arprot_i),
+    .s_axil_rvalid_o(s_axil_rvalid_o),
+    .s_axil_rready_i(s_axil_rready_i),
+    .s_axil_rdata_o(s_axil_rdata_o),
+    .s_axil_rresp_o(s_axil_rresp_o),
+    .cfg_o(cfg),
+    .time_load_o(time_load),
+    .time_load_value_o(time_load_value),
+    .swap_request_o(swap_request),
+    .dereg_cmd_valid_o(dereg_cmd_valid),
+    .dereg_cmd_llid_o(dereg_cmd_llid),
+    .table_req_valid_o(table_req_valid),
+    .table_req_ready_i(table_req_ready),
+    .table_select_o(table_select),
+    .table_index_o(table_index),
+    .table_write_o(table_write),
+    .table_wdata_o(table_wdata),
+    .table_rsp_valid_i(table_rsp_valid),
+    .table_rdata_i(table_rdata),
+    .stat_read_valid_o(stat_read_valid),
+    .stat_read_llid_o(stat_read_llid),
     .stat_read_counter_o(stat_read_counter),
-    .stat_read_done_i   (stat_read_done),
-    .stat_read_data_i   (stat_read_data),
-    .now_i              (now),
-    .events_i           (events),
-    .init_done_i        (init_done_registration && init_done_ranging && init_done_dba &&
-                         init_done_statistics && init_done_tables),
-    .swap_pending_i     (swap_pending),
-    .stat_overflow_i    (statistics_overflow),
-    .backoff_exponent_i (backoff_exponent),
-    .free_count_i       (free_count),
-    .irq_o              (irq_o)
+    .stat_read_done_i(stat_read_done),
+    .stat_read_data_i(stat_read_data),
+    .active_check_request_o(active_check_request),
+    .active_check_done_i(active_check_done),
+    .active_check_pass_i(active_check_pass),
+    .now_i(now),
+    .events_i(register_events),
+    .init_done_i           (init_done_registration && init_done_ranging && init_done_dba &&
+                            init_done_statistics && init_done_tables),
+    .swap_pending_i(swap_pending),
+    .stat_overflow_i(statistics_overflow),
+    .backoff_exponent_i(backoff_exponent),
+    .free_count_i(free_count),
+    .irq_o(irq_o)
   );
 
   // Assertions
-  `MO_ASSERT_ALWAYS(no_accept_in_reset_a,
-                    !rst_n |-> !ds_in_ready_o && !s_axil_awready_o && !s_axil_wready_o &&
-                    !s_axil_arready_o)
+  `MO_ASSERT_ALWAYS(
+    no_accept_in_reset_a,
+    !rst_n |-> !ds_in_ready_o && !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o)
   `MO_ASSERT_KNOWN(irq_known_a, irq_o, 1'b1, clk_i, rst_n)
   `MO_ASSERT_KNOWN(ds_out_known_a, {ds_out_sof_o, ds_out_eof_o, ds_out_data_o}, ds_out_valid_o,
                    clk_i, rst_n)

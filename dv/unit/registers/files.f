@@ -6,5 +6,6 @@ rtl/lib/mo_fifo.sv
 rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv
 rtl/mo_registers.sv
+rtl/mo_config_check.sv
 rtl/mo_config_tables.sv
 rtl/mo_statistics.sv

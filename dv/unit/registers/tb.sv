@@ -19,6 +19,9 @@ module tb_registers;
   localparam int unsigned TABLE_ENTRIES = 256;
   localparam int unsigned BOUNDARY_PERIOD = 700;
   localparam int unsigned OP_BOUND = 4000;
+  // Enable checks end within 1,024 cycles at the DBA's rate; this bench may
+  // also have to wait for the reset walks first
+  localparam int unsigned ENABLE_BOUND = 1024 + 2 * 256;
   localparam int unsigned NUM_SOURCES = NUM_STAT_SOURCES;
 
   // Latencies the register map documents
@@ -147,6 +150,10 @@ module tb_registers;
   logic                               stat_read_done;
   logic          [STAT_COUNTER_W-1:0] stat_read_data;
   logic                               swap_pending;
+  logic                               swap_refused;
+  logic                               active_check_request;
+  logic                               active_check_done;
+  logic                               active_check_pass;
   logic                               tables_init_done;
   logic                               statistics_init_done;
   logic                               statistics_overflow;
@@ -164,86 +171,101 @@ module tb_registers;
   events_t                            random_events;
   events_t                            write_job_events;
   events_t                            read_job_events;
+  events_t                            refusal_events;
   logic          [               3:0] backoff_exponent;
   logic          [          LLID_W:0] free_count;
   logic                               init_done;
 
-  assign events    = random_events | write_job_events | read_job_events;
+  // A refused swap reaches the register file as a configuration error, as in mo_top
+  always_comb begin
+    refusal_events              = '0;
+    refusal_events.config_error = swap_refused;
+  end
+
+  assign events    = random_events | write_job_events | read_job_events | refusal_events;
   assign init_done = tables_init_done && statistics_init_done;
 
   mo_registers #(
     .NUM_LLIDS(NUM_LLIDS),
     .VARIANT  (VARIANT_TDMA)
   ) u_dut (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .s_axil_awvalid_i   (awvalid),
-    .s_axil_awready_o   (awready),
-    .s_axil_awaddr_i    (awaddr),
-    .s_axil_awprot_i    (3'b000),
-    .s_axil_wvalid_i    (wvalid),
-    .s_axil_wready_o    (wready),
-    .s_axil_wdata_i     (wdata),
-    .s_axil_wstrb_i     (wstrb),
-    .s_axil_bvalid_o    (bvalid),
-    .s_axil_bready_i    (bready),
-    .s_axil_bresp_o     (bresp),
-    .s_axil_arvalid_i   (arvalid),
-    .s_axil_arready_o   (arready),
-    .s_axil_araddr_i    (araddr),
-    .s_axil_arprot_i    (3'b000),
-    .s_axil_rvalid_o    (rvalid),
-    .s_axil_rready_i    (rready),
-    .s_axil_rdata_o     (rdata),
-    .s_axil_rresp_o     (rresp),
-    .cfg_o              (cfg),
-    .time_load_o        (time_load),
-    .time_load_value_o  (time_load_value),
-    .swap_request_o     (swap_request),
-    .dereg_cmd_valid_o  (dereg_valid),
-    .dereg_cmd_llid_o   (dereg_llid),
-    .table_req_valid_o  (table_req_valid),
-    .table_req_ready_i  (table_req_ready),
-    .table_select_o     (table_select),
-    .table_index_o      (table_index),
-    .table_write_o      (table_write),
-    .table_wdata_o      (table_wdata),
-    .table_rsp_valid_i  (table_rsp_valid),
-    .table_rdata_i      (table_rdata),
-    .stat_read_valid_o  (stat_read_valid),
-    .stat_read_llid_o   (stat_read_llid),
-    .stat_read_counter_o(stat_read_counter),
-    .stat_read_done_i   (stat_read_done),
-    .stat_read_data_i   (stat_read_data),
-    .now_i              (now),
-    .events_i           (events),
-    .init_done_i        (init_done),
-    .swap_pending_i     (swap_pending),
-    .stat_overflow_i    (statistics_overflow),
-    .backoff_exponent_i (backoff_exponent),
-    .free_count_i       (free_count),
-    .irq_o              (irq)
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .s_axil_awvalid_i      (awvalid),
+    .s_axil_awready_o      (awready),
+    .s_axil_awaddr_i       (awaddr),
+    .s_axil_awprot_i       (3'b000),
+    .s_axil_wvalid_i       (wvalid),
+    .s_axil_wready_o       (wready),
+    .s_axil_wdata_i        (wdata),
+    .s_axil_wstrb_i        (wstrb),
+    .s_axil_bvalid_o       (bvalid),
+    .s_axil_bready_i       (bready),
+    .s_axil_bresp_o        (bresp),
+    .s_axil_arvalid_i      (arvalid),
+    .s_axil_arready_o      (arready),
+    .s_axil_araddr_i       (araddr),
+    .s_axil_arprot_i       (3'b000),
+    .s_axil_rvalid_o       (rvalid),
+    .s_axil_rready_i       (rready),
+    .s_axil_rdata_o        (rdata),
+    .s_axil_rresp_o        (rresp),
+    .cfg_o                 (cfg),
+    .time_load_o           (time_load),
+    .time_load_value_o     (time_load_value),
+    .swap_request_o        (swap_request),
+    .dereg_cmd_valid_o     (dereg_valid),
+    .dereg_cmd_llid_o      (dereg_llid),
+    .table_req_valid_o     (table_req_valid),
+    .table_req_ready_i     (table_req_ready),
+    .table_select_o        (table_select),
+    .table_index_o         (table_index),
+    .table_write_o         (table_write),
+    .table_wdata_o         (table_wdata),
+    .table_rsp_valid_i     (table_rsp_valid),
+    .table_rdata_i         (table_rdata),
+    .stat_read_valid_o     (stat_read_valid),
+    .stat_read_llid_o      (stat_read_llid),
+    .stat_read_counter_o   (stat_read_counter),
+    .stat_read_done_i      (stat_read_done),
+    .stat_read_data_i      (stat_read_data),
+    .active_check_request_o(active_check_request),
+    .active_check_done_i   (active_check_done),
+    .active_check_pass_i   (active_check_pass),
+    .now_i                 (now),
+    .events_i              (events),
+    .init_done_i           (init_done),
+    .swap_pending_i        (swap_pending),
+    .stat_overflow_i       (statistics_overflow),
+    .backoff_exponent_i    (backoff_exponent),
+    .free_count_i          (free_count),
+    .irq_o                 (irq)
   );
 
   mo_config_tables u_config_tables (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .cycle_boundary_i (cycle_boundary),
-    .table_req_valid_i(table_req_valid),
-    .table_req_ready_o(table_req_ready),
-    .table_select_i   (table_select),
-    .table_index_i    (table_index),
-    .table_write_i    (table_write),
-    .table_wdata_i    (table_wdata),
-    .table_rsp_valid_o(table_rsp_valid),
-    .table_rdata_o    (table_rdata),
-    .swap_request_i   (swap_request),
-    .swap_pending_o   (swap_pending),
-    .dba_req_i        (dba_req),
-    .dba_llid_i       (dba_llid),
-    .dba_sla_o        (dba_sla),
-    .dba_llid_o       (dba_llid_entry),
-    .init_done_o      (tables_init_done)
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .cfg_i                 (cfg),
+    .cycle_boundary_i      (cycle_boundary),
+    .table_req_valid_i     (table_req_valid),
+    .table_req_ready_o     (table_req_ready),
+    .table_select_i        (table_select),
+    .table_index_i         (table_index),
+    .table_write_i         (table_write),
+    .table_wdata_i         (table_wdata),
+    .table_rsp_valid_o     (table_rsp_valid),
+    .table_rdata_o         (table_rdata),
+    .swap_request_i        (swap_request),
+    .swap_pending_o        (swap_pending),
+    .swap_refused_o        (swap_refused),
+    .active_check_request_i(active_check_request),
+    .active_check_done_o   (active_check_done),
+    .active_check_pass_o   (active_check_pass),
+    .dba_req_i             (dba_req),
+    .dba_llid_i            (dba_llid),
+    .dba_sla_o             (dba_sla),
+    .dba_llid_o            (dba_llid_entry),
+    .init_done_o           (tables_init_done)
   );
 
   mo_statistics #(
@@ -563,6 +585,16 @@ module tb_registers;
   bit swap_hold;
   longint swap_activity;
 
+  // Scheduler enable. While a check runs its outcome is not tied to a cycle:
+  // the model then masks what depends on it and learns the decision cycle from
+  // the design, and checks the decision itself against its own calculation.
+  bit model_running;
+  bit enable_window;
+  longint enable_since;
+  longint relax_until;
+  int unsigned enables_passed;
+  int unsigned enables_refused;
+
   // Expected output history, newest first
   cfg_t expected_cfg[$];
   logic [31:0] expected_time_load_value[$];
@@ -617,13 +649,17 @@ module tb_registers;
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
+  function automatic bit enable_unsettled();
+    return enable_window || cycle < relax_until;
+  endfunction
+
   function automatic bit sched_running();
-    return plain[REG_CTRL][CTRL_SCHED_ENABLE] && init_done;
+    return model_running;
   endfunction
 
   function automatic cfg_t build_cfg();
     cfg_t value;
-    value.sched_enable           = plain[REG_CTRL][0];
+    value.sched_enable           = model_running;
     value.discovery_enable       = plain[REG_CTRL][1];
     value.cycle_period           = plain[REG_CYCLE_PERIOD][23:0];
     value.laser_on_tq            = plain[REG_BURST_OVERHEAD][7:0];
@@ -659,12 +695,15 @@ module tb_registers;
     foreach (PLAIN[index]) begin
       plain[PLAIN[index].addr] = PLAIN[index].reset;
     end
-    stat_ctrl  = '0;
-    stat_data  = '0;
-    cause      = '0;
-    table_busy = 1'b0;
-    stat_busy  = 1'b0;
-    swap_hold  = 1'b0;
+    stat_ctrl     = '0;
+    stat_data     = '0;
+    cause         = '0;
+    table_busy    = 1'b0;
+    stat_busy     = 1'b0;
+    swap_hold     = 1'b0;
+    model_running = 1'b0;
+    enable_window = 1'b0;
+    relax_until   = 0;
     foreach (count[index]) begin
       count[index] = '0;
     end
@@ -745,6 +784,10 @@ module tb_registers;
           result.value[STATUS_INIT_DONE]     = init_done;
           result.value[STATUS_SCHED_RUNNING] = sched_running();
           result.value[STATUS_CONFIG_ERROR]  = cause[IRQ_CONFIG_ERROR];
+          if (enable_unsettled()) begin
+            result.mask[STATUS_SCHED_RUNNING] = 1'b0;
+            result.mask[STATUS_CONFIG_ERROR]  = 1'b0;
+          end
           if (!init_done) begin
             result.mask[STATUS_INIT_DONE]     = 1'b0;
             result.mask[STATUS_SCHED_RUNNING] = 1'b0;
@@ -766,6 +809,12 @@ module tb_registers;
     end
     if (word == REG_TABLE_CTRL) begin
       result.value = result.value | (table_busy ? GO : 32'h0);
+    end
+    if (enable_unsettled() && word == REG_CTRL) begin
+      result.mask[CTRL_SCHED_ENABLE] = 1'b0;
+    end
+    if (enable_unsettled() && word == REG_IRQ_CAUSE) begin
+      result.mask[IRQ_CONFIG_ERROR] = 1'b0;
     end
 
     // Busy bits and indirect data are not tied to an exact cycle
@@ -826,6 +875,16 @@ module tb_registers;
           plain[word] = ((plain[word] & ~mask) | effective) & PLAIN[index].writable;
         end
       end
+      if (word == REG_CTRL) begin
+        if (!plain[REG_CTRL][CTRL_SCHED_ENABLE]) begin
+          model_running = 1'b0;
+          enable_window = 1'b0;
+          relax_until   = cycle + CFG_LATENCY + 2;
+        end else if (!model_running && !enable_window) begin
+          enable_window = 1'b1;
+          enable_since  = cycle;
+        end
+      end
     end else begin
       case (word)
         REG_COMMAND: begin
@@ -882,6 +941,85 @@ module tb_registers;
   } lookup_t;
 
   lookup_t lookups[$];
+  int unsigned swaps_refused = 0;
+
+  // Swap checks with the limits now in the registers
+  function automatic bit sla_passes(sla_entry_t entry);
+    logic [15:0] min_grant;
+    min_grant = plain[REG_MIN_GRANT][15:0];
+    if (!(entry.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT})) begin
+      return 1'b1;
+    end
+    return entry.cir_depth >= min_grant && entry.pir_depth >= min_grant &&
+        entry.max_window >= min_grant;
+  endfunction
+
+  function automatic bit llid_passes(llid_entry_t entry);
+    if (!entry.enable) begin
+      return 1'b1;
+    end
+    return entry.poll_interval < entry.service_interval &&
+        longint'(entry.service_interval) * 64 < longint'(plain[REG_WATCHDOG_TIMEOUT]);
+  endfunction
+
+  function automatic bit bank_passes_with(bit bank, logic [15:0] min_grant, logic [31:0] watchdog);
+    logic [31:0] saved_min_grant;
+    logic [31:0] saved_watchdog;
+    bit result;
+    saved_min_grant             = plain[REG_MIN_GRANT];
+    saved_watchdog              = plain[REG_WATCHDOG_TIMEOUT];
+    plain[REG_MIN_GRANT]        = 32'(min_grant);
+    plain[REG_WATCHDOG_TIMEOUT] = watchdog;
+    result                      = bank_passes(bank);
+    plain[REG_MIN_GRANT]        = saved_min_grant;
+    plain[REG_WATCHDOG_TIMEOUT] = saved_watchdog;
+    return result;
+  endfunction
+
+  function automatic bit bank_passes(bit bank);
+    for (int index = 0; index < TABLE_ENTRIES; index++) begin
+      if (!sla_passes(sla_bank[bank][index]) || !llid_passes(llid_bank[bank][index])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Enable checks, from the model registers and the model active banks
+  function automatic string enable_violation();
+    cfg_t   value;
+    longint guard_cycles;
+    value = build_cfg();
+    guard_cycles = 5 * longint'(value.guard_tq);
+    if (longint'(value.release_lead_tq) < longint'(value.disc_rtt_range_tq) +
+        longint'(value.proc_margin_tq) + longint'(value.gate_lead_tq) + 540) begin
+      return "release lead";
+    end
+    if (value.sweep_step_cycles < 2 || value.sweep_step_cycles > 4096) begin
+      return "sweep step";
+    end
+    if (longint'(value.brx_lead_cycles) >= guard_cycles) begin
+      return "receiver lead";
+    end
+    if (value.on_time_tol_cycles > value.early_window_cycles ||
+        value.on_time_tol_cycles > value.late_window_cycles) begin
+      return "on-time tolerance";
+    end
+    if (longint'(value.early_window_cycles) + longint'(value.late_window_cycles) >= guard_cycles)
+        begin
+      return "burst windows";
+    end
+    if (value.cycle_period < 24'h10_0000) begin
+      return "cycle period";
+    end
+    if (value.coding_mult == 0) begin
+      return "coding multiplier";
+    end
+    if (!bank_passes(model_active)) begin
+      return "active tables";
+    end
+    return "";
+  endfunction
 
   function automatic void tables_reset();
     for (int bank = 0; bank < 2; bank++) begin
@@ -934,7 +1072,15 @@ module tb_registers;
     end else begin
       // Outputs against the state of earlier cycles
       if (checks_on) begin
-        if (cfg != expected_cfg[CFG_LATENCY-1]) begin
+        cfg_t expected_now;
+        cfg_t seen_now;
+        expected_now = expected_cfg[CFG_LATENCY-1];
+        seen_now     = cfg;
+        if (enable_unsettled()) begin
+          expected_now.sched_enable = 1'b0;
+          seen_now.sched_enable     = 1'b0;
+        end
+        if (seen_now != expected_now) begin
           fail("cfg_o differs from the registers written");
         end
         if (time_load_value != expected_time_load_value[CFG_LATENCY-1]) begin
@@ -1063,6 +1209,34 @@ module tb_registers;
         end
       end
 
+      // Enable decisions; the refusal joins this cycle's events
+      if (u_dut.enable_refused ||
+          (cfg.sched_enable && !model_running && (enable_window || cycle >= relax_until))) begin
+        string violation;
+        violation = enable_violation();
+        if (!enable_window) begin
+          fail("enable decided with no check running");
+        end else if (cycle - enable_since > ENABLE_BOUND) begin
+          fail($sformatf("enable decided %0d cycles after the write", cycle - enable_since));
+        end
+        if (u_dut.enable_refused) begin
+          enables_refused++;
+          if (violation == "") begin
+            fail("enable refused although every check passes");
+          end
+          plain[REG_CTRL][CTRL_SCHED_ENABLE] = 1'b0;
+          cause[IRQ_CONFIG_ERROR] = 1'b1;
+        end else begin
+          enables_passed++;
+          if (violation != "") begin
+            fail({"scheduler started although this check fails: ", violation});
+          end
+          model_running = 1'b1;
+        end
+        enable_window = 1'b0;
+        relax_until   = cycle + CFG_LATENCY + 2;
+      end
+
       // Events of this cycle; a clear in the same cycle loses
       cause |= raised(events);
       counted_now = counted(events);
@@ -1128,8 +1302,23 @@ module tb_registers;
         end
       end
 
-      // Swap at a boundary with no software access in flight, then refresh
-      if (cycle_boundary && swap_waiting && tables_init_done && !access_in_flight) begin
+      // Swap at a boundary after the checks pass, or a refusal. The design gives
+      // the cycle, and the model whether the swap may happen at all.
+      if (swap_refused) begin
+        swaps_refused++;
+        if (!swap_waiting) begin
+          fail("swap refused with none pending");
+        end else if (bank_passes(!model_active)) begin
+          fail("swap refused although the shadow banks pass every check");
+        end
+        swap_waiting = 1'b0;
+      end
+      if (u_config_tables.swap_now) begin
+        if (!swap_waiting || !cycle_boundary || access_in_flight) begin
+          fail("banks swapped with no swap pending, away from a boundary or during an access");
+        end else if (!bank_passes(!model_active)) begin
+          fail("banks swapped although the shadow banks break a check");
+        end
         model_active = !model_active;
         swap_waiting = 1'b0;
         swaps_done++;
@@ -1254,6 +1443,10 @@ module tb_registers;
     end
     if ({addr[11:2], 2'b00} == REG_COMMAND) begin
       data[COMMAND_TABLE_SWAP] = 1'b0;
+    end
+    // Random traffic may stop the scheduler but never starts the enable checks
+    if ({addr[11:2], 2'b00} == REG_CTRL) begin
+      data[CTRL_SCHED_ENABLE] = 1'b0;
     end
     return data;
   endfunction
@@ -1471,17 +1664,30 @@ module tb_registers;
   endtask
 
   // Indirect table access
+  // Random entries that pass the swap checks with the limits in the registers
   function automatic logic [127:0] random_entry(table_select_e select);
     sla_entry_t  sla;
     llid_entry_t entry;
+    int unsigned min_grant;
+    int unsigned service_max;
     if (select == TABLE_SLA) begin
+      min_grant = plain[REG_MIN_GRANT][15:0];
       sla = sla_entry_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       sla.reserved = '0;
+      sla.cir_depth = TOKEN_W'($urandom_range(min_grant, (1 << TOKEN_W) - 1));
+      sla.pir_depth = TOKEN_W'($urandom_range(min_grant, (1 << TOKEN_W) - 1));
+      sla.max_window = QLEN_W'($urandom_range(min_grant, 16'hFFFF));
       return 128'(sla);
+    end
+    service_max = (plain[REG_WATCHDOG_TIMEOUT] - 1) / 64;
+    if (service_max > 16'hFFFF) begin
+      service_max = 16'hFFFF;
     end
     entry = llid_entry_t'({$urandom(), $urandom()});
     entry.reserved = '0;
     entry.sla_index = 8'($urandom_range(0, 15));
+    entry.service_interval = 16'($urandom_range(1, service_max));
+    entry.poll_interval = 16'($urandom_range(0, entry.service_interval - 1));
     return 128'(entry);
   endfunction
 
@@ -1548,6 +1754,8 @@ module tb_registers;
   task automatic tables();
     logic [127:0] entry;
     int unsigned start_swaps;
+    axi_write(REG_MIN_GRANT, 32'd9684);
+    axi_write(REG_WATCHDOG_TIMEOUT, 32'd3125000);
     lookups_on = 1'b1;
 
     // Shadow writes, read back, then swapped in at a boundary
@@ -1683,6 +1891,218 @@ module tb_registers;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // Enable checks and locked registers
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    reg_addr_t   addr;
+    logic [31:0] value;
+  } setting_t;
+
+  // Reset values of the registers the enable checks read, which pass them
+  localparam int unsigned NUM_BASELINE = 14;
+  localparam setting_t BASELINE[NUM_BASELINE] = '{
+    '{REG_CYCLE_PERIOD, 32'h001E_8480},
+    '{REG_BURST_OVERHEAD, 32'h0820_2020},
+    '{REG_PROC_MARGIN, 32'd1024},
+    '{REG_GATE_LEAD, 32'd128},
+    '{REG_CODING_MULT, 32'h0D33},
+    '{REG_RELEASE_LEAD, 32'd16384},
+    '{REG_MIN_GRANT, 32'd9684},
+    '{REG_BRX_LEAD, 32'd20},
+    '{REG_ON_TIME_TOL, 32'd5},
+    '{REG_EARLY_WINDOW, 32'd15},
+    '{REG_LATE_WINDOW, 32'd15},
+    '{REG_DISC_RTT_RANGE, 32'd12500},
+    '{REG_WATCHDOG_TIMEOUT, 32'd3125000},
+    '{REG_SWEEP_STEP, 32'd16}
+  };
+
+  task automatic write_baseline();
+    foreach (BASELINE[index]) begin
+      axi_write(BASELINE[index].addr, BASELINE[index].value);
+    end
+  endtask
+
+  task automatic wait_enable_decision(longint started_passed, longint started_refused);
+    int unsigned waited = 0;
+    while (enables_passed == started_passed && enables_refused == started_refused) begin
+      @(posedge clk);
+      if (++waited > 2 * ENABLE_BOUND) begin
+        fail("enable checks never decided");
+        break;
+      end
+    end
+    wait_cycles(CFG_LATENCY + 4);
+  endtask
+
+  // Sets CTRL.SCHED_ENABLE and waits for the decision. The expected outcome
+  // comes from the test and is checked against the model as well.
+  task automatic enable_case(string what, bit expect_pass, bit keep_running = 1'b0);
+    int unsigned started_passed;
+    int unsigned started_refused;
+    logic [31:0] data;
+    string violation;
+    violation = enable_violation();
+    if ((violation == "") != expect_pass) begin
+      fail({"test and model disagree on the case ", what});
+    end
+    started_passed  = enables_passed;
+    started_refused = enables_refused;
+    axi_write(REG_CTRL, 32'h1 << CTRL_SCHED_ENABLE);
+    wait_enable_decision(started_passed, started_refused);
+    if ((enables_passed != started_passed) != expect_pass) begin
+      fail({"wrong enable decision for ", what});
+    end
+
+    // The monitor compares these reads with the settled model
+    axi_read(REG_STATUS, data);
+    axi_read(REG_CTRL, data);
+    axi_read(REG_IRQ_CAUSE, data);
+    $display("%s: %s", what, expect_pass ? "running" : {"refused by the ", violation, " check"});
+    if (expect_pass && !keep_running) begin
+      axi_write(REG_CTRL, 32'h0);
+    end else if (!expect_pass) begin
+      axi_write(REG_IRQ_CAUSE, 32'h1 << IRQ_CONFIG_ERROR);
+    end
+    wait_cycles(4);
+  endtask
+
+  task automatic one_setting(string what, reg_addr_t addr, logic [31:0] value, bit expect_pass);
+    logic [31:0] old_value;
+    old_value = plain[addr];
+    axi_write(addr, value);
+    enable_case(what, expect_pass);
+    axi_write(addr, old_value);
+  endtask
+
+  task automatic enable_checks();
+    int unsigned started_passed;
+    int unsigned started_refused;
+    lookups_on = 1'b0;
+    events_on  = 1'b0;
+    write_baseline();
+    enable_case("reset configuration", 1'b1);
+
+    one_setting("release lead 1 TQ short", REG_RELEASE_LEAD, 12500 + 1024 + 128 + 540 - 1, 1'b0);
+    one_setting("release lead at its minimum", REG_RELEASE_LEAD, 12500 + 1024 + 128 + 540, 1'b1);
+    one_setting("sweep step 1", REG_SWEEP_STEP, 1, 1'b0);
+    one_setting("sweep step 2", REG_SWEEP_STEP, 2, 1'b1);
+    one_setting("sweep step 4,096", REG_SWEEP_STEP, 4096, 1'b1);
+    one_setting("sweep step 4,097", REG_SWEEP_STEP, 4097, 1'b0);
+    one_setting("receiver lead at five guard times", REG_BRX_LEAD, 40, 1'b0);
+    one_setting("receiver lead one below", REG_BRX_LEAD, 39, 1'b1);
+    one_setting("on-time tolerance above both windows", REG_ON_TIME_TOL, 16, 1'b0);
+    one_setting("on-time tolerance equal to both windows", REG_ON_TIME_TOL, 15, 1'b1);
+    one_setting("early window below the tolerance", REG_EARLY_WINDOW, 4, 1'b0);
+    one_setting("late window below the tolerance", REG_LATE_WINDOW, 4, 1'b0);
+    one_setting("burst windows at five guard times", REG_EARLY_WINDOW, 25, 1'b0);
+    one_setting("burst windows one below", REG_EARLY_WINDOW, 24, 1'b1);
+    one_setting("cycle period below 4,096 TQ", REG_CYCLE_PERIOD, 32'h000F_FFFF, 1'b0);
+    one_setting("cycle period of 4,096 TQ", REG_CYCLE_PERIOD, 32'h0010_0000, 1'b1);
+    one_setting("coding multiplier zero", REG_CODING_MULT, 0, 1'b0);
+    one_setting("active service levels below the minimum grant", REG_MIN_GRANT, 32'hFFFF,
+                bank_passes_with(model_active, 16'hFFFF, plain[REG_WATCHDOG_TIMEOUT]));
+    one_setting("active LLIDs beyond the watchdog", REG_WATCHDOG_TIMEOUT, 32'd64, bank_passes_with(
+                model_active, plain[REG_MIN_GRANT][15:0], 32'd64));
+
+    // Cleared while the checks run: they stop and nothing is raised
+    started_passed  = enables_passed;
+    started_refused = enables_refused;
+    axi_write(REG_SWEEP_STEP, 1);
+    axi_write(REG_CTRL, 32'h1 << CTRL_SCHED_ENABLE);
+    axi_write(REG_CTRL, 32'h0);
+    wait_cycles(ENABLE_BOUND);
+    if (enables_passed != started_passed || enables_refused != started_refused) begin
+      fail("enable cleared during its checks was still decided");
+    end
+
+    // A checked register written during the checks: they use the new value
+    axi_write(REG_CTRL, 32'h1 << CTRL_SCHED_ENABLE);
+    axi_write(REG_SWEEP_STEP, 16);
+    wait_enable_decision(started_passed, started_refused);
+    if (enables_passed != started_passed + 1) begin
+      fail("checks did not follow a register written while they ran");
+    end
+    axi_write(REG_CTRL, 32'h0);
+    started_passed = enables_passed;
+    axi_write(REG_CTRL, 32'h1 << CTRL_SCHED_ENABLE);
+    axi_write(REG_GATE_LEAD, 32'd4000);
+    wait_enable_decision(started_passed, started_refused);
+    if (enables_refused != started_refused + 1) begin
+      fail("checks did not follow a register written while they ran");
+    end
+    axi_write(REG_IRQ_CAUSE, 32'h1 << IRQ_CONFIG_ERROR);
+    write_baseline();
+  endtask
+
+  // Every read-write register written with the scheduler running; the model
+  // keeps the locked ones and the monitor checks each read and response
+  task automatic locked_registers();
+    logic [31:0] data;
+    write_baseline();
+    enable_case("scheduler started for the lock test", 1'b1, 1'b1);
+    foreach (PLAIN[index]) begin
+      if (!(PLAIN[index].addr inside {REG_CTRL, REG_TABLE_CTRL})) begin
+        axi_write(PLAIN[index].addr, $urandom());
+        axi_read(PLAIN[index].addr, data);
+        if (PLAIN[index].locked && data != plain[PLAIN[index].addr]) begin
+          fail($sformatf("locked register 0x%03h changed while running", PLAIN[index].addr));
+        end
+      end
+    end
+    foreach (BASELINE[index]) begin
+      if (BASELINE[index].addr != REG_WATCHDOG_TIMEOUT) begin
+        axi_read(BASELINE[index].addr, data);
+        if (data != BASELINE[index].value) begin
+          fail($sformatf("locked register 0x%03h reads 0x%08h", BASELINE[index].addr, data));
+        end
+      end
+    end
+    events_on = 1'b1;
+    random_traffic(400);
+    events_on = 1'b0;
+    axi_write(REG_CTRL, 32'h0);
+    write_baseline();
+  endtask
+
+  // Enable, a status read and a table read offered during reset, so accepted
+  // in the first cycle after it. The checks and the table access wait for the
+  // reset walks.
+  task automatic enable_after_reset();
+    int write_id;
+    int read_id;
+    int started_passed;
+    logic [1:0] resp;
+    logic [31:0] data;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    started_passed = enables_passed;
+    write_id = queue_write(REG_CTRL, 32'h1 << CTRL_SCHED_ENABLE, 4'hF, 1'b1, 1'b1);
+    read_id = queue_read(REG_STATUS, 1'b1, 1'b1);
+    wait_cycles(2);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    wait_write(write_id, resp);
+    wait_read(read_id, data, resp);
+    if (data != 32'h0) begin
+      fail($sformatf("STATUS read in the first cycle after reset returned 0x%08h", data));
+    end
+    table_access(TABLE_SLA, 8'd9, 1'b0, '0, 1'b0);
+    axi_read(REG_TABLE_CTRL, data);
+    if (!data[TABLE_CTRL_GO] && !init_done) begin
+      fail("table access done during the reset walks");
+    end
+    wait_table_idle();
+    wait_enable_decision(started_passed, enables_refused);
+    if (enables_passed != started_passed + 1) begin
+      fail("enable written in the first cycle after reset did not start the scheduler");
+    end
+    axi_read(REG_STATUS, data);
+    axi_write(REG_CTRL, 32'h0);
+  endtask
+
   // Reset in mid-transaction, with a read and a write offered during the reset
   // and so accepted in the first cycle after it, then traffic again
   task automatic reset_mid_transaction();
@@ -1760,8 +2180,12 @@ module tb_registers;
 
     tables();
     counter_reads();
+    enable_checks();
+    locked_registers();
+    events_on = 1'b1;
     reset_mid_transaction();
     events_on = 1'b0;
+    enable_after_reset();
 
     if (same_cycle_pairs == 0) begin
       fail("no read and write of one register met in one cycle");
@@ -1770,8 +2194,10 @@ module tb_registers;
       fail($sformatf("only %0d resets ended with an access taken at once", first_cycle_accepts));
     end
     if (errors == 0) begin
-      $display("PASS %s (%0d reads, %0d writes, %0d look-ups, %0d swaps, %0d resets)", NAME,
-               reads_checked, writes_checked, lookups_checked, swaps_done, first_cycle_accepts);
+      $display(
+        "PASS %s (%0d reads, %0d writes, %0d look-ups, %0d swaps, %0d enables, %0d refused, %0d resets)",
+        NAME, reads_checked, writes_checked, lookups_checked, swaps_done, enables_passed,
+        enables_refused, first_cycle_accepts);
       $finish;
     end else begin
       $display("FAIL %s: %0d errors", NAME, errors);
