@@ -24,7 +24,11 @@ TESTS := \
   drift_alarm:114 \
   rogue_burst:115 \
   deregistration_outstanding:116 \
-  timestamp_wrap_grant:117
+  timestamp_wrap_grant:117 \
+  live_reconfiguration:118 \
+  restart_poll:119 \
+  mpcpdu_flood_ds_stall:120 \
+  enable_refused:121
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

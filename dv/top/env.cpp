@@ -313,6 +313,11 @@ void Env::enable(bool discovery) {
 }
 
 bool Env::bring_up(bool discovery) {
+  std::string violation = config.enable_violation();
+  if (!violation.empty()) {
+    fail("the test configuration would be refused at enable: " + violation);
+    return false;
+  }
   if (!wait_init()) return false;
   write_registers();
   write_tables();
@@ -528,6 +533,26 @@ void Env::on_downstream_frame(const DownstreamFrame& frame) {
   model.on_downstream(frame, message, now_);
   onus.deliver(frame, message, reference_tq());
   if (downstream_hook) downstream_hook(frame, message);
+}
+
+Cycle Env::downstream_held(Cycle from, Cycle to, int* runs) const {
+  std::vector<std::pair<Cycle, Cycle>> spans;
+  for (const auto& span : data_spans_)
+    if (span.second + 1 > from && span.first < to)
+      spans.push_back({std::max(span.first, from), std::min(span.second + 1, to)});
+  for (const auto& span : ds_sink.ready_low())
+    if (span.second > from && span.first < to) spans.push_back({std::max(span.first, from), std::min(span.second, to)});
+  std::sort(spans.begin(), spans.end());
+  Cycle held = 0, end = from;
+  int count = 0;
+  for (const auto& span : spans) {
+    if (span.first > end || count == 0) count++;
+    Cycle begin = std::max(span.first, end);
+    if (span.second > begin) held += span.second - begin;
+    end = std::max(end, span.second);
+  }
+  if (runs) *runs = count;
+  return held;
 }
 
 Cycle Env::data_blocking(Cycle from, Cycle to) const {

@@ -270,7 +270,7 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
     int length;
   };
   std::vector<Sending> sending;
-  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+  for (int queue = 0; queue < NUM_QUEUES && !settings_.report_flood; queue++) {
     int budget = grant.lengths[queue];
     while (!queues_[queue].empty() && round_up4(queues_[queue].front().length + FRAME_GAP_BYTES) <= budget) {
       int length = queues_[queue].front().length;
@@ -383,6 +383,18 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
     else
       cursor += beats_of(static_cast<int>(frame.bytes.size()) + FRAME_GAP_BYTES);
     burst.frames.push_back(frame);
+  }
+  // The flood repeats the first REPORT on every 4th TQ edge up to the end of the grant
+  const Cycle spacing = 4 * CYCLES_PER_TQ;
+  for (Cycle cursor = data_start + spacing; settings_.report_flood && !silent_ && cursor + MPCPDU_BEATS <= capacity_end;
+       cursor += spacing) {
+    PortFrame frame;
+    frame.sof = cursor;
+    frame.llid = sideband;
+    frame.bytes = encode_report(mac_, static_cast<uint32_t>(first_tq + (cursor - data_start) / CYCLES_PER_TQ), report);
+    burst.frames.push_back(frame);
+    reports_sent_++;
+    last_beat = cursor + MPCPDU_BEATS - 1;
   }
   burst.end = last_beat + 1;
   upstream_.add_burst(burst, now);

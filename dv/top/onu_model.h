@@ -21,6 +21,8 @@ struct OnuSettings {
   double load_bytes_per_cycle = 0.2;  // offered upstream load of all eight queues
   int queue_limit_bytes = 60000;
   bool two_reports = false;
+  // Fill every burst with REPORTs, one every 4 TQ, and send no data
+  bool report_flood = false;
 };
 
 // An extra frame a test puts into the next burst after the REPORT
@@ -50,6 +52,7 @@ class Onu {
   void flush_queues();
   void inject(const InjectedFrame& frame) { injected_.push_back(frame); }
   void set_two_reports(bool enable) { settings_.two_reports = enable; }
+  void set_report_flood(bool enable) { settings_.report_flood = enable; }
   void set_discovery(bool enable) { discovery_enabled_ = enable; }
   void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }
   void set_silent(bool enable) { silent_ = enable; }

@@ -13,6 +13,13 @@ void PcsDownstreamSink::drive(Vmo_top* top) {
 
 void PcsDownstreamSink::sample(Vmo_top* top, Cycle now) {
   if (gap_left_ > 0) gap_left_--;
+  if (!ready_) {
+    if (!ready_low_.empty() && ready_low_.back().second == now)
+      ready_low_.back().second = now + 1;
+    else
+      ready_low_.push_back({now, now + 1});
+    while (ready_low_.size() > 8192) ready_low_.pop_front();
+  }
   bool valid = top->ds_out_valid_o;
   uint32_t data = top->ds_out_data_o;
   uint8_t keep = top->ds_out_keep_o;
@@ -63,6 +70,7 @@ void PcsDownstreamSink::clear() {
   open_ = false;
   stalled_ = false;
   gap_left_ = 0;
+  ready_low_.clear();
 }
 
 }  // namespace tb

@@ -1,6 +1,7 @@
 // Downstream PCS: takes frames from ds_out with ready gaps, also inside frames
 #pragma once
 
+#include <deque>
 #include <functional>
 #include <vector>
 
@@ -33,6 +34,8 @@ class PcsDownstreamSink {
   void sample(Vmo_top* top, Cycle now);
   void clear();
   bool in_frame() const { return open_; }
+  // Recent runs of cycles with ready low, as [first, end)
+  const std::deque<std::pair<Cycle, Cycle>>& ready_low() const { return ready_low_; }
 
  private:
   Rng& rng_;
@@ -41,6 +44,7 @@ class PcsDownstreamSink {
   int gap_left_ = 0;
   bool ready_ = true;
   std::function<void(const DownstreamFrame&)> callback_;
+  std::deque<std::pair<Cycle, Cycle>> ready_low_;
 
   bool open_ = false;
   DownstreamFrame frame_;

@@ -12,8 +12,12 @@ constexpr Cycle POLL_SLACK = MAX_FRAME_CYCLES + 600;
 // A GATE already selected when its LLID is deregistered may still leave, a little after the trigger we see
 constexpr Cycle STALE_GATE_SLACK = 40;
 
-// The watchdog and ACK timeout walk finds an expiry up to 1,024 cycles late, and its REGISTER queues last
+// The watchdog and ACK timeout walk finds an expiry up to 1,024 cycles late, and its REGISTER queues last. A
+// software deregistration does not wait for the walk: the model applies it when the DEREG_COMMAND write completes.
 constexpr Cycle TIMER_WALK_CYCLES = 1024 + 40;
+
+// A REPORT or burst start this close before a swap boundary may reach the table look-up on either side of it
+constexpr Cycle SWAP_SLACK = 200;
 
 const char* kind_name(int kind) {
   static const char* names[] = {"dynamic GATE", "poll GATE", "REGISTER_ACK GATE", "discovery window"};
@@ -30,7 +34,39 @@ void SchedulerModel::reset() {
   exponent_ = 0;
   slots_.clear();
   counts_ = ModelCounts();
+  report_counts_ = ReportCounts();
+  swap_counts_ = SwapCounts();
+  swap_.reset();
   offset_ = 0;
+}
+
+void SchedulerModel::set_stopped(bool stopped) {
+  if (stopped_ && !stopped) {
+    for (auto& llid : llids_) {
+      if (llid.state != Llid::State::ACTIVE) continue;
+      llid.poll_due = true;
+      llid.restart_either = llid.has_pending && !llid.in_service && !llid.expected;
+    }
+  }
+  stopped_ = stopped;
+}
+
+void SchedulerModel::swap_tables_at(int64_t boundary, const std::vector<SlaEntry>& sla,
+                                    const std::vector<LlidEntry>& llid) {
+  swap_ = TableSwap{boundary, sla, llid};
+  swap_counts_ = SwapCounts();
+}
+
+const LlidEntry& SchedulerModel::llid_entry(int index, bool swapped) const {
+  if (swapped && swap_ && index < static_cast<int>(swap_->llid.size())) return swap_->llid[index];
+  return config_.llid[index];
+}
+
+int SchedulerModel::pending_requests() const {
+  int count = 0;
+  for (const auto& llid : llids_)
+    if (llid.has_pending) count++;
+  return count;
 }
 
 int SchedulerModel::active_llids() const {
@@ -172,8 +208,23 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
   std::optional<int64_t> earliest;
   bool poll_shape = message.bitmap == 0 && message.force_report == 0xFF && message.length_tq == config_.burst_tq(0);
   std::optional<ReportFields> raced;
+  bool newer_pending = false;
+  if (llid.state == Llid::State::ACTIVE && llid.restart_either && !llid.expected && llid.has_pending) {
+    // The request held over the stop is either served now or dropped in favour of the restart poll
+    llid.restart_either = false;
+    llid.has_pending = false;
+    if (poll_shape) {
+      report_counts_.dropped++;
+    } else {
+      report_counts_.served++;
+      issue(index, llid.pending, now, false, 0);
+    }
+  }
+  // A poll GATE waits downstream like any other, so the race is judged on the time the downstream let through
+  Cycle race = 300;
+  if (llid.expected && latency_adds_data_ && data_blocking) race += data_blocking(llid.expected->issued, now);
   if (llid.state == Llid::State::ACTIVE && llid.expected && llid.expected->bitmap != 0 && poll_shape &&
-      now - llid.expected->issued < 300) {
+      now - llid.expected->issued < race) {
     // A sweep visit that reached the DBA just ahead of the REPORT: the poll goes out and the REPORT waits as the
     // pending request, which the order-free meeting allows
     const Expected& expected = *llid.expected;
@@ -181,9 +232,21 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     counts_.llid[index][MO_STAT_GRANT_BYTES] -= std::min(expected.total, 0xFFFF);
     if (expected.from_report) grants_from_reports_--;
     else grants_from_pending_--;
+    // The request goes back to waiting as the pending one
+    if (expected.from_report) {
+      report_counts_.granted--;
+      report_counts_.pended++;
+    } else {
+      report_counts_.served--;
+    }
+    // REPORTs that came after it and waited as pending are newer, and the newest of them stays
+    newer_pending = llid.has_pending;
+    if (newer_pending) report_counts_.replaced++;
+    llid.has_pending = false;
     llid.last_grant = expected.previous_grant;
     llid.in_service = false;
     llid.expected.reset();
+    llid.alternative.reset();
   }
   if (llid.state == Llid::State::REGISTERING) {
     kind = Kind::REG_ACK;
@@ -197,10 +260,29 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
                   message.bitmap, message.length_tq, config_.burst_tq(0)));
   } else if (llid.expected) {
     kind = Kind::DYNAMIC;
+    auto matches = [&](const Expected& candidate) {
+      bool same = message.bitmap == candidate.bitmap && message.force_report == candidate.force_report &&
+                  message.length_tq == candidate.length_tq;
+      for (int queue = 0; queue < NUM_QUEUES; queue++)
+        same = same && message.lengths[queue] == candidate.lengths[queue];
+      return same;
+    };
+    bool same = matches(*llid.expected);
+    if (!same && llid.alternative && matches(*llid.alternative)) {
+      // Sized on the other side of the swap, which the look-up timing allows
+      counts_.llid[index][MO_STAT_GRANT_BYTES] +=
+          std::min(llid.alternative->total, 0xFFFF) - std::min(llid.expected->total, 0xFFFF);
+      llid.expected = llid.alternative;
+      same = true;
+    }
+    llid.alternative.reset();
     const Expected& expected = *llid.expected;
-    bool same = message.bitmap == expected.bitmap && message.force_report == expected.force_report &&
-                message.length_tq == expected.length_tq;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == expected.lengths[queue];
+    if (swap_) {
+      if (expected.ambiguous)
+        (expected.swapped ? swap_counts_.either_new : swap_counts_.either_old)++;
+      else
+        (expected.swapped ? swap_counts_.after : swap_counts_.before)++;
+    }
     if (!same) {
       std::string seen, wanted;
       for (int queue = 0; queue < NUM_QUEUES; queue++) {
@@ -222,6 +304,15 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
         fail(format("REPORT-to-GATE latency %lld cycles for LLID %d (REPORT end at %lld), limit %lld",
                     (long long)latency, index, (long long)expected.report_end, (long long)limit));
       earliest = olt(expected.report_end) + llid.rtt + CYCLES_PER_TQ * config_.lead_tq();
+    } else if (completion_latency_ && expected.report_end > 0) {
+      Cycle latency = frame.sof_cycle - expected.report_end;
+      completion_latencies_.push_back(latency);
+      Cycle limit = latency_limit_;
+      if (latency_adds_data_ && data_blocking) limit += data_blocking(expected.report_end, frame.sof_cycle);
+      worst_excess_ = std::max(worst_excess_, latency - limit);
+      if (latency > limit)
+        fail(format("burst-start-to-GATE latency %lld cycles for LLID %d (burst start at %lld), limit %lld",
+                    (long long)latency, index, (long long)expected.report_end, (long long)limit));
     }
     llid.expected.reset();
   } else {
@@ -233,7 +324,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
       fail(format("unexpected GATE for LLID %d at cycle %lld: bitmap %02x force %02x length %d TQ, "
                   "with no REPORT to explain it, and not a poll",
                   index, (long long)frame.sof_cycle, message.bitmap, message.force_report, message.length_tq));
-    Cycle interval = static_cast<Cycle>(config_.llid[index].poll_interval) * 64 * CYCLES_PER_TQ;
+    Cycle interval = static_cast<Cycle>(llid_entry(index, swapped_at(now)).poll_interval) * 64 * CYCLES_PER_TQ;
     if (llid.in_service || llid.has_pending)
       fail(format("poll GATE for LLID %d at cycle %lld while a grant is %s", index, (long long)frame.sof_cycle,
                   llid.in_service ? "in service" : "pending"));
@@ -244,7 +335,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     llid.poll_due = false;
     llid.last_grant = now;
     if (raced) {
-      llid.pending = *raced;
+      if (!newer_pending) llid.pending = *raced;
       llid.has_pending = true;
     }
   }
@@ -426,6 +517,7 @@ void SchedulerModel::on_ack(int index, const UpstreamFrame& frame, Cycle now) {
   }
   llid.ack_deadline = -1;
   llid.state = Llid::State::ACTIVE;
+  llid.restart_either = false;
   llid.poll_due = true;
   llid.last_gate = now;
   counts_.global[MO_COUNT_REGISTRATIONS]++;
@@ -461,8 +553,11 @@ void SchedulerModel::deregister(int index, Cycle now, DeregCause cause) {
   llid.state = Llid::State::FREE;
   llid.epoch++;
   llid.in_service = false;
+  if (llid.has_pending) report_counts_.dropped++;
   llid.has_pending = false;
+  llid.restart_either = false;
   llid.expected.reset();
+  llid.alternative.reset();
   counts_.global[MO_COUNT_DEREGISTRATIONS]++;
   registers_.push_back({llid.mac, index, llid.epoch, REG_FLAG_DEREGISTER, 0, now + 4000});
 }
@@ -486,23 +581,35 @@ void SchedulerModel::on_report(int index, const UpstreamFrame& frame, Cycle now)
   bool in_service = llid.in_service;
   if (ranging(index, frame, now)) {
     // The REPORT races the deregistration to the DBA, and a grant sized first still counts its bytes
-    auto grant = size(index, report);
+    auto grant = size(index, report, swapped_at(now));
     if (grant && !in_service) counts_.llid_optional[index][MO_STAT_GRANT_BYTES] += std::min(grant->total, 0xFFFF);
     return;
   }
-  if (stopped_) return;
-  if (llid.in_service) {
-    llid.pending = report;
-    llid.has_pending = true;
+  report_counts_.accepted++;
+  if (stopped_) {
+    report_counts_.discarded++;
     return;
   }
-  issue(index, report, now, true, frame.end_cycle);
+  if (llid.in_service) {
+    report_counts_.pended++;
+    if (llid.has_pending) report_counts_.replaced++;
+    llid.pending = report;
+    llid.has_pending = true;
+    llid.restart_either = false;
+    return;
+  }
+  if (issue(index, report, now, true, frame.end_cycle))
+    report_counts_.granted++;
+  else
+    report_counts_.idle++;
 }
 
 // Plain limited service: the whole request up to the window, queue 0 first
-std::optional<SchedulerModel::Expected> SchedulerModel::size(int index, const ReportFields& report) const {
-  const LlidEntry& entry = config_.llid[index];
-  const SlaEntry& sla = config_.sla[entry.sla_index % config_.sla.size()];
+std::optional<SchedulerModel::Expected> SchedulerModel::size(int index, const ReportFields& report,
+                                                             bool swapped) const {
+  const LlidEntry& entry = llid_entry(index, swapped);
+  const auto& table = swapped && swap_ ? swap_->sla : config_.sla;
+  const SlaEntry& sla = table[entry.sla_index % table.size()];
   if (!entry.enable || sla.sla_class == MO_CLASS_DISABLED || sla.sla_class == MO_CLASS_FIXED) return std::nullopt;
   int64_t requested = 0;
   for (int queue = 0; queue < NUM_QUEUES; queue++)
@@ -520,13 +627,36 @@ std::optional<SchedulerModel::Expected> SchedulerModel::size(int index, const Re
   }
   grant.force_report = entry.force_report ? entry.force_report : 0xFF;
   grant.length_tq = config_.burst_tq(grant.total);
+  grant.swapped = swapped;
   return grant;
 }
 
-void SchedulerModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle report_end) {
+bool SchedulerModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle report_end) {
   Llid& llid = llids_[index];
-  auto sized = size(index, report);
-  if (!sized) return;
+  // The bank select travels with the look-up, which follows the REPORT or the burst start by a few tens of cycles
+  bool after = swapped_at(now);
+  bool either = swap_ && !after && olt(now) >= swap_->boundary - SWAP_SLACK;
+  auto sized = size(index, report, after);
+  std::optional<Expected> other;
+  if (either) other = size(index, report, true);
+  if (either && sized.has_value() != other.has_value())
+    fail(format("LLID %d gets a grant from only one bank of the swap, which the model cannot follow", index));
+  if (!sized) return false;
+  llid.alternative.reset();
+  if (other) {
+    sized->ambiguous = other->ambiguous = true;
+    bool same = other->bitmap == sized->bitmap && other->force_report == sized->force_report &&
+                other->length_tq == sized->length_tq && other->total == sized->total;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && other->lengths[queue] == sized->lengths[queue];
+    if (!same) {
+      other->issued = now;
+      other->report = report;
+      other->previous_grant = llid.last_grant;
+      other->from_report = from_report;
+      other->report_end = report_end;
+      llid.alternative = other;
+    }
+  }
   Expected grant = *sized;
   grant.issued = now;
   grant.report = report;
@@ -541,6 +671,7 @@ void SchedulerModel::issue(int index, const ReportFields& report, Cycle now, boo
     grants_from_reports_++;
   else
     grants_from_pending_++;
+  return true;
 }
 
 // Bursts and completions
@@ -598,9 +729,11 @@ void SchedulerModel::complete(int index, Cycle now, Result result) {
   if (result == Result::EARLY_LATE) early_late_++;
   if (entry.kind != Kind::DYNAMIC && entry.kind != Kind::POLL) return;
   llid.in_service = false;
-  if (llid.has_pending) {
+  // A stopped DBA issues nothing, and the request waits for the restart
+  if (llid.has_pending && !stopped_) {
     llid.has_pending = false;
-    issue(index, llid.pending, now, false, 0);
+    report_counts_.served++;
+    issue(index, llid.pending, now, false, result == Result::MISSING ? 0 : now);
   }
 }
 
@@ -643,6 +776,7 @@ void SchedulerModel::tick(Cycle now) {
       fail(format("no GATE for LLID %d within %d cycles of its grant (sized at cycle %lld)", index, gate_timeout_,
                   (long long)llid.expected->issued));
       llid.expected.reset();
+      llid.alternative.reset();
     }
     while (!llid.outstanding.empty() &&
            llid.outstanding.front().arrival + config_.late_window_cycles + 200 < olt_now - PCS_RX_LATENCY_CYCLES) {
@@ -675,7 +809,7 @@ void SchedulerModel::tick(Cycle now) {
     for (int index = 0; index < NUM_LLIDS; index++) {
       const Llid& llid = llids_[index];
       if (llid.state != Llid::State::ACTIVE) continue;
-      Cycle interval = static_cast<Cycle>(config_.llid[index].service_interval) * 64 * CYCLES_PER_TQ;
+      Cycle interval = static_cast<Cycle>(llid_entry(index, swapped_at(now)).service_interval) * 64 * CYCLES_PER_TQ;
       if (now - llid.last_gate > interval)
         fail(format("LLID %d not granted for %lld cycles, service interval %lld", index,
                     (long long)(now - llid.last_gate), (long long)interval));

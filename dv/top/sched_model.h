@@ -59,10 +59,14 @@ class SchedulerModel {
     latency_adds_data_ = add_data_in_flight;
   }
   void set_gate_timeout(int cycles) { gate_timeout_ = cycles; }
+  // Also hold grants served from a pending request to the latency limit, counted from the burst start
+  void set_completion_latency(bool enable) { completion_latency_ = enable; }
   void set_service_check(bool enable) { service_check_ = enable; }
   void set_expected_moves(int moves) { expected_moves_ = moves; }
-  // REPORTs that reach the DBA while the scheduler is stopped are discarded
-  void set_stopped(bool stopped) { stopped_ = stopped; }
+  // REPORTs that reach the DBA while the scheduler is stopped are discarded, and a restart makes every LLID due
+  void set_stopped(bool stopped);
+  // Service-level and LLID tables that a swap makes active at a boundary, in OLT cycles
+  void swap_tables_at(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid);
   // An event a test observed that the model cannot see by itself
   void count(int global_counter) { counts_.global[global_counter]++; }
   // Software deregistration, with the cycle the DEREG_COMMAND write completed
@@ -72,14 +76,37 @@ class SchedulerModel {
   std::function<void(const Deregistration&)> on_deregistration;
   std::function<void(int64_t arrival, int64_t length, int llid)> on_slot;
 
+  struct ReportCounts {
+    int accepted = 0;
+    int discarded = 0;  // reached the DBA while the scheduler was stopped
+    int granted = 0;
+    int idle = 0;
+    int pended = 0;
+    int replaced = 0;
+    int served = 0;
+    int dropped = 0;  // pending when the LLID was deregistered
+  };
+  // Grants sized around a swap, by the bank the design used
+  struct SwapCounts {
+    int before = 0;
+    int after = 0;
+    int either_old = 0;
+    int either_new = 0;
+  };
+
   const ModelCounts& counts() const { return counts_; }
+  const ReportCounts& report_counts() const { return report_counts_; }
+  const SwapCounts& swap_counts() const { return swap_counts_; }
+  int pending_requests() const;
   const std::vector<Cycle>& latencies() const { return latencies_; }
+  const std::vector<Cycle>& completion_latencies() const { return completion_latencies_; }
   Cycle worst_latency_excess() const { return worst_excess_; }
   int active_llids() const;
   int grants_from_reports() const { return grants_from_reports_; }
   int grants_from_pending() const { return grants_from_pending_; }
   int polls() const { return polls_; }
   int discovery_windows() const { return static_cast<int>(windows_.size()) + windows_closed_; }
+  bool windows_open() const { return !windows_.empty(); }
   int max_grants_held() const { return max_grants_held_; }
   int early_late() const { return early_late_; }
   int stale_gates() const { return stale_gates_; }
@@ -87,6 +114,8 @@ class SchedulerModel {
   int64_t next_arrival(int llid) const {
     return llids_[llid].outstanding.empty() ? -1 : llids_[llid].outstanding.front().arrival;
   }
+  bool in_service(int llid) const { return llids_[llid].in_service || llids_[llid].expected.has_value(); }
+  bool has_pending(int llid) const { return llids_[llid].has_pending; }
   int64_t rtt(int llid) const { return llids_[llid].rtt; }
   uint8_t epoch(int llid) const { return llids_[llid].epoch; }
   bool registered(int llid) const { return llids_[llid].state != Llid::State::FREE; }
@@ -109,6 +138,13 @@ class SchedulerModel {
     Cycle report_end = 0;
     ReportFields report;
     Cycle previous_grant = 0;
+    bool swapped = false;    // sized from the tables of the swap
+    bool ambiguous = false;  // sized so close to the swap that either bank is right
+  };
+  struct TableSwap {
+    int64_t boundary;
+    std::vector<SlaEntry> sla;
+    std::vector<LlidEntry> llid;
   };
   struct Outstanding {
     Kind kind;
@@ -128,6 +164,8 @@ class SchedulerModel {
     bool has_pending = false;
     ReportFields pending;
     std::optional<Expected> expected;
+    std::optional<Expected> alternative;
+    bool restart_either = false;  // a pending request held over a stop, which the design may serve or drop
     bool poll_due = false;
     Cycle last_grant = 0;
     Cycle last_gate = 0;
@@ -170,8 +208,10 @@ class SchedulerModel {
   void on_report(int llid, const UpstreamFrame& frame, Cycle now);
   void on_request(const UpstreamFrame& frame, Cycle now);
   void on_ack(int llid, const UpstreamFrame& frame, Cycle now);
-  std::optional<Expected> size(int llid, const ReportFields& report) const;
-  void issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle report_end);
+  bool swapped_at(Cycle now) const { return swap_ && olt(now) >= swap_->boundary; }
+  const LlidEntry& llid_entry(int index, bool swapped) const;
+  std::optional<Expected> size(int llid, const ReportFields& report, bool swapped) const;
+  bool issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle report_end);
   void deregister(int llid, Cycle now, DeregCause cause);
   int64_t measured_rtt(const UpstreamFrame& frame) const;
   bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
@@ -189,6 +229,9 @@ class SchedulerModel {
   int exponent_ = 0;
   std::map<int64_t, Slot> slots_;
   ModelCounts counts_;
+  ReportCounts report_counts_;
+  SwapCounts swap_counts_;
+  std::optional<TableSwap> swap_;
 
   int latency_limit_ = 300;
   bool latency_adds_data_ = false;
@@ -196,6 +239,8 @@ class SchedulerModel {
   bool service_check_ = true;
   int expected_moves_ = 0;
   std::vector<Cycle> latencies_;
+  std::vector<Cycle> completion_latencies_;
+  bool completion_latency_ = false;
   Cycle worst_excess_ = 0;
   int grants_from_reports_ = 0;
   int grants_from_pending_ = 0;

@@ -1,6 +1,7 @@
 #include "tests.h"
 
 #include <algorithm>
+#include <functional>
 #include <numeric>
 
 #include "crc32.h"
@@ -1086,6 +1087,477 @@ void timestamp_wrap_grant(Env& env) {
   traffic_figures(env);
 }
 
+// Service-cycle boundaries, in OLT cycles, counted from the clock load: boundary k is floor(5 k period / 256) later
+int64_t boundary_after(const Env& env, int64_t olt_cycle) {
+  int64_t origin = static_cast<int64_t>(env.config.time_load) * CYCLES_PER_TQ;
+  int64_t step = CYCLES_PER_TQ * static_cast<int64_t>(env.config.cycle_period);
+  int64_t k = std::max<int64_t>(0, (olt_cycle - origin) * 256 / step);
+  while (origin + k * step / 256 <= olt_cycle) k++;
+  return origin + k * step / 256;
+}
+
+void run_to_olt(Env& env, int64_t olt_cycle) {
+  Cycle target = olt_cycle - env.olt_time(0);
+  if (target > env.now()) env.run(target - env.now());
+}
+
+void live_reconfiguration(Env& env) {
+  const int llids = 32;
+  default_tables(env.config, llids);
+  env.config.sla[0].max_window = 3000;
+  env.config.sla[1].max_window = 2400;
+  env.config.disc_random_base_tq = 0x4000;
+  add_onus(env, llids, 0.25);
+  env.model.set_latency_limit(300, false);
+  if (!start(env, 3000000)) return;
+  env.run(300 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // New windows on both classes and a new entry 2, new force-report flags, and a quarter of the LLIDs moved to
+  // entry 2
+  std::vector<SlaEntry> sla = env.config.sla;
+  sla[0].max_window = 2000;
+  sla[1].max_window = 1700;
+  sla[2] = SlaEntry();
+  sla[2].max_window = 2600;
+  std::vector<LlidEntry> llid = env.config.llid;
+  for (int index = 0; index < llids; index++) {
+    llid[index].force_report = index % 2 ? 0x0F : 0x30;
+    if (index % 4 == 1) llid[index].sla_index = 2;
+  }
+  std::string violation = env.config.table_violation(sla, llid, llids);
+  require(violation.empty(), "the new tables would be refused: " + violation);
+
+  // Shadow writes just after a boundary, so that the swap command falls in the middle of the next cycle
+  int64_t previous = boundary_after(env, env.olt_time(env.now()));
+  run_to_olt(env, previous + 100);
+  int64_t boundary = boundary_after(env, previous + 15000);
+  Cycle boundary_cycle = boundary - env.olt_time(0);
+  env.model.swap_tables_at(boundary, sla, llid);
+  uint32_t words[MO_TABLE_DATA_WORDS];
+  for (int index = 0; index < 3; index++) {
+    pack_sla(sla[index], words);
+    env.table_write(MO_TABLE_SLA, static_cast<uint32_t>(index), words, 4);
+  }
+  for (int index = 0; index < llids; index++) {
+    pack_llid(llid[index], words);
+    env.table_write(MO_TABLE_LLID, static_cast<uint32_t>(index), words, 2);
+  }
+  Cycle written = env.now();
+  run_to_olt(env, previous + 15000);
+  if (env.stopped()) return;
+
+  require(boundary_after(env, env.olt_time(env.now()) + 4) == boundary, "the swap command missed its service cycle");
+  env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+  Cycle commanded = env.now();
+  // A second command while the first is pending must merge with it, so no second swap follows at a later boundary
+  env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+  require(MO_FIELD_GET(MO_STATUS_SWAP_PENDING, env.read(MO_REG_STATUS)),
+          "STATUS.SWAP_PENDING is clear right after COMMAND.TABLE_SWAP");
+
+  // A write of entry 2 while the swap is pending waits, then lands in the new shadow bank. The data register and
+  // TABLE_CTRL writes made while it is busy are ignored.
+  SlaEntry late = sla[2];
+  late.max_window = 1900;
+  uint32_t late_words[MO_TABLE_DATA_WORDS];
+  pack_sla(late, late_words);
+  for (int word = 0; word < 4; word++) env.write(MO_REG_TABLE_DATA(word), late_words[word]);
+  env.write(MO_REG_TABLE_CTRL, MO_FIELD_SET(MO_TABLE_CTRL_GO, 1) | MO_FIELD_SET(MO_TABLE_CTRL_WRITE, 1) |
+                                   MO_FIELD_SET(MO_TABLE_CTRL_SELECT, MO_TABLE_SLA) |
+                                   MO_FIELD_SET(MO_TABLE_CTRL_INDEX, 2));
+  Cycle access_start = env.now();
+  env.write(MO_REG_TABLE_DATA(0), 0x0000FFFF);
+  env.write(MO_REG_TABLE_CTRL, MO_FIELD_SET(MO_TABLE_CTRL_GO, 1) | MO_FIELD_SET(MO_TABLE_CTRL_SELECT, MO_TABLE_LLID) |
+                                   MO_FIELD_SET(MO_TABLE_CTRL_INDEX, 5));
+  Cycle access_done = -1, pending_seen = -1;
+  bool pending_after = false;
+  Cycle limit = env.now() + 3 * (boundary_cycle - env.now()) + 20000;
+  while (!env.stopped() && env.now() < limit) {
+    uint32_t state = env.read(MO_REG_STATUS);
+    bool pending = MO_FIELD_GET(MO_STATUS_SWAP_PENDING, state);
+    if (pending) pending_seen = env.now();
+    if (access_done >= 0) {
+      pending_after = pending_after || pending;
+      if (env.now() > access_done + 2000) break;
+      env.run(100);
+      continue;
+    }
+    if (!MO_FIELD_GET(MO_TABLE_CTRL_GO, env.read(MO_REG_TABLE_CTRL))) access_done = env.now();
+    if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) fail("the table swap was refused with a configuration error");
+    env.run(20);
+  }
+  if (env.stopped()) return;
+  require(access_done >= 0, "the table write made during the swap never finished");
+  require(access_done > boundary_cycle,
+          format("the table write made during the pending swap finished at cycle %lld, before the boundary at %lld",
+                 (long long)access_done, (long long)boundary_cycle));
+  require(!pending_after, "STATUS.SWAP_PENDING set again after the waiting table write finished");
+  status().figure(format("shadow tables written by cycle %lld, TABLE_SWAP at cycle %lld, boundary at cycle %lld "
+                         "(MPCP time 0x%08x)",
+                         (long long)written, (long long)commanded, (long long)boundary_cycle,
+                         static_cast<uint32_t>(boundary / CYCLES_PER_TQ)));
+  status().figure(format("table write issued at cycle %lld during the swap finished by cycle %lld, SWAP_PENDING "
+                         "last read set at %lld",
+                         (long long)access_start, (long long)access_done, (long long)pending_seen));
+
+  // What the waiting accesses left behind
+  uint32_t read_back[MO_TABLE_DATA_WORDS] = {};
+  env.table_read(MO_TABLE_SLA, 2, read_back, 4);
+  bool same = true;
+  for (int word = 0; word < 4; word++) same = same && read_back[word] == late_words[word];
+  require(same, format("shadow service level 2 reads %08x %08x %08x %08x, written %08x %08x %08x %08x", read_back[0],
+                       read_back[1], read_back[2], read_back[3], late_words[0], late_words[1], late_words[2],
+                       late_words[3]));
+  pack_llid(llid[5], words);
+  env.table_read(MO_TABLE_LLID, 5, read_back, 2);
+  require(read_back[0] == words[0] && read_back[1] == words[1],
+          format("shadow LLID 5 reads %08x %08x after the refresh, the new active entry is %08x %08x", read_back[0],
+                 read_back[1], words[0], words[1]));
+
+  // Two more boundaries: the active entry 2 keeps its swapped-in window, so the second command did merge
+  run_to_olt(env, boundary_after(env, boundary_after(env, boundary)) + 20000);
+  if (env.stopped()) return;
+  pack_sla(sla[2], words);
+  env.table_write(MO_TABLE_SLA, 2, words, 4);
+  env.config.sla = sla;
+  env.config.llid = llid;
+
+  const auto& swaps = env.model.swap_counts();
+  status().figure(format("grants sized before the boundary %d, after it %d, in the last %d cycles before it %d "
+                         "(%d on the old tables, %d on the new), mismatches 0",
+                         swaps.before, swaps.after, 200, swaps.either_old + swaps.either_new, swaps.either_old,
+                         swaps.either_new));
+  require(swaps.before >= 10 && swaps.after >= 10,
+          format("only %d grants before and %d after the boundary", swaps.before, swaps.after));
+  env.finish();
+  const auto& reports = env.model.report_counts();
+  status().figure(format("REPORTs accepted %d: %d granted at once, %d idle, %d pending, of which %d replaced by a "
+                         "newer one and %d served; %d left pending",
+                         reports.accepted, reports.granted, reports.idle, reports.pended, reports.replaced,
+                         reports.served, env.model.pending_requests()));
+  require(reports.granted + reports.idle + reports.pended + reports.discarded == reports.accepted &&
+              reports.replaced + reports.served + reports.dropped + env.model.pending_requests() == reports.pended,
+          "the REPORT accounting does not add up");
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void restart_poll(Env& env) {
+  const int llids = 16;
+  default_tables(env.config, llids);
+  // Polls only at activation and restart, so that any other poll would show
+  for (int index = 0; index < llids; index++) {
+    env.config.llid[index].poll_interval = 20000;
+    env.config.llid[index].service_interval = 30000;
+  }
+  // More than one GATE time on the wire per sweep visit, so the polls of a pass are not held up downstream
+  env.config.sweep_step_cycles = 32;
+  add_onus(env, llids, 0.0);
+  if (!start(env)) return;
+  uint32_t info = env.read(MO_REG_INFO);
+  require(MO_FIELD_GET(MO_INFO_NUM_LLIDS, info) == NUM_LLIDS,
+          format("INFO.NUM_LLIDS is %u, the testbench is built for %d", MO_FIELD_GET(MO_INFO_NUM_LLIDS, info),
+                 NUM_LLIDS));
+  for (int index = 0; index < llids / 2; index++) env.onus[index].start_load(0.2, env.now());
+  env.run(300 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // Stop where no REPORT is close to the DBA, so that each one is plainly before the stop or after it
+  Cycle last_report = 0;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (frame.type.opcode == OPCODE_REPORT) last_report = frame.end_cycle;
+  };
+  auto next_burst = [&] {
+    Cycle next = INT64_MAX;
+    for (size_t index = 0; index < env.onus.size(); index++) {
+      int64_t arrival = env.model.next_arrival(env.onus[index].llid());
+      if (arrival >= 0) next = std::min<Cycle>(next, arrival - env.olt_time(0) + PCS_RX_LATENCY_CYCLES);
+    }
+    return next;
+  };
+  env.run_until([&] { return env.now() - last_report > 150 && next_burst() - env.now() > 150; }, 400 * MICROSECOND,
+                "a quiet moment on the upstream");
+  if (env.stopped()) return;
+  int outstanding = 0;
+  for (size_t index = 0; index < env.onus.size(); index++)
+    if (env.model.in_service(env.onus[index].llid())) outstanding++;
+  env.write(MO_REG_CTRL, 0);
+  env.model.set_stopped(true);
+  Cycle stopped = env.now();
+  int reports_before = env.model.report_counts().discarded;
+
+  // Nothing new leaves once what the timeline held has gone
+  int late_gates = 0;
+  Cycle restarted = INT64_MAX;
+  std::vector<Cycle> first_gate(NUM_LLIDS, -1);
+  std::vector<bool> first_poll(NUM_LLIDS, false);
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
+    if (frame.sof_cycle < restarted) {
+      if (frame.sof_cycle > stopped + 3000) late_gates++;
+      return;
+    }
+    if (first_gate[frame.llid] < 0) {
+      first_gate[frame.llid] = frame.sof_cycle;
+      first_poll[frame.llid] = message.bitmap == 0;
+    }
+  };
+  env.run(150 * MICROSECOND);
+  env.run_until(
+      [&] {
+        for (size_t index = 0; index < env.onus.size(); index++)
+          if (env.model.in_service(env.onus[index].llid())) return false;
+        return true;
+      },
+      1000 * MICROSECOND, "every grant out before the stop to complete");
+  if (env.stopped()) return;
+  require(!MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env.read(MO_REG_STATUS)), "STATUS.SCHED_RUNNING set while stopped");
+  int discarded = env.model.report_counts().discarded - reports_before;
+
+  // Restart, and every LLID with nothing in service or pending must be polled within one pass
+  std::vector<int> expected, held;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    int id = env.onus[index].llid();
+    (env.model.has_pending(id) ? held : expected).push_back(id);
+  }
+  restarted = env.now();
+  env.write(MO_REG_CTRL, MO_FIELD_SET(MO_CTRL_SCHED_ENABLE, 1));
+  env.model.set_stopped(false);
+  Cycle pass = static_cast<Cycle>(NUM_LLIDS) * env.config.sweep_step_cycles;
+  // The enable checks take up to 1,024 cycles, and a poll GATE follows its visit within the 300-cycle path
+  Cycle bound = restarted + 1024 + pass + 300;
+  env.run_until(
+      [&] {
+        for (int id : expected)
+          if (first_gate[id] < 0) return false;
+        return true;
+      },
+      bound - env.now() + 20000, "a GATE to every LLID after the restart");
+  Cycle worst = 0;
+  std::string slow;
+  for (int id : expected) {
+    if (first_gate[id] < 0) continue;
+    worst = std::max(worst, first_gate[id] - restarted);
+    if (first_gate[id] > bound || !first_poll[id])
+      slow += format(" LLID %d %s after %lld cycles", id, first_poll[id] ? "poll" : "data GATE",
+                     (long long)(first_gate[id] - restarted));
+  }
+  status().figure(format("stopped at cycle %lld with %d grants out, %d REPORTs discarded while stopped, %d GATEs "
+                         "sent more than 3,000 cycles into the stop",
+                         (long long)stopped, outstanding, discarded, late_gates));
+  status().figure(format("restart at cycle %lld: %zu LLIDs idle and %zu holding a request, first GATE at most %lld "
+                         "cycles later, bound %lld (1,024 + %d x %d + 300)",
+                         (long long)restarted, expected.size(), held.size(), (long long)worst,
+                         (long long)(bound - restarted), NUM_LLIDS, env.config.sweep_step_cycles));
+  if (env.stopped()) return;
+  require(discarded > 0, "no REPORT reached the OLT while the scheduler was stopped");
+  require(late_gates == 0, format("%d GATEs sent while the scheduler was stopped", late_gates));
+  require(slow.empty(), "LLIDs not polled within one sweep pass of the restart:" + slow);
+
+  // Loaded LLIDs whose REPORTs were discarded get data grants again through their restart polls
+  int grants = env.model.grants_from_reports() + env.model.grants_from_pending();
+  env.run(300 * MICROSECOND);
+  require(env.model.grants_from_reports() + env.model.grants_from_pending() > grants + llids / 2,
+          "the loaded LLIDs were not granted after the restart");
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
+void mpcpdu_flood_ds_stall(Env& env) {
+  default_tables(env.config, NUM_LLIDS);
+  // Short windows keep a round of 256 bursts within the service interval
+  env.config.sla[0].max_window = 2000;
+  env.config.sla[1].max_window = 1800;
+  for (int index = 0; index < NUM_LLIDS; index++) env.config.llid[index].service_interval = 4000;
+  env.config.disc_random_base_tq = 0xC000;
+  env.config.disc_max_exponent = 0;
+  // GATEs wait behind jumbo frames that ready gaps stretch, so they get a lead of 12,000 cycles
+  env.config.gate_lead_tq = 2400;
+  add_onus(env, NUM_LLIDS, 0.0);
+  if (!start(env, 4000000)) return;
+  status().figure(format("%d ONUs registered by cycle %lld", NUM_LLIDS, (long long)env.now()));
+  // The last discovery window can hold the upstream for 65,535 TQ, and the flood needs it free
+  env.run_until([&] { return !env.model.windows_open(); }, 400000, "the last discovery window to close");
+  if (env.stopped()) return;
+
+  // Downstream held by back-to-back jumbo frames and long ready gaps, in frames and after each one
+  env.ds_source.set_mode(MacDownstreamSource::Mode::JUMBO);
+  env.ds_sink.set_gaps(0.15, 300);
+  env.model.set_latency_limit(300, true);
+  env.model.set_completion_latency(true);
+  env.model.set_gate_timeout(30000);
+  env.model.data_blocking = [&](Cycle from, Cycle to) {
+    int runs = 0;
+    Cycle held = env.downstream_held(from, to, &runs);
+    // Each hold can also cost a wait for the next phase 0
+    return held + CYCLES_PER_TQ * runs;
+  };
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    env.onus[index].set_report_flood(true);
+    env.onus[index].start_load(2.0, env.now());
+  }
+
+  // Drops counted so far come from the colliding REGISTER_REQs of discovery
+  static const uint32_t drops[] = {MO_COUNT_DROP_FCS,     MO_COUNT_DROP_LENGTH, MO_COUNT_DROP_TRUNCATED,
+                                   MO_COUNT_DROP_OPCODE,  MO_COUNT_DROP_FIELDS, MO_COUNT_DROP_LLID,
+                                   MO_COUNT_UNREGISTERED, MO_COUNT_STALE_MPCPDUS};
+  std::vector<uint32_t> drops_before;
+  for (uint32_t counter : drops) drops_before.push_back(env.read(MO_REG_COUNT(counter)));
+
+  // Measured once the flood bursts follow each other
+  std::vector<Cycle> reports;
+  bool measuring = false;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (measuring && frame.type.opcode == OPCODE_REPORT) reports.push_back(frame.end_cycle);
+  };
+  env.run(150000);
+  if (env.stopped()) return;
+  Cycle begin = env.now();
+  measuring = true;
+  env.run(200000);
+  measuring = false;
+  if (env.stopped()) return;
+  Cycle span = env.now() - begin;
+  Cycle closest = INT64_MAX;
+  for (size_t index = 1; index < reports.size(); index++)
+    closest = std::min(closest, reports[index] - reports[index - 1]);
+  int runs = 0;
+  Cycle held = env.downstream_held(begin, env.now(), &runs);
+  status().figure(format("%zu REPORTs in %lld cycles, one every %.1f cycles on average, closest %lld cycles apart",
+                         reports.size(), (long long)span, reports.empty() ? 0.0 : double(span) / reports.size(),
+                         (long long)(reports.size() > 1 ? closest : 0)));
+  status().figure(format("downstream held %.1f%% of the time (%d holds), %d data frames", 100.0 * held / span, runs,
+                         env.data_frames()));
+  require(reports.size() * 40 >= static_cast<size_t>(span),
+          format("the flood reached only %zu REPORTs in %lld cycles", reports.size(), (long long)span));
+
+  // None of the drops the specification counts may come from a flood of good REPORTs
+  std::string nonzero;
+  for (size_t index = 0; index < drops_before.size(); index++) {
+    uint32_t value = env.read(MO_REG_COUNT(drops[index])) - drops_before[index];
+    if (value) nonzero += format(" counter %u rose by %u", drops[index], value);
+  }
+  require(nonzero.empty(), "MPCPDUs dropped during the flood:" + nonzero);
+  require(!MO_FIELD_GET(MO_STATUS_STAT_OVERFLOW, env.read(MO_REG_STATUS)), "STATUS.STAT_OVERFLOW set by the flood");
+
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_report_flood(false);
+  env.ds_sink.set_gaps(0.0, 0);
+  env.finish();
+  const auto& counts = env.model.report_counts();
+  status().figure(format("REPORTs accepted %d: %d granted at once, %d idle, %d pending, of which %d replaced by a "
+                         "newer one and %d served; %d left pending",
+                         counts.accepted, counts.granted, counts.idle, counts.pended, counts.replaced, counts.served,
+                         env.model.pending_requests()));
+  require(counts.granted + counts.idle + counts.pended + counts.discarded == counts.accepted &&
+              counts.replaced + counts.served + counts.dropped + env.model.pending_requests() == counts.pended,
+          "the REPORT accounting does not add up");
+  latency_figures(env);
+  const auto& samples = env.model.completion_latencies();
+  if (!samples.empty())
+    status().figure(format("burst-start-to-GATE latency: max %lld cycles over %zu grants from pending requests",
+                           (long long)*std::max_element(samples.begin(), samples.end()), samples.size()));
+  status().figure(format("largest latency beyond 300 cycles plus the downstream holds: %lld cycles",
+                         (long long)env.model.worst_latency_excess()));
+  traffic_figures(env);
+}
+
+// One enable attempt; true when the scheduler refused it as the specification says
+bool refused(Env& env, const std::string& what) {
+  env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_CONFIG_ERROR);
+  int frames = env.control_frames();
+  env.write(MO_REG_CTRL, MO_FIELD_SET(MO_CTRL_SCHED_ENABLE, 1) | MO_FIELD_SET(MO_CTRL_DISCOVERY_ENABLE, 1));
+  // The checks take at most 1,024 cycles, and we wait longer to see that nothing is sent after them
+  env.run(3100);
+  uint32_t control = env.read(MO_REG_CTRL);
+  uint32_t state = env.read(MO_REG_STATUS);
+  uint32_t cause = env.read(MO_REG_IRQ_CAUSE);
+  bool ok = !MO_FIELD_GET(MO_CTRL_SCHED_ENABLE, control) && !MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, state) &&
+            MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state) && (cause >> MO_IRQ_CONFIG_ERROR & 1) &&
+            env.control_frames() == frames;
+  if (!ok)
+    fail(format("enable with %s: CTRL 0x%x, STATUS 0x%x, IRQ_CAUSE 0x%03x, %d control frames sent; expected the "
+                "enable cleared, the configuration error raised and nothing sent",
+                what.c_str(), control, state, cause, env.control_frames() - frames));
+  env.write(MO_REG_CTRL, 0);
+  env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_CONFIG_ERROR);
+  return ok;
+}
+
+void enable_refused(Env& env) {
+  default_tables(env.config, 4);
+  add_onus(env, 2, 0.2, 10.0);
+  env.reset(16);
+  if (!env.wait_init()) return;
+  env.write_registers();
+  env.write_tables();
+  if (!env.swap_tables()) return;
+  env.load_time();
+  if (env.stopped()) return;
+
+  const OltConfig good = env.config;
+  struct Case {
+    const char* what;
+    std::function<void(OltConfig&)> change;
+  };
+  const Case cases[] = {
+      {"the release lead 1 TQ below its minimum",
+       [](OltConfig& c) { c.release_lead_tq = static_cast<uint32_t>(c.min_release_lead_tq() - 1); }},
+      {"a sweep step of 1 cycle", [](OltConfig& c) { c.sweep_step_cycles = 1; }},
+      {"a sweep step of 4,097 cycles", [](OltConfig& c) { c.sweep_step_cycles = 4097; }},
+      {"a receiver lead of five guard times", [](OltConfig& c) { c.brx_lead_cycles = 5 * c.guard_tq; }},
+      {"an on-time tolerance wider than the early window",
+       [](OltConfig& c) { c.on_time_tol_cycles = c.early_window_cycles + 1; }},
+      {"early and late windows of five guard times together",
+       [](OltConfig& c) {
+         c.early_window_cycles = 5 * c.guard_tq / 2;
+         c.late_window_cycles = 5 * c.guard_tq - c.early_window_cycles;
+       }},
+      {"a cycle period just below 4,096 TQ", [](OltConfig& c) { c.cycle_period = (4096u << 8) - 1; }},
+      {"a coding multiplier of zero", [](OltConfig& c) { c.coding_mult = 0; }},
+      {"a minimum grant above an active window",
+       [](OltConfig& c) { c.min_grant_bytes = static_cast<uint16_t>(c.sla[1].max_window + 1); }},
+      {"a watchdog timeout of 64 service intervals",
+       [](OltConfig& c) { c.watchdog_timeout_tq = 64u * c.llid[0].service_interval; }},
+  };
+  int refusals = 0;
+  for (const Case& item : cases) {
+    OltConfig bad = good;
+    item.change(bad);
+    std::string violation = bad.enable_violation();
+    if (violation.empty()) {
+      fail(format("testbench case %s breaks no enable rule", item.what));
+      return;
+    }
+    env.config = bad;
+    env.write_registers();
+    bool ok = refused(env, item.what);
+    env.config = good;
+    env.write_registers();
+    if (!ok || env.stopped()) return;
+    refusals++;
+  }
+  status().figure(format("%d bad configurations refused, each with SCHED_ENABLE cleared, CONFIG_ERROR raised and no "
+                         "GATE sent",
+                         refusals));
+
+  // The good configuration then starts within the check time
+  require(good.enable_violation().empty(), "the good configuration breaks an enable rule");
+  env.enable(true);
+  Cycle enabled = env.now();
+  env.run_until([&] { return MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env.read(MO_REG_STATUS)) != 0; }, 1100,
+                "STATUS.SCHED_RUNNING after a good enable");
+  if (env.stopped()) return;
+  status().figure(format("good configuration running %lld cycles after its enable", (long long)(env.now() - enabled)));
+  require(!MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, env.read(MO_REG_STATUS)), "STATUS.CONFIG_ERROR after a good enable");
+  if (!env.register_onus(1500000)) return;
+  env.enable(false);
+  env.run(200 * MICROSECOND);
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -1107,6 +1579,10 @@ const std::vector<TestCase>& test_cases() {
       {"rogue_burst", 3000000, rogue_burst},
       {"deregistration_outstanding", 8000000, deregistration_outstanding},
       {"timestamp_wrap_grant", 6000000, timestamp_wrap_grant},
+      {"live_reconfiguration", 6000000, live_reconfiguration},
+      {"restart_poll", 4000000, restart_poll},
+      {"mpcpdu_flood_ds_stall", 8000000, mpcpdu_flood_ds_stall},
+      {"enable_refused", 3000000, enable_refused},
   };
   return cases;
 }
