@@ -50,13 +50,15 @@ list_tops = $(if $(filter rtl/$(TOP).sv,$(call list_sources,$(1))),$(TOP),$(shel
 build_name = $(basename $(notdir $(1)))
 
 PHONY_SYN := synth pnr
-.PHONY: help all lint test elab model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
+.PHONY: help all lint test elab mutants format model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
 
 help:
 	@echo "Targets:"
 	@echo "  lint   Verilator -Wall and slang on every shipped file list"
 	@echo "  test   build and run every unit test and the top-level tests"
 	@echo "  elab   Yosys elaboration with latch, loop and driver checks"
+	@echo "  mutants  run every deliberate fault of dv/mutants/mutants.tsv against its unit test"
+	@echo "  format  verible-verilog-format in place on rtl/ with the house settings"
 	@echo "  model  run the protocol models in model/ (outside CI)"
 	@echo "  synth  synthesis and pre-layout timing, TOP=<unit> for one unit (outside CI)"
 	@echo "  pnr    layout through detailed routing, TOP=<unit> (outside CI)"
@@ -64,7 +66,7 @@ help:
 	@echo "  clean  remove $(BUILD_DIR)/"
 	@echo "Variables: SIM_SEED=$(SIM_SEED) VERILATOR_JOBS=$(VERILATOR_JOBS)"
 
-all: lint test elab
+all: lint test elab mutants
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -267,6 +269,19 @@ test:
 	    printf "%d xfailed\n%d passed, %d failed\n", xfailed, passed, failed; \
 	    exit failed > 0; \
 	  }'
+
+# Mutants
+
+mutants:
+	@BUILD_DIR=$(BUILD_DIR) dv/mutants/run
+
+# Formatting
+
+VERIBLE_FLAGS := --port_declarations_indentation=indent --named_parameter_indentation=indent \
+  --named_port_indentation=indent --formal_parameters_indentation=indent --wrap_spaces=2
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(sort $(wildcard rtl/*.sv rtl/*/*.sv))
 
 # Protocol models
 
