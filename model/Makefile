@@ -50,7 +50,7 @@ MODELS := registration dba_pipeline dba_pipeline_two_llids
 COUNTEREXAMPLES := registration_no_onu_timeout registration_early_epoch_reuse \
                    registration_window_before_register dba_push_without_epoch_check \
                    dba_issue_on_odd_cycles dba_credit_ignores_in_flight dba_two_sweeps \
-                   dba_reuse_before_deregister
+                   dba_reuse_before_deregister dba_waiting_not_marked
 
 .PHONY: all counterexamples alternatives clean $(MODELS) $(COUNTEREXAMPLES) registration_deregister_by_llid
 
@@ -93,16 +93,20 @@ dba_issue_on_odd_cycles:
 	$(call expect_error,$@,context RAM read and write in one cycle)
 
 dba_credit_ignores_in_flight:
-	$(call build,$@,dba_pipeline,$(TWO_LLIDS) -e 's/^  OUTPUT_DEPTH: .*/  OUTPUT_DEPTH: 1;/' $(call off,CREDIT_COUNTS_IN_FLIGHT))
-	$(call expect_error,$@,output queue overflow)
+	$(call build,$@,dba_pipeline,$(TWO_LLIDS) $(call off,CREDIT_COUNTS_IN_FLIGHT))
+	$(call expect_error,$@,low-priority operation found no output credit)
 
 dba_two_sweeps:
-	$(call build,$@,dba_pipeline,$(TWO_LLIDS) $(call off,ONE_SWEEP_IN_FLIGHT))
+	$(call build,$@,dba_pipeline,$(TWO_LLIDS) -e 's/^  OUTPUT_DEPTH: .*/  OUTPUT_DEPTH: 2;/' $(call off,ONE_SWEEP_IN_FLIGHT))
 	$(call expect_error,$@,second poll grant in the path)
 
 dba_reuse_before_deregister:
 	$(call build,$@,dba_pipeline,$(TWO_LLIDS) $(call off,REUSE_WAITS_FOR_CONTEXT))
 	$(call expect_error,$@,second completion for one grant)
+
+dba_waiting_not_marked:
+	$(call build,$@,dba_pipeline,$(TWO_LLIDS) $(call off,MARK_WAITING))
+	$(call expect_error,$@,pending request only with a grant in service or marked waiting)
 
 # Alternatives that must pass as well
 

@@ -8,7 +8,7 @@ const
   WRITE_AGE: 3;
   SLOT_COUNT: 2;
   CONTROL_DEPTH: 2;
-  OUTPUT_DEPTH: 2;
+  OUTPUT_DEPTH: 1;
   LIST_DEPTH: 2;
   COMPLETION_DEPTH: 2;
 
@@ -18,6 +18,7 @@ const
   CREDIT_COUNTS_IN_FLIGHT: true;
   ONE_SWEEP_IN_FLIGHT: true;
   REUSE_WAITS_FOR_CONTEXT: true;
+  MARK_WAITING: true;
 
 type
   llid_t: 0..LLID_COUNT-1;
@@ -26,7 +27,7 @@ type
   age_t: 0..WRITE_AGE;
   slot_t: 0..SLOT_COUNT-1;
 
-  op_kind_t: enum { ACTIVATE, DEREGISTER, REPORT, COMPLETION, SWEEP };
+  op_kind_t: enum { ACTIVATE, DEREGISTER, REPORT, COMPLETION, ISSUE, SWEEP };
 
   -- Context word, one per LLID in the one-port RAM
   context_t: record
@@ -93,6 +94,11 @@ var
   issued_last_cycle: boolean;
   sweep_pointer: llid_t;
 
+  -- LLIDs whose request waits for an output credit, and the LLID the
+  -- round-robin finder starts from
+  marked: array [llid_t] of boolean;
+  finder_start: llid_t;
+
   -- DBA inputs and output
   control: array [0..CONTROL_DEPTH-1] of control_t;
   control_count: 0..CONTROL_DEPTH;
@@ -155,6 +161,42 @@ begin
     end;
   end;
   return false;
+end;
+
+-- A request kept in the context with nothing in service waits for a credit
+function Waiting(l: llid_t): boolean;
+begin
+  return ram[l].active & ram[l].pending_valid & !ram[l].in_service;
+end;
+
+-- Credits left for the issue operation and the sweep beyond those that
+-- operations in flight may still take
+function SpareCredit(): boolean;
+begin
+  if CREDIT_COUNTS_IN_FLIGHT then
+    return OUTPUT_DEPTH - output_count > GrantCapableInFlight();
+  else
+    return output_count < OUTPUT_DEPTH;
+  end;
+end;
+
+function AnyMarked(): boolean;
+begin
+  return exists l: llid_t do marked[l] end;
+end;
+
+-- First marked LLID in round-robin order
+function FirstMarked(): llid_t;
+var l: llid_t;
+begin
+  l := finder_start;
+  for i: llid_t do
+    if marked[l] then
+      return l;
+    end;
+    l := (l + 1) % LLID_COUNT;
+  end;
+  error "no marked LLID";
 end;
 
 function PollInPath(): boolean;
@@ -306,10 +348,36 @@ begin
   output_count := output_count + 1;
 end;
 
-procedure ServeReport(l: llid_t; marked: boolean);
+procedure ServeReport(l: llid_t; carried: boolean);
 begin
-  if marked & ram[l].in_service then
+  if carried & ram[l].in_service then
     owed[l] := false;
+  end;
+end;
+
+-- A request that wants a grant: granted with a credit, kept as the pending
+-- request with nothing in service without one
+procedure GrantOrWait(l: llid_t; nonzero: boolean; carried: boolean);
+begin
+  -- One LLID never finds the queue full here, so the cover only counts
+  -- with two
+  cover "grant waits for an output credit"
+    LLID_COUNT = 1 | (CurrentGrant(l, ram[l].epoch) & output_count = OUTPUT_DEPTH);
+  if CHECK_EPOCH_AT_PUSH & !CurrentGrant(l, ram[l].epoch) then
+    cover "grant withheld after deregistration" true;
+    ram[l].pending_valid := false;
+    undefine ram[l].pending_nonzero;
+    undefine ram[l].pending_owed;
+  elsif output_count < OUTPUT_DEPTH then
+    ram[l].pending_valid := false;
+    undefine ram[l].pending_nonzero;
+    undefine ram[l].pending_owed;
+    IssueGrant(l, false);
+    ServeReport(l, carried);
+  else
+    ram[l].pending_valid := true;
+    ram[l].pending_nonzero := nonzero;
+    ram[l].pending_owed := carried;
   end;
 end;
 
@@ -352,11 +420,16 @@ begin
         ram[l].pending_valid := true;
         ram[l].pending_nonzero := op.nonzero;
         ram[l].pending_owed := op.owed;
-      elsif op.nonzero then
-        IssueGrant(l, false);
-        ServeReport(l, op.owed);
       else
-        cover "zero-byte REPORT issues no grant" true;
+        cover "waiting request replaced by a newer REPORT" LLID_COUNT = 1 | ram[l].pending_valid;
+        if op.nonzero then
+          GrantOrWait(l, true, op.owed);
+        else
+          cover "zero-byte REPORT issues no grant" true;
+          ram[l].pending_valid := false;
+          undefine ram[l].pending_nonzero;
+          undefine ram[l].pending_owed;
+        end;
       end;
 
     case COMPLETION:
@@ -368,22 +441,33 @@ begin
         if ram[l].pending_valid then
           cover "completion serves pending request" ram[l].pending_nonzero;
           if ram[l].pending_nonzero then
-            IssueGrant(l, false);
-            ServeReport(l, ram[l].pending_owed);
+            GrantOrWait(l, true, ram[l].pending_owed);
+          else
+            ram[l].pending_valid := false;
+            undefine ram[l].pending_nonzero;
+            undefine ram[l].pending_owed;
           end;
-          ram[l].pending_valid := false;
-          undefine ram[l].pending_nonzero;
-          undefine ram[l].pending_owed;
         end;
       else
         cover "stale completion dropped" true;
       end;
 
+    case ISSUE:
+      assert Waiting(l) & ram[l].pending_nonzero "issue operation found nothing waiting";
+      assert output_count < OUTPUT_DEPTH "low-priority operation found no output credit";
+      GrantOrWait(l, ram[l].pending_nonzero, ram[l].pending_owed);
+
     case SWEEP:
       if elapsed & ram[l].active & !ram[l].in_service & !ram[l].pending_valid then
+        assert output_count < OUTPUT_DEPTH "low-priority operation found no output credit";
         cover "poll grant issued" true;
         IssueGrant(l, true);
       end;
+  end;
+
+  -- The decision marks or clears the LLID in the flop vector
+  if MARK_WAITING | !Waiting(l) then
+    marked[l] := Waiting(l);
   end;
 
   undefine slot[s];
@@ -404,6 +488,8 @@ begin
     return report_in.llid;
   elsif completion_count > 0 then
     return completion[0].llid;
+  elsif AnyMarked() & SpareCredit() then
+    return FirstMarked();
   else
     return sweep_pointer;
   end;
@@ -417,6 +503,8 @@ begin
     return REPORT;
   elsif completion_count > 0 then
     return COMPLETION;
+  elsif AnyMarked() & SpareCredit() then
+    return ISSUE;
   else
     return SWEEP;
   end;
@@ -432,15 +520,13 @@ begin
   error "no free pipeline slot";
 end;
 
-procedure Issue();
+procedure Issue(kind: op_kind_t; l: llid_t);
 var s: slot_t;
-    kind: op_kind_t;
 begin
-  kind := SelectedKind();
   s := FreeSlot();
   undefine slot[s];
   slot[s].kind := kind;
-  slot[s].llid := SelectedLlid();
+  slot[s].llid := l;
   slot[s].age := 0;
   slot[s].stale_read := false;
 
@@ -469,13 +555,17 @@ begin
       end;
       undefine completion[COMPLETION_DEPTH-1];
       completion_count := completion_count - 1;
+    case ISSUE:
+      marked[slot[s].llid] := false;
+      finder_start := (slot[s].llid + 1) % LLID_COUNT;
     case SWEEP:
       sweep_pointer := (sweep_pointer + 1) % LLID_COUNT;
   end;
 end;
 
 -- An operation is selected by fixed priority. When it cannot issue, the
--- slot is lost and nothing of lower priority goes ahead of it.
+-- slot is lost and nothing of lower priority goes ahead of it. Only the
+-- issue operation and the sweep look at the output credits.
 function CanIssue(): boolean;
 var kind: op_kind_t;
 begin
@@ -489,16 +579,8 @@ begin
   if InFlight(SelectedLlid()) then
     return false;
   end;
-  if kind = SWEEP & (PollInPath() | (ONE_SWEEP_IN_FLIGHT & SweepInFlight())) then
+  if kind = SWEEP & (PollInPath() | (ONE_SWEEP_IN_FLIGHT & SweepInFlight()) | !SpareCredit()) then
     return false;
-  end;
-  if kind != ACTIVATE & kind != DEREGISTER then
-    if CREDIT_COUNTS_IN_FLIGHT & OUTPUT_DEPTH - output_count <= GrantCapableInFlight() then
-      return false;
-    end;
-    if output_count = OUTPUT_DEPTH then
-      return false;
-    end;
   end;
   return true;
 end;
@@ -526,6 +608,10 @@ startstate
   for s: slot_t do
     undefine slot[s];
   end;
+  for l: llid_t do
+    marked[l] := false;
+  end;
+  finder_start := 0;
   odd_cycle := false;
   issued_last_cycle := false;
   sweep_pointer := 0;
@@ -549,17 +635,25 @@ ruleset elapsed: boolean do
   ==>
   var wrote: boolean;
       issue: boolean;
+      kind: op_kind_t;
+      l: llid_t;
   begin
     -- The hazard check sees the operation that writes in this cycle as
-    -- still in flight, so it is decided before the write stage.
+    -- still in flight, and the selection sees the marks and credits of the
+    -- writes before, so both are decided before the write stage.
     issue := CanIssue();
+    kind := SelectedKind();
+    l := SelectedLlid();
     cover "issue stalled by a same-LLID hazard"
       !issue & (!ISSUE_ON_EVEN_CYCLES | !odd_cycle)
       & SelectedKind() != SWEEP & InFlight(SelectedLlid());
-    cover "issue stalled for output room"
-      !issue & SelectedKind() != SWEEP & !InFlight(SelectedLlid())
-      & (!ISSUE_ON_EVEN_CYCLES | !odd_cycle)
-      & SelectedKind() != ACTIVATE & SelectedKind() != DEREGISTER;
+    assert issue | (ISSUE_ON_EVEN_CYCLES & odd_cycle) | issued_last_cycle
+      | InFlight(SelectedLlid()) | SelectedKind() = SWEEP
+      "request held for output room";
+    cover "REPORT issued with the output queue full"
+      issue & SelectedKind() = REPORT & output_count = OUTPUT_DEPTH;
+    cover "issue operation serves a waiting request"
+      LLID_COUNT = 1 | (issue & SelectedKind() = ISSUE);
 
     for s: slot_t do
       if SlotBusy(s) then
@@ -587,7 +681,7 @@ ruleset elapsed: boolean do
 
     -- issue stage
     if issue then
-      Issue();
+      Issue(kind, l);
     end;
     assert !(wrote & issue) "context RAM read and write in one cycle";
 
@@ -767,15 +861,25 @@ invariant "taken REPORT is held until served"
     !owed[l] | ReportHeld(l)
   end;
 
-invariant "pending request only with a grant in service"
+invariant "pending request only with a grant in service or marked waiting"
   forall l: llid_t do
-    InFlight(l) | !ram[l].pending_valid | ram[l].in_service
+    InFlight(l) | !ram[l].pending_valid | ram[l].in_service | marked[l]
+  end;
+
+invariant "marked only while waiting"
+  forall l: llid_t do
+    InFlight(l) | !marked[l] | Waiting(l)
   end;
 
 liveness "pipeline drains"
   control_count = 0 & isundefined(report_in.llid) & completion_count = 0
   & output_count = 0 & list_count = 0
   & forall s: slot_t do !SlotBusy(s) end;
+
+liveness "no request waits for a credit for ever"
+  forall l: llid_t do
+    !Waiting(l)
+  end;
 
 liveness "every registered LLID gets a grant"
   forall l: llid_t do

@@ -1,10 +1,10 @@
 // DBA engine: grant sizes, grants in service, pending requests and idle polling.
 // Every request is one read-compute-write operation on its LLID's context word,
 // read in an even cycle of the one-port RAM, decided when the table entries
-// arrive and written back in the odd cycle after that. An operation whose LLID
-// is between its read and its write waits, and so does everything below it in
-// priority. Each operation that may grant reserves a place in the output queue
-// at issue, and the granted bytes are split over the queues after the write.
+// arrive and written back in the odd cycle after that. Requests never wait for
+// room in the output queue. A grant that finds no output credit at its decision
+// stays in the context as a waiting request, and a low-priority issue operation
+// grants it once a credit comes back.
 module mo_dba
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -58,7 +58,7 @@ module mo_dba
   localparam int unsigned PAIRS = NUM_QUEUES / 2;
   localparam int unsigned PAIR_W = QLEN_W + 1;
   localparam int unsigned QUAD_W = QLEN_W + 2;
-  localparam int unsigned SUM_W = TOKENS_W + 1;
+  localparam int unsigned SPLIT_LATENCY = NUM_QUEUES / 2 - 1;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(NUM_LLIDS - 1);
   localparam logic [STAT_AMOUNT_W-1:0] AMOUNT_MAX = '1;
 
@@ -75,13 +75,6 @@ module mo_dba
 
   function automatic addr_t address(llid_t llid);
     return addr_t'(llid);
-  endfunction
-
-  // Bucket plus refund, clamped at the depth
-  function automatic tokens_t clamp(logic [SUM_W-1:0] sum, logic [TOKEN_W-1:0] depth);
-    tokens_t limit;
-    limit = {depth, RATE_FRAC_W'(0)};
-    return (sum > SUM_W'(limit)) ? limit : sum[TOKENS_W-1:0];
   endfunction
 
   // Init walk and RAM slots
@@ -114,15 +107,20 @@ module mo_dba
   // Issue
   logic                                      sweep_valid;
   llid_t                                     sweep_llid;
+  logic                                      sweep_restart;
+  logic        [  NUM_LLIDS-1:0]             waiting_q;
+  logic                                      waiting_found;
+  llid_t                                     waiting_llid;
+  logic        [            3:0]             claims;
+  logic        [            2:0]             claim_count;
+  logic                                      spare_credit;
   logic                                      select_valid;
   op_t                                       select_op;
   logic                                      select_busy;
-  logic                                      select_room;
   logic                                      issue;
-  logic                                      reserve;
-  logic                                      unreserve;
   logic                                      poll_in_path_q;
-  logic        [OUT_COUNT_W-1:0]             reserved_q;
+  logic        [OUT_COUNT_W-1:0]             credits_q;
+  logic                                      popped;
   logic        [OUT_COUNT_W-1:0]             out_count;
 
   // Stage 1, RAM data
@@ -144,8 +142,8 @@ module mo_dba
   qlens_t                                    sum_request_q;
   logic        [      PAIRS-1:0][PAIR_W-1:0] sum_pairs_q;
   grant_time_t                               sum_elapsed_q;
-  logic        [      SUM_W-1:0]             sum_cir_q;
-  logic        [      SUM_W-1:0]             sum_pir_q;
+  token_sum_t                                sum_cir_q;
+  token_sum_t                                sum_pir_q;
 
   // Stage 4, decision with the table entries
   logic                                      decide_valid_q;
@@ -154,28 +152,28 @@ module mo_dba
   qlens_t                                    decide_request_q;
   logic        [            1:0][QUAD_W-1:0] decide_quads_q;
   grant_time_t                               decide_elapsed_q;
-  logic        [      SUM_W-1:0]             decide_cir_q;
-  logic        [      SUM_W-1:0]             decide_pir_q;
+  token_sum_t                                decide_cir_q;
+  token_sum_t                                decide_pir_q;
   addr_t                                     decide_addr;
   bytes_t                                    request_total;
-  bytes_t                                    grant_limit;
-  bytes_t                                    grant_total;
   logic                                      live;
-  logic                                      epoch_match;
-  logic                                      class_sizes;
-  logic                                      class_polls;
-  logic                                      poll_due;
   logic                                      decide_grant;
-  grant_kind_e                               decide_kind;
   context_t                                  next_context;
+  context_t                                  ungranted_context;
+  logic                                      next_waiting;
   grant_req_t                                decide_request;
 
   // Stage 5, write and split
   logic                                      write_valid_q;
   llid_t                                     write_llid_q;
   context_t                                  write_context_q;
+  context_t                                  write_ungranted_q;
+  addr_t                                     write_addr;
+  logic                                      write_live;
   logic                                      split_valid_q;
   grant_req_t                                split_request_q;
+  logic                                      split_done;
+  logic                                      dropped;
   logic                                      push;
   grant_req_t                                push_grant;
   logic                                      out_push_ready;
@@ -271,14 +269,67 @@ module mo_dba
   mo_dba_sweep #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_sweep (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .enable_i     (init_done_q && cfg_i.sched_enable),
-    .step_cycles_i(cfg_i.sweep_step_cycles),
-    .visit_valid_o(sweep_valid),
-    .visit_llid_o (sweep_llid),
-    .visit_taken_i(issue && select_op.kind == OP_SWEEP)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .enable_i       (init_done_q && cfg_i.sched_enable),
+    .step_cycles_i  (cfg_i.sweep_step_cycles),
+    .visit_valid_o  (sweep_valid),
+    .visit_llid_o   (sweep_llid),
+    .visit_restart_o(sweep_restart),
+    .visit_taken_i  (issue && select_op.kind == OP_SWEEP)
   );
+
+  // LLIDs waiting for an output credit
+  // A decision marks or clears its LLID, and the issue operation clears the
+  // mark when it reads the context. No other operation on the LLID can be in
+  // flight then, so the two never meet on one bit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      if (decide_valid_q) begin
+        waiting_q[decide_addr] <= next_waiting;
+      end
+      if (issue && select_op.kind == OP_ISSUE) begin
+        waiting_q[address(select_op.llid)] <= 1'b0;
+      end
+    end
+  end
+
+  mo_dba_finder #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_finder (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .marked_i(waiting_q),
+    .found_o (waiting_found),
+    .llid_o  (waiting_llid),
+    .taken_i (issue && select_op.kind == OP_ISSUE)
+  );
+
+  // Output credits
+  // A credit is taken at the decision and comes back when the timeline takes
+  // the grant, or when the split output drops a grant withdrawn in the write
+  // cycle. The issue operation and the sweep start only with a credit for them
+  // beyond those that operations in flight may take, so they always find one
+  // at their decision.
+  assign popped = grant_valid_o && grant_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= OUT_COUNT_W'(OUT_DEPTH);
+    end else begin
+      credits_q <= credits_q - OUT_COUNT_W'(decide_valid_q && decide_grant) + OUT_COUNT_W'(popped) +
+          OUT_COUNT_W'(dropped);
+    end
+  end
+
+  assign claims[0] = read_valid_q && may_grant(read_op_q.kind);
+  assign claims[1] = fetch_valid_q && may_grant(fetch_op_q.kind);
+  assign claims[2] = sum_valid_q && may_grant(sum_op_q.kind);
+  assign claims[3] = decide_valid_q && may_grant(decide_op_q.kind);
+  assign claim_count = 3'(claims[0]) + 3'(claims[1]) + 3'(claims[2]) + 3'(claims[3]);
+  assign spare_credit = 32'(credits_q) > 32'(claim_count);
 
   // Issue by fixed priority
   always_comb begin
@@ -303,9 +354,13 @@ module mo_dba
       select_op.llid  = refund_q.llid;
       select_op.epoch = refund_q.epoch;
       select_op.bytes = refund_q.bytes;
-    end else if (sweep_valid && !poll_in_path_q) begin
-      select_op.kind = OP_SWEEP;
-      select_op.llid = sweep_llid;
+    end else if (waiting_found && spare_credit) begin
+      select_op.kind = OP_ISSUE;
+      select_op.llid = waiting_llid;
+    end else if (sweep_valid && spare_credit && !poll_in_path_q) begin
+      select_op.kind         = OP_SWEEP;
+      select_op.llid         = sweep_llid;
+      select_op.restart_poll = sweep_restart;
     end else begin
       select_valid = 1'b0;
     end
@@ -329,27 +384,13 @@ module mo_dba
     end
   end
 
-  assign select_room = !may_grant(select_op.kind) || 32'(out_count) + 32'(reserved_q) < OUT_DEPTH;
-  assign issue = init_done_q && !write_slot_q && select_valid && !select_busy && select_room;
+  assign issue = init_done_q && !write_slot_q && select_valid && !select_busy;
 
   assign table_req_o = issue;
   assign table_llid_o = select_op.llid;
 
-  // Output places held by operations between issue and push. An operation
-  // that decides on no grant gives its place back at once.
-  assign reserve = issue && may_grant(select_op.kind);
-  assign unreserve = decide_valid_q && may_grant(decide_op_q.kind) && !decide_grant;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q <= '0;
-    end else begin
-      reserved_q <= reserved_q + OUT_COUNT_W'(reserve) - OUT_COUNT_W'(unreserve) -
-          OUT_COUNT_W'(push);
-    end
-  end
-
   // One poll in the path, from the sweep's issue until the timeline takes it
+  // or the split output drops it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poll_in_path_q <= 1'b0;
@@ -357,7 +398,9 @@ module mo_dba
       poll_in_path_q <= 1'b1;
     end else if (decide_valid_q && decide_op_q.kind == OP_SWEEP && !decide_grant) begin
       poll_in_path_q <= 1'b0;
-    end else if (grant_valid_o && grant_ready_i && grant_o.kind == GRANT_POLL) begin
+    end else if (popped && grant_o.kind == GRANT_POLL) begin
+      poll_in_path_q <= 1'b0;
+    end else if (dropped && push_grant.kind == GRANT_POLL) begin
       poll_in_path_q <= 1'b0;
     end
   end
@@ -375,8 +418,8 @@ module mo_dba
     end else if (write_valid_q) begin
       ram_req   = 1'b1;
       ram_we    = 1'b1;
-      ram_addr  = address(write_llid_q);
-      ram_wdata = write_context_q;
+      ram_addr  = write_addr;
+      ram_wdata = write_live ? write_context_q : write_ungranted_q;
     end else if (issue) begin
       ram_req  = 1'b1;
       ram_addr = address(select_op.llid);
@@ -441,8 +484,10 @@ module mo_dba
         sum_pairs_q[pair] <= PAIR_W'(fetch_request_q[2*pair]) + PAIR_W'(fetch_request_q[2*pair+1]);
       end
       sum_elapsed_q <= fetch_op_q.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W] - fetch_context_q.last_grant;
-      sum_cir_q <= SUM_W'(fetch_context_q.cir_tokens) + SUM_W'({fetch_op_q.bytes, RATE_FRAC_W'(0)});
-      sum_pir_q <= SUM_W'(fetch_context_q.pir_tokens) + SUM_W'({fetch_op_q.bytes, RATE_FRAC_W'(0)});
+      sum_cir_q <= token_sum_t'(fetch_context_q.cir_tokens) +
+          token_sum_t'({fetch_op_q.bytes, RATE_FRAC_W'(0)});
+      sum_pir_q <= token_sum_t'(fetch_context_q.pir_tokens) +
+          token_sum_t'({fetch_op_q.bytes, RATE_FRAC_W'(0)});
     end
   end
 
@@ -460,111 +505,64 @@ module mo_dba
     end
   end
 
-  // Stage 4: sizing limit and decision
-  // The window is the only limit in this build. The committed and peak
-  // tokens and the excess pool narrow grant_limit in the same place.
+  // Stage 4: decision with the table entries
   assign request_total = bytes_t'(decide_quads_q[0]) + bytes_t'(decide_quads_q[1]);
-  assign grant_limit = bytes_t'(table_sla_i.max_window);
-  assign grant_total = (request_total < grant_limit) ? request_total : grant_limit;
-
   assign decide_addr = address(decide_op_q.llid);
+  // Early epoch check, repeated in the write cycle
   assign live = active_i[decide_addr] && epoch_i[decide_addr] == decide_context_q.epoch;
-  assign epoch_match = decide_context_q.active && decide_context_q.epoch == decide_op_q.epoch;
-  assign class_sizes = table_llid_i.enable &&
-      table_sla_i.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT};
-  assign class_polls = table_llid_i.enable && table_sla_i.sla_class != CLASS_DISABLED;
-  assign poll_due = decide_context_q.poll_due || decide_elapsed_q >= table_llid_i.poll_interval;
 
-  always_comb begin
-    context_t word;
+  mo_dba_decide u_decide (
+    .op_i           (decide_op_q),
+    .context_i      (decide_context_q),
+    .request_i      (decide_request_q),
+    .request_total_i(request_total),
+    .elapsed_i      (decide_elapsed_q),
+    .cir_sum_i      (decide_cir_q),
+    .pir_sum_i      (decide_pir_q),
+    .sla_i          (table_sla_i),
+    .entry_i        (table_llid_i),
+    .live_i         (live),
+    .enable_i       (cfg_i.sched_enable),
+    .credit_i       (credits_q != '0),
+    .grant_o        (decide_grant),
+    .context_o      (next_context),
+    .ungranted_o    (ungranted_context),
+    .request_o      (decide_request)
+  );
 
-    word         = decide_context_q;
-    next_context = word;
-    decide_grant = 1'b0;
-    decide_kind  = GRANT_DYNAMIC;
-    unique case (decide_op_q.kind)
-      OP_ACTIVATE: begin
-        next_context             = '0;
-        next_context.epoch       = decide_op_q.epoch;
-        next_context.active      = 1'b1;
-        next_context.poll_due    = 1'b1;
-        next_context.last_grant  = decide_op_q.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W];
-        next_context.last_refill = decide_op_q.now_tq;
-      end
-      OP_DEREGISTER: begin
-        next_context       = '0;
-        next_context.epoch = decide_op_q.epoch;
-      end
-      OP_REPORT: begin
-        if (epoch_match && live) begin
-          if (word.in_service) begin
-            next_context.pending_valid   = 1'b1;
-            next_context.pending_lengths = decide_request_q;
-          end else begin
-            decide_grant = request_total != '0 && class_sizes && cfg_i.sched_enable;
-          end
-        end
-      end
-      OP_COMPLETION: begin
-        if (epoch_match && word.in_service && word.tag == decide_op_q.tag) begin
-          next_context.in_service = 1'b0;
-          next_context.pending_valid = 1'b0;
-          decide_grant = word.pending_valid && request_total != '0 && class_sizes &&
-              cfg_i.sched_enable && live;
-        end
-      end
-      OP_REFUND: begin
-        if (epoch_match && table_sla_i.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) begin
-          next_context.cir_tokens = clamp(decide_cir_q, table_sla_i.cir_depth);
-        end
-        if (epoch_match && table_sla_i.sla_class == CLASS_BEST_EFFORT) begin
-          next_context.pir_tokens = clamp(decide_pir_q, table_sla_i.pir_depth);
-        end
-      end
-      OP_SWEEP: begin
-        if (word.active) begin
-          next_context.poll_due = poll_due;
-          if (poll_due && !word.in_service && !word.pending_valid && class_polls &&
-              cfg_i.sched_enable && live) begin
-            decide_grant = 1'b1;
-            decide_kind  = GRANT_POLL;
-          end
-        end
-      end
-    endcase
-
-    if (decide_grant) begin
-      next_context.in_service = 1'b1;
-      next_context.tag        = word.tag + 1'b1;
-      next_context.poll_due   = 1'b0;
-      next_context.last_grant = decide_op_q.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W];
-    end
-  end
-
-  always_comb begin
-    decide_request              = '0;
-    decide_request.kind         = decide_kind;
-    decide_request.llid         = decide_op_q.llid;
-    decide_request.epoch        = decide_context_q.epoch;
-    decide_request.tag          = decide_context_q.tag + 1'b1;
-    decide_request.force_report = '1;
-    decide_request.lengths      = decide_request_q;
-    if (decide_kind == GRANT_DYNAMIC) begin
-      decide_request.total_bytes = grant_total;
-      if (table_llid_i.force_report != '0) begin
-        decide_request.force_report = table_llid_i.force_report;
-      end
-    end
-  end
+  assign next_waiting = next_context.active && next_context.pending_valid &&
+      !next_context.in_service;
 
   // Stage 5: write back, and start the split
   always_ff @(posedge clk_i) begin
     if (decide_valid_q) begin
-      write_llid_q    <= decide_op_q.llid;
-      write_context_q <= next_context;
+      write_llid_q      <= decide_op_q.llid;
+      write_context_q   <= next_context;
+      write_ungranted_q <= ungranted_context;
     end
     if (decide_valid_q && decide_grant) begin
       split_request_q <= decide_request;
+    end
+  end
+
+  // Registration can retire the epoch after the decision. We look at its
+  // flops again here, and if the epoch is gone we store the word without the
+  // grant and drop the grant at the split output. The Deregister that follows
+  // clears the rest. The check only selects the written word and sets a flop,
+  // to keep this path to the mux and compare.
+  assign write_addr = address(write_llid_q);
+  assign write_live = active_i[write_addr] && epoch_i[write_addr] == write_context_q.epoch;
+
+  logic                     withdraw;
+  logic [SPLIT_LATENCY-1:0] withdrawn_q;
+
+  assign withdraw = split_valid_q && !write_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withdrawn_q <= '0;
+    end else begin
+      withdrawn_q <= {withdrawn_q[SPLIT_LATENCY-2:0], withdraw};
     end
   end
 
@@ -573,9 +571,12 @@ module mo_dba
     .rst_ni   (rst_ni),
     .valid_i  (split_valid_q),
     .request_i(split_request_q),
-    .valid_o  (push),
+    .valid_o  (split_done),
     .grant_o  (push_grant)
   );
+
+  assign dropped = split_done && withdrawn_q[SPLIT_LATENCY-1];
+  assign push    = split_done && !withdrawn_q[SPLIT_LATENCY-1];
 
   // Output queue to the timeline
   mo_fifo #(
@@ -620,11 +621,7 @@ module mo_dba
   // Fields for the token buckets, the minimum grant and the excess pool
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i, cycle_boundary_i, now_i.phase, now_i.tq[TQ_W-1:REFILL_TIME_W],
-                           report_q.bitmap, completion_q.kind, completion_q.result,
-                           table_sla_i.reserved, table_sla_i.excess_cap, table_sla_i.pir_rate,
-                           table_sla_i.cir_rate, table_llid_i.reserved,
-                           table_llid_i.service_interval, table_llid_i.sla_index,
-                           decide_op_q.bytes, decide_context_q.spare};
+                           report_q.bitmap, completion_q.kind, completion_q.result};
 
   // Assertions
   `MO_ASSERT_KNOWN(control_valid_known_a, llid_ctrl_valid_i)
@@ -648,34 +645,57 @@ module mo_dba
   `MO_ASSERT(read_in_even_slot_a, issue |-> !write_slot_q)
   `MO_ASSERT(write_in_odd_slot_a, write_valid_q |-> write_slot_q)
   `MO_ASSERT(output_room_a, push |-> out_push_ready)
-  `MO_ASSERT(output_reserved_a, 32'(out_count) + 32'(reserved_q) <= OUT_DEPTH)
   `MO_ASSERT(sweep_alone_a, issue && select_op.kind == OP_SWEEP |-> !poll_in_path_q)
+  `MO_ASSERT(issue_marked_a, issue && select_op.kind == OP_ISSUE |-> waiting_q[address(
+                             select_op.llid)])
+  `MO_ASSERT(low_priority_credit_a,
+             decide_valid_q && decide_op_q.kind inside {OP_ISSUE, OP_SWEEP} |-> credits_q != '0)
   `MO_ASSERT(
     poll_is_empty_a,
     split_valid_q && split_request_q.kind == GRANT_POLL |-> split_request_q.total_bytes == '0)
+  `MO_ASSERT(withdrawn_at_split_output_a, withdrawn_q[SPLIT_LATENCY-1] |-> split_done)
+  `MO_ASSERT(only_grant_withdrawn_a,
+             write_valid_q && !split_valid_q |-> write_ungranted_q == write_context_q)
+  `MO_ASSERT(withdrawn_leaves_idle_a,
+             withdraw |-> !write_ungranted_q.in_service && !write_ungranted_q.pending_valid)
 
 `ifndef SYNTHESIS
   // Shadow state for the invariants: which LLIDs are between read and write,
-  // the last grant issued for each LLID, and the polls past their decision
+  // the last grant issued for each LLID, the polls past their decision and
+  // the grants in the split
   logic   [NUM_LLIDS-1:0] busy_q;
   epoch_t [NUM_LLIDS-1:0] issued_epoch_q;
   tag_t   [NUM_LLIDS-1:0] issued_tag_q;
   logic   [          1:0] polls_q;
+  logic   [          2:0] splitting_q;
   logic                   granted;
+  logic                   kept;
   logic                   poll_granted;
   logic                   poll_popped;
+  logic                   poll_dropped;
+  addr_t                  split_addr;
   logic                   registered;
+  logic                   epoch_current;
   logic                   frees_service;
   addr_t                  fetch_addr;
   logic                   fetch_has_grant;
+  logic                   fetch_waiting;
 
   assign granted = decide_valid_q && decide_grant;
-  assign poll_granted = granted && decide_kind == GRANT_POLL;
-  assign poll_popped = grant_valid_o && grant_ready_i && grant_o.kind == GRANT_POLL;
-  assign registered = active_i[decide_addr] && epoch_i[decide_addr] == decide_context_q.epoch;
+  assign poll_granted = granted && decide_request.kind == GRANT_POLL;
+  assign poll_popped = popped && grant_o.kind == GRANT_POLL;
+  assign poll_dropped = dropped && push_grant.kind == GRANT_POLL;
+
+  // A grant stands if registration still holds its epoch in the write cycle
+  assign split_addr = address(split_request_q.llid);
+  assign registered = active_i[split_addr] && epoch_i[split_addr] == split_request_q.epoch;
+  assign epoch_current = write_context_q.active && registered;
+  assign kept = split_valid_q && epoch_current;
   assign frees_service = decide_op_q.kind == OP_COMPLETION &&
       decide_op_q.tag == decide_context_q.tag;
   assign fetch_addr = address(fetch_op_q.llid);
+  assign fetch_waiting = fetch_context_q.active && fetch_context_q.pending_valid &&
+      !fetch_context_q.in_service;
   assign fetch_has_grant = issued_epoch_q[fetch_addr] == fetch_context_q.epoch &&
       issued_tag_q[fetch_addr] == fetch_context_q.tag;
 
@@ -685,6 +705,7 @@ module mo_dba
       issued_epoch_q <= '0;
       issued_tag_q   <= '0;
       polls_q        <= '0;
+      splitting_q    <= '0;
     end else begin
       if (write_valid_q) begin
         busy_q[address(write_llid_q)] <= 1'b0;
@@ -692,22 +713,28 @@ module mo_dba
       if (issue) begin
         busy_q[address(select_op.llid)] <= 1'b1;
       end
-      if (granted) begin
-        issued_epoch_q[decide_addr] <= decide_context_q.epoch;
-        issued_tag_q[decide_addr]   <= decide_context_q.tag + 1'b1;
+      if (kept) begin
+        issued_epoch_q[split_addr] <= split_request_q.epoch;
+        issued_tag_q[split_addr]   <= split_request_q.tag;
       end
-      polls_q <= polls_q + 2'(poll_granted) - 2'(poll_popped);
+      polls_q <= polls_q + 2'(poll_granted) - 2'(poll_popped) - 2'(poll_dropped);
+      splitting_q <= splitting_q + 3'(granted) - 3'(split_done);
     end
   end
 
   `MO_ASSERT(one_operation_per_llid_a, issue |-> !busy_q[address(select_op.llid)])
   `MO_ASSERT(write_after_read_a, write_valid_q |-> busy_q[address(write_llid_q)])
-  `MO_ASSERT(grant_for_current_epoch_a, granted |-> decide_context_q.active && registered)
+  `MO_ASSERT(grant_for_current_epoch_a, split_valid_q |=> withdrawn_q[0] == !$past(epoch_current))
   `MO_ASSERT(one_grant_in_service_a, granted |-> !decide_context_q.in_service || frees_service)
   `MO_ASSERT(in_service_has_grant_a,
              fetch_valid_q && fetch_context_q.in_service |-> fetch_has_grant)
-  `MO_ASSERT(pending_in_service_a,
-             fetch_valid_q && fetch_context_q.pending_valid |-> fetch_context_q.in_service)
+  `MO_ASSERT(pending_when_active_a,
+             fetch_valid_q && fetch_context_q.pending_valid |-> fetch_context_q.active)
+  `MO_ASSERT(
+    waiting_marked_a,
+    fetch_valid_q && fetch_op_q.kind != OP_ISSUE |-> waiting_q[fetch_addr] == fetch_waiting)
+  `MO_ASSERT(issue_finds_waiting_a, fetch_valid_q && fetch_op_q.kind == OP_ISSUE |-> fetch_waiting)
+  `MO_ASSERT(credits_counted_a, 32'(credits_q) + 32'(splitting_q) + 32'(out_count) == OUT_DEPTH)
   `MO_ASSERT(one_poll_in_path_a, polls_q <= 2'd1 && (polls_q == '0 || poll_in_path_q))
 
   logic report_replaces;
@@ -719,11 +746,17 @@ module mo_dba
       next_context.cir_tokens != decide_cir_q[TOKENS_W-1:0];
 
   `MO_COVER(same_llid_stall_c, init_done_q && !write_slot_q && select_valid && select_busy)
-  `MO_COVER(output_full_c, init_done_q && !write_slot_q && select_valid && !select_room)
+  `MO_COVER(grant_waits_c,
+            decide_valid_q && decide_op_q.kind inside {OP_REPORT, OP_COMPLETION} && next_waiting)
+  `MO_COVER(waiting_served_c, decide_valid_q && decide_op_q.kind == OP_ISSUE && decide_grant)
+  `MO_COVER(waiting_replaced_c, decide_valid_q && report_replaces && !decide_context_q.in_service)
+  `MO_COVER(restart_poll_c, decide_valid_q && decide_op_q.restart_poll && decide_grant)
   `MO_COVER(poll_held_back_c, sweep_valid && poll_in_path_q && !select_valid)
   `MO_COVER(pending_replaced_c, decide_valid_q && report_replaces)
   `MO_COVER(pending_served_c, decide_valid_q && decide_op_q.kind == OP_COMPLETION && decide_grant)
   `MO_COVER(refund_clamped_c, decide_valid_q && refund_clamps)
+  `MO_COVER(grant_withdrawn_c, dropped && push_grant.kind == GRANT_DYNAMIC)
+  `MO_COVER(poll_withdrawn_c, poll_dropped)
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ package mo_dba_pkg;
   localparam int unsigned SPARE_W = 4;
 
   typedef logic [TOKENS_W-1:0] tokens_t;
+  typedef logic [TOKENS_W:0] token_sum_t;
   typedef logic [LAST_GRANT_W-1:0] grant_time_t;
   typedef logic [REFILL_TIME_W-1:0] refill_time_t;
 
@@ -37,22 +38,25 @@ package mo_dba_pkg;
     OP_REPORT     = 3'd2,
     OP_COMPLETION = 3'd3,
     OP_REFUND     = 3'd4,
-    OP_SWEEP      = 3'd5
+    OP_ISSUE      = 3'd5,
+    OP_SWEEP      = 3'd6
   } op_kind_e;
 
-  // Operation in the pipeline. The time is taken at issue.
+  // Operation in the pipeline. The time is taken at issue, and restart_poll
+  // marks a sweep visit in the first pass after the scheduler starts.
   typedef struct packed {
     op_kind_e     kind;
     llid_t        llid;
     epoch_t       epoch;
     tag_t         tag;
     bytes_t       bytes;
+    logic         restart_poll;
     refill_time_t now_tq;
   } op_t;
 
-  // Operations that may issue a grant, and so need a place in the output queue
+  // Operations that may issue a grant, and so may take an output credit
   function automatic logic may_grant(op_kind_e kind);
-    return kind inside {OP_REPORT, OP_COMPLETION, OP_SWEEP};
+    return kind inside {OP_REPORT, OP_COMPLETION, OP_ISSUE, OP_SWEEP};
   endfunction
 
 endpackage

@@ -25,6 +25,8 @@ rtl/mo_burst_monitor.sv
 rtl/mo_dba_pkg.sv
 rtl/mo_dba_sweep.sv
 rtl/mo_dba_split.sv
+rtl/mo_dba_finder.sv
+rtl/mo_dba_decide.sv
 rtl/mo_dba.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv

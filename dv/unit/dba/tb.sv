@@ -19,6 +19,17 @@ module tb_dba;
   localparam int unsigned DRAIN_LIMIT = 40_000;
   localparam int unsigned THROUGHPUT_WINDOW = 2_000;
   localparam int unsigned CHURN_GAP = 60;
+  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned MPCPDU_GAP = 16;
+  localparam int unsigned STALL_CYCLES = 8_000;
+  localparam int unsigned REPORT_WAIT_BOUND = 26;
+  localparam int unsigned COMPLETION_WAIT_BOUND = 112;
+  localparam int unsigned RESTART_LLIDS = 12;
+  localparam int unsigned VISIT_BOUND = 16;
+  localparam int unsigned SPLIT_CYCLES = 3;
+  localparam int unsigned STALL_SHARE = 30;
+  localparam int unsigned STALL_SPAN_MIN = 300;
+  localparam int unsigned STALL_SPAN_MAX = 2_000;
 
   typedef enum int {
     KIND_ACTIVATE,
@@ -26,6 +37,7 @@ module tb_dba;
     KIND_REPORT,
     KIND_COMPLETION,
     KIND_REFUND,
+    KIND_ISSUE,
     KIND_SWEEP
   } kind_e;
 
@@ -43,6 +55,7 @@ module tb_dba;
   // An issued operation, with what the testbench showed the DUT for it
   typedef struct {
     request_t        request;
+    bit              restart;
     longint unsigned issue_cycle;
     time_t           now;
     sla_entry_t      sla;
@@ -198,6 +211,27 @@ module tb_dba;
   longint unsigned last_issue;
   bit issue_seen;
 
+  // The last grant decided, checked against registration in its write cycle
+  bit write_pending;
+  longint unsigned write_cycle;
+  llid_t write_llid;
+  model_context_t write_ungranted;
+  grant_kind_e write_kind;
+  operation_t write_operation;
+
+  // Credits of withdrawn grants, held until the split output drops them
+  longint unsigned withdrawn_release[$];
+
+  // LLIDs whose request waits for an output credit, as the DUT's finder sees
+  // them, and the restart pass of the sweep
+  bit marked[LLIDS];
+  bit marked_seen[LLIDS];
+  int unsigned finder_start;
+  bit spare_credit_seen;
+  bit enabled_before;
+  bit started;
+  int unsigned restart_left;
+
   // Timeline and burst monitor
   placed_t placed[$];
   live_t live[$];
@@ -230,7 +264,7 @@ module tb_dba;
   bit reading[LLIDS];
 
   // Results
-  int unsigned issued[6];
+  int unsigned issued[7];
   int unsigned grants_dynamic;
   int unsigned grants_poll;
   int unsigned reports_sized;
@@ -239,10 +273,19 @@ module tb_dba;
   int unsigned reports_dropped;
   int unsigned reports_zero;
   int unsigned pending_served;
+  int unsigned grants_waited;
+  int unsigned waiting_served;
+  int unsigned waiting_replaced;
+  int unsigned restart_polls;
+  int unsigned report_wait;
+  int unsigned completion_wait;
+  int unsigned report_wait_max;
+  int unsigned completion_wait_max;
   int unsigned completions_ignored;
   int unsigned refunds_clamped;
   int unsigned moves;
   int unsigned stale_epoch_blocked;
+  int unsigned grants_withdrawn;
   int unsigned resets_in_traffic;
   int unsigned context_checks;
   int unsigned owed_served;
@@ -378,6 +421,12 @@ module tb_dba;
     if (!(active[llid] && epoch[llid] == word.epoch && word.active)) begin
       fail("model grant for a stale context");
     end
+    write_pending = 1'b1;
+    write_cycle = cycle + 1;
+    write_llid = llid;
+    write_ungranted = word;
+    write_kind = kind;
+    write_operation = operation;
     expected_grants.push_back(expected);
     expected_stats.push_back(
       '{llid: llid, counter: STAT_GRANT_BYTES,
@@ -389,6 +438,42 @@ module tb_dba;
     model[llid] = word;
   endfunction
 
+  // A grant with no output credit stays as the pending request, with nothing
+  // in service
+  function automatic void keep_waiting(llid_t llid, qlens_t lengths);
+    model[llid].pending_valid = 1'b1;
+    model[llid].pending = lengths;
+    grants_waited++;
+  endfunction
+
+  // In the write cycle the DBA looks at registration again. If the epoch has
+  // gone, the grant is dropped at the split output and the context is written
+  // as it was before the grant, so we take back everything the grant did. Its
+  // credit only returns when the split lets it go.
+  function automatic void check_write();
+    if (!write_pending || write_cycle != cycle) return;
+    write_pending = 1'b0;
+    if (active[write_llid] && epoch[write_llid] == write_ungranted.epoch) return;
+
+    void'(expected_grants.pop_back());
+    void'(expected_stats.pop_back());
+    withdrawn_release.push_back(cycle + SPLIT_CYCLES);
+    model[write_llid] = write_ungranted;
+    marked[write_llid] = write_ungranted.active && write_ungranted.pending_valid &&
+        !write_ungranted.in_service;
+    grants_withdrawn++;
+
+    if (write_kind == GRANT_POLL) begin
+      polls_outstanding--;
+      grants_poll--;
+      void'(poll_times[write_llid].pop_back());
+      if (write_operation.restart) restart_polls--;
+    end else begin
+      grants_dynamic--;
+      if (write_operation.request.kind == KIND_ISSUE) waiting_served--;
+    end
+  endfunction
+
   // Applied when the table entries reach the DUT, with active, epoch and the
   // enable as they are in that cycle
   function automatic void apply(operation_t operation);
@@ -398,12 +483,15 @@ module tb_dba;
     bit live_now;
     bit same_epoch;
     bit enabled;
+    bit credit;
+    bit wanted;
     request = operation.request;
     llid = request.llid;
     word = model[llid];
     live_now = active[llid] && epoch[llid] == word.epoch;
     same_epoch = word.active && word.epoch == request.epoch;
     enabled = cfg.sched_enable;
+    credit = expected_grants.size() + withdrawn_release.size() < OUTPUT_DEPTH;
     unique case (request.kind)
       KIND_ACTIVATE: begin
         word = '{default: '0};
@@ -428,11 +516,21 @@ module tb_dba;
           word.pending_valid = 1'b1;
           word.pending = request.lengths;
           model[llid] = word;
-        end else if (sum_of(request.lengths) == '0) begin
-          reports_zero++;
-        end else if (sizes(operation.sla, operation.entry) && enabled) begin
-          reports_sized++;
-          expect_grant(llid, GRANT_DYNAMIC, request.lengths, operation);
+        end else begin
+          // A newer REPORT replaces a request still waiting for a credit
+          if (word.pending_valid) waiting_replaced++;
+          word.pending_valid = 1'b0;
+          model[llid] = word;
+          if (sum_of(request.lengths) == '0) begin
+            reports_zero++;
+          end else if (sizes(operation.sla, operation.entry) && enabled) begin
+            reports_sized++;
+            if (credit) begin
+              expect_grant(llid, GRANT_DYNAMIC, request.lengths, operation);
+            end else begin
+              keep_waiting(llid, request.lengths);
+            end
+          end
         end
       end
       KIND_COMPLETION: begin
@@ -446,10 +544,27 @@ module tb_dba;
           if (serve && !live_now) stale_epoch_blocked++;
           if (serve && live_now) begin
             pending_served++;
-            expect_grant(llid, GRANT_DYNAMIC, word.pending, operation);
+            if (credit) begin
+              expect_grant(llid, GRANT_DYNAMIC, word.pending, operation);
+            end else begin
+              keep_waiting(llid, word.pending);
+            end
           end
         end else begin
           completions_ignored++;
+        end
+      end
+      KIND_ISSUE: begin
+        if (!(word.active && word.pending_valid && !word.in_service)) begin
+          fail($sformatf("issue operation for LLID %0d with nothing waiting", llid));
+        end
+        word.pending_valid = 1'b0;
+        model[llid] = word;
+        wanted = sum_of(word.pending) != '0 && sizes(operation.sla, operation.entry);
+        if (wanted && enabled && live_now) begin
+          if (!credit) fail("issue operation found no credit");
+          waiting_served++;
+          expect_grant(llid, GRANT_DYNAMIC, word.pending, operation);
         end
       end
       KIND_REFUND: begin
@@ -465,19 +580,24 @@ module tb_dba;
         if (word.active) begin
           logic [15:0] elapsed;
           bit due;
+          bit idle;
           elapsed = operation.now.tq[21:6] - word.last_grant;
-          due = word.poll_due || elapsed >= operation.entry.poll_interval;
+          idle = !word.in_service && !word.pending_valid;
+          due = word.poll_due || elapsed >= operation.entry.poll_interval ||
+              (operation.restart && idle);
           word.poll_due = due;
           model[llid] = word;
-          if (due && !word.in_service && !word.pending_valid && polls(
-              operation.sla, operation.entry
-            ) && enabled && live_now) begin
+          if (due && idle && polls(operation.sla, operation.entry) && enabled && live_now) begin
+            if (!credit) fail("sweep visit found no credit");
+            if (operation.restart) restart_polls++;
             expect_grant(llid, GRANT_POLL, '0, operation);
           end
         end
       end
       default: fail("unknown operation");
     endcase
+    word = model[llid];
+    marked[llid] = word.active && word.pending_valid && !word.in_service;
   endfunction
 
   // Monitor, on values grants_before the edge
@@ -555,14 +675,41 @@ module tb_dba;
     end
   endfunction
 
+  // First LLID marked as waiting, in round-robin order from the finder's
+  // start, as the finder saw the marks
+  function automatic int first_marked();
+    for (int offset = 0; offset < LLIDS; offset++) begin
+      int unsigned llid;
+      llid = (finder_start + offset) % LLIDS;
+      if (marked_seen[llid]) return int'(llid);
+    end
+    return -1;
+  endfunction
+
+  // Credits left beyond the operations in flight that may take one, counted
+  // before this cycle's decision
+  function automatic bit spare_credit();
+    int unsigned claims;
+    claims = 0;
+    foreach (flight[i]) begin
+      if (flight[i].request.kind inside {KIND_REPORT, KIND_COMPLETION, KIND_ISSUE, KIND_SWEEP})
+        claims++;
+    end
+    return OUTPUT_DEPTH - expected_grants.size() - withdrawn_release.size() > claims;
+  endfunction
+
   // The issued operation must be the first request by priority that the DUT
-  // could see, or a sweep visit when there is none
+  // could see, then an issue operation for the next waiting LLID, or a sweep
+  // visit when there is neither
   function automatic void check_issue();
     request_t request;
     operation_t operation;
     bit found;
+    int next_waiting;
     llid_entry_t entry;
     found = 1'b1;
+    operation.restart = 1'b0;
+    next_waiting = first_marked();
     if (issue_seen && cycle - last_issue < 2) fail("operations issued in consecutive cycles");
     issue_seen = 1'b1;
     last_issue = cycle;
@@ -575,6 +722,13 @@ module tb_dba;
       request = waiting_completion.pop_front();
     end else if (waiting_refund.size() != 0 && waiting_refund[0].accept_cycle < cycle) begin
       request = waiting_refund.pop_front();
+    end else if (next_waiting >= 0 && spare_credit_seen) begin
+      if (table_llid != llid_t'(next_waiting)) begin
+        fail($sformatf("issue operation for LLID %0d, expected %0d", table_llid, next_waiting));
+      end
+      request = request_of(KIND_ISSUE, table_llid, '0);
+      marked[table_llid] = 1'b0;
+      finder_start = (table_llid + 1) % LLIDS;
     end else begin
       found = 1'b0;
     end
@@ -590,6 +744,11 @@ module tb_dba;
       step = (cfg.sweep_step_cycles < 2) ? 2 : cfg.sweep_step_cycles;
       if (!cfg.sched_enable) fail("sweep visit while the scheduler is stopped");
       if (polls_outstanding != 0) fail("sweep visit while a poll is in the path");
+      if (!spare_credit_seen) fail("sweep visit with no spare output credit");
+      if (restart_left != 0) begin
+        operation.restart = 1'b1;
+        restart_left--;
+      end
       if (sweep_seen && cycle <= last_sweep_issue + TABLE_READ_LATENCY) begin
         fail("sweep visit before the previous one was decided");
       end
@@ -675,10 +834,33 @@ module tb_dba;
       end
       clear_owed_if_stopped();
 
-      // Decisions, when the table entries reach the DUT
+      // Every restart of the scheduler, but not the first start after reset,
+      // begins a restart pass of the sweep
+      if (init_done && cfg.sched_enable && !enabled_before && started) restart_left = LLIDS;
+      enabled_before = init_done && cfg.sched_enable;
+      started = started || enabled_before;
+
+      // What the issue stage sees: marks and credits up to the last decision
+      marked_seen = marked;
+      spare_credit_seen = spare_credit();
+
+      // Cycles a REPORT or a completion has been offered and not taken
+      report_wait = (report_valid && !report_ready) ? report_wait + 1 : 0;
+      completion_wait = (completion_valid && !completion_ready) ? completion_wait + 1 : 0;
+      if (report_wait > report_wait_max) report_wait_max = report_wait;
+      if (completion_wait > completion_wait_max) completion_wait_max = completion_wait;
+
+      // Write cycle of the last grant, then decisions
+      check_write();
+      if (write_pending && write_cycle < cycle) fail("write cycle check missed");
       while (flight.size() != 0 && flight[0].issue_cycle + TABLE_READ_LATENCY <= cycle) begin
         if (flight[0].issue_cycle + TABLE_READ_LATENCY != cycle) fail("decision missed");
         apply(flight.pop_front());
+      end
+
+      // Withdrawn grants leave the split
+      while (withdrawn_release.size() != 0 && withdrawn_release[0] <= cycle) begin
+        void'(withdrawn_release.pop_front());
       end
 
       take();
@@ -868,6 +1050,8 @@ module tb_dba;
     flight.delete();
     expected_grants.delete();
     expected_stats.delete();
+    withdrawn_release.delete();
+    write_pending = 1'b0;
     placed.delete();
     live.delete();
     actions.delete();
@@ -875,6 +1059,7 @@ module tb_dba;
       model[l] = '{default: '0};
       owed_valid[l] = 1'b0;
       reading[l] = 1'b0;
+      marked[l] = 1'b0;
       last_tag_out[l] = '0;
       last_tag_epoch[l] = '0;
       last_churn[l] = '0;
@@ -883,6 +1068,12 @@ module tb_dba;
     epoch = '0;
     sweep_pointer = 0;
     sweep_seen = 1'b0;
+    finder_start = 0;
+    enabled_before = 1'b0;
+    started = 1'b0;
+    restart_left = 0;
+    report_wait = 0;
+    completion_wait = 0;
     issue_seen = 1'b0;
     polls_outstanding = 0;
     measuring = 1'b0;
@@ -963,7 +1154,13 @@ module tb_dba;
         completion_queue.size() != 0 || refund_queue.size() != 0 || actions.size() != 0 ||
         waiting_control.size() != 0 || waiting_report.size() != 0 ||
         waiting_completion.size() != 0 || waiting_refund.size() != 0 || flight.size() != 0 ||
-        expected_grants.size() != 0 || expected_stats.size() != 0;
+        expected_grants.size() != 0 || expected_stats.size() != 0 ||
+        withdrawn_release.size() != 0 || any_marked();
+  endfunction
+
+  function automatic bit any_marked();
+    foreach (marked[l]) if (marked[l]) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit any_owed();
@@ -1386,8 +1583,9 @@ module tb_dba;
   endtask
 
   // A completion that would serve a pending request, with the LLID
-  // deregistered from 0 to 9 cycles later. Once the new epoch is visible at
-  // the decision, no grant leaves for the old one.
+  // deregistered from 0 to 9 cycles later. Once the new epoch is visible in
+  // the write cycle, one cycle after the decision, no grant leaves for the old
+  // one.
   task automatic test_completion_meets_deregistration();
     llid_t llid;
     llid = 8'd204;
@@ -1412,6 +1610,68 @@ module tb_dba;
       while (placed_for(llid) != 0) run(1);
     end
     if (stale_epoch_blocked == 0) fail("no completion met a deregistration before its decision");
+  endtask
+
+  // The same meeting with the output held and seven grants queued, so the
+  // completion takes the last credit. A REPORT of another LLID follows the
+  // completion and waits for a credit. When the grant is withdrawn, its credit
+  // comes back only as the split drops it, and the issue operation for the
+  // waiting LLID shows when.
+  task automatic test_withdrawn_credit();
+    llid_t llid;
+    llid_t waiting_llid;
+    llid_t filler;
+    int unsigned withdrawn_before;
+    llid = 8'd204;
+    waiting_llid = 8'd207;
+    filler = 8'd240;
+    quiet_defaults();
+    set_llid(llid, CLASS_ASSURED, 16'd30000, 8'h00, 16'hFFFF, 1'b1);
+    set_llid(waiting_llid, CLASS_ASSURED, 16'd30000, 8'h00, 16'hFFFF, 1'b1);
+    actions.push_back('{action: ACTION_ACTIVATE, llid: waiting_llid});
+    for (int i = 0; i < OUTPUT_DEPTH - 1; i++) begin
+      set_llid(filler + llid_t'(i), CLASS_ASSURED, 16'd30000, 8'h00, 16'hFFFF, 1'b1);
+      actions.push_back('{action: ACTION_ACTIVATE, llid: filler + llid_t'(i)});
+    end
+    withdrawn_before = grants_withdrawn;
+    for (int trial = 0; trial < 36; trial++) begin
+      int unsigned offset;
+      int unsigned report_step;
+      offset = trial % 12;
+      report_step = 3 + trial / 12;
+      actions.push_back('{action: ACTION_ACTIVATE, llid: llid});
+      auto_complete = 1'b1;
+      settle("withdrawn credit setup");
+      while (placed.size() != 0) run(1);
+      settle("withdrawn credit setup");
+      auto_complete = 1'b0;
+      report_queue.push_back(nonzero_report(llid));
+      settle("withdrawn credit setup");
+      report_queue.push_back(nonzero_report(llid));
+      settle("withdrawn credit setup");
+
+      // Fill the output but for one credit
+      grant_ready_rate = 0;
+      for (int i = 0; i < OUTPUT_DEPTH - 1; i++) begin
+        report_queue.push_back(nonzero_report(filler + llid_t'(i)));
+      end
+      run(4 * OUTPUT_DEPTH);
+      if (expected_grants.size() != OUTPUT_DEPTH - 1) fail("withdrawn credit: output not filled");
+
+      complete_one(llid, BURST_ON_TIME);
+      for (int step = 0; step < 12; step++) begin
+        if (step == offset) actions.push_back('{action: ACTION_DEREGISTER, llid: llid});
+        if (step == report_step) report_queue.push_back(nonzero_report(waiting_llid));
+        run(1);
+      end
+      run(20);
+      grant_ready_rate = 100;
+      auto_complete = 1'b1;
+      settle("withdrawn credit");
+      while (placed.size() != 0) run(1);
+      settle("withdrawn credit");
+    end
+    if (grants_withdrawn - withdrawn_before < 3) fail("withdrawn credit: too few grants withdrawn");
   endtask
 
   // A REPORT is held as pending whatever the class, so a swap that makes the
@@ -1489,6 +1749,7 @@ module tb_dba;
       if (active[l]) actions.push_back('{action: ACTION_DEREGISTER, llid: llid_t'(l)});
     end
     settle("poll setup");
+    wait_restart_pass();
     for (int i = 0; i < 8; i++) begin
       set_llid(first + i,
                (i % 3 == 0) ? CLASS_FIXED : (i % 3 == 1) ? CLASS_ASSURED : CLASS_BEST_EFFORT,
@@ -1522,6 +1783,128 @@ module tb_dba;
     end
     if (grant_count[first+8] != 0 || grant_count[first+9] != 0) fail("disabled LLID polled");
     drain_and_check("polls");
+  endtask
+
+  task automatic wait_restart_pass();
+    int unsigned waited;
+    waited = 0;
+    while (restart_left != 0) begin
+      run(1);
+      if (++waited > LLIDS * 4200) fail("restart pass did not end");
+    end
+  endtask
+
+  // The timeline stalls for thousands of cycles while REPORTs arrive at the
+  // full MPCPDU rate, completions keep coming and LLIDs churn. Every request
+  // is taken within its bound, and every REPORT is served after the stall.
+  task automatic test_backpressure();
+    int unsigned count;
+    int unsigned waited_before;
+    int unsigned served_before;
+    int unsigned replaced_before;
+    count = 48;
+    quiet_defaults();
+    complete_min = 100;
+    complete_max = 3000;
+    cfg.sweep_step_cycles = 16'd16;
+    for (int l = 0; l < count; l++) begin
+      set_llid(llid_t'(l), (l % 2 == 0) ? CLASS_ASSURED : CLASS_BEST_EFFORT, 16'd60000, 8'h00,
+               16'hFFFF, 1'b1);
+      if (!active[l]) actions.push_back('{action: ACTION_ACTIVATE, llid: llid_t'(l)});
+    end
+    settle("backpressure setup");
+    for (int l = 0; l < count; l++) begin
+      report_queue.push_back(nonzero_report(llid_t'(l)));
+      run(MPCPDU_GAP);
+    end
+
+    waited_before = grants_waited;
+    served_before = waiting_served;
+    replaced_before = waiting_replaced;
+    report_wait_max = 0;
+    completion_wait_max = 0;
+    grant_ready_rate = 0;
+    for (int i = 0; i < STALL_CYCLES / MPCPDU_GAP; i++) begin
+      llid_t llid;
+      llid = llid_t'($urandom_range(count - 1));
+      report_queue.push_back(nonzero_report(llid));
+      if (i % 2 == 0)
+        completion_queue.push_back(stale_completion(llid_t'($urandom_range(count - 1))));
+      if (i % 100 == 50 && !control_queued(llid)) begin
+        actions.push_back('{action: ACTION_DEREGISTER, llid: llid});
+        actions.push_back('{action: ACTION_ACTIVATE, llid: llid});
+      end
+      run(MPCPDU_GAP);
+    end
+    $display("dba: timeline held %0d cycles, REPORTs waited at most %0d cycles, completions %0d",
+             STALL_CYCLES, report_wait_max, completion_wait_max);
+    if (report_wait_max > REPORT_WAIT_BOUND) fail("REPORT held off during the stall");
+    if (completion_wait_max > COMPLETION_WAIT_BOUND) fail("completion held off during the stall");
+    if (grants_waited - waited_before < count) fail("too few grants waited for a credit");
+    if (waiting_replaced == replaced_before) fail("no waiting request was replaced");
+
+    grant_ready_rate = 100;
+    drain_and_check("backpressure");
+    $display("dba: %0d grants waited for a credit, %0d served by the issue operation",
+             grants_waited - waited_before, waiting_served - served_before);
+    if (waiting_served - served_before < count / 2)
+      fail("waiting grants not served after the stall");
+  endtask
+
+  // After a restart the sweep polls every idle LLID within one pass, however
+  // long its poll interval. The REPORTs sent while it was stopped are lost.
+  task automatic test_restart_poll();
+    llid_t first;
+    int unsigned grants_before[RESTART_LLIDS];
+    int unsigned waited;
+    first = 8'd220;
+    quiet_defaults();
+    complete_min = 10;
+    complete_max = 40;
+    cfg.sweep_step_cycles = 16'd4;
+    for (int i = 0; i < RESTART_LLIDS; i++) begin
+      set_llid(first + llid_t'(i),
+               (i % 3 == 0) ? CLASS_FIXED : (i % 3 == 1) ? CLASS_ASSURED : CLASS_BEST_EFFORT,
+               16'd20000, 8'h00, 16'hFFFF, 1'b1);
+      if (!active[first+i])
+        actions.push_back('{action: ACTION_ACTIVATE, llid: first + llid_t'(i)});
+    end
+    settle("restart setup");
+    wait_restart_pass();
+    waited = 0;
+    for (int i = 0; i < RESTART_LLIDS; i++) begin
+      while (grant_count[first+i] == 0 || model[first+i].in_service || placed.size() != 0) begin
+        run(1);
+        if (++waited > DRAIN_LIMIT) fail("restart setup: activation poll missing");
+      end
+    end
+
+    for (int round = 0; round < 2; round++) begin
+      cfg.sched_enable = 1'b0;
+      for (int i = 0; i < RESTART_LLIDS; i++) begin
+        report_queue.push_back(nonzero_report(first + llid_t'(i)));
+        run(MPCPDU_GAP);
+      end
+      settle("restart stop");
+      for (int i = 0; i < RESTART_LLIDS; i++) begin
+        grants_before[i] = grant_count[first+i];
+        if (model[first+i].pending_valid || model[first+i].in_service)
+          fail("REPORT kept while stopped");
+      end
+      cfg.sched_enable = 1'b1;
+      run(LLIDS * VISIT_BOUND);
+      for (int i = 0; i < RESTART_LLIDS; i++) begin
+        if (grant_count[first+i] != grants_before[i] + 1 || poll_times[first+i].size() == 0) begin
+          fail($sformatf(
+               "LLID %0d given %0d grants in the pass after a restart",
+               first + i,
+               grant_count[first+i] - grants_before[i]
+               ));
+        end
+      end
+      settle("restart pass");
+    end
+    $display("dba: %0d polls in restart passes", restart_polls);
   endtask
 
   // One request every 2 cycles
@@ -1573,6 +1956,8 @@ module tb_dba;
   // Random traffic on a set of hot LLIDs
   task automatic random_phase(int unsigned round, int unsigned cycles, bit drain);
     int unsigned hot_size;
+    int unsigned ready_rate;
+    int unsigned elapsed;
     quiet_defaults();
     random_tables();
     unique case (round % 5)
@@ -1620,9 +2005,23 @@ module tb_dba;
     report_rate = $urandom_range(40, 100);
     completion_rate = $urandom_range(40, 100);
     refund_rate = $urandom_range(40, 100);
-    grant_ready_rate = ($urandom_range(2) == 0) ? 100 : $urandom_range(5, 90);
+    ready_rate = ($urandom_range(2) == 0) ? 100 : $urandom_range(5, 90);
     traffic_on = 1'b1;
-    run(cycles);
+
+    // Stalls of the grant output
+    // Requests must wait for credits, and the issue operation serves them
+    // only when the timeline takes grants again.
+    elapsed = 0;
+    while (elapsed < cycles) begin
+      int unsigned span;
+      span = $urandom_range(STALL_SPAN_MIN, STALL_SPAN_MAX);
+      if (span > cycles - elapsed) span = cycles - elapsed;
+      grant_ready_rate = ($urandom_range(99) < STALL_SHARE) ? 0 : ready_rate;
+      run(span);
+      elapsed += span;
+    end
+    grant_ready_rate = ready_rate;
+
     traffic_on = 1'b0;
     if (drain) drain_and_check($sformatf("random round %0d", round));
   endtask
@@ -1663,11 +2062,14 @@ module tb_dba;
     test_zero_reports();
     test_meetings();
     test_completion_meets_deregistration();
+    test_withdrawn_credit();
     test_class_change();
     test_stop();
     drain_and_check("directed");
     test_polls();
     test_throughput();
+    test_backpressure();
+    test_restart_poll();
 
     // Random traffic in several configurations
     for (int round = 0; round < 15; round++) begin
@@ -1688,6 +2090,17 @@ module tb_dba;
         run(3_000);
       end
       drain_and_check("time load or stop");
+    end
+
+    // Long timeline stalls in traffic
+    for (int round = 0; round < 5; round++) begin
+      random_phase(round, 2_000, 1'b0);
+      traffic_on = 1'b1;
+      grant_ready_rate = 0;
+      run($urandom_range(1_000, 5_000));
+      grant_ready_rate = 100;
+      run(2_000);
+      drain_and_check("timeline stall");
     end
 
     // Resets in mid-traffic
@@ -1720,14 +2133,19 @@ module tb_dba;
              reports_zero, pending_served);
     $display("dba: %0d completions ignored, %0d moves, %0d refunds clamped", completions_ignored,
              moves, refunds_clamped);
-    $display("dba: %0d grants blocked by a new epoch, %0d grants behind a poll",
-             stale_epoch_blocked, waits_behind_poll);
+    $display("dba: %0d grants blocked by a new epoch, %0d withdrawn in the write cycle",
+             stale_epoch_blocked, grants_withdrawn);
+    $display("dba: %0d grants behind a poll", waits_behind_poll);
     $display("dba: %0d REPORTs checked served, %0d context checks, %0d resets in traffic",
              owed_served, context_checks, resets_in_traffic);
+    $display("dba: %0d grants waited for a credit, %0d served later, %0d waiting requests replaced",
+             grants_waited, waiting_served, waiting_replaced);
     if (reports_pending < 200 || reports_replaced < 50 || pending_served < 100 ||
         completions_ignored < 200 || moves < 100 || refunds_clamped == 0 ||
         grants_poll < 200 || reports_dropped < 100 || reports_zero < 20 ||
-        waits_behind_poll == 0 || owed_served < 500 || stale_epoch_blocked == 0) begin
+        waits_behind_poll == 0 || owed_served < 500 || stale_epoch_blocked == 0 ||
+        grants_waited < 500 || waiting_served < 100 || waiting_replaced < 20 ||
+        restart_polls < 2 * 12) begin
       fail("coverage goals not met");
     end
     $display("PASS %s", name);

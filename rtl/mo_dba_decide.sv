@@ -1,0 +1,164 @@
+// DBA decision: the new context word and the grant of one operation, once its
+// table entries have arrived. A grant that is wanted but finds no output
+// credit is kept as the pending request with nothing in service, and the
+// issue operation serves it later. The word without the grant's changes goes
+// out as well, for the write stage to store if registration has retired the
+// epoch by then.
+module mo_dba_decide
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+  import mo_dba_pkg::*;
+(
+  input  op_t         op_i,
+  input  context_t    context_i,
+  // REPORT lengths, or the pending ones for every other operation
+  input  qlens_t      request_i,
+  input  bytes_t      request_total_i,
+  input  grant_time_t elapsed_i,
+  input  token_sum_t  cir_sum_i,
+  input  token_sum_t  pir_sum_i,
+  input  sla_entry_t  sla_i,
+  input  llid_entry_t entry_i,
+  input  logic        live_i,
+  input  logic        enable_i,
+  input  logic        credit_i,
+  output logic        grant_o,
+  output context_t    context_o,
+  output context_t    ungranted_o,
+  output grant_req_t  request_o
+);
+
+  logic unused_fields;
+  assign unused_fields = ^{op_i.bytes, context_i.spare, sla_i.reserved, sla_i.excess_cap,
+                           sla_i.pir_rate, sla_i.cir_rate, entry_i.reserved,
+                           entry_i.service_interval, entry_i.sla_index};
+
+  // Bucket plus refund, clamped at the depth
+  function automatic tokens_t clamp(token_sum_t sum, logic [TOKEN_W-1:0] depth);
+    tokens_t limit;
+    limit = {depth, RATE_FRAC_W'(0)};
+    return (sum > token_sum_t'(limit)) ? limit : sum[TOKENS_W-1:0];
+  endfunction
+
+  bytes_t      grant_limit;
+  bytes_t      grant_total;
+  logic        epoch_match;
+  logic        class_sizes;
+  logic        class_polls;
+  logic        idle;
+  logic        sized;
+  logic        poll_due;
+  logic        wanted;
+  grant_kind_e kind;
+
+  // Sizing limit
+  // The window is the only limit in this build. The committed and peak
+  // tokens and the excess pool narrow grant_limit in the same place.
+  assign grant_limit = bytes_t'(sla_i.max_window);
+  assign grant_total = (request_total_i < grant_limit) ? request_total_i : grant_limit;
+
+  assign epoch_match = context_i.active && context_i.epoch == op_i.epoch;
+  assign class_sizes = entry_i.enable && sla_i.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT};
+  assign class_polls = entry_i.enable && sla_i.sla_class != CLASS_DISABLED;
+  assign idle = !context_i.in_service && !context_i.pending_valid;
+  assign sized = request_total_i != '0 && class_sizes && enable_i && live_i;
+  assign poll_due = context_i.poll_due || elapsed_i >= entry_i.poll_interval ||
+      (op_i.restart_poll && idle);
+
+  always_comb begin
+    context_t word;
+
+    word      = context_i;
+    context_o = word;
+    wanted    = 1'b0;
+    kind      = GRANT_DYNAMIC;
+    unique case (op_i.kind)
+      OP_ACTIVATE: begin
+        context_o             = '0;
+        context_o.epoch       = op_i.epoch;
+        context_o.active      = 1'b1;
+        context_o.poll_due    = 1'b1;
+        context_o.last_grant  = op_i.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W];
+        context_o.last_refill = op_i.now_tq;
+      end
+      OP_DEREGISTER: begin
+        context_o       = '0;
+        context_o.epoch = op_i.epoch;
+      end
+      OP_REPORT: begin
+        if (epoch_match && live_i) begin
+          if (word.in_service) begin
+            context_o.pending_valid   = 1'b1;
+            context_o.pending_lengths = request_i;
+          end else begin
+            context_o.pending_valid = 1'b0;
+            wanted = sized;
+          end
+        end
+      end
+      OP_COMPLETION: begin
+        if (epoch_match && word.in_service && word.tag == op_i.tag) begin
+          context_o.in_service = 1'b0;
+          context_o.pending_valid = 1'b0;
+          wanted = word.pending_valid && sized;
+        end
+      end
+      OP_REFUND: begin
+        if (epoch_match && sla_i.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) begin
+          context_o.cir_tokens = clamp(cir_sum_i, sla_i.cir_depth);
+        end
+        if (epoch_match && sla_i.sla_class == CLASS_BEST_EFFORT) begin
+          context_o.pir_tokens = clamp(pir_sum_i, sla_i.pir_depth);
+        end
+      end
+      OP_ISSUE: begin
+        if (word.active && word.pending_valid && !word.in_service) begin
+          context_o.pending_valid = 1'b0;
+          wanted = sized;
+        end
+      end
+      OP_SWEEP: begin
+        if (word.active) begin
+          context_o.poll_due = poll_due;
+          wanted = poll_due && idle && class_polls && enable_i && live_i;
+          kind = GRANT_POLL;
+        end
+      end
+    endcase
+
+    grant_o = wanted && credit_i;
+
+    // No credit: keep the request for the issue operation. A poll is simply
+    // not sent, and its mark stays for the next visit.
+    if (wanted && !credit_i && kind == GRANT_DYNAMIC) begin
+      context_o.pending_valid   = 1'b1;
+      context_o.pending_lengths = request_i;
+    end
+
+    ungranted_o = context_o;
+
+    if (grant_o) begin
+      context_o.in_service = 1'b1;
+      context_o.tag        = word.tag + 1'b1;
+      context_o.poll_due   = 1'b0;
+      context_o.last_grant = op_i.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W];
+    end
+  end
+
+  always_comb begin
+    request_o              = '0;
+    request_o.kind         = kind;
+    request_o.llid         = op_i.llid;
+    request_o.epoch        = context_i.epoch;
+    request_o.tag          = context_i.tag + 1'b1;
+    request_o.force_report = '1;
+    request_o.lengths      = request_i;
+    if (kind == GRANT_DYNAMIC) begin
+      request_o.total_bytes = grant_total;
+      if (entry_i.force_report != '0) begin
+        request_o.force_report = entry_i.force_report;
+      end
+    end
+  end
+
+endmodule
