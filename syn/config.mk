@@ -44,6 +44,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair aims 20 ps past zero, because without a margin the routed
+# mo_statistics ended a few picoseconds short of hold at the fast corner
+export HOLD_SLACK_MARGIN ?= 20
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
