@@ -5,7 +5,8 @@ Design review
 Before any design work the architecture plan was reviewed independently,
 against the requirements alone. The review worked concrete cases through the
 plan and reported only faults it could show. A second review of the plan
-later added six cases. The table keeps each
+later added six cases, and two cases found later by reading the design
+follow as RD-1 and RD-2. The table keeps each
 failing case, its severity, the fix now in the specification (or the reason
 for none) and the test or run that covers it. A test marked planned is not
 written yet. Which tests run and pass is stated in the README's results.
@@ -163,3 +164,27 @@ written yet. Which tests run and pass is stated in the README's results.
        calendar bank and every shadow bank is refreshed. A swap command
        while one is pending is merged.
      - ``second_swap_calendar`` (planned)
+   * - RD-1
+     - A late GATE's cancel reaches its burst-monitor entry after the entry
+       has its result, because the late head waited for the move register
+       or a stray burst matched the entry early. The cancel is lost, the
+       grant is moved anyway, and its tag completes twice (missing and
+       missing, or early and missing).
+     - critical
+     - The monitor decides each cancel against its entry in the same update
+       that records a match or an expiry, and refuses a cancel that finds a
+       result or comes in that cycle. The builder holds the move until the
+       answer and drops it after a refusal, so every grant completes once.
+     - ``burst_monitor`` unit test (race cases), ``gate_builder`` unit test
+       (``test_move_answer``)
+   * - RD-2
+     - The timeline's output holds a poll for the full small queue when a
+       late dynamic head takes the move register. The timeline can take the
+       move only after a push, which needs room in the small queue, and the
+       late poll at that queue's head waits for the register. The builder
+       deadlocks.
+     - critical
+     - A late head that must move waits while the move register is busy or
+       while the timeline holds a GATE for another full queue, and a move
+       waiting for the monitor's answer holds the timeline input.
+     - ``gate_builder`` unit test (``test_stall_loop``)

@@ -829,7 +829,7 @@ Software and the block
    * - software write or read of a shadow table during a swap or a refresh
      - Waits (GO reads 1) until the swap and every refresh are done, then
        goes to the new shadow bank.
-   * - swap command while a swap is pending
+   * - swap command while a swap is pending, its checks included
      - Merged with the pending swap.
    * - swap command in the cycle of a service-cycle boundary
      - That boundary does not take it. The swap happens at the first
@@ -868,6 +868,10 @@ Software and the block
        the boundary origin restarts there.
    * - enable written while its checks run, then cleared
      - The checks stop and the scheduler stays stopped.
+   * - register read by an enable check written while the checks run
+     - The checks start again and use the new value.
+   * - table swap while the enable checks run
+     - The table walk starts again on the banks the swap brings in.
 
 Registration
 ------------
@@ -904,6 +908,9 @@ Registration
    * - two REGISTER_REQs for the last free LLID
      - They are handled in arrival order. The first gets the LLID and the
        second is refused.
+   * - REGISTER_REQ while registration's four REGISTER slots are full
+     - Refused without a REGISTER frame and counted as a refusal. The ONU
+       hears nothing and answers a later window.
    * - REGISTER_REQ at a window's edge
      - Its arrival stamp decides. The open time is inside the window and
        the close time is not.
@@ -929,10 +936,17 @@ DBA, timeline and builder
      - Order free, serialized by the same-LLID stall. If the REPORT comes
        first it becomes pending and the completion serves it. If the
        completion comes first the grant leaves service and the REPORT is
-       sized. Either way one grant is in service after both.
+       sized. Either way one grant is in service after both, or the request
+       waits for an output credit with none in service.
    * - REPORT meets a sweep visit of one LLID
      - Order free. If the sweep comes first it may issue a poll, and the
        REPORT then becomes pending.
+   * - REPORT, deregistration or scheduler stop meets a request waiting for
+       an output credit
+     - A newer REPORT replaces the waiting request, and one with Q of zero
+       clears it. A deregistration clears it. After a stop the issue
+       operation clears it when it reaches the LLID, and no grant is
+       issued.
    * - refund meets completion or REPORT for one LLID
      - Order free. The buckets differ only by the clamp at the depth.
    * - activation meets a REPORT of the new epoch
@@ -951,10 +965,12 @@ DBA, timeline and builder
      - The builder checks ``epoch_i`` in the selection cycle. If the change
        is already visible the GATE is dropped, otherwise it is sent and a
        burst in it is counted as stale.
-   * - cancel meets its entry's burst
-     - Cannot happen. A GATE is late at its latest egress time, at least
-       the processing margin before its burst can start, and an assertion
-       checks it.
+   * - cancel meets its entry's burst or the end of its late window
+     - The first one wins in the monitor. If the burst was matched or the
+       window ended first, or in the same cycle, the cancel is refused and
+       no move is made, and the entry completes with its own result. A late
+       head that waited for the move register, or a stray burst matched
+       early, leads here.
    * - burst start in the windows of both list heads
      - The head it is on time for wins, and otherwise the earlier head.
 

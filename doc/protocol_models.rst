@@ -26,7 +26,7 @@ Target                          Runs
 ``registration``                ``registration.m`` as shipped
 ``dba_pipeline``                ``dba_pipeline.m`` as shipped (one LLID)
 ``dba_pipeline_two_llids``      ``dba_pipeline.m`` with two LLIDs
-``counterexamples``             the eight variants in `Counterexamples`_
+``counterexamples``             the nine variants in `Counterexamples`_
 ``alternatives``                ``registration.m`` with REGISTER deregister
                                 matched on the LLID alone (decision 1)
 ==============================  =============================================
@@ -148,14 +148,15 @@ Cycle  Operation A (LLID 0)   Operation B (LLID 1)
 5                             write
 =====  =====================  =====================
 
-The selector picks by fixed priority (control, REPORT, completion, sweep).
-The selected operation issues unless its LLID matches one still between its
-read and its write, or, for the three kinds that can issue a grant, the
-output queue has no free entry for it beyond those already claimed by
-operations in flight. A selected operation that cannot issue holds the
-slot, so nothing of lower priority goes ahead of it. The sweep issues only
-in a slot nobody else wants, and only while no poll grant is in the path and
-no other sweep operation is in flight.
+The selector picks by fixed priority (control, REPORT, completion, issue,
+sweep). The selected operation issues unless its LLID matches one still
+between its read and its write. A selected operation that cannot issue
+holds the slot, so nothing of lower priority goes ahead of it. The issue
+operation and the sweep are selected only while the output queue has a free
+entry beyond those that operations in flight may claim. The sweep also
+waits while a poll grant is in the path or another sweep operation is in
+flight. The issue operation takes the first LLID marked as waiting, round
+robin from the one after the last it served.
 
 ==================  =========================================================
 Operation           Write-back
@@ -164,12 +165,19 @@ Activate            active, given epoch, nothing in service or pending, tag 0
 Deregister          inactive, new epoch, nothing in service or pending
 REPORT              dropped if inactive or the epoch differs, held as the
                     pending request if a grant is in service (a newer one
-                    replaces it), otherwise a grant if it asks for bytes
+                    replaces it), otherwise a grant if it asks for bytes, or
+                    a waiting request if the output queue is full
 Completion          if epoch and tag match a grant in service, takes it out
-                    of service and serves a pending request at once
+                    of service and serves a pending request at once, or
+                    keeps it waiting if the output queue is full
+Issue               grants the waiting request of its LLID
 Sweep               a poll grant if active, nothing in service, nothing
                     pending and the poll interval has passed
 ==================  =========================================================
+
+Every write marks the LLID in the waiting vector if the context it writes
+is active with a pending request and nothing in service, and clears the
+mark otherwise. The issue operation clears the mark when it issues.
 
 A grant sets ``in_service``, increments the tag and is pushed to the output
 queue, but only if registration's active and epoch flops still agree with
@@ -196,7 +204,7 @@ Constant                 1 LLID  2 LLID  Meaning
 ``TAG_MOD``              4       2       tag modulus (2 bits in the RTL)
 ``WRITE_AGE``            3       3       cycles from read to write
 ``CONTROL_DEPTH``        2       2       control FIFO
-``OUTPUT_DEPTH``         2       2       output queue to the timeline
+``OUTPUT_DEPTH``         1       1       output queue to the timeline
 ``LIST_DEPTH``           2       2       expected-burst list
 ``COMPLETION_DEPTH``     2       2       completion FIFO
 =======================  ======  ======  ==========================================
@@ -204,7 +212,9 @@ Constant                 1 LLID  2 LLID  Meaning
 The one-LLID configuration is the main one. The second LLID is there only for
 what one LLID cannot show, namely two operations in flight at once, their
 claims on the output queue, the sweep pointer, and the single poll in the
-path. With a 1-bit epoch the second configuration reactivates an LLID only
+path. The output queue has one entry, so that two LLIDs can fill it and
+grants wait for a credit in the two-LLID run. With a 1-bit epoch the second
+configuration reactivates an LLID only
 after all work of its previous registration has drained. Stale work meeting
 a new registration is left to the first configuration. The 1-bit tag loses
 nothing, because the model shows that no two live grants of one LLID share
@@ -224,8 +234,15 @@ A REPORT with bytes that the DBA has taken for the   invariant, and an
 current epoch is held (input, pipeline or pending)   assertion where a
 until it is served or replaced by a newer one        REPORT is dropped
 A pending request exists only with a grant in        invariant
-service (otherwise the sweep would skip the LLID
-and strand it)
+service or with its LLID marked as waiting
+(otherwise the sweep and the issue operation would
+both skip the LLID and strand it)
+An LLID is marked only while its request waits       invariant
+A REPORT or completion is never held back for        assertion at every
+output room                                          clock
+The issue operation and the sweep always find a      assertion
+credit at their write
+No request waits for a credit for ever               liveness
 No grant is pushed for an epoch registration has     assertion at push
 retired
 No context is written from a read older than         assertion
@@ -251,34 +268,56 @@ priorities are not modelled.
 
 The model lets the REPORT input and the burst monitor wait when the DBA's
 inputs are full. The real upstream path and burst monitor cannot wait,
-since bursts come at their own times. Bursts are far apart compared with a
-DBA cycle, which an untimed model cannot show, so the sizing of those inputs
-has to be shown in simulation (one MPCPDU every 16 cycles must be taken
-without loss, and a completion FIFO must never fill while the DBA is stalled
-on a full output queue).
+since bursts come at their own times. The model shows that nothing but the
+slot and the same-LLID hazard holds a REPORT or a completion back, and the
+``dba`` unit test shows the rate. With the timeline held for 8,000 cycles
+and one REPORT every 16 cycles, no REPORT waits and no completion waits
+more than 4 cycles. The restart pass of the sweep is not modelled, because
+the model has no scheduler enable.
 
 Results
 -------
 
 Measured with rumur 2025.02.02 on an 8-thread machine that was also running
-other jobs, so the times vary with load. The state count includes every
-state reached and the rule count includes the rules fired again while the
-liveness properties are proved.
+other jobs, so the times vary with load. The DBA runs were repeated after
+the waiting state was added, on a machine heavily loaded by other jobs, and
+the registration runs were not repeated for that change. The state count
+includes every state reached and the rule count includes the rules fired
+again while the liveness properties are proved.
 
 ===================================  ==========  ==========  ============  ========
 Run                                  State bits  States      Rules fired   Time
 ===================================  ==========  ==========  ============  ========
 ``registration``                     104         4,842,368   39,832,340    156 s
-``dba_pipeline``                     157         252,382     979,342       7 s
-``dba_pipeline_two_llids``           168         1,258,644   5,625,848     41 s
+``dba_pipeline``                     151         252,638     981,110       49 s
+``dba_pipeline_two_llids``           166         2,577,384   11,341,728    156 s
 ``registration_deregister_by_llid``  104         4,842,368   39,832,340    176 s
 ===================================  ==========  ==========  ============  ========
 
-No run found an error, and every cover point below was reached. The whole
-``make model`` took 3 min 44 s. All eight counterexample runs found their
-error, seven of them within a second. The one without the ONU GATE timeout
-needs the whole state space (4,264,152 states, 276 s) because it is a
-liveness failure.
+No run found an error, and every cover point below was reached. The
+two-LLID run doubled in states because the issue operation, the waiting
+vector and the round-robin start are new state, and it stays inside the
+300 s limit without a cut. Before that change the whole ``make model`` took
+3 min 44 s.
+
+All nine counterexample runs found their error. The six DBA runs were
+repeated after the change and each found its error within two seconds. The
+run without the ONU GATE timeout needs the whole state space (4,264,152
+states, 276 s) because it is a liveness failure.
+
+==================================  ======  =====================================
+Counterexample run                  States  Error found
+==================================  ======  =====================================
+``dba_push_without_epoch_check``    42      grant issued for a stale epoch
+``dba_issue_on_odd_cycles``         36      context RAM read and write in one
+                                            cycle
+``dba_credit_ignores_in_flight``    3,033   low-priority operation found no
+                                            output credit
+``dba_two_sweeps``                  229     second poll grant in the path
+``dba_reuse_before_deregister``     36,463  second completion for one grant
+``dba_waiting_not_marked``          2,078   pending request only with a grant
+                                            in service or marked waiting
+==================================  ======  =====================================
 
 =====================================================  ==================
 Cover point                                            Model
@@ -305,12 +344,18 @@ grant withheld after deregistration                    both DBA runs
 poll grant issued                                      both DBA runs
 moved grant completes                                  both DBA runs
 issue stalled by a same-LLID hazard                    both DBA runs
-issue stalled for output room                          both DBA runs
+grant waits for an output credit                       both DBA runs
+waiting request replaced by a newer REPORT             both DBA runs
+issue operation serves a waiting request               both DBA runs
+REPORT issued with the output queue full               both DBA runs
 two operations in flight                               two LLIDs only
 =====================================================  ==================
 
-The last cover point is counted as reached in the one-LLID run by design,
-because one LLID never has two operations in flight.
+In the one-LLID run four cover points are counted as reached by design:
+the first three on output credits, and two operations in flight. One LLID
+never has two operations in flight, and it never finds the queue full when
+it wants a grant, because the only other grant would have to be its own
+grant in service.
 
 Decisions
 ---------
@@ -365,10 +410,12 @@ DBA pipeline
     including its write cycle.
 12. When the selected operation cannot issue, the slot is lost, and no
     lower-priority operation goes ahead of it.
-13. REPORT, completion and sweep operations issue only if the output queue
-    has a free entry for each of them and for every such operation already
-    in flight. Control operations never wait for output room
-    (counterexample 6).
+13. No operation waits for output room before it issues. A REPORT or a
+    completion that wants a grant takes an output credit at its decision,
+    and without one it keeps the request as decision 21 describes. The
+    issue operation and the sweep issue only while the credits exceed the
+    operations in flight that may take one, so they always find a credit
+    at their decision (counterexample 6).
 14. In the write cycle the DBA checks registration's active and epoch flops
     before it pushes a grant. If registration has retired the epoch, no
     grant is pushed and the context is written as if none was issued. The
@@ -387,6 +434,20 @@ DBA pipeline
 20. An epoch is reused only after the DBA context has taken the Deregister
     of its previous use (counterexample 8). In the RTL this follows from
     decision 7, since the Deregister arrives within cycles.
+21. A grant that finds no credit leaves its request in the context as the
+    pending request with nothing in service, and its LLID is marked in a
+    flop vector. Every write sets or clears the mark to match the context
+    it writes (counterexample 9).
+22. The issue operation ranks below refunds and above the sweep. It serves
+    marked LLIDs round robin, clears the mark when it issues, and reads the
+    context again, so a newer REPORT, a deregistration or a stop in between
+    is respected. It still passes the epoch check of decision 14.
+23. The sweep is held like the issue operation while no spare credit is
+    left. With a one-entry queue this alone keeps a second sweep from
+    issuing, so counterexample 7 runs with a two-entry queue.
+24. Every restart of the scheduler, but not the first start after reset,
+    begins a restart pass of ``NUM_LLIDS`` sweep visits that poll every
+    idle active LLID whatever its poll interval. This is not modelled.
 
 The model also shows that a completion whose epoch matches the context
 always finds its grant in service with the same tag. The RTL still drops
@@ -431,14 +492,14 @@ the trace comes down to.
    cycle 9. It is two cycles after the last issue, so it issues, and its
    read meets the sweep's write on the one RAM port.
 
-6. Output room checked without operations in flight
-   (``dba_credit_ignores_in_flight``, two LLIDs, one-entry output queue). The
-   sweep issues a poll for LLID 0 while the queue is empty. Two cycles later
-   a REPORT for LLID 1 issues and also sees it empty. Both push a grant, and
-   the second finds the queue full.
+6. Spare credit counted without operations in flight
+   (``dba_credit_ignores_in_flight``, two LLIDs, one-entry output queue). A
+   REPORT for LLID 0 issues while the queue is empty. Two cycles later the
+   sweep for LLID 1 also sees the queue empty and issues. The REPORT takes
+   the only credit at its decision, and the sweep finds none at its own.
 
 7. Sweep issued while another sweep is in flight (``dba_two_sweeps``, two
-   LLIDs). Both LLIDs are active and idle. The sweep issues for LLID 0 in
+   LLIDs, two-entry output queue). Both LLIDs are active and idle. The sweep issues for LLID 0 in
    cycle 0 and for LLID 1 in cycle 2. No poll is in the path at either
    issue, both find the interval passed, and two poll grants are pushed.
 
@@ -451,50 +512,78 @@ the trace comes down to.
    After Activate the poll's completion meets a context with nothing in
    service and the same epoch, a second completion for one grant.
 
+9. Waiting LLID not marked (``dba_waiting_not_marked``, two LLIDs). A poll
+   grant for LLID 1 fills the one-entry output queue. A REPORT for LLID 0
+   finds no credit and is kept as its pending request with nothing in
+   service, but the LLID is not marked. The issue operation never visits
+   it, and the sweep skips it because it holds a request, so it gets no
+   grant and sends no further REPORT.
+
 Planned tests
 ~~~~~~~~~~~~~
 
-Each counterexample becomes a test for the RTL testbench. The three
-registration tests run in the ``registration`` unit test (marked unit). The
-DBA tests are planned as directed cases, and until then the ``dba`` unit test
-covers their ground in random and directed traffic with the one-port RAM
-checked every cycle, a completion met by a deregistration 0 to 9 cycles
-later, one poll in the path, and the output queue never overflowing.
+Each counterexample is a directed case in a unit test. The three
+registration cases run in the ``registration`` unit test. The DBA cases run
+in ``dba_cases``, which drives the ports of ``mo_dba`` with a model of the
+table look-up, together with two cases the model cannot give: counterexample
+9 under a long hold of the output, and the restart pass of decision 24. The
+``dba`` unit test covers the same ground in random traffic, with the
+one-port RAM checked every cycle, a completion met by a deregistration 0 to
+9 cycles later, one poll in the path and the output queue never
+overflowing.
 
-===================================  =====================================  =====================================  =======
-Test                                 Stimulus                               Expected outcome                       Status
-===================================  =====================================  =====================================  =======
-``reg_lost_deregister_recovers``     Register one ONU, deregister it by     No GATE for the old epoch leaves the   unit
+===================================  =====================================  =====================================  ================
+Test                                 Stimulus                               Expected outcome                       Unit test
+===================================  =====================================  =====================================  ================
+``reg_lost_deregister_recovers``     Register one ONU, deregister it by     No GATE for the old epoch leaves the   ``registration``
                                      software command, and drop the         OLT. The ONU model's GATE timeout
                                      REGISTER deregister in the fiber       fires, it answers a later window and
                                      model.                                 its new LLID becomes ACTIVE.
-``reg_epoch_reuse_spacing``          An ONU holds LLID 0 with its           LLID 0 is allocated at most once per   unit
+``reg_epoch_reuse_spacing``          An ONU holds LLID 0 with its           LLID 0 is allocated at most once per   ``registration``
                                      deregister REGISTER lost. A second     window and is not reallocated in the
                                      ONU registers and nacks on LLID 0 in   window that freed it. The old pair
                                      every window, with software            recurs no sooner than 127 discovery
                                      deregistrations in mid-window, for     periods later, after the first ONU's
                                      130 windows.                           timeout. No two ONU models act on one
                                                                             LLID and epoch.
-``reg_window_waits_for_register``    Hold the downstream (PCS ready low     The discovery GATE goes out only       unit
+``reg_window_waits_for_register``    Hold the downstream (PCS ready low     The discovery GATE goes out only       ``registration``
                                      and a 9,600-byte frame) so that a      after the REGISTER. No ONU model
                                      REGISTER is still queued when the      receives a second accept.
                                      next window is due.
-``dba_deregister_during_sweep``      An active idle LLID whose sweep        No poll grant with the old epoch       planned
-                                     operation is in flight when            reaches the timeline. The context is
-                                     registration deregisters it.           cleared by the Deregister.
-``dba_odd_cycle_issue``              An operation for LLID 1, an idle       The REPORT issues on the next even     planned
-                                     issue slot, then a REPORT for LLID 0   cycle. The RAM wrapper never sees a
-                                     arriving three cycles after the        read and a write in one cycle.
-                                     first issue.
-``dba_output_credit``                Timeline stalled with the output       The later operations wait until        planned
-                                     queue one entry from full. A poll      there is room. No grant is lost and
-                                     and a REPORT-driven grant for two      the queue never overflows.
-                                     LLIDs issue two cycles apart.
-``dba_single_poll_in_path``          Two active idle LLIDs due for a poll   One poll grant is in the path. The     planned
-                                     at the same time.                      second waits until the first poll's
-                                                                            GATE is sent or dropped.
-``dba_back_to_back_reregistration``  Deregister and activate one LLID in    No completion of the old               planned
+``dba_deregister_during_sweep``      Registration retires the epoch of an   No grant with the old epoch reaches    ``dba_cases``
+                                     active LLID 0 to 9 cycles after the    the timeline once the new epoch is in
+                                     look-up of its sweep visit or of its   the flops by the write. The context
+                                     REPORT.                                is cleared by the Deregister, and the
+                                                                            next activation is polled.
+``dba_odd_cycle_issue``              A REPORT for one LLID arrives while    The REPORT issues on the parity of     ``dba_cases``
+                                     the sweep visit of another is between  the visit, and the later grants and
+                                     its read and its write.                pending requests of both LLIDs show
+                                                                            both contexts whole.
+``dba_output_credit``                Timeline stalled with 0 to 9 grants    The REPORT is taken and issued at      ``dba_cases``
+                                     in the output queue. A sweep visit     once. Once the timeline takes grants
+                                     for one LLID and a REPORT for another  again, every grant comes out exactly
+                                     issue 0 to 3 cycles apart.             once and in order, and the queue
+                                                                            never overflows.
+``dba_single_poll_in_path``          Two active idle LLIDs next to each     One poll grant is in the path. No      ``dba_cases``
+                                     other in sweep order come due          sweep visit falls between a poll's
+                                     together, with the first poll held at  visit and the timeline taking that
+                                     the output for 0 to 300 cycles.        poll.
+``dba_back_to_back_reregistration``  Deregister and activate one LLID in    No completion of the old               ``dba_cases``
                                      consecutive cycles while a sweep or    registration's grant takes a grant of
-                                     REPORT operation on it is in flight.   the new one out of service. The new
-                                                                            registration is polled once.
-===================================  =====================================  =====================================  =======
+                                     REPORT operation on it is in flight,   the new one out of service. The new
+                                     then reuse the retired epoch value     registration is polled once.
+                                     once the DBA has taken the
+                                     Deregister.
+``dba_output_held_full``             The timeline takes nothing for 5,000   No REPORT or completion waits more     ``dba_cases``
+                                     cycles while REPORTs for 200 LLIDs     than 16 cycles at its input. Once
+                                     arrive every 16 cycles and             grants flow again every LLID is
+                                     completions keep coming.               granted its latest REPORT, so no
+                                                                            waiting request is stranded
+                                                                            (counterexample 9).
+``dba_restart_polls``                Stop the scheduler while 16 of 48      No grant while stopped, and            ``dba_cases``
+                                     active LLIDs hold grants, send         completions are still taken. After
+                                     REPORTs while it is stopped, then      the restart every active idle LLID is
+                                     start it again.                        polled within one sweep pass, and
+                                                                            none is granted from a discarded
+                                                                            REPORT.
+===================================  =====================================  =====================================  ================

@@ -246,7 +246,7 @@ Register map
      - 0x00000000
      - value of the last counter read
    * - 0x140 to 0x190
-     - ``COUNT0`` to ``COUNT19``
+     - ``COUNT0`` to ``COUNT20``
      - RO
      - 0x00000000
      - global event counters, one word each
@@ -311,7 +311,8 @@ of its ``cfg_t`` member (24 bits for ``CYCLE_PERIOD``, 18 for
    * -
      - ``SCHED_RUNNING``
      - 2
-     - ``CTRL.SCHED_ENABLE`` is set and ``INIT_DONE`` is set
+     - the enable checks have passed and ``CTRL.SCHED_ENABLE`` is still
+       set
    * -
      - ``CONFIG_ERROR``
      - 3
@@ -424,6 +425,14 @@ cycle of an event pulse at the register file.
      - ``cfg_o`` carries the new value from two cycles later
    * - write of ``COMMAND`` or ``DEREG_COMMAND``
      - the command pulse goes to its unit two cycles later
+   * - write setting ``CTRL.SCHED_ENABLE``
+     - ``STATUS.SCHED_RUNNING`` and ``cfg_o.sched_enable`` rise, or
+       ``CTRL.SCHED_ENABLE`` clears with a configuration error, at most
+       1,024 cycles after the write or after ``INIT_DONE``, whichever is
+       later
+   * - write clearing ``CTRL.SCHED_ENABLE``
+     - ``cfg_o.sched_enable`` falls two cycles later, as for any
+       configuration register
    * - event, or write of ``IRQ_CAUSE`` or ``IRQ_MASK``
      - ``irq_o`` follows three cycles later
    * - ``TIME_NOW`` read
@@ -474,7 +483,8 @@ Interrupt causes
      - a GATE moved or dropped for being late
    * - 10
      - ``POOL_EMPTY``
-     - a REGISTER refusal for want of a free LLID
+     - a REGISTER_REQ refused for want of a free LLID or of room in the
+       REGISTER queue
    * - 11
      - ``STALE_BURST``
      - a burst in the window of a deregistered LLID
@@ -532,7 +542,8 @@ wraps.
    * - 8
      - 0x160
      - ``COUNT_REGISTER_REFUSALS``
-     - REGISTER refusals
+     - REGISTER_REQs refused, with a REGISTER frame (no free LLID) or
+       without one (REGISTER queue full)
    * - 9
      - 0x164
      - ``COUNT_COLLISIONS``
@@ -602,15 +613,19 @@ then goes to the new shadow bank. An LLID table index at or above
 not held in this build, and its accesses end at once and read zero.
 
 When the shadow banks are ready, software writes ``COMMAND.TABLE_SWAP`` and
-waits for ``STATUS.SWAP_PENDING`` to clear. At the next service-cycle
-boundary the banks trade places between two DBA look-ups, and then the new
-shadow banks are refreshed from the new active banks in cycles the DBA
-leaves free. Note these cases:
+waits for ``STATUS.SWAP_PENDING`` to clear. The swap checks first walk the
+shadow banks. If they pass, the banks trade places at the next service-cycle
+boundary between two DBA look-ups, and then the new shadow banks are
+refreshed from the new active banks in cycles the DBA leaves free. If they
+fail, ``SWAP_PENDING`` clears, ``IRQ_CAUSE.CONFIG_ERROR`` is set and both
+banks stay as they were, so software can read the shadow entries back,
+correct them and command the swap again. Note these cases:
 
 * A swap command written while a table access is busy is held until that
   access is done, so the entry always lands in the bank the swap brings in.
   ``SWAP_PENDING`` reads 1 while the command is held.
-* A swap command while a swap waits for its boundary is merged with it.
+* A swap command while a swap is being checked or waits for its boundary
+  is merged with it.
 * A swap command during a refresh waits for the refresh and is taken at the
   first boundary after it. ``SWAP_PENDING`` stays set until its own refresh
   is done.

@@ -77,9 +77,10 @@ under ``rtl/``, and the shared definitions are in ``mo_pkg``,
      - ``mo_statistics``
      - per-LLID counters in RAM
    * - Registers and tables
-     - ``mo_registers``, ``mo_config_tables``
-     - AXI4-Lite slave, configuration, enable checks, interrupt, global
-       counters, shadowed tables and their swap
+     - ``mo_registers``, ``mo_config_tables``, ``mo_config_check``
+     - AXI4-Lite slave, configuration, enable and swap checks and their
+       refusals, locked registers, interrupt, global counters, shadowed
+       tables and their swap
    * - OFDMA allocator
      - ``mo_ofdma_allocator``
      - OFDMA build only: frames, block ranges, member lists, wait-time
@@ -150,7 +151,7 @@ handshake, rate and buffering of every path.
      - registration to GATE builder
      - a REGISTER frame to send
    * - ``stat_event_t``
-     - every unit to statistics (pulse)
+     - units to statistics (pulse)
      - one counter update for one LLID
    * - ``sla_entry_t``, ``llid_entry_t``, ``calendar_entry_t``
      - tables to DBA and timeline
@@ -159,6 +160,26 @@ handshake, rate and buffering of every path.
 Besides these, registration drives two flop vectors that every unit reads in
 the same cycle: ``active`` (one bit per LLID) and ``epoch`` (eight bits per
 LLID). The configuration struct ``cfg_t`` comes from the registers.
+
+Three single-bit signals serve the moves of late GATEs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cancel_refused``
+     - burst monitor to GATE builder (pulse)
+     - in the cycle after a cancel whose entry already had its result or
+       had left the monitor
+   * - ``move_pending``
+     - GATE builder to timeline
+     - a move is waiting for the monitor's answer to its cancel
+   * - ``gate_waiting``
+     - timeline to GATE builder
+     - the timeline's output stage holds a placed GATE it has not pushed
 
 Timing reference
 ================
@@ -289,7 +310,8 @@ rules in full.
 4. The DBA reads the LLID's context and active table entries, refills the
    token buckets, sizes the grant, splits it over the queues and sends a
    ``grant_req_t`` to the timeline. If a grant is still in service, the
-   REPORT is kept as the pending request instead.
+   REPORT is kept as the pending request instead, and if the output queue
+   to the timeline is full it waits in the context until there is room.
 5. The timeline converts the bytes to a burst length, looks up the RTT,
    places the burst after the tail and around the fixed reservations, and
    writes an expected entry to the burst monitor and a descriptor to the GATE
@@ -376,8 +398,11 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
        latency of 5 cycles (``US_PASS_LATENCY``).
    * - Parser to registration
      - pulse
-     - at most one MPCPDU every 16 cycles. Registration keeps up to four
-       events waiting for ranging.
+     - At most one MPCPDU every 16 cycles. Registration holds up to four
+       MPCPDUs and four range events. An MPCPDU waits only for room towards
+       ranging, or towards the DBA for an activation or deregistration, and
+       both take at least one event every 16 cycles. It never waits for the
+       REGISTER path, so the input cannot overflow.
    * - Registration to ranging
      - valid/ready
      - Ranging takes one event at a time, at least one every 8 cycles while
@@ -391,14 +416,21 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
      - activations and deregistrations, highest priority at the DBA.
    * - Burst monitor to DBA
      - valid/ready
-     - completions in list order. The monitor keeps up to eight waiting.
+     - Completions in list order. The monitor keeps up to eight waiting.
+       Only control requests, REPORTs and the same-LLID stall can hold a
+       completion back in the DBA. Each operation ahead of it issues at most
+       6 cycles after the one before, and REPORTs and control requests come
+       at most one every 16 cycles each, so a completion taken by the DBA
+       issues within 112 cycles.
    * - Timeline to DBA
      - valid/ready
      - refunds, at most one per placement.
    * - DBA issue
      - internal
-     - one context operation every 2 cycles, in the order
-       deregistration/activation, REPORT, completion, refund, sweep.
+     - One context operation every 2 cycles, in the order
+       deregistration/activation, REPORT, completion, refund, issue, sweep.
+       No operation waits for room in the output queue, so the DBA takes one
+       REPORT every 16 cycles whatever the timeline does.
    * - DBA to timeline
      - valid/ready
      - A grant from a REPORT or a completion is never queued behind more
@@ -409,14 +441,16 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
        REGISTER_ACK grants, then discovery windows.
    * - Timeline to burst monitor, to GATE builder
      - valid/ready
-     - The timeline stalls while either is not ready, and requests then
-       wait in the DBA.
+     - The timeline stalls while either is not ready. Grants then wait in
+       the DBA's output queue (eight entries) and as waiting requests in its
+       context words, and the DBA keeps taking requests.
    * - Timeline to ranging
      - request/response
      - RTT look-up, response 2 cycles after acceptance.
    * - Registration to GATE builder
      - valid/ready
-     - REGISTER descriptors, queue depth 2.
+     - REGISTER descriptors. The builder holds two and registration four
+       more.
    * - GATE builder to mux
      - valid/ready
      - One frame at a time. The first beat may be withdrawn before the mux
@@ -431,10 +465,14 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
        exactly as one found late at selection.
    * - GATE builder to timeline
      - valid/ready
-     - moves, served first at the timeline.
+     - Moves, served first at the timeline. While a move waits for the
+       monitor's answer, ``move_pending`` holds off the other requests at
+       the timeline input.
    * - GATE builder to burst monitor
      - pulse
-     - cancels, always accepted.
+     - Cancels. A cancel takes effect unless its entry already has a
+       result, and the monitor then pulses ``cancel_refused`` in the next
+       cycle.
    * - MAC to mux, mux to PCS
      - valid/ready
      - control frames before data, switching only at frame boundaries.
@@ -457,6 +495,14 @@ The DBA keeps one 256-bit context word per LLID in a one-port RAM
 (256 x 256) and runs one read-compute-write operation on it at most every 2
 cycles. An operation whose LLID is still between its read and its write is
 stalled until the write is done. There is no bypass.
+
+The DBA has one output credit for each entry of its output queue to the
+timeline. An operation takes a credit when it decides on a
+grant, and the credit comes back when the timeline takes the grant. REPORTs,
+completions, refunds and control requests never wait for a credit before
+they issue. The issue operation and the sweep (see below) start only while
+the credits exceed the operations in flight that may still take one, so
+they always find a credit at their decision.
 
 Service classes
 ---------------
@@ -605,8 +651,16 @@ entry keeps.
   replaces it. No REPORT is dropped for lack of room.
 * A completion that takes the grant out of service serves the pending
   request at once, in the same operation.
+* A dynamic grant that finds no output credit when it is sized is not
+  issued. Its request stays as the pending request with nothing in service,
+  and the LLID is marked as waiting in a flop vector (one bit per LLID).
+  The issue operation serves the marked LLIDs round robin as credits come
+  back. It reads the context again and sizes the grant from the pending
+  request then, so a newer REPORT replaces the waiting one (a REPORT with Q
+  of zero clears it) and a deregistration clears it.
 * A cancel caused by a move produces no completion, and the moved grant
-  keeps its tag, so it completes exactly once.
+  keeps its tag. A grant is moved only if the burst monitor has taken its
+  cancel, so it completes exactly once.
 
 The burst monitor completes an entry when its burst starts, so a REPORT
 carried in that burst always finds the grant already out of service, or is
@@ -634,21 +688,30 @@ Operations
    * - REPORT
      - Dropped if the LLID is not active or the epoch differs from
        ``epoch_i``. Otherwise refill, then store it as pending if a grant
-       is in service, or size it and issue a grant unless Q is zero or the
-       class gives none.
+       is in service. If not, it replaces any waiting request and is sized
+       and granted unless Q is zero or the class gives none. Without an
+       output credit it is kept as the waiting request instead.
    * - Completion
      - If epoch and tag match and a grant is in service, refill, take it
        out of service, and size the pending request if there is one.
+       Without an output credit the pending request is kept as the waiting
+       request.
    * - Refund
      - If the epoch matches, refill, then add the bytes to the committed
        bucket (assured) or to both buckets (best effort), clamped at the
        depths.
+   * - Issue
+     - If the LLID is still waiting (active, pending request, nothing in
+       service), refill and size the pending request. The grant is issued
+       if the class still gives one, the scheduler runs and registration's
+       epoch still matches. Otherwise the request is cleared.
    * - Sweep visit
      - If active, refill, mark the poll due when
        ``now - last_grant >= poll_interval x 64`` TQ, and issue a poll when
        it is due, nothing is in service or pending, the LLID entry is
        enabled, and the class is assured, best effort, or fixed with no
-       calendar entry.
+       calendar entry. In a restart pass the poll is marked due whatever
+       the interval.
 
 Issuing any grant sets the LLID in service, increments the tag, clears the
 poll-due mark and sets the last-grant time. Every issued grant also sends
@@ -682,7 +745,8 @@ Context word
      - tag of the last grant issued
    * - pending_valid
      - 1
-     - a pending request is held
+     - a pending request is held. With ``in_service`` clear it is a request
+       waiting for an output credit.
    * - pending lengths
      - 128
      - eight 16-bit queue reports of the pending request
@@ -716,7 +780,17 @@ pending and no grant for its poll interval (``poll_interval`` x 64 TQ).
 The comparison uses TQ bits 21:6 of the current time against the 16-bit
 last-grant field, so a poll can fall up to 63 TQ before the exact interval.
 Only one poll can be in the path at a time. The next poll waits until the
-timeline has accepted the previous one.
+timeline has accepted the previous one. Because the sweep needs a spare
+output credit, it also pauses while the timeline is held.
+
+Every restart of the scheduler (``CTRL.SCHED_ENABLE`` falling and rising)
+begins a restart pass of ``NUM_LLIDS`` visits, starting at the sweep's
+current LLID. A visit in that pass polls every active LLID with nothing in
+service or pending, whatever its poll interval, so an LLID whose REPORT was
+discarded while the scheduler was stopped is polled within one pass. An
+LLID that was busy at its visit is not stranded, because its grant carries
+a REPORT or completes and is polled later. The first start after reset
+makes no such pass, because every activation polls at once.
 
 A fixed LLID is not polled while the active calendar has an entry for it,
 because each of its calendar grants carries a REPORT. Idle LLIDs are polled
@@ -917,12 +991,16 @@ registration set for the new LLID.
 
 A move from the GATE builder is placed again with the GATE lead extended by
 ``MAX_FRAME_CYCLES`` (480 TQ). It keeps its size, tag and epoch, has
-``moved`` set and gets a new expected entry. Moves are served first, so the
-builder's freed queue slot is always usable.
+``moved`` set and gets a new expected entry. Moves are served first, and a
+move waiting for the monitor's answer already holds the timeline input, so
+the builder's freed queue slot is always usable. A move reaches the
+timeline three cycles after the builder finds its GATE late, because it
+waits for that answer.
 
 The timeline stalls while the burst monitor or the GATE builder is not
-ready, and requests then wait in the DBA. In the OFDMA build the allocator
-sits between the DBA and the timeline (see the OFDMA section).
+ready, and grants then wait in the DBA as the flow-control section
+describes. In the OFDMA build the allocator sits between the DBA and the
+timeline (see the OFDMA section).
 
 GATE builder and downstream mux
 ===============================
@@ -985,8 +1063,10 @@ Every cycle the builder checks the head it is about to offer.
    * - Late descriptor
      - Action
    * - dynamic, poll or REGISTER_ACK, not moved
-     - issue a move to the timeline, cancel the entry with ``drop`` clear,
-       free the queue slot, count ``gate_move``
+     - cancel the entry with ``drop`` clear and free the queue slot. If the
+       monitor takes the cancel, issue the move and count ``gate_move``. If
+       it refuses the cancel, the entry already has its result and the
+       grant is not moved.
    * - dynamic, poll or REGISTER_ACK, already moved
      - drop, cancel with ``drop`` set, count ``late_gate_drop``
    * - fixed
@@ -995,7 +1075,24 @@ Every cycle the builder checks the head it is about to offer.
      - drop, cancel with ``drop`` set, count ``late_gate_drop``
 
 A grant moves at most once. A late fixed GATE is dropped and not moved,
-because a moved fixed grant would be off its schedule.
+because a moved fixed grant would be off its schedule. A drop cancel that
+the monitor refuses needs no action in the builder, because its entry
+completes with its own result (on time, early, late or missing instead of
+dropped).
+
+A late head that must move waits while the move register is busy. It also
+waits while the timeline holds a GATE for a full queue other than its own.
+Without this rule the builder can stall for good. For example, the
+timeline's pipeline is full and its output holds a poll for the small
+queue, which is full. A late dynamic head takes the move register, and the
+timeline can take the move only after a push frees its input, which needs
+room in the small queue. The late poll at the head of the small queue then
+waits for the move register, and nothing can move. With the rule, a move
+takes the register only while the timeline is not blocked or is blocked on
+the mover's own queue, so a free stage always reaches the timeline input a
+few cycles later and the move takes it. With the default processing margin
+(1,024 TQ) a head waits only a few cycles on this rule, and the refused
+cancel covers the rare head that waits past its window.
 
 Frame format and sending
 ------------------------
@@ -1143,6 +1240,13 @@ cancel is consumed as soon as it reaches the head, with the completion
 ``BURST_DROPPED``. An entry cancelled with ``drop`` clear is consumed
 silently. The completion for a burst is sent when the burst starts.
 
+A cancel that arrives once the entry's burst has been matched or its late
+window has passed, or in that same cycle, is refused with
+``cancel_refused``, and the entry completes with its own result. We keep the
+first result rather than turning a resolved entry into ``BURST_DROPPED``,
+because a completion may already be on its way to the DBA and a matched
+burst is the real outcome of the grant.
+
 The on-time tolerance is at most each window, and the early plus late
 windows are less than the guard time, so the windows of consecutive entries
 never overlap (the enable check refuses other values).
@@ -1223,6 +1327,14 @@ With no free LLID the OLT answers with a REGISTER that refuses (LLID field
 counted. A rebooted ONU that registers again is not matched by its MAC, and
 its old LLID ages out through the watchdog.
 
+A REGISTER_REQ that finds registration's four REGISTER slots full, for
+example while the downstream is busy with a 9,600-byte frame, is refused
+without a frame. It is counted as a refusal and takes no LLID, and the ONU
+tries again in a later window, as it would after a collision. We refuse
+rather than size the queue for the worst case, because refusals with a
+frame have no bound (every REGISTER_REQ of a window can be refused) and a
+held request would block the REPORTs behind it.
+
 At registration the declared pending-grant count is checked against the
 fixed grants the ONU will hold. An ONU holds at most
 ``ceil(release_lead_tq / period)`` fixed grants per calendar entry for its
@@ -1264,11 +1376,15 @@ Deregistration
 
 The watchdog and the ACK timeout are checked by a walk that visits one LLID
 every 4 cycles, so an expiry is found at most ``NUM_LLIDS x 4`` cycles
-(1,024 at 256 LLIDs) after the timeout.
+(1,024 at 256 LLIDs) after the timeout. A software command does not wait
+for the walk. It is applied after any MPCPDU, REGISTER-sent pulse or drift
+alarm already waiting, and with nothing else waiting and the DBA ready, its
+deregistration reaches the DBA 4 cycles after the command (the unit test
+allows 8).
 
 Deregistration, whatever its cause, moves the LLID from ``ACTIVE`` or
 ``REGISTERING`` to ``FREE``, clears the active bit and increments the epoch
-in the same cycle, queues a REGISTER with the deregister flag (DA the stored
+in the same cycle, owes a REGISTER with the deregister flag (DA the stored
 MAC, the LLID, the new epoch), sends a deregistration with the new epoch to
 the DBA, returns the LLID to the pool (at the close of the open discovery
 window, if one is open or the LLID was allocated in it, as the Epochs section
@@ -1276,6 +1392,12 @@ explains) and raises the deregistration event. A
 cause that finds the LLID ``FREE`` is ignored. Causes that meet in one cycle
 are applied one after another, so the first wins and the others find the
 LLID ``FREE``.
+
+An owed REGISTER is one bit per LLID, and registration queues owed
+REGISTERs whenever its REGISTER queue has room, so a deregistration never
+waits for the downstream. No LLID is allocated while any deregistering
+REGISTER is owed, because the owed REGISTER still takes the MAC and epoch of
+its LLID.
 
 Epochs
 ------
@@ -1457,13 +1579,22 @@ Configuration, tables and statistics
 Enable checks
 -------------
 
-Software starts the scheduler by setting ``CTRL.SCHED_ENABLE``. The block
-then checks the configuration and computes three values it keeps while the
-scheduler runs: the bytes per TQ for trimming, ``ceil(release_lead_tq /
-period)`` by repeated addition, and in the OFDMA build the bytes per block.
-This takes at most 1,024 cycles. If every check passes,
-``STATUS.SCHED_RUNNING`` rises. If one fails, ``CTRL.SCHED_ENABLE`` is
-cleared again and a configuration error is raised. The checks are:
+Software starts the scheduler by setting ``CTRL.SCHED_ENABLE``. Once the
+reset walks are done, the block checks the configuration and computes three
+values it keeps while the scheduler runs: the bytes per TQ for trimming,
+``ceil(release_lead_tq / period)`` by repeated addition, and in the OFDMA
+build the bytes per block. The register checks run in a short pipeline, and
+the table check walks the 256 entries of both active banks in cycles the
+DBA leaves free, so the whole takes at most 1,024 cycles after
+``STATUS.INIT_DONE``. If every check passes, ``STATUS.SCHED_RUNNING``
+rises, and only then do the units see the scheduler enabled. If one fails,
+``CTRL.SCHED_ENABLE`` is cleared again and a configuration error is raised.
+
+The decision always uses the values in the registers. A write that changes
+a register one of the checks reads (those named below, ``MIN_GRANT`` and
+``WATCHDOG_TIMEOUT``) while the checks run starts them again, and a table
+swap while they run starts the table walk again on the new active banks.
+The checks are:
 
 * ``release_lead_tq >= disc_rtt_range_tq + proc_margin_tq + gate_lead_tq +
   540`` TQ, and in the OFDMA build also plus ``eq_margin_tq``. The 540 TQ
@@ -1490,8 +1621,10 @@ discovery RTT range, sweep step and the OFDMA settings. Clearing
 ``CTRL.SCHED_ENABLE`` stops the scheduler at once. Grants already accepted
 by the timeline are still placed and sent, but the DBA issues no new grant,
 the sweep and discovery stop and the walkers release nothing. REPORTs that
-reach the DBA while the scheduler is stopped are discarded, and after a
-restart the sweep polls every LLID within one pass.
+reach the DBA while the scheduler is stopped are discarded, and so are
+requests still waiting for an output credit when the issue operation
+reaches them. After a restart the sweep makes a restart pass, which polls
+every idle active LLID (see idle polling).
 
 Tables and the swap
 -------------------
@@ -1502,8 +1635,10 @@ entries) is in flops. Software reads and writes the shadow banks through
 the indirect access registers, and the DBA and the walkers read the active
 banks.
 
-1. ``COMMAND.TABLE_SWAP`` sets ``STATUS.SWAP_PENDING`` and starts the swap
-   checks on the shadow banks.
+1. ``COMMAND.TABLE_SWAP`` sets ``STATUS.SWAP_PENDING``. Once any software
+   access accepted before the command has finished, the swap checks walk
+   the shadow banks, one entry pair a cycle in cycles the DBA leaves
+   free.
 2. At the first service-cycle boundary after the checks pass, the
    service-level and LLID banks trade places between two DBA look-ups. The
    bank select travels with each look-up, so every grant sized before the
@@ -1539,14 +1674,18 @@ holds:
   above 256, checked while the scheduler runs
 * in the OFDMA build, an equal-phase group that needs more than 64 blocks.
 
+The limits are taken from ``MIN_GRANT`` and ``WATCHDOG_TIMEOUT`` while the
+walk runs, and a change of either starts it again. A swap that has passed
+its checks and waits for its boundary is not checked again.
+
 Statistics
 ----------
 
 Each LLID has one 256-bit word in the counter RAM, eight 32-bit counters in
 the order of ``stat_counter_e``. ``STAT_RX_FRAMES`` adds one to the frame
 count and the amount to ``STAT_RX_BYTES``, and every other counter adds its
-amount. Counters wrap. Six sources (parser, registration, ranging, DBA,
-builder, burst monitor) each feed a FIFO of depth 4, and one
+amount. Counters wrap. Five units (parser, ranging, DBA, builder, burst
+monitor) send events, each into a FIFO of depth 4, and one
 read-modify-write pipeline applies one event every 2 cycles, forwarding the
 result when two events for one LLID follow each other. The source rates keep
 the FIFOs from filling. If one ever does, the event is lost, the sticky
@@ -1619,8 +1758,8 @@ updated only for an LLID below ``NUM_LLIDS``.
      - ``COUNT_REQ_OUTSIDE_WINDOW``
      - none
      - none
-   * - empty LLID pool
-     - REGISTER refuses
+   * - empty LLID pool, or REGISTER queue full
+     - REGISTER_REQ refused
      - ``COUNT_REGISTER_REFUSALS``
      - none
      - ``IRQ_POOL_EMPTY``
@@ -1695,8 +1834,13 @@ updated only for an LLID below ``NUM_LLIDS``.
      - none
      - none
 
-The watchdog, the ACK timeout and a nack are counted as deregistrations. A
-configuration error also sets ``STATUS.CONFIG_ERROR``.
+The watchdog, the ACK timeout and a nack are counted as deregistrations,
+and a configuration error also sets ``STATUS.CONFIG_ERROR``. A late GATE
+whose cancel the burst monitor refuses is neither moved nor counted,
+because its entry has already completed. Ranging sends the ``STAT_ERRORS``
+event of a drift alarm when it raises the alarm, and the parser counts
+every good MPCPDU in ``STAT_RX_MPCPDUS``, so registration sends no per-LLID
+counter event.
 
 Reset
 =====
@@ -1779,8 +1923,13 @@ rules below, which the models made us settle:
 * No discovery window is requested while a REGISTER of the previous window
   is queued or unsent, and REGISTER frames leave in queue order.
 * The DBA issues only on even cycles, with the read in the issue cycle and
-  the write in an odd cycle, counts output room including the operations in
-  flight, checks the active and epoch flops again before it pushes a grant,
-  and keeps one sweep operation in flight at a time.
+  the write in an odd cycle. It checks the active and epoch flops again
+  before it pushes a grant, and keeps one sweep operation in flight at a
+  time.
+* The issue operation and the sweep start only while the output credits
+  exceed the operations in flight that may take one, and every context
+  write marks or clears its LLID as waiting for a credit, so no request is
+  left in a context that nothing visits.
 
-Each counterexample is a planned test in the test plan.
+Each counterexample is also a directed test in the ``registration`` or
+``dba_cases`` unit test, as the protocol models document lists.

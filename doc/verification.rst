@@ -129,19 +129,35 @@ Unit tests
        threshold, one alarm per registration, look-up latency and priority
    * - ``gate_builder``
      - queue priority and the urgency margin, epoch and active checks,
-       lateness and the action for every kind, moves and cancels, every
-       frame field of every message, ``register_sent_o``
+       lateness and the action for every kind, moves and cancels, a move
+       held for the monitor's answer and dropped after a refusal, random
+       traffic with refused cancels, the stall between a full queue and the
+       move register, every frame field of every message,
+       ``register_sent_o``
    * - ``burst_monitor``
      - classification windows against both list heads, missing and rogue
-       bursts and their timing, cancels with and without drop, stale
+       bursts and their timing, cancels with and without drop, cancels at,
+       after and one cycle before a match, an expiry or a retirement (taken
+       or refused, one completion per grant), stale
        entries, discovery windows, collisions and damaged fixed bursts,
        strobe timing, completions and their order
    * - ``registers``
      - AXI4-Lite handshakes with address and data in either order, reset
        values, read and write of one register in one cycle, write-one-to-
-       clear with a set in the same cycle, ``irq_o``, locked registers,
-       SLVERR, an access in the first cycle after reset, the table and
-       counter protocols, the enable checks
+       clear with a set in the same cycle, ``irq_o``, SLVERR, an access in
+       the first cycle after reset (an enable among them, which then waits
+       for the reset walks), the table and counter protocols, each enable
+       check failing alone with its boundary value passing, a checked
+       register written during the checks, an enable cleared during its
+       checks, every read-write register written while the scheduler runs
+   * - ``config_tables``
+     - the swap checks rule by rule with their boundary values, refusals
+       leaving both banks as they were, a limit changed during the check
+       walk, swap and refresh with look-ups at the DBA's highest rate,
+       software access during a swap, second swap commands merged while
+       checking and while waiting and taken after a refresh, the
+       active-bank walk of the enable (its bound, a limit changed mid-walk,
+       a restart by a swap)
    * - ``statistics``
      - read-modify-write against a counter model, forwarding for
        back-to-back events of one LLID, consistent reads during updates,
@@ -153,14 +169,26 @@ Unit tests
      - limited-service sizing and the strict-priority split, grants in
        service and the pending request, completions with stale tags and
        epochs, moves, deregistration meeting REPORTs and completions, the
-       sweep, the same-LLID stall, refunds, throughput. Token refill
-       exactness, the minimum-grant rule and the excess pool are planned
-       with the token buckets.
+       sweep, the same-LLID stall, refunds, throughput, the REPORT-to-grant
+       latency, the timeline held for 8,000 cycles with REPORTs at the full
+       MPCPDU rate, grants waiting for an output credit and served by the
+       issue operation, restart passes. Token refill exactness, the
+       minimum-grant rule and the excess pool are planned with the token
+       buckets.
+   * - ``dba_cases``
+     - directed cases at the ports of ``mo_dba``: counterexamples 4 to 8 of
+       the DBA pipeline model, the output held full for 5,000 cycles while
+       REPORTs and completions keep arriving, and the polls after a restart
+       (the protocol models document lists each case)
    * - ``registration``
      - LLID states, the pool, epochs, every deregistration cause and their
-       meetings, the watchdog walk, discovery backoff, and the protocol
-       models' registration counterexamples. The full pending-grant check
-       is planned with the calendar.
+       meetings, the watchdog walk, discovery backoff, the REPORT-to-range
+       latency, a software deregistration within 8 cycles wherever the walk
+       is, a software deregistration meeting a REGISTER_ACK (both orders
+       seen) and a watchdog expiry at every offset, REGISTER_REQs refused
+       without a frame while the builder is stopped and REPORTs keep
+       flowing, and the protocol models' registration counterexamples. The
+       full pending-grant check is planned with the calendar.
    * - ``ofdma_allocator`` (planned)
      - block counts, frame opening and closing, member lists, completions
        and cancels per member, moves into later frames
@@ -252,10 +280,40 @@ the requirements, and DR and R2 are the findings of the design review.
      - Two ONUs with equal RTTs in one frame. Their wait times differ by
        exactly their GATE spacing.
      - UC5
-   * - ``live_reconfiguration`` (planned)
-     - Service-level tables rewritten and swapped mid-cycle under load. No
-       grant changes before the next boundary and no REPORT is lost.
+   * - ``live_reconfiguration``
+     - 32 loaded LLIDs. The shadow service-level and LLID tables are
+       rewritten and the swap commanded in mid-cycle, then a second command
+       and a table write follow while the swap is pending. Every grant sized
+       before the boundary uses the old entries and every grant after it the
+       new ones, and every REPORT is granted, found idle or held as pending.
+       The second command is merged and the waiting write lands in the new
+       shadow bank.
      - UC6
+   * - ``restart_poll``
+     - 16 LLIDs with poll intervals longer than the test, half of them
+       loaded. The scheduler is stopped at a quiet moment and started again
+       once every grant has completed. REPORTs in the stop are discarded, no
+       GATE leaves later than 3,000 cycles into the stop, and every idle
+       LLID gets a poll as its first GATE within 1,024 +
+       ``NUM_LLIDS x sweep_step_cycles`` + 300 cycles of the restart. The
+       loaded LLIDs are granted again.
+     - idle polling
+   * - ``mpcpdu_flood_ds_stall``
+     - ``NUM_LLIDS`` registered LLIDs send REPORTs at the highest rate the
+       upstream allows for 200,000 cycles, while back-to-back 9,600-byte
+       frames and PCS ready gaps hold the downstream. No drop counter rises,
+       no counter event is lost, every REPORT is accounted for, and every
+       REPORT-to-GATE latency stays within 300 cycles plus the downstream
+       holds.
+     - flow control
+   * - ``enable_refused``
+     - Ten bad configurations, eight that each break one enable check at
+       its boundary and two that break a swap check of the active tables,
+       are each refused with ``CTRL.SCHED_ENABLE`` cleared, the
+       configuration error raised and no control frame sent. The good
+       configuration then runs within 1,100 cycles and registers its
+       ONUs.
+     - configuration
    * - ``timestamp_wrap_grant``
      - The clock is loaded just below 2^32 TQ so that a granted burst spans
        the wrap. Reservations and a discovery window across the wrap are
@@ -324,12 +382,15 @@ the requirements, and DR and R2 are the findings of the design review.
        are recovered by the sweep.
      - grant sizing
    * - ``registration_errors`` (planned)
-     - Empty pool, REGISTER_REQ outside a window, ACK timeout, nack, stale
-       and unregistered MPCPDUs, each with its counter and cause.
+     - Empty pool, REGISTER queue full, REGISTER_REQ outside a window, ACK
+       timeout, nack, stale and unregistered MPCPDUs, each with its counter
+       and cause.
      - registration
    * - ``config_checks`` (planned)
-     - Each enable check and each swap check refused once, the pending-grant
-       check, locked registers.
+     - The pending-grant check and the calendar and OFDMA swap checks, each
+       refused once. The enable checks, the other swap checks and the
+       locked registers are covered by the ``registers`` and
+       ``config_tables`` unit tests and by ``enable_refused``.
      - configuration
    * - ``request_meetings`` (planned)
      - Each meeting of the interface document that the ports can reach:
@@ -347,8 +408,9 @@ the requirements, and DR and R2 are the findings of the design review.
        build.
      - OFDMA
 
-Each counterexample of the protocol models becomes a top-level test, listed
-with the models in the protocol models document.
+Each counterexample of the protocol models is a directed case in the
+``registration`` or ``dba_cases`` unit test, listed with the models in the
+protocol models document.
 
 Cover points
 ============
@@ -367,7 +429,9 @@ the coverage target reports every one that is never hit.
        and by a new start, a payload frame with a bad FCS
    * - registration
      - each deregistration cause, two causes in one cycle, the pool empty,
-       the last free LLID taken, backoff at 0 and at its maximum
+       a REGISTER_REQ refused with the REGISTER queue full, an allocation
+       waiting for an owed REGISTER, the last free LLID taken, backoff at 0
+       and at its maximum
    * - ranging
      - drift exactly at the threshold, one below it, a second alarm
        suppressed
@@ -376,7 +440,9 @@ the coverage target reports every one that is never hit.
        a completion serving a pending request, a same-LLID stall, a
        REPORT-only grant for low tokens, a bucket clamped at its depth, an
        excess draw limited by the cap and by the pool, a refund, a poll
-       held back by the one in the path
+       held back by the one in the path, a grant waiting for an output
+       credit, a waiting request replaced, the issue operation serving a
+       waiting request, a restart poll
    * - timeline
      - placement at the tail and at ``t0``, every value of the rounding
        delta, a trim, a passed block, a release moving the tail, a
@@ -384,14 +450,15 @@ the coverage target reports every one that is never hit.
        output, a grant whose burst spans the clock wrap
    * - GATE builder
      - each queue offered, an urgent head jumping the order, each late
-       action, a stale drop, every queue full
+       action, a move refused by the monitor, a stale drop, every queue
+       full
    * - mux
      - a control frame waiting for the data frame in flight, a first beat
        withdrawn, ready low inside a control frame
    * - burst monitor
      - each result, a start in both heads' windows, a rogue burst, a stale
-       burst, a collision, a damaged fixed burst, a strobe in the cycle
-       before a start, both lists full
+       burst, a refused cancel, a collision, a damaged fixed burst, a strobe
+       in the cycle before a start, both lists full
    * - tables
      - a swap, a merged swap command, a refused swap, a table access
        waiting on a swap, the calendar refresh held by the release walker
@@ -439,10 +506,12 @@ CI targets
        lists and descriptor queues, and a REPORT granted within a bound.
        Each property is also written as concurrent SVA and run in
        Verilator, and a bounded proof states its depth.
-   * - ``mutants`` (planned)
-     - with each unit's first passing tests
+   * - ``mutants``
+     - every landing
      - 30 one-line RTL faults drawn once across the units, half in control
-       logic, kept in one table with the test that catches each. A survivor
+       logic, kept in ``dv/mutants/mutants.tsv`` with the unit test that
+       catches each. Each runs on its own copy of the tree, and a kill
+       counts only when the same test passes without the fault. A survivor
        gets a new test or an equivalence proof, and at most two are waived
        with a reason.
    * - ``synth``, ``pnr``
