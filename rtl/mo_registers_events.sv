@@ -62,20 +62,20 @@ module mo_registers_events
 
   // Events to interrupt causes
   always_comb begin
-    cause_event                    = '0;
-    cause_event[IRQ_ROGUE_BURST]   = events_q.rogue_burst;
-    cause_event[IRQ_DRIFT]         = events_q.drift_alarm;
+    cause_event = '0;
+    cause_event[IRQ_ROGUE_BURST] = events_q.rogue_burst;
+    cause_event[IRQ_DRIFT] = events_q.drift_alarm;
     cause_event[IRQ_MISSING_BURST] = events_q.missing_burst;
-    cause_event[IRQ_EARLY_LATE]    = events_q.early_late_burst;
-    cause_event[IRQ_DEREGISTERED]  = events_q.deregistration;
-    cause_event[IRQ_REGISTERED]    = events_q.registration;
-    cause_event[IRQ_CONFIG_ERROR]  = events_q.config_error;
-    cause_event[IRQ_COLLISION]     = events_q.collision;
-    cause_event[IRQ_MALFORMED]     = |events_q.drop;
+    cause_event[IRQ_EARLY_LATE] = events_q.early_late_burst;
+    cause_event[IRQ_DEREGISTERED] = events_q.deregistration;
+    cause_event[IRQ_REGISTERED] = events_q.registration;
+    cause_event[IRQ_CONFIG_ERROR] = events_q.config_error;
+    cause_event[IRQ_COLLISION] = events_q.collision;
+    cause_event[IRQ_MALFORMED] = |events_q.drop;
     cause_event[IRQ_GATE_LATE]     = events_q.gate_move || events_q.fixed_gate_drop ||
                                      events_q.late_gate_drop;
-    cause_event[IRQ_POOL_EMPTY]    = events_q.register_refusal;
-    cause_event[IRQ_STALE_BURST]   = events_q.stale_burst;
+    cause_event[IRQ_POOL_EMPTY] = events_q.register_refusal;
+    cause_event[IRQ_STALE_BURST] = events_q.stale_burst;
   end
 
   // Write-one-to-clear, an event in the same cycle wins

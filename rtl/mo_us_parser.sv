@@ -65,8 +65,8 @@ module mo_us_parser
   localparam logic [BEAT_COUNT_W-1:0] BEAT_COUNT_OVER = FRAME_BEATS + 1'b1;
 
   localparam time_t RX_LATENCY = '{
-      tq: PCS_RX_LATENCY_CYCLES / CYCLES_PER_TQ,
-      phase: PHASE_W'(PCS_RX_LATENCY_CYCLES % CYCLES_PER_TQ)
+    tq: PCS_RX_LATENCY_CYCLES / CYCLES_PER_TQ,
+    phase: PHASE_W'(PCS_RX_LATENCY_CYCLES % CYCLES_PER_TQ)
   };
   localparam wire_llid_t LLID_LIMIT = WIRE_LLID_W'(NUM_LLIDS);
 
@@ -245,12 +245,12 @@ module mo_us_parser
 
   always_ff @(posedge clk_i) begin
     stage_beat_q[1] <= '{
-        data: us_in_data_i,
-        keep: us_in_keep_i,
-        sof: us_in_sof_i,
-        eof: us_in_eof_i,
-        llid: us_in_llid_i,
-        fcs_error: 1'b0
+      data: us_in_data_i,
+      keep: us_in_keep_i,
+      sof: us_in_sof_i,
+      eof: us_in_eof_i,
+      llid: us_in_llid_i,
+      fcs_error: 1'b0
     };
     stage_beat_q[2] <= closed_beat;
     for (int unsigned stage = 3; stage <= US_PASS_LATENCY; stage++) begin
@@ -275,7 +275,7 @@ module mo_us_parser
 
   // Running FCS check
   assign crc_next = crc32_step(
-      us_in_sof_i ? mo_crc32_pkg::INIT : crc_q, us_in_data_i, us_in_keep_i
+    us_in_sof_i ? mo_crc32_pkg::INIT : crc_q, us_in_data_i, us_in_keep_i
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

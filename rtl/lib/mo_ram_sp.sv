@@ -125,12 +125,12 @@ module mo_ram_sp #(
       assign macro_rdata = bank_rdata[bank_q];
     end else begin : g_unsupported
       $fatal(
-          1,
-          "mo_ram_sp: no macro for a %0dx%0d RAM (%0d bits, flops only up to %0d)",
-          DEPTH,
-          WIDTH,
-          BITS,
-          FLOP_LIMIT_BITS
+        1,
+        "mo_ram_sp: no macro for a %0dx%0d RAM (%0d bits, flops only up to %0d)",
+        DEPTH,
+        WIDTH,
+        BITS,
+        FLOP_LIMIT_BITS
       );
     end
 

@@ -232,9 +232,7 @@ package mo_pkg;
   } refund_t;
 
   // Registration to timeline: discovery window request
-  typedef struct packed {
-    logic [DUR_TQ_W-1:0] length_tq;
-  } discovery_req_t;
+  typedef struct packed {logic [DUR_TQ_W-1:0] length_tq;} discovery_req_t;
 
   // Timeline to registration: where the window landed at the receiver
   typedef struct packed {
@@ -317,14 +315,14 @@ package mo_pkg;
 
   // Software table entries
   typedef struct packed {
-    logic [5:0]          reserved;
-    sla_class_e          sla_class;
-    logic [QLEN_W-1:0]   excess_cap;
-    logic [TOKEN_W-1:0]  pir_depth;
-    logic [TOKEN_W-1:0]  cir_depth;
-    logic [RATE_W-1:0]   pir_rate;
-    logic [RATE_W-1:0]   cir_rate;
-    logic [QLEN_W-1:0]   max_window;
+    logic [5:0]         reserved;
+    sla_class_e         sla_class;
+    logic [QLEN_W-1:0]  excess_cap;
+    logic [TOKEN_W-1:0] pir_depth;
+    logic [TOKEN_W-1:0] cir_depth;
+    logic [RATE_W-1:0]  pir_rate;
+    logic [RATE_W-1:0]  cir_rate;
+    logic [QLEN_W-1:0]  max_window;
   } sla_entry_t;
 
   typedef struct packed {
@@ -337,10 +335,10 @@ package mo_pkg;
   } llid_entry_t;
 
   typedef struct packed {
-    logic                 valid;
-    llid_t                llid;
+    logic                   valid;
+    llid_t                  llid;
     logic [CAL_PHASE_W-1:0] phase_tq;
-    logic [QLEN_W-1:0]    length_bytes;
+    logic [QLEN_W-1:0]      length_bytes;
   } calendar_entry_t;
 
   // Time arithmetic

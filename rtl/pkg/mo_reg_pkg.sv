@@ -137,52 +137,52 @@ package mo_reg_pkg;
 
   // Interrupt causes
   typedef enum logic [3:0] {
-    IRQ_ROGUE_BURST    = 4'd0,
-    IRQ_DRIFT          = 4'd1,
-    IRQ_MISSING_BURST  = 4'd2,
-    IRQ_EARLY_LATE     = 4'd3,
-    IRQ_DEREGISTERED   = 4'd4,
-    IRQ_REGISTERED     = 4'd5,
-    IRQ_CONFIG_ERROR   = 4'd6,
-    IRQ_COLLISION      = 4'd7,
-    IRQ_MALFORMED      = 4'd8,
-    IRQ_GATE_LATE      = 4'd9,
-    IRQ_POOL_EMPTY     = 4'd10,
-    IRQ_STALE_BURST    = 4'd11
+    IRQ_ROGUE_BURST   = 4'd0,
+    IRQ_DRIFT         = 4'd1,
+    IRQ_MISSING_BURST = 4'd2,
+    IRQ_EARLY_LATE    = 4'd3,
+    IRQ_DEREGISTERED  = 4'd4,
+    IRQ_REGISTERED    = 4'd5,
+    IRQ_CONFIG_ERROR  = 4'd6,
+    IRQ_COLLISION     = 4'd7,
+    IRQ_MALFORMED     = 4'd8,
+    IRQ_GATE_LATE     = 4'd9,
+    IRQ_POOL_EMPTY    = 4'd10,
+    IRQ_STALE_BURST   = 4'd11
   } irq_cause_e;
   localparam int unsigned NUM_IRQ_CAUSES = 12;
 
   // Configuration held in registers and seen by every unit
   typedef struct packed {
-    logic                sched_enable;
-    logic                discovery_enable;
-    logic [23:0]         cycle_period;
-    logic [7:0]          laser_on_tq;
-    logic [7:0]          laser_off_tq;
-    logic [7:0]          sync_tq;
-    logic [7:0]          guard_tq;
-    logic [15:0]         proc_margin_tq;
-    logic [15:0]         gate_lead_tq;
-    logic [17:0]         coding_mult;
-    logic [19:0]         release_lead_tq;
-    logic [15:0]         min_grant_bytes;
-    logic [15:0]         brx_lead_cycles;
-    logic [15:0]         on_time_tol_cycles;
-    logic [15:0]         early_window_cycles;
-    logic [15:0]         late_window_cycles;
-    logic [15:0]         drift_threshold_cycles;
-    logic [31:0]         disc_period_tq;
-    logic [15:0]         disc_rtt_range_tq;
-    logic [15:0]         disc_random_base_tq;
-    logic [3:0]          disc_max_exponent;
-    logic [15:0]         disc_req_length_tq;
-    logic [31:0]         watchdog_timeout_tq;
-    logic [31:0]         ack_timeout_tq;
-    mac_t                olt_mac;
-    logic [15:0]         sweep_step_cycles;
-    logic [15:0]         ofdma_symbol_tq;
-    logic [15:0]         ofdma_block_recip;
-    logic [15:0]         eq_margin_tq;
+    logic        sched_enable;
+    logic        discovery_enable;
+    logic [23:0] cycle_period;
+    logic [7:0]  laser_on_tq;
+    logic [7:0]  laser_off_tq;
+    logic [7:0]  sync_tq;
+    logic [7:0]  guard_tq;
+    logic [15:0] proc_margin_tq;
+    logic [15:0] gate_lead_tq;
+    logic [17:0] coding_mult;
+    logic [19:0] release_lead_tq;
+    logic [15:0] min_grant_bytes;
+    logic [15:0] brx_lead_cycles;
+    logic [15:0] on_time_tol_cycles;
+    logic [15:0] early_window_cycles;
+    logic [15:0] late_window_cycles;
+    logic [15:0] drift_threshold_cycles;
+    logic [31:0] disc_period_tq;
+    logic [15:0] disc_rtt_range_tq;
+    logic [15:0] disc_random_base_tq;
+    logic [3:0]  disc_max_exponent;
+    logic [15:0] disc_req_length_tq;
+    logic [31:0] watchdog_timeout_tq;
+    logic [31:0] ack_timeout_tq;
+    mac_t        olt_mac;
+    logic [15:0] sweep_step_cycles;
+    logic [15:0] ofdma_symbol_tq;
+    logic [15:0] ofdma_block_recip;
+    logic [15:0] eq_margin_tq;
   } cfg_t;
 
   // Event pulses counted in the global counters and raised as interrupt causes
