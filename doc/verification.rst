@@ -314,6 +314,16 @@ the requirements, and DR and R2 are the findings of the design review.
        configuration then runs within 1,100 cycles and registers its
        ONUs.
      - configuration
+   * - ``random_mix``, ``random_mix_2``
+     - 20 ONUs from 0 to 19.5 km, some at equal distances so that the
+       first windows collide, run 4 ms of random events on two seeds: late
+       joins, load changes with all-zero REPORTs and random bitmaps, runs of
+       9,600-byte frames with ready gaps, every malformed MPCPDU, every
+       deregistration cause but the ACK timeout and the nack, drift, rogue
+       bursts, table swaps, a stop and restart, interrupt clears and counter
+       reads in traffic. Every check of the harness stays on. The events
+       come one after another, so a swap never overlaps the stop.
+     - all
    * - ``timestamp_wrap_grant``
      - The clock is loaded just below 2^32 TQ so that a granted burst spans
        the wrap. Reservations and a discovery window across the wrap are

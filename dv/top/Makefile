@@ -28,7 +28,9 @@ TESTS := \
   live_reconfiguration:118 \
   restart_poll:119 \
   mpcpdu_flood_ds_stall:120 \
-  enable_refused:121
+  enable_refused:121 \
+  random_mix:122 \
+  random_mix_2:123
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h
@@ -40,6 +42,14 @@ BIN := $(MDIR)/tb_top
 SHOWN_LOG := $(patsubst $(ROOT)/%,%,$(LOG))
 RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv) $(ROOT)/rtl/mo_tdma.f
 
+# Coverage builds write one data file per test beside its log
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_SOURCES := $(ROOT)/dv/coverage/write_data.sv
+COVERAGE_RUN := +verilator+coverage+file+$(LOG)/$$name.dat
+endif
+
 VERILATOR_FLAGS := --cc --exe --build --assert -O3 \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
@@ -50,9 +60,10 @@ VERILATOR_FLAGS := --cc --exe --build --assert -O3 \
 
 build: $(BIN)
 
-$(BIN): $(SOURCES) $(HEADERS) $(RTL)
+$(BIN): $(SOURCES) $(HEADERS) $(RTL) $(COVERAGE_SOURCES)
 	@mkdir -p $(OUT)
-	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -f $(FILELIST) rtl/lint/verilator.vlt $(SOURCES)
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) -f $(FILELIST) rtl/lint/verilator.vlt \
+	  $(COVERAGE_SOURCES) $(SOURCES)
 
 test:
 	@mkdir -p $(LOG)
@@ -63,7 +74,7 @@ test:
 	  if [ -f $(LOG)/build.failed ] || [ ! -x $(BIN) ]; then \
 	    echo "FAIL $$name: model of mo_top did not build (see $(SHOWN_LOG)/build.log)" > $$out.out; \
 	  else \
-	    $(BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 > $$out.out 2> $$out.err; \
+	    $(BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 $(COVERAGE_RUN) > $$out.out 2> $$out.err; \
 	  fi; exit 0' sh {}
 	@for entry in $(TESTS); do \
 	  name=$${entry%%:*}; out=$(LOG)/$$name.out; \

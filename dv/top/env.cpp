@@ -165,6 +165,7 @@ void Env::reset(int cycles, const std::function<void()>& first_cycle) {
   estimate_valid_ = false;
   data_spans_.clear();
   for (auto& base : cause_base_) base = 0;
+  for (auto& either : cause_either_) either = false;
   for (int cycle = 0; cycle < cycles && !stopped(); cycle++) step();
   in_reset_ = false;
   if (first_cycle) first_cycle();
@@ -436,6 +437,12 @@ uint64_t Env::cause_events(uint32_t bit) const {
 void Env::clear_cause(uint32_t bit) {
   write(MO_REG_IRQ_CAUSE, 1u << bit);
   cause_base_[bit] = cause_events(bit);
+  cause_either_[bit] = false;
+}
+
+void Env::settle_cause(uint32_t bit, uint64_t base, bool either) {
+  cause_base_[bit] = base;
+  cause_either_[bit] = either;
 }
 
 void Env::check_interrupts() {
@@ -451,6 +458,7 @@ void Env::check_interrupts() {
   uint32_t cause = read(MO_REG_IRQ_CAUSE);
   for (const auto& item : causes) {
     bool set = cause >> item.bit & 1;
+    if (cause_either_[item.bit] && cause_events(item.bit) == cause_base_[item.bit]) continue;
     if (set != item.expected)
       fail(format("IRQ_CAUSE bit %u is %d, the model expects %d (cause 0x%03x)", item.bit, set, item.expected, cause));
   }

@@ -57,6 +57,11 @@ class Env {
   void check_interrupts();
   // Clear one interrupt cause, so that only later events are expected to set it again
   void clear_cause(uint32_t bit);
+  // Model events behind one interrupt cause so far
+  uint64_t cause_events(uint32_t bit) const;
+  // After a clear in traffic: events beyond base set the cause, and with either the cause may also be set by the
+  // events up to base, whose order against the clear is not known
+  void settle_cause(uint32_t bit, uint64_t base, bool either);
   void finish();
 
   OltConfig config;
@@ -98,8 +103,8 @@ class Env {
   bool estimate_valid_ = false;
   int control_frames_ = 0;
   int data_frames_ = 0;
-  uint64_t cause_events(uint32_t bit) const;
   uint64_t cause_base_[MO_NUM_IRQ_CAUSES] = {};
+  bool cause_either_[MO_NUM_IRQ_CAUSES] = {};
   std::deque<std::pair<Cycle, Cycle>> data_spans_;
 };
 

@@ -337,6 +337,15 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
     report.lengths[queue] = static_cast<uint16_t>(bytes);
   }
   report.count = static_cast<uint8_t>(popcount8(report.bitmap));
+  if (settings_.random_reports > 0 && rng_.chance(settings_.random_reports)) {
+    report.bitmap = static_cast<uint8_t>(rng_.range(0, 255));
+    bool empty = rng_.chance(0.25);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) {
+      bool reported = (report.bitmap >> queue & 1) && !empty && !rng_.chance(0.3);
+      report.lengths[queue] = reported ? static_cast<uint16_t>(rng_.range(64, 6000)) : 0;
+    }
+    report.count = static_cast<uint8_t>(popcount8(report.bitmap));
+  }
 
   if (!silent_) {
     PortFrame first;

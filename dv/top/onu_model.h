@@ -23,6 +23,8 @@ struct OnuSettings {
   bool two_reports = false;
   // Fill every burst with REPORTs, one every 4 TQ, and send no data
   bool report_flood = false;
+  // Chance that a burst's REPORT carries a random bitmap and lengths instead of the queues, zero lengths included
+  double random_reports = 0.0;
 };
 
 // An extra frame a test puts into the next burst after the REPORT
@@ -53,6 +55,7 @@ class Onu {
   void inject(const InjectedFrame& frame) { injected_.push_back(frame); }
   void set_two_reports(bool enable) { settings_.two_reports = enable; }
   void set_report_flood(bool enable) { settings_.report_flood = enable; }
+  void set_random_reports(double chance) { settings_.random_reports = chance; }
   void set_discovery(bool enable) { discovery_enabled_ = enable; }
   void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }
   void set_silent(bool enable) { silent_ = enable; }
@@ -62,6 +65,8 @@ class Onu {
   int index() const { return index_; }
   uint64_t mac() const { return mac_; }
   double distance_km() const { return settings_.distance_km; }
+  double load() const { return settings_.load_bytes_per_cycle; }
+  bool silent() const { return silent_; }
   Cycle rtt_cycles() const { return down_cycles_ + up_cycles_; }
   Cycle down_cycles() const { return down_cycles_; }
   Cycle up_cycles() const { return up_cycles_; }

@@ -19,6 +19,10 @@ constexpr Cycle TIMER_WALK_CYCLES = 1024 + 40;
 // A REPORT or burst start this close before a swap boundary may reach the table look-up on either side of it
 constexpr Cycle SWAP_SLACK = 200;
 
+// A discovery window is placed before its GATE leaves, which can wait behind a data frame stretched by ready gaps
+// and the GATEs queued ahead of it. A deregistration this close before the GATE may fall inside the window.
+constexpr Cycle WINDOW_PLACE_SLACK = 2 * MAX_FRAME_CYCLES + 2000;
+
 const char* kind_name(int kind) {
   static const char* names[] = {"dynamic GATE", "poll GATE", "REGISTER_ACK GATE", "discovery window"};
   return names[kind];
@@ -33,6 +37,7 @@ void SchedulerModel::reset() {
   windows_.clear();
   exponent_ = 0;
   slots_.clear();
+  dropped_grants_.clear();
   counts_ = ModelCounts();
   report_counts_ = ReportCounts();
   swap_counts_ = SwapCounts();
@@ -104,6 +109,10 @@ void SchedulerModel::on_discovery_gate(const DownstreamFrame& frame, const Downs
   int64_t timestamp = unwrap_tq(message.timestamp, olt(now) / CYCLES_PER_TQ);
   int64_t start = unwrap_tq(message.start, timestamp);
   close_windows(start * CYCLES_PER_TQ);
+  for (auto& llid : llids_)
+    if (llid.state == Llid::State::FREE && !llid.held && llid.deregistered_at >= 0 &&
+        frame.sof_cycle - llid.deregistered_at <= WINDOW_PLACE_SLACK)
+      llid.maybe_held = true;
 
   if (frame.llid != LLID_BROADCAST || message.destination != MAC_CONTROL_DA)
     fail(format("discovery GATE at cycle %lld with LLID %04x and DA %012llx", (long long)frame.sof_cycle, frame.llid,
@@ -154,6 +163,27 @@ void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamM
   }
   ExpectedRegister expected = registers_.front();
   registers_.pop_front();
+  if (expected.flag == REG_FLAG_ACCEPT && message.llid != expected.llid && message.llid == expected.other_llid &&
+      llids_[expected.other_llid].state == Llid::State::FREE) {
+    // The design held the first choice out of the pool, because it was freed after the window was placed
+    Llid& first = llids_[expected.llid];
+    Llid& taken = llids_[expected.other_llid];
+    taken.state = Llid::State::REGISTERING;
+    taken.epoch++;
+    taken.mac = first.mac;
+    taken.rtt = first.rtt;
+    taken.reference_rtt = first.reference_rtt;
+    taken.alarmed = false;
+    taken.ack_deadline = -1;
+    taken.ack_grant_seen = false;
+    taken.held = true;
+    first.state = Llid::State::FREE;
+    first.epoch--;
+    first.held = true;
+    first.maybe_held = false;
+    expected.llid = expected.other_llid;
+    expected.epoch = taken.epoch;
+  }
   if (message.destination != expected.mac || message.llid != expected.llid || message.register_flag != expected.flag ||
       message.epoch != expected.epoch ||
       (expected.flag == REG_FLAG_ACCEPT && message.pending_grants != expected.pending))
@@ -401,7 +431,10 @@ void SchedulerModel::check_placement() {
   const Slot* previous = nullptr;
   for (const auto& entry : slots_) {
     const Slot& slot = entry.second;
-    bool packed = previous && slot.arrival - (previous->arrival + previous->length_cycles + guard) < CYCLES_PER_TQ;
+    int64_t gap = previous ? slot.arrival - (previous->arrival + previous->length_cycles + guard) : INT64_MAX;
+    bool packed = gap < CYCLES_PER_TQ;
+    for (const auto& dropped : dropped_grants_)
+      packed = packed || (slot.arrival >= dropped.from && slot.arrival < dropped.until && gap <= dropped.gap);
     int64_t latest = olt(slot.gate_cycle) + slot.rtt + lead + CYCLES_PER_TQ;
     if (!packed && slot.arrival >= latest) {
       if (slot.arrival < latest + move_lead) {
@@ -475,9 +508,14 @@ void SchedulerModel::on_request(const UpstreamFrame& frame, Cycle now) {
     counts_.global[MO_COUNT_REQ_OUTSIDE_WINDOW]++;
     return;
   }
-  int free_llid = -1;
-  for (int index = 0; index < NUM_LLIDS && free_llid < 0; index++)
-    if (llids_[index].state == Llid::State::FREE) free_llid = index;
+  // The lowest LLID in the pool. One freed while a window is open, or allocated in it, stays out until it closes.
+  int free_llid = -1, certain_llid = -1;
+  for (int index = 0; index < NUM_LLIDS && certain_llid < 0; index++) {
+    const Llid& candidate = llids_[index];
+    if (candidate.state != Llid::State::FREE || candidate.held) continue;
+    if (free_llid < 0) free_llid = index;
+    if (!candidate.maybe_held) certain_llid = index;
+  }
   uint64_t mac = get48(frame.bytes, OFS_SA);
   if (free_llid < 0) {
     counts_.global[MO_COUNT_REGISTER_REFUSALS]++;
@@ -496,7 +534,10 @@ void SchedulerModel::on_request(const UpstreamFrame& frame, Cycle now) {
   llid.alarmed = false;
   llid.ack_deadline = -1;
   llid.ack_grant_seen = false;
-  registers_.push_back({mac, free_llid, llid.epoch, REG_FLAG_ACCEPT, frame.bytes[REQ_OFS_PENDING_GRANTS], now + 4000});
+  llid.held = true;
+  llid.maybe_held = false;
+  registers_.push_back({mac, free_llid, llid.epoch, REG_FLAG_ACCEPT, frame.bytes[REQ_OFS_PENDING_GRANTS], now + 4000,
+                        certain_llid != free_llid ? certain_llid : -1});
 }
 
 void SchedulerModel::on_ack(int index, const UpstreamFrame& frame, Cycle now) {
@@ -510,17 +551,20 @@ void SchedulerModel::on_ack(int index, const UpstreamFrame& frame, Cycle now) {
     counts_.global[MO_COUNT_STALE_MPCPDUS]++;
     return;
   }
-  if (ranging(index, frame, now)) return;
   if (frame.bytes[ACK_OFS_FLAG] != ACK_FLAG_ACK) {
+    if (ranging(index, frame, now)) return;
     deregister(index, now, DeregCause::ACK_NACK);
     return;
   }
+  // Registration completes before ranging sees the ACK, so an ACK that carries a drift registers and then
+  // deregisters its LLID
   llid.ack_deadline = -1;
   llid.state = Llid::State::ACTIVE;
   llid.restart_either = false;
   llid.poll_due = true;
   llid.last_gate = now;
   counts_.global[MO_COUNT_REGISTRATIONS]++;
+  ranging(index, frame, now);
 }
 
 int64_t SchedulerModel::measured_rtt(const UpstreamFrame& frame) const {
@@ -549,7 +593,16 @@ void SchedulerModel::deregister(int index, Cycle now, DeregCause cause) {
     on_deregistration({index, llid.epoch, cause, now, static_cast<int>(llid.outstanding.size())});
   llid.old_epoch = llid.epoch;
   llid.deregistered_at = now;
+  // A grant sized or a poll issued shortly before is dropped at the builder, but its place on the timeline stays.
+  // Behind it the next burst can wait for up to the largest RTT, the lead and the grant.
+  int64_t grant_cycles = CYCLES_PER_TQ * static_cast<int64_t>(llid.expected ? llid.expected->length_tq
+                                                                             : config_.burst_tq(0));
+  int64_t lead_cycles = CYCLES_PER_TQ * static_cast<int64_t>(config_.lead_tq());
+  int64_t largest_rtt = CYCLES_PER_TQ * static_cast<int64_t>(config_.disc_rtt_range_tq);
+  dropped_grants_.push_back({olt(now) - 20000, olt(now) + largest_rtt + lead_cycles + CYCLES_PER_TQ * 0xFFFF,
+                             largest_rtt + lead_cycles + grant_cycles + 2 * CYCLES_PER_TQ * config_.guard_tq});
   llid.ack_deadline = -1;
+  if (!windows_.empty()) llid.held = true;
   llid.state = Llid::State::FREE;
   llid.epoch++;
   llid.in_service = false;
@@ -758,6 +811,7 @@ void SchedulerModel::close_windows(int64_t before) {
     }
     windows_.pop_front();
     windows_closed_++;
+    for (auto& llid : llids_) llid.held = llid.maybe_held = false;
   }
 }
 

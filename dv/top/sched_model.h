@@ -177,6 +177,10 @@ class SchedulerModel {
     int64_t ack_deadline = -1;  // OLT cycles, while REGISTERING
     uint8_t old_epoch = 0;
     Cycle deregistered_at = -1;
+    // Out of the pool until the open discovery window closes, or perhaps so when the window was placed around
+    // the deregistration
+    bool held = false;
+    bool maybe_held = false;
   };
   struct Slot {
     int64_t arrival;
@@ -185,6 +189,13 @@ class SchedulerModel {
     int llid;
     Cycle gate_cycle;
     int64_t rtt;
+  };
+  // Receiver time after a deregistration in which a grant the design placed and then dropped as stale can have
+  // pushed the tail, with the largest gap it can leave
+  struct DroppedGrant {
+    int64_t from;
+    int64_t until;
+    int64_t gap;
   };
   struct Window {
     int64_t open;
@@ -199,6 +210,7 @@ class SchedulerModel {
     uint8_t flag;
     uint8_t pending;
     Cycle due;
+    int other_llid = -1;  // the LLID the design takes instead if it held the expected one out of the pool
   };
 
   int64_t olt(Cycle cycle) const { return cycle + offset_; }
@@ -228,6 +240,7 @@ class SchedulerModel {
   int windows_closed_ = 0;
   int exponent_ = 0;
   std::map<int64_t, Slot> slots_;
+  std::vector<DroppedGrant> dropped_grants_;
   ModelCounts counts_;
   ReportCounts report_counts_;
   SwapCounts swap_counts_;

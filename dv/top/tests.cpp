@@ -1,6 +1,7 @@
 #include "tests.h"
 
 #include <algorithm>
+#include <deque>
 #include <functional>
 #include <numeric>
 
@@ -260,13 +261,9 @@ std::vector<uint8_t> report_frame(uint64_t mac, uint32_t timestamp, uint8_t epoc
   return encode_report(mac, timestamp, fields);
 }
 
-void malformed_mpcpdus(Env& env) {
-  default_tables(env.config, 2);
-  add_onus(env, 1, 0.4, 8.0);
-  if (!start(env)) return;
-  env.run(50 * MICROSECOND);
-
-  Onu& onu = env.onus[0];
+// MPCPDUs for every drop reason and a payload frame with a bad FCS, in the order an ONU's bursts carry them.
+// The parser drops each one before its timestamp matters.
+std::vector<InjectedFrame> malformed_frames(Env& env, const Onu& onu) {
   uint16_t llid = static_cast<uint16_t>(onu.llid());
   uint64_t mac = onu.mac();
   uint8_t epoch = onu.epoch();
@@ -322,6 +319,18 @@ void malformed_mpcpdus(Env& env) {
   }
   // TRUNCATED by the end of the burst, last in its burst
   frames.push_back({report_frame(mac, 0, epoch), llid, 6});
+
+  return frames;
+}
+
+void malformed_mpcpdus(Env& env) {
+  default_tables(env.config, 2);
+  add_onus(env, 1, 0.4, 8.0);
+  if (!start(env)) return;
+  env.run(50 * MICROSECOND);
+
+  Onu& onu = env.onus[0];
+  std::vector<InjectedFrame> frames = malformed_frames(env, onu);
 
   // Timestamps of the injected MPCPDUs do not matter to the parser; three or four go in each burst
   for (size_t index = 0; index < frames.size(); index++) {
@@ -1558,6 +1567,534 @@ void enable_refused(Env& env) {
   traffic_figures(env);
 }
 
+
+// Random mix
+
+enum MixEvent {
+  MIX_JOIN,
+  MIX_LOAD,
+  MIX_JUMBO,
+  MIX_MALFORMED,
+  MIX_SOFTWARE_DEREGISTRATION,
+  MIX_ONU_DEREGISTRATION,
+  MIX_SILENT,
+  MIX_DRIFT,
+  MIX_ROGUE,
+  MIX_SWAP,
+  MIX_RESTART,
+  MIX_IRQ_CLEAR,
+  MIX_COUNTER_READ,
+  MIX_EVENTS
+};
+
+const char* mix_name(int event) {
+  static const char* names[] = {"late joins",
+                                "load changes",
+                                "jumbo runs",
+                                "malformed sets",
+                                "software deregistrations",
+                                "ONU deregistration requests",
+                                "ONUs gone silent",
+                                "drifts",
+                                "rogue bursts",
+                                "table swaps",
+                                "stops and restarts",
+                                "interrupt clears",
+                                "counter reads"};
+  return names[event];
+}
+
+class Mix {
+ public:
+  explicit Mix(Env& env) : env_(env), last_burst_end_(NUM_LLIDS, 0) {}
+
+  bool setup();
+  void play(Cycle span);
+  void report_figures();
+
+ private:
+  bool attempt(int event);
+  bool join();
+  bool change_load();
+  bool jumbo();
+  bool malformed();
+  bool software_deregistration();
+  bool onu_deregistration();
+  bool go_silent();
+  bool drift();
+  bool rogue();
+  bool swap();
+  bool restart();
+  bool irq_clear();
+  bool counter_read();
+
+  // ONUs by state
+  bool online(int index) {
+    Onu& onu = env_.onus[index];
+    return onu.state() == Onu::State::ACTIVE && onu.llid() >= 0 && env_.model.registered(onu.llid());
+  }
+  int offline() {
+    int count = 0;
+    for (size_t index = 0; index < env_.onus.size(); index++)
+      if (joined_[index] && !online(static_cast<int>(index))) count++;
+    return count;
+  }
+  // A random online ONU that no test action is working on, or -1
+  int pick_online(bool loaded) {
+    std::vector<int> candidates;
+    for (size_t index = 0; index < env_.onus.size(); index++) {
+      int id = static_cast<int>(index);
+      if (online(id) && id != silent_onu_ && (!loaded || env_.onus[index].load() > 0)) candidates.push_back(id);
+    }
+    if (candidates.empty()) return -1;
+    return candidates[env_.rng.range(0, static_cast<int64_t>(candidates.size()) - 1)];
+  }
+  // No burst of the LLID at the port from 300 cycles ago to 400 cycles ahead
+  bool llid_quiet(int llid) {
+    int64_t arrival = env_.model.next_arrival(llid);
+    Cycle next = arrival < 0 ? INT64_MAX : arrival - env_.olt_time(0) + PCS_RX_LATENCY_CYCLES;
+    return next - env_.now() > 400 && env_.now() - last_burst_end_[llid] > 300;
+  }
+  Cycle next_burst() {
+    Cycle next = INT64_MAX;
+    for (int llid = 0; llid < NUM_LLIDS; llid++) {
+      int64_t arrival = env_.model.next_arrival(llid);
+      if (arrival >= 0) next = std::min<Cycle>(next, arrival - env_.olt_time(0) + PCS_RX_LATENCY_CYCLES);
+    }
+    return next;
+  }
+
+  Env& env_;
+  std::vector<bool> joined_;
+  std::vector<Cycle> last_burst_end_;
+  Cycle last_report_ = 0;
+  int silent_onu_ = -1;
+  int done_[MIX_EVENTS] = {};
+  int skipped_[MIX_EVENTS] = {};
+  int deregistrations_[6] = {};
+  int irq_races_ = 0;
+  int counters_checked_ = 0;
+};
+
+bool Mix::setup() {
+  OltConfig& config = env_.config;
+  default_tables(config, 48);
+  for (int index = 0; index < config.configured_llids; index++) {
+    config.llid[index].poll_interval = 150;
+    config.llid[index].service_interval = 600;
+  }
+  config.sla[2] = SlaEntry();
+  config.sla[2].sla_class = MO_CLASS_BEST_EFFORT;
+  config.sla[2].max_window = 2400;
+  for (int index = 0; index < config.configured_llids; index++)
+    config.llid[index].sla_index = static_cast<uint8_t>(index % 3);
+  // Above 64 service intervals, and short enough for a silent ONU to expire within the run
+  config.watchdog_timeout_tq = 45000;
+  // One jumbo frame stretched by ready gaps, and the GATEs queued ahead
+  config.gate_lead_tq = 1200;
+  // A narrow random range, so that ONUs at one distance collide and the backoff climbs
+  config.disc_random_base_tq = 64;
+
+  // Twenty ONUs from 0 to 20 km, two groups of four at one distance each
+  const int count = 20;
+  for (int index = 0; index < count; index++) {
+    OnuSettings settings;
+    if (index == 0) settings.distance_km = 0.0;
+    else if (index == 1) settings.distance_km = 19.5;
+    else if (index % 4 != 2 && index < 10) settings.distance_km = env_.onus[index - 1].distance_km();
+    else settings.distance_km = env_.rng.uniform() * 19.5;
+    settings.load_bytes_per_cycle = env_.rng.uniform() * 0.15;
+    settings.pending_depth = static_cast<int>(env_.rng.range(2, 6));
+    settings.random_reports = 0.15;
+    env_.onus.add(settings);
+  }
+
+  // Fourteen join first, the other six during the mix
+  env_.reset(16);
+  if (!env_.bring_up(true)) return false;
+  joined_.assign(count, false);
+  for (int index = 0; index < count; index++) {
+    joined_[index] = index < 14;
+    env_.onus[index].set_discovery(joined_[index]);
+  }
+  env_.run_until(
+      [&] {
+        for (int index = 0; index < 14; index++)
+          if (!online(index)) return false;
+        return env_.model.active_llids() == 14;
+      },
+      1500000, "the first 14 ONUs to register");
+  if (env_.stopped()) return false;
+
+  // Windows every 50,000 TQ from now on, so the upstream is mostly granted
+  config.disc_period_tq = 50000;
+  env_.write(MO_REG_DISC_PERIOD, config.disc_period_tq);
+
+  env_.model.on_deregistration = [&](const Deregistration& event) {
+    deregistrations_[static_cast<int>(event.cause)]++;
+    if (silent_onu_ >= 0 && env_.onus[silent_onu_].llid() == event.llid) {
+      env_.onus[silent_onu_].set_silent(false);
+      silent_onu_ = -1;
+    }
+  };
+  env_.burst_hook = [&](const UpstreamBurst& burst, Cycle) {
+    if (burst.llid < NUM_LLIDS) last_burst_end_[burst.llid] = std::max(last_burst_end_[burst.llid], burst.laser_end);
+  };
+  env_.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (frame.type.opcode == OPCODE_REPORT) last_report_ = frame.end_cycle;
+  };
+
+  env_.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.003);
+  env_.ds_sink.set_gaps(0.1, 3);
+  env_.model.set_latency_limit(300, true);
+  env_.model.set_gate_timeout(8000);
+  env_.model.data_blocking = [&](Cycle from, Cycle to) {
+    int runs = 0;
+    Cycle held = env_.downstream_held(from, to, &runs);
+    // Each hold can also cost a wait for the next phase 0
+    return held + CYCLES_PER_TQ * runs;
+  };
+  return true;
+}
+
+// One of every event first in random order, then more at random, until the span is used
+void Mix::play(Cycle span) {
+  static const int extra[MIX_EVENTS] = {5, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5};
+  std::vector<int> first, rest;
+  for (int event = 0; event < MIX_EVENTS; event++) {
+    first.push_back(event);
+    for (int repeat = 0; repeat < extra[event]; repeat++) rest.push_back(event);
+  }
+  auto shuffle = [&](std::vector<int>& list) {
+    for (size_t index = list.size(); index > 1; index--)
+      std::swap(list[index - 1], list[env_.rng.range(0, static_cast<int64_t>(index) - 1)]);
+  };
+  shuffle(first);
+  shuffle(rest);
+  std::deque<int> plan(first.begin(), first.end());
+  plan.insert(plan.end(), rest.begin(), rest.end());
+
+  Cycle end = env_.now() + span;
+  while (env_.now() < end && !env_.stopped()) {
+    env_.run(env_.rng.range(4000, 24000));
+    if (plan.empty() || env_.stopped()) continue;
+    int event = plan.front();
+    plan.pop_front();
+    if (attempt(event)) {
+      done_[event]++;
+    } else {
+      skipped_[event]++;
+      // Conditions were wrong for it now; try again a little later
+      plan.insert(plan.begin() + std::min<size_t>(plan.size(), 2), event);
+    }
+  }
+}
+
+bool Mix::attempt(int event) {
+  switch (event) {
+    case MIX_JOIN: return join();
+    case MIX_LOAD: return change_load();
+    case MIX_JUMBO: return jumbo();
+    case MIX_MALFORMED: return malformed();
+    case MIX_SOFTWARE_DEREGISTRATION: return software_deregistration();
+    case MIX_ONU_DEREGISTRATION: return onu_deregistration();
+    case MIX_SILENT: return go_silent();
+    case MIX_DRIFT: return drift();
+    case MIX_ROGUE: return rogue();
+    case MIX_SWAP: return swap();
+    case MIX_RESTART: return restart();
+    case MIX_IRQ_CLEAR: return irq_clear();
+    case MIX_COUNTER_READ: return counter_read();
+    default: return false;
+  }
+}
+
+bool Mix::join() {
+  for (size_t index = 0; index < joined_.size(); index++)
+    if (!joined_[index]) {
+      joined_[index] = true;
+      env_.onus[index].set_discovery(true);
+      return true;
+    }
+  return false;
+}
+
+// A zero load with empty queues makes the next REPORTs all zero
+bool Mix::change_load() {
+  int index = static_cast<int>(env_.rng.range(0, static_cast<int64_t>(env_.onus.size()) - 1));
+  Onu& onu = env_.onus[index];
+  if (env_.rng.chance(0.25)) {
+    onu.set_load(0);
+    onu.flush_queues();
+  } else {
+    onu.start_load(env_.rng.uniform() * 0.2, env_.now());
+  }
+  return true;
+}
+
+bool Mix::jumbo() {
+  int frames = static_cast<int>(env_.rng.range(1, 3));
+  for (int frame = 0; frame < frames; frame++) env_.ds_source.queue_frame(MAX_FRAME_BYTES);
+  return true;
+}
+
+bool Mix::malformed() {
+  int index = pick_online(true);
+  if (index < 0) return false;
+  for (const auto& frame : malformed_frames(env_, env_.onus[index])) env_.onus[index].inject(frame);
+  return true;
+}
+
+bool Mix::software_deregistration() {
+  if (offline() >= 3) return false;
+  int index = pick_online(false);
+  if (index < 0) return false;
+  int llid = env_.onus[index].llid();
+  // The command must not meet an MPCPDU of the LLID, whose order against it the model cannot know
+  Cycle limit = env_.now() + 20000;
+  while (!llid_quiet(llid) && env_.now() < limit && !env_.stopped()) env_.step();
+  if (!llid_quiet(llid) || !online(index)) return false;
+  env_.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
+  env_.model.deregister_software(llid, env_.now());
+  return true;
+}
+
+bool Mix::onu_deregistration() {
+  if (offline() >= 3) return false;
+  int index = pick_online(true);
+  if (index < 0) return false;
+  env_.onus[index].request_deregistration();
+  return true;
+}
+
+bool Mix::go_silent() {
+  if (offline() >= 3 || silent_onu_ >= 0) return false;
+  int index = pick_online(false);
+  if (index < 0) return false;
+  silent_onu_ = index;
+  env_.onus[index].set_silent(true);
+  return true;
+}
+
+// 13 cycles is 41.6 ns, above the 10-cycle threshold
+bool Mix::drift() {
+  if (offline() >= 3) return false;
+  int index = pick_online(false);
+  if (index < 0) return false;
+  env_.onus[index].add_upstream_delay(13);
+  return true;
+}
+
+// A GATE sent from now on places its burst at least 208 TQ (1,040 cycles) out, so a rogue burst that ends well
+// before then and misses every window known now stays clear of every window
+bool Mix::rogue() {
+  const Cycle length = 60 * CYCLES_PER_TQ;
+  for (Cycle start = env_.now() + 150; start <= env_.now() + 700; start += 10) {
+    if (!env_.model.outside_windows(env_.olt_time(start) - PCS_RX_LATENCY_CYCLES, length)) continue;
+    UpstreamBurst burst;
+    burst.onu = -1;
+    burst.llid = 0x0123;
+    burst.start = start;
+    burst.laser_end = start + length;
+    burst.end = start + length - 10;
+    env_.us_source.add_burst(burst, env_.now());
+    return true;
+  }
+  return false;
+}
+
+bool Mix::swap() {
+  OltConfig& config = env_.config;
+  std::vector<SlaEntry> sla = config.sla;
+  std::vector<LlidEntry> llid = config.llid;
+  for (int index = 0; index < 3; index++) {
+    sla[index].max_window = static_cast<uint16_t>(env_.rng.range(config.min_grant_bytes, 6000));
+    sla[index].sla_class = env_.rng.chance(0.5) ? MO_CLASS_ASSURED : MO_CLASS_BEST_EFFORT;
+  }
+  static const uint8_t flags[] = {0x00, 0x81, 0x0F, 0x30, 0xFF};
+  for (int index = 0; index < config.configured_llids; index++) {
+    llid[index].force_report = flags[env_.rng.range(0, 4)];
+    llid[index].sla_index = static_cast<uint8_t>(env_.rng.range(0, 2));
+  }
+  std::string violation = config.table_violation(sla, llid, config.configured_llids);
+  if (!violation.empty()) {
+    fail("the mix made tables the swap check would refuse: " + violation);
+    return false;
+  }
+
+  // Shadow writes just after a boundary, and the command in mid-cycle
+  int64_t previous = boundary_after(env_, env_.olt_time(env_.now()));
+  run_to_olt(env_, previous + 100);
+  int64_t boundary = boundary_after(env_, previous + 15000);
+  uint32_t words[MO_TABLE_DATA_WORDS];
+  for (int index = 0; index < 3; index++) {
+    pack_sla(sla[index], words);
+    env_.table_write(MO_TABLE_SLA, static_cast<uint32_t>(index), words, 4);
+  }
+  for (int index = 0; index < config.configured_llids; index++) {
+    pack_llid(llid[index], words);
+    env_.table_write(MO_TABLE_LLID, static_cast<uint32_t>(index), words, 2);
+  }
+  run_to_olt(env_, previous + 15000);
+  if (env_.stopped()) return false;
+  if (boundary_after(env_, env_.olt_time(env_.now()) + 4) != boundary) {
+    fail("the shadow table writes ran past the service cycle of the swap");
+    return false;
+  }
+  env_.model.swap_tables_at(boundary, sla, llid);
+  env_.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+  Cycle limit = env_.now() + 3 * (boundary - env_.olt_time(env_.now())) + 20000;
+  while (!env_.stopped()) {
+    uint32_t state = env_.read(MO_REG_STATUS);
+    if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) fail("a table swap in the mix was refused");
+    if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, state)) break;
+    if (env_.now() > limit) fail("STATUS.SWAP_PENDING never cleared after a table swap in the mix");
+    env_.run(200);
+  }
+  if (!env_.stopped() && env_.olt_time(env_.now()) < boundary)
+    fail("STATUS.SWAP_PENDING cleared before the boundary of its swap");
+  config.sla = sla;
+  config.llid = llid;
+  return !env_.stopped();
+}
+
+// Stopped where no REPORT is near the DBA, so that each one is plainly before the stop or after it
+bool Mix::restart() {
+  if (env_.model.windows_open() || silent_onu_ >= 0) return false;
+  for (size_t index = 0; index < env_.onus.size(); index++) {
+    Onu::State state = env_.onus[index].state();
+    if (state == Onu::State::REQUESTED || state == Onu::State::REGISTERED) return false;
+  }
+  Cycle limit = env_.now() + 100 * MICROSECOND;
+  while (!env_.stopped() && env_.now() < limit &&
+         !(env_.now() - last_report_ > 150 && next_burst() - env_.now() > 150))
+    env_.step();
+  if (env_.stopped() || env_.now() >= limit) return false;
+
+  env_.write(MO_REG_CTRL, 0);
+  env_.model.set_stopped(true);
+  Cycle stopped = env_.now();
+  env_.run(150 * MICROSECOND);
+  env_.run_until(
+      [&] {
+        for (int llid = 0; llid < NUM_LLIDS; llid++)
+          if (env_.model.in_service(llid)) return false;
+        return true;
+      },
+      1000 * MICROSECOND, "every grant out before the stop to complete");
+  // The last bursts are still sending, and a REPORT that reaches the DBA during the enable checks is discarded
+  env_.run_until([&] { return env_.now() - last_report_ > 3000 && !env_.us_source.pending(); }, 100 * MICROSECOND,
+                 "the last bursts before the restart to end");
+  if (env_.stopped()) return false;
+  require(!MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env_.read(MO_REG_STATUS)),
+          "STATUS.SCHED_RUNNING set while the scheduler is stopped");
+  env_.enable(true);
+  env_.model.set_stopped(false);
+  status().figure(format("scheduler stopped at cycle %lld for %lld cycles", (long long)stopped,
+                         (long long)(env_.now() - stopped)));
+  return true;
+}
+
+// A clear can meet an event on either side of it, so a cause with events close to the clear may read either way
+// until a later event sets it for sure
+bool Mix::irq_clear() {
+  static const uint32_t causes[] = {MO_IRQ_ROGUE_BURST, MO_IRQ_DRIFT,      MO_IRQ_MISSING_BURST, MO_IRQ_EARLY_LATE,
+                                    MO_IRQ_DEREGISTERED, MO_IRQ_REGISTERED, MO_IRQ_COLLISION,     MO_IRQ_MALFORMED,
+                                    MO_IRQ_GATE_LATE,   MO_IRQ_STALE_BURST};
+  uint32_t bit = causes[env_.rng.range(0, 9)];
+  uint64_t before = env_.cause_events(bit);
+  env_.run(5000);
+  env_.write(MO_REG_IRQ_CAUSE, 1u << bit);
+  env_.run(5000);
+  uint64_t after = env_.cause_events(bit);
+  env_.settle_cause(bit, after, after != before);
+  if (after != before) irq_races_++;
+  return true;
+}
+
+// The counter read in traffic lies between the model's counts well before and well after it
+bool Mix::counter_read() {
+  int index = pick_online(false);
+  if (index < 0) return false;
+  int llid = env_.onus[index].llid();
+  static const uint32_t counters[] = {MO_STAT_RX_FRAMES, MO_STAT_RX_BYTES,  MO_STAT_RX_MPCPDUS, MO_STAT_TX_GATES,
+                                      MO_STAT_BURSTS_OK, MO_STAT_BURSTS_BAD, MO_STAT_ERRORS};
+  uint32_t counter = counters[env_.rng.range(0, 6)];
+  uint32_t global = static_cast<uint32_t>(env_.rng.range(0, MO_NUM_GLOBAL_COUNTERS - 1));
+  const ModelCounts& counts = env_.model.counts();
+  uint64_t llid_before = counts.llid[llid][counter];
+  uint64_t global_before = counts.global[global];
+  env_.run(8000);
+  uint32_t llid_value = env_.counter_read(static_cast<uint32_t>(llid), counter);
+  uint32_t global_value = env_.read(MO_REG_COUNT(global));
+  env_.run(8000);
+  uint64_t llid_after = counts.llid[llid][counter] + counts.llid_optional[llid][counter];
+  uint64_t global_after = counts.global[global];
+  require(llid_value >= llid_before && llid_value <= llid_after,
+          format("LLID %d counter %u read %u in traffic, the model counted %llu before and %llu after", llid, counter,
+                 llid_value, (unsigned long long)llid_before, (unsigned long long)llid_after));
+  require(global_value >= global_before && global_value <= global_after,
+          format("global counter %u read %u in traffic, the model counted %llu before and %llu after", global,
+                 global_value, (unsigned long long)global_before, (unsigned long long)global_after));
+  counters_checked_ += 2;
+  return true;
+}
+
+void Mix::report_figures() {
+  std::string events, skipped;
+  for (int event = 0; event < MIX_EVENTS; event++) {
+    events += format("%s%s %d", event ? ", " : "", mix_name(event), done_[event]);
+    if (skipped_[event]) skipped += format(" %s %d", mix_name(event), skipped_[event]);
+  }
+  status().figure("events: " + events);
+  if (!skipped.empty()) status().figure("events put back for a later try:" + skipped);
+  static const char* causes[] = {"ONU request", "software", "watchdog", "drift", "ACK timeout", "nack"};
+  std::string deregistrations;
+  for (int cause = 0; cause < 6; cause++)
+    deregistrations += format("%s%s %d", cause ? ", " : "", causes[cause], deregistrations_[cause]);
+  status().figure("deregistrations by cause: " + deregistrations);
+  const ModelCounts& counts = env_.model.counts();
+  std::string drops;
+  for (int reason = 0; reason < NUM_DROP_REASONS; reason++)
+    drops += format(" %s %llu", drop_name(static_cast<Drop>(reason)), (unsigned long long)counts.global[reason]);
+  status().figure("MPCPDUs dropped by reason:" + drops);
+  status().figure(format("registrations %llu, rogue bursts %llu, stale bursts %llu, missing bursts %llu, early or late "
+                         "%d, stale MPCPDUs %llu, unregistered %llu",
+                         (unsigned long long)counts.global[MO_COUNT_REGISTRATIONS],
+                         (unsigned long long)counts.global[MO_COUNT_ROGUE_BURSTS],
+                         (unsigned long long)counts.global[MO_COUNT_STALE_BURSTS],
+                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS], env_.model.early_late(),
+                         (unsigned long long)counts.global[MO_COUNT_STALE_MPCPDUS],
+                         (unsigned long long)counts.global[MO_COUNT_UNREGISTERED]));
+  status().figure(format("counters read in traffic %d, interrupt clears that met an event %d", counters_checked_,
+                         irq_races_));
+  for (int event = 0; event < MIX_EVENTS; event++)
+    require(done_[event] > 0, format("the mix ran out of time before any of its %s", mix_name(event)));
+}
+
+void random_mix(Env& env) {
+  Mix mix(env);
+  if (!mix.setup()) return;
+  Cycle begin = env.now();
+  mix.play(4000 * MICROSECOND);
+  if (env.stopped()) return;
+  status().figure(format("mix from cycle %lld to %lld (%.2f ms)", (long long)begin, (long long)env.now(),
+                         (env.now() - begin) / 312500.0));
+
+  // The quiet tables at the end poll so rarely that only the long watchdog can live with them
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_silent(false);
+  env.config.watchdog_timeout_tq = 5000000;
+  env.write(MO_REG_WATCHDOG_TIMEOUT, env.config.watchdog_timeout_tq);
+  env.finish();
+  mix.report_figures();
+  for (int reason = 0; reason < NUM_DROP_REASONS; reason++)
+    require(env.model.counts().global[reason] > 0,
+            format("the mix produced no %s drop", drop_name(static_cast<Drop>(reason))));
+  require(env.model.counts().global[MO_COUNT_COLLISIONS] > 0, "no discovery window of the mix had a collision");
+  latency_figures(env);
+  traffic_figures(env);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -1583,6 +2120,8 @@ const std::vector<TestCase>& test_cases() {
       {"restart_poll", 4000000, restart_poll},
       {"mpcpdu_flood_ds_stall", 8000000, mpcpdu_flood_ds_stall},
       {"enable_refused", 3000000, enable_refused},
+      {"random_mix", 8000000, random_mix},
+      {"random_mix_2", 8000000, random_mix},
   };
   return cases;
 }
