@@ -24,6 +24,12 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -j $(VERILATOR_JOBS)
 SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
 
+# Coverage builds, set by the coverage target for its own test run
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+endif
+
 # Generated C++ goes through ccache when the machine has it
 OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
 export OBJCACHE
@@ -50,13 +56,14 @@ list_tops = $(if $(filter rtl/$(TOP).sv,$(call list_sources,$(1))),$(TOP),$(shel
 build_name = $(basename $(notdir $(1)))
 
 PHONY_SYN := synth pnr
-.PHONY: help all lint test elab mutants format model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
+.PHONY: help all lint test elab coverage mutants format model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
 
 help:
 	@echo "Targets:"
 	@echo "  lint   Verilator -Wall and slang on every shipped file list"
 	@echo "  test   build and run every unit test and the top-level tests"
 	@echo "  elab   Yosys elaboration with latch, loop and driver checks"
+	@echo "  coverage  every test with line, branch and cover-point counts (outside CI)"
 	@echo "  mutants  run every deliberate fault of dv/mutants/mutants.tsv against its unit test"
 	@echo "  format  verible-verilog-format in place on rtl/ with the house settings"
 	@echo "  model  run the protocol models in model/ (outside CI)"
@@ -200,7 +207,8 @@ $(BUILD_DIR)/unit/$(1)/result:
 	    >$$$$dir/result; \
 	else \
 	  status=0; \
-	  timeout $(SIM_TIMEOUT) $$$$dir/obj/Vtb $(SIM_FLAGS) +test_name=$(1) >$$$$dir/run.log 2>&1 \
+	  timeout $(SIM_TIMEOUT) $$$$dir/obj/Vtb $(SIM_FLAGS) +test_name=$(1) \
+	    $(if $(COVERAGE),+verilator+coverage+file+$$$$dir/coverage.dat) >$$$$dir/run.log 2>&1 \
 	    || status=$$$$?; \
 	  fail_line=$$$$(grep -m1 -E '^FAIL $(1): ' $$$$dir/run.log || true); \
 	  if [ $$$$status -eq 0 ] && [ -z "$$$$fail_line" ] && grep -q -E '^PASS $(1)( |$$$$)' $$$$dir/run.log; then \
@@ -229,7 +237,8 @@ TEST_RESULTS += $(BUILD_DIR)/top/result
 $(BUILD_DIR)/top/result:
 	@dir=$(BUILD_DIR)/top; rm -f $$dir/result; mkdir -p $$dir; \
 	status=0; \
-	$(MAKE) -C dv/top test >$$dir/test.log 2>&1 || status=$$?; \
+	$(MAKE) -C dv/top test $(if $(COVERAGE),OUT=$(abspath $(BUILD_DIR))/top) >$$dir/test.log 2>&1 \
+	  || status=$$?; \
 	grep -E '^(PASS [^ ]+( |$$)|FAIL [^ ]+: )' $$dir/test.log \
 	  | sed -E 's/^(PASS [^ ]+) .*/\1/' >$$dir/result || true; \
 	if [ ! -s $$dir/result ]; then \
@@ -269,6 +278,37 @@ test:
 	    printf "%d xfailed\n%d passed, %d failed\n", xfailed, passed, failed; \
 	    exit failed > 0; \
 	  }'
+
+# Coverage
+# Every test is built again with line, branch and cover-property counts under
+# $(BUILD_DIR)/coverage/, and the data of all runs is merged into one file.
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_GOAL := 90
+
+coverage:
+	@rm -rf $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/top/log/*.dat $(COVERAGE_DIR)/merged.dat \
+	  $(COVERAGE_DIR)/annotated
+	@status=0; \
+	$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) COVERAGE=1 || status=1; \
+	data=""; \
+	for result in $(patsubst $(BUILD_DIR)/%,$(COVERAGE_DIR)/%,$(filter $(BUILD_DIR)/unit/%,$(TEST_RESULTS))); do \
+	  file=$$(dirname $$result)/coverage.dat; \
+	  if [ -s $$file ]; then data="$$data $$file"; \
+	  else echo "FAIL coverage: no data from $$(basename $$(dirname $$result))"; status=1; fi; \
+	done; \
+	if [ -f dv/top/Makefile ]; then \
+	  for name in $$(sed -E 's/^[A-Z]+ ([^ :]+).*/\1/' $(COVERAGE_DIR)/top/result); do \
+	    file=$(COVERAGE_DIR)/top/log/$$name.dat; \
+	    if [ -s $$file ]; then data="$$data $$file"; \
+	    else echo "FAIL coverage: no data from $$name"; status=1; fi; \
+	  done; \
+	fi; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat >/dev/null; \
+	dv/coverage/report --goal $(COVERAGE_GOAL) --exclusions dv/coverage/exclusions \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt $(COVERAGE_DIR)/merged.dat || status=1; \
+	exit $$status
 
 # Mutants
 
