@@ -716,6 +716,25 @@ module tb_config_tables;
     wait_swap_idle();
   endtask
 
+  // Both walkers at once, the active one on the enable and the swap check
+  // on the shadow, each on its own bank's free cycles
+  task automatic checks_side_by_side();
+    int unsigned start_done;
+    fill_shadow(8);
+    start_done = swaps_done;
+    wait (boundary_count == 1);
+    active_check_request <= 1'b1;
+    request_swap();
+    wait_active_result(1'b1);
+    if (swaps_done != start_done) begin
+      fail("swap came before the active check finished, too soon for this case");
+    end
+    wait_swap_idle();
+    if (swaps_done != start_done + 1) begin
+      fail("swap checked alongside the active check did not happen");
+    end
+  endtask
+
   initial begin
     int seed_argument;
     rng_state = SEED;
@@ -764,6 +783,7 @@ module tb_config_tables;
     access_during_swap();
     merged_swaps();
     active_checks();
+    checks_side_by_side();
 
     // Calendar accesses end at once and read zero
     access (TABLE_CALENDAR, 1, 1'b0, '0);

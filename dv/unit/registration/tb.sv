@@ -690,6 +690,7 @@ module registration_harness
   int             send_left;
   int             builder_block;
   bit             builder_stop;
+  bit             register_hold;
 
   function automatic bit builder_holds(int l);
     foreach (builder_queue[i]) if (int'(builder_queue[i].llid_wire) == l) return 1;
@@ -783,6 +784,7 @@ module registration_harness
     sending = 0;
     builder_block = 0;
     builder_stop = 0;
+    register_hold = 0;
     windows_known = 0;
     window_pending = 0;
     window_active = 0;
@@ -1014,7 +1016,8 @@ module registration_harness
       sending   = 1;
       send_left = int'(pick(16, 20));
     end
-    register_ready = builder_queue.size() < 2 && (force_range_ready || chance(850));
+    register_ready = !register_hold && builder_queue.size() < 2 &&
+      (force_range_ready || chance(850));
 
     // Windows, placed and closed
     // A window edge waits until the DUT has applied every allocation and
@@ -2139,6 +2142,60 @@ module registration_harness
     deregister_all();
   endtask
 
+  // A REGISTER_REQ reaches the head in the first cycle the REGISTER queue has
+  // room again, with two deregistering REGISTERs still owed. Its REGISTER must
+  // come after both of them.
+  task automatic reg_request_meets_owed();
+    int first;
+    int second;
+    int unsigned cycles = 0;
+    longint arrival;
+    register_flag_e order[$];
+    note("reg_request_meets_owed");
+    set_discovery(1, 40, 2000, 16, 4);
+    onu_policy = ONU_SILENT;
+    open_window();
+    register_onu(first);
+    register_onu(second);
+    force_range_ready = 1;
+    register_hold = 1;
+
+    // REGISTER queue filled, then the two deregistrations owed behind it
+    for (int i = 0; i < REGISTER_QUEUE_DEPTH; i++) begin
+      arrival = window_arrival();
+      send_mpcp(make_request(arrival, 8'd2), arrival);
+    end
+    send_command(first);
+    send_command(second);
+    wait_cycles(2 * MPCP_GAP);
+    if (deregistration_expected()) begin
+      fail("request meets owed: deregistration waited for the builder");
+    end
+    if (!register_valid) fail("request meets owed: no REGISTER waiting for the builder");
+
+    // The builder takes one REGISTER in the cycle the request arrives
+    arrival = window_arrival();
+    queue_mpcp(make_request(arrival, 8'd2), arrival);
+    register_hold = 0;
+    while (order.size() < REGISTER_QUEUE_DEPTH + 3) begin
+      next_cycle();
+      if (register_valid && register_ready) begin
+        if (order.size() == 0 && !mpcp_valid) fail("request meets owed: request and room apart");
+        order.push_back(register_desc.flag);
+      end
+      if (++cycles > SETTLE_LIMIT) fail("request meets owed: REGISTERs never went out");
+    end
+    if (order[REGISTER_QUEUE_DEPTH] != REG_FLAG_DEREGISTER ||
+        order[REGISTER_QUEUE_DEPTH+1] != REG_FLAG_DEREGISTER ||
+        order[REGISTER_QUEUE_DEPTH+2] == REG_FLAG_DEREGISTER) begin
+      fail("request meets owed: its REGISTER did not follow the owed ones");
+    end
+    force_range_ready = 0;
+    settle_and_check("request meets owed REGISTERs");
+    close_window(1'b0);
+    deregister_all();
+  endtask
+
   // Two causes for one LLID in one cycle
   task automatic test_two_causes();
     int l;
@@ -2286,6 +2343,7 @@ module registration_harness
     test_two_causes();
     test_drift();
     test_register_stall();
+    reg_request_meets_owed();
     reg_lost_deregister_recovers();
     reg_epoch_reuse_spacing();
     deregister_all();
