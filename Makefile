@@ -56,7 +56,7 @@ list_tops = $(if $(filter rtl/$(TOP).sv,$(call list_sources,$(1))),$(TOP),$(shel
 build_name = $(basename $(notdir $(1)))
 
 PHONY_SYN := synth pnr
-.PHONY: help all lint test elab coverage mutants format model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
+.PHONY: help all lint test elab coverage mutants formal format model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
 
 help:
 	@echo "Targets:"
@@ -65,6 +65,7 @@ help:
 	@echo "  elab   Yosys elaboration with latch, loop and driver checks"
 	@echo "  coverage  every test with line, branch and cover-point counts (outside CI)"
 	@echo "  mutants  run every deliberate fault of dv/mutants/mutants.tsv against its unit test"
+	@echo "  formal  SymbiYosys proofs of formal/ and their SVA in Verilator, in $(BUILD_DIR)/formal/"
 	@echo "  format  verible-verilog-format in place on rtl/ with the house settings"
 	@echo "  model  run the protocol models in model/ (outside CI)"
 	@echo "  synth  synthesis and pre-layout timing, TOP=<unit> for one unit (outside CI)"
@@ -314,6 +315,11 @@ coverage:
 
 mutants:
 	@BUILD_DIR=$(BUILD_DIR) dv/mutants/run
+
+# Formal
+
+formal:
+	@BUILD_DIR=$(BUILD_DIR) formal/run
 
 # Formatting
 

@@ -1,0 +1,31 @@
+[tasks]
+proof
+cover
+
+[options]
+proof: mode bmc
+proof: depth 36
+cover: mode cover
+cover: depth 26
+multiclock off
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_ram_sp.sv mo_fifo.sv mo_dba_pkg.sv mo_dba_sweep.sv mo_dba_split.sv mo_dba_finder.sv mo_dba_decide.sv mo_dba.sv dba_grant.sv --top mo_dba_grant
+prep -top mo_dba_grant
+
+[files]
+../rtl/pkg/mo_assert.svh
+../rtl/pkg/mo_pkg.sv
+../rtl/pkg/mo_reg_pkg.sv
+../rtl/lib/mo_ram_sp.sv
+../rtl/lib/mo_fifo.sv
+../rtl/mo_dba_pkg.sv
+../rtl/mo_dba_sweep.sv
+../rtl/mo_dba_split.sv
+../rtl/mo_dba_finder.sv
+../rtl/mo_dba_decide.sv
+../rtl/mo_dba.sv
+dba_grant.sv

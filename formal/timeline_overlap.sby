@@ -1,0 +1,25 @@
+[tasks]
+proof
+cover
+
+[options]
+proof: mode prove
+proof: depth 16
+cover: mode cover
+cover: depth 24
+multiclock off
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_fifo.sv mo_timeline.sv timeline_overlap.sv --top mo_timeline_overlap
+prep -top mo_timeline_overlap
+
+[files]
+../rtl/pkg/mo_assert.svh
+../rtl/pkg/mo_pkg.sv
+../rtl/pkg/mo_reg_pkg.sv
+../rtl/lib/mo_fifo.sv
+../rtl/mo_timeline.sv
+timeline_overlap.sv
