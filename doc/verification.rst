@@ -504,10 +504,17 @@ CI targets
    * - ``model``
      - outside CI
      - the registration and DBA pipeline models with rumur
-   * - ``coverage`` (planned)
-     - once every unit runs at the top
-     - 90% of lines and branches, every exclusion with its reason, and the
-       cover points above
+   * - ``coverage``
+     - outside CI until every unit runs at the top
+     - every test built again with Verilator's line and user coverage. The
+       line points are block bodies, case items and ``else if`` arms, and the
+       branch points are both arms of every ``if`` (a missing ``else``
+       included) and of every ``?:``. Package functions carry no points in
+       Verilator 5.052, so the package files are listed as not measured. The
+       target needs 90% of the points of ``rtl/`` (macro models left out),
+       every exclusion in ``dv/coverage/exclusions`` with its reason, and
+       every ``MO_COVER`` point hit. Cover points of this plan that exist
+       only as harness counts are not collected yet.
    * - ``formal`` (planned)
      - once every unit runs at the top
      - SymbiYosys at ``NUM_LLIDS`` = 4: no overlap of expected bursts, no
