@@ -92,12 +92,11 @@ without wire delay (`make synth`, and `make synth TOP=<unit>` for one unit;
 | `mo_top` | 186,333 | 1,176.5 ps | 1,984.8 ps |
 
 The worst path at the slow corner runs from registration's owed-REGISTER
-vector to the LLID pool's free count. The per-unit figures in
-`syn/README.rst` were measured before this version's changes to the DBA,
-registration, GATE builder, burst monitor, timeline, registers and tables.
-Layout (`make pnr TOP=<unit>`) has been run for `mo_ranging`, `mo_us_parser`,
-`mo_ds_mux`, `mo_time_base` and `mo_statistics`, with the results in
-`syn/README.rst`.
+vector to the LLID pool's free count. `syn/README.rst` has every unit.
+Layout (`make pnr TOP=<unit>`) has been run for `mo_us_parser`, `mo_ds_mux`,
+`mo_time_base`, `mo_timeline`, `mo_statistics`, `mo_config_tables` and
+`mo_ranging`: every net routed, no router DRC violation, and positive setup
+and hold slack at both corners.
 
 ## Known issues
 
