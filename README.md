@@ -94,8 +94,8 @@ without wire delay (`make synth`, and `make synth TOP=<unit>` for one unit;
 The worst path at the slow corner runs from registration's owed-REGISTER
 vector to the LLID pool's free count. `syn/README.rst` has every unit.
 Layout (`make pnr TOP=<unit>`) has been run for `mo_us_parser`, `mo_ds_mux`,
-`mo_time_base`, `mo_timeline`, `mo_statistics`, `mo_config_tables` and
-`mo_ranging`: every net routed, no router DRC violation, and positive setup
+`mo_time_base`, `mo_timeline`, `mo_statistics`, `mo_config_tables`,
+`mo_registers` and `mo_ranging`: every net routed, no router DRC violation, and positive setup
 and hold slack at both corners.
 
 ## Known issues
