@@ -130,7 +130,11 @@ module mo_registers
     sweep_step_cycles: 16'd16,
     ofdma_symbol_tq: 16'd0,
     ofdma_block_recip: 16'd0,
-    eq_margin_tq: 16'd625
+    eq_margin_tq: 16'd625,
+    ofdma_frame_symbols: 8'd0,
+    trim_bytes_per_tq: 32'd1271076,
+    release_periods: 9'd3,
+    ofdma_block_bytes: 16'd0
   };
 
   // Enable checks

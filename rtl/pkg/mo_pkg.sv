@@ -23,6 +23,7 @@ package mo_pkg;
   localparam int unsigned CAL_ENTRIES = 32;
   localparam int unsigned CAL_INDEX_W = 5;
   localparam int unsigned CAL_PHASE_W = 23;
+  localparam int unsigned CAL_COUNT_W = CAL_INDEX_W + 1;
   localparam int unsigned NUM_BLOCKS = 64;
   localparam int unsigned BLOCK_W = 6;
   localparam int unsigned WIRE_LLID_W = 16;
@@ -340,6 +341,10 @@ package mo_pkg;
     logic [CAL_PHASE_W-1:0] phase_tq;
     logic [QLEN_W-1:0]      length_bytes;
   } calendar_entry_t;
+
+  // One calendar bank; the valid entries fill indexes 0 to count - 1
+  typedef calendar_entry_t [CAL_ENTRIES-1:0] calendar_bank_t;
+  typedef logic [CAL_COUNT_W-1:0] cal_count_t;
 
   // Time arithmetic
 

@@ -183,6 +183,11 @@ package mo_reg_pkg;
     logic [15:0] ofdma_symbol_tq;
     logic [15:0] ofdma_block_recip;
     logic [15:0] eq_margin_tq;
+    logic [7:0]  ofdma_frame_symbols;
+    // Computed by the enable checks and held while the scheduler runs
+    logic [31:0] trim_bytes_per_tq;
+    logic [8:0]  release_periods;
+    logic [15:0] ofdma_block_bytes;
   } cfg_t;
 
   // Event pulses counted in the global counters and raised as interrupt causes
