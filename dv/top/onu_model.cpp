@@ -130,6 +130,11 @@ void Onu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
   int request_tq = config_.burst_tq(0);
   int spread = std::max(0, static_cast<int>(message.random_range) - request_tq);
   request_tq_ = start + rng_.range(0, spread);
+  for (int draw = 0; request_filter_ && draw < 64; draw++) {
+    Cycle arrival = request_tq_ * CYCLES_PER_TQ - offset_ + up_cycles_;
+    if (request_filter_(arrival, CYCLES_PER_TQ * config_.burst_tq(0))) break;
+    request_tq_ = start + rng_.range(0, spread);
+  }
   if (request_tq_ * CYCLES_PER_TQ - offset_ <= now) {
     fail(format("ONU %d: discovery window start has passed when the discovery GATE is processed", index_));
     return;

@@ -61,6 +61,9 @@ class Onu {
   void set_silent(bool enable) { silent_ = enable; }
   void set_ack_flag(uint8_t flag) { ack_flag_ = flag; }
   void request_deregistration() { deregister_next_ = true; }
+  // Draws the REGISTER_REQ delay again while this refuses the receiver slot, given in testbench cycles at us_in
+  // without the PCS latency
+  void set_request_filter(std::function<bool(Cycle arrival, Cycle length)> filter) { request_filter_ = std::move(filter); }
 
   int index() const { return index_; }
   uint64_t mac() const { return mac_; }
@@ -135,6 +138,7 @@ class Onu {
   int64_t request_tq_ = 0;
   Cycle request_port_cycle_ = 0;
   bool request_pending_ = false;
+  std::function<bool(Cycle arrival, Cycle length)> request_filter_;
 
   std::deque<Received> received_;
   std::vector<Grant> grants_;

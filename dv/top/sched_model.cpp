@@ -24,7 +24,7 @@ constexpr Cycle SWAP_SLACK = 200;
 constexpr Cycle WINDOW_PLACE_SLACK = 2 * MAX_FRAME_CYCLES + 2000;
 
 const char* kind_name(int kind) {
-  static const char* names[] = {"dynamic GATE", "poll GATE", "REGISTER_ACK GATE", "discovery window"};
+  static const char* names[] = {"dynamic GATE", "poll GATE", "REGISTER_ACK GATE", "discovery window", "fixed GATE"};
   return names[kind];
 }
 
@@ -211,11 +211,14 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     int64_t timestamp = unwrap_tq(message.timestamp, olt(now) / CYCLES_PER_TQ);
     int64_t start = unwrap_tq(message.start, timestamp);
     int64_t arrival = start * CYCLES_PER_TQ + llid.rtt;
+    int64_t scheduled = 0;
+    Kind kind = fixed_gate && fixed_gate(index, message, frame.sof_cycle, arrival, &scheduled) ? Kind::FIXED
+                                                                                               : Kind::DYNAMIC;
     stale_gates_++;
     counts_.llid[index][MO_STAT_TX_GATES]++;
-    add_slot({arrival, CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq), Kind::DYNAMIC, index, frame.sof_cycle,
+    add_slot({arrival, CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq), kind, index, frame.sof_cycle,
               llid.rtt});
-    llid.outstanding.push_back({Kind::DYNAMIC, arrival, frame.sof_cycle, message.epoch, start * CYCLES_PER_TQ, llid.rtt});
+    add_outstanding(llid, {kind, arrival, frame.sof_cycle, message.epoch, start * CYCLES_PER_TQ, llid.rtt, scheduled});
     if (expect_strobe) expect_strobe(arrival - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
     return;
   }
@@ -233,6 +236,22 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
   if (message.flags != 0 || message.count != popcount8(message.bitmap))
     fail(format("GATE for LLID %d at cycle %lld: flags %02x, count %d for bitmap %02x", index,
                 (long long)frame.sof_cycle, message.flags, message.count, message.bitmap));
+
+  // Fixed grants come from the calendar, not from the DBA
+  if (llid.state == Llid::State::ACTIVE && fixed_gate) {
+    int64_t arrival = start * CYCLES_PER_TQ + llid.rtt;
+    int64_t scheduled = 0;
+    if (fixed_gate(index, message, frame.sof_cycle, arrival, &scheduled)) {
+      counts_.llid[index][MO_STAT_TX_GATES]++;
+      add_slot({arrival, CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq), Kind::FIXED, index,
+                frame.sof_cycle, llid.rtt});
+      add_outstanding(llid, {Kind::FIXED, arrival, frame.sof_cycle, message.epoch, start * CYCLES_PER_TQ, llid.rtt,
+                             scheduled});
+      llid.last_gate = now;
+      if (expect_strobe) expect_strobe(arrival - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
+      return;
+    }
+  }
 
   Kind kind;
   std::optional<int64_t> earliest;
@@ -307,6 +326,9 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     }
     llid.alternative.reset();
     const Expected& expected = *llid.expected;
+    if (dynamic_gate)
+      same = dynamic_gate(index, expected.lengths, expected.total, expected.bitmap, message,
+                          start * CYCLES_PER_TQ + llid.rtt, same);
     if (swap_) {
       if (expected.ambiguous)
         (expected.swapped ? swap_counts_.either_new : swap_counts_.either_old)++;
@@ -376,7 +398,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     fail(format("GATE for LLID %d at cycle %lld places its burst %lld cycles before the placement rule allows", index,
                 (long long)frame.sof_cycle, (long long)(*earliest - arrival)));
   add_slot({arrival, CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq), kind, index, frame.sof_cycle, llid.rtt});
-  llid.outstanding.push_back({kind, arrival, frame.sof_cycle, message.epoch, start * CYCLES_PER_TQ, llid.rtt});
+  add_outstanding(llid, {kind, arrival, frame.sof_cycle, message.epoch, start * CYCLES_PER_TQ, llid.rtt});
   llid.last_gate = now;
   int held = 0;
   for (const auto& item : llid.outstanding)
@@ -388,21 +410,40 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
 
 // Timeline placement
 
+void SchedulerModel::add_outstanding(Llid& llid, const Outstanding& entry) {
+  auto position = std::upper_bound(llid.outstanding.begin(), llid.outstanding.end(), entry.arrival,
+                                   [](int64_t arrival, const Outstanding& item) { return arrival < item.arrival; });
+  llid.outstanding.insert(position, entry);
+}
+
 void SchedulerModel::add_slot(const Slot& slot) {
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  // A discovery window spans the reservations inside it
+  auto spans = [](const Slot& a, const Slot& b) {
+    return (a.kind == Kind::DISCOVERY && b.kind == Kind::FIXED) || (a.kind == Kind::FIXED && b.kind == Kind::DISCOVERY);
+  };
   auto after = slots_.lower_bound(slot.arrival);
+  while (after != slots_.end() && spans(slot, after->second)) ++after;
   if (after != slots_.end() && slot.arrival + slot.length_cycles + guard > after->second.arrival)
     fail(format("%s for LLID %d (GATE at cycle %lld) overlaps the %s at the receiver: [%lld, +%lld) then %lld",
                 kind_name(static_cast<int>(slot.kind)), slot.llid, (long long)slot.gate_cycle,
                 kind_name(static_cast<int>(after->second.kind)), (long long)slot.arrival,
                 (long long)slot.length_cycles, (long long)after->second.arrival));
-  if (after != slots_.begin()) {
-    auto before = std::prev(after);
-    if (before->second.arrival + before->second.length_cycles + guard > slot.arrival)
+  // Behind a window and its reservations the slot before need not be the one that ends last
+  after = slots_.lower_bound(slot.arrival);
+  int looked = 0;
+  for (auto before = after; before != slots_.begin() && looked < 64; looked++) {
+    --before;
+    const Slot& other = before->second;
+    if (spans(slot, other)) continue;
+    if (other.arrival + other.length_cycles + guard > slot.arrival) {
       fail(format("%s for LLID %d (GATE at cycle %lld) starts at %lld, inside the guard of the %s ending at %lld",
                   kind_name(static_cast<int>(slot.kind)), slot.llid, (long long)slot.gate_cycle,
-                  (long long)slot.arrival, kind_name(static_cast<int>(before->second.kind)),
-                  (long long)(before->second.arrival + before->second.length_cycles)));
+                  (long long)slot.arrival, kind_name(static_cast<int>(other.kind)),
+                  (long long)(other.arrival + other.length_cycles)));
+      break;
+    }
+    if (other.kind != Kind::FIXED && other.kind != Kind::DISCOVERY) break;
   }
   slots_[slot.arrival] = slot;
   if (on_slot && slot.kind != Kind::DISCOVERY) on_slot(slot.arrival, slot.length_cycles, slot.llid);
@@ -432,11 +473,12 @@ void SchedulerModel::check_placement() {
   for (const auto& entry : slots_) {
     const Slot& slot = entry.second;
     int64_t gap = previous ? slot.arrival - (previous->arrival + previous->length_cycles + guard) : INT64_MAX;
-    bool packed = gap < CYCLES_PER_TQ;
+    // A reservation holds the receiver from 2 cycles before to 2 cycles after its calendar time
+    bool packed = gap < CYCLES_PER_TQ + (previous && previous->kind == Kind::FIXED ? 4 : 0);
     for (const auto& dropped : dropped_grants_)
       packed = packed || (slot.arrival >= dropped.from && slot.arrival < dropped.until && gap <= dropped.gap);
     int64_t latest = olt(slot.gate_cycle) + slot.rtt + lead + CYCLES_PER_TQ;
-    if (!packed && slot.arrival >= latest) {
+    if (!packed && slot.arrival >= latest && slot.kind != Kind::FIXED) {
       if (slot.arrival < latest + move_lead) {
         if (!loose++)
           first = format(" (first: %s for LLID %d, GATE at cycle %lld, %lld cycles late, %lld cycles after the one before)",
@@ -449,7 +491,7 @@ void SchedulerModel::check_placement() {
                     (long long)(slot.arrival - latest)));
       }
     }
-    previous = &slot;
+    if (!previous || slot.arrival + slot.length_cycles > previous->arrival + previous->length_cycles) previous = &slot;
   }
   if (loose > 2 * expected_moves_)
     fail(format("%d bursts placed later than the placement rule gives, with %d moves expected%s", loose,
@@ -671,6 +713,7 @@ std::optional<SchedulerModel::Expected> SchedulerModel::size(int index, const Re
 
   Expected grant;
   grant.total = static_cast<int>(std::min<int64_t>(requested, sla.max_window));
+  if (grant_cap) grant.total = grant_cap(index, grant.total, requested);
   int remaining = grant.total;
   for (int queue = 0; queue < NUM_QUEUES; queue++) {
     int length = (report.bitmap >> queue & 1) ? std::min<int>(report.lengths[queue], remaining) : 0;
@@ -770,6 +813,7 @@ void SchedulerModel::on_burst_start(const UpstreamBurst& burst, Cycle now) {
     counts_.global[MO_COUNT_STALE_BURSTS]++;
     return;
   }
+  if (entry.kind == Kind::FIXED && fixed_arrival) fixed_arrival(burst.llid, entry.scheduled, arrival);
   complete(burst.llid, now, on_time ? Result::ON_TIME : Result::EARLY_LATE);
 }
 
@@ -818,6 +862,7 @@ void SchedulerModel::close_windows(int64_t before) {
 void SchedulerModel::tick(Cycle now) {
   if ((now & 63) != 0) return;
   int64_t olt_now = olt(now);
+  if (on_tick) on_tick(now);
 
   // Windows closed and settled
   while (!windows_.empty() && windows_.front().close + 400 < olt_now) close_windows(windows_.front().close);

@@ -76,6 +76,20 @@ class SchedulerModel {
   std::function<void(const Deregistration&)> on_deregistration;
   std::function<void(int64_t arrival, int64_t length, int llid)> on_slot;
 
+  // Calendar hooks
+  // A unicast GATE the calendar takes as a fixed grant, with the scheduled arrival of its reservation
+  std::function<bool(int llid, const DownstreamMpcp& message, Cycle sof, int64_t arrival, int64_t* scheduled)>
+      fixed_gate;
+  // Every dynamic GATE against the grant the model sized. It returns whether the GATE is right, which for content
+  // that differs means a legal trim.
+  std::function<bool(int llid, const uint16_t* sized_lengths, int sized_total, uint8_t sized_bitmap,
+                     const DownstreamMpcp& message, int64_t arrival, bool same)>
+      dynamic_gate;
+  // Bytes the LLID's tokens allow for a grant of total bytes, 0 for a REPORT-only grant
+  std::function<int(int llid, int total, int64_t requested)> grant_cap;
+  std::function<void(int llid, int64_t scheduled, int64_t arrival)> fixed_arrival;
+  std::function<void(Cycle now)> on_tick;
+
   struct ReportCounts {
     int accepted = 0;
     int discarded = 0;  // reached the DBA while the scheduler was stopped
@@ -119,12 +133,13 @@ class SchedulerModel {
   int64_t rtt(int llid) const { return llids_[llid].rtt; }
   uint8_t epoch(int llid) const { return llids_[llid].epoch; }
   bool registered(int llid) const { return llids_[llid].state != Llid::State::FREE; }
+  bool active(int llid) const { return llids_[llid].state == Llid::State::ACTIVE; }
   // A burst start at this receiver time would fall in no expected window
   bool outside_windows(int64_t arrival, int64_t length) const;
   bool quiet(Cycle now) const;
 
  private:
-  enum class Kind { DYNAMIC, POLL, REG_ACK, DISCOVERY };
+  enum class Kind { DYNAMIC, POLL, REG_ACK, DISCOVERY, FIXED };
   enum class Result { ON_TIME, EARLY_LATE, MISSING };
 
   struct Expected {
@@ -153,6 +168,7 @@ class SchedulerModel {
     uint8_t epoch;
     int64_t start;  // ONU start time in cycles
     int64_t rtt;
+    int64_t scheduled = 0;  // calendar time of a fixed grant
   };
   struct Llid {
     enum class State { FREE, REGISTERING, ACTIVE } state = State::FREE;
@@ -229,6 +245,7 @@ class SchedulerModel {
   bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
   void complete(int llid, Cycle now, Result result);
   void add_slot(const Slot& slot);
+  void add_outstanding(Llid& llid, const Outstanding& entry);
   void close_windows(int64_t before);
   void check_placement();
 

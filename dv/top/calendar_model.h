@@ -1,0 +1,136 @@
+// Reference model of the fixed-grant calendar
+#pragma once
+
+#include <map>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "env.h"
+
+namespace tb {
+
+// Calendar entry fields, bit positions in the 48-bit entry
+constexpr unsigned CAL_LENGTH_LSB = 0;
+constexpr unsigned CAL_LENGTH_WIDTH = 16;
+constexpr unsigned CAL_PHASE_LSB = 16;
+constexpr unsigned CAL_PHASE_WIDTH = 23;
+constexpr unsigned CAL_LLID_LSB = 39;
+constexpr unsigned CAL_LLID_WIDTH = 8;
+constexpr unsigned CAL_VALID_LSB = 47;
+constexpr int CAL_ENTRIES = 32;
+
+struct CalendarEntry {
+  int llid = 0;
+  uint32_t phase_tq = 0;
+  uint16_t length_bytes = 0;
+};
+
+// The valid entries of one bank, sorted by phase
+using CalendarBank = std::vector<CalendarEntry>;
+
+void pack_calendar(const CalendarEntry* entry, uint32_t words[MO_TABLE_DATA_WORDS]);
+
+class CalendarModel {
+ public:
+  explicit CalendarModel(Env& env);
+
+  // Software side
+  void write_shadow(const CalendarBank& bank);
+  bool shadow_reads(const CalendarBank& bank, const std::string& when);
+  // The bank made active by the bring-up swap, the cycle the clock load had finished by, and the enable written
+  // between the two cycles after it
+  void start(const CalendarBank& bank, Cycle loaded, Cycle enable_from, Cycle enable_to);
+  // A swap commanded at this cycle, at least 2,000 cycles before the next boundary
+  void swap(const CalendarBank& bank, Cycle commanded);
+  // A second command merged with the pending one changes nothing
+  void stop(Cycle now);
+
+  // Test settings
+  void set_gate_slack(Cycle cycles) { gate_slack_ = cycles; }
+  // An LLID whose committed bucket never refills, so every byte it is granted is counted against its depth
+  void set_budget(int llid, int64_t depth);
+
+  // OLT time in cycles
+  int64_t olt(Cycle cycle) const;
+  int64_t boundary(int64_t period) const;
+  int64_t period_of(int64_t olt_cycle) const;
+  int64_t scheduled(int64_t period, const CalendarEntry& entry) const {
+    return boundary(period) + CYCLES_PER_TQ * static_cast<int64_t>(entry.phase_tq);
+  }
+  int64_t release(int64_t period, const CalendarEntry& entry) const {
+    return scheduled(period, entry) - CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
+  }
+
+  void finish();
+
+  // Figures
+  int gates() const { return gates_; }
+  int bursts() const { return bursts_; }
+  int64_t max_deviation() const { return max_deviation_; }
+  int required() const { return required_; }
+  int unsent() const { return unsent_; }
+  int trims() const { return trims_; }
+  int64_t refunded() const { return refunded_; }
+  int64_t max_leftover() const { return max_leftover_; }
+  int64_t spent(int llid) const;
+  int64_t budget(int llid) const;
+  // First period of a hand-over as the GATEs show it, or -1 while no GATE has told
+  int64_t first_period(int era) const;
+  int64_t lowest_first_period(int era) const { return eras_[era].low; }
+  int eras() const { return static_cast<int>(eras_.size()); }
+  int64_t switch_boundary(int era) const { return eras_[era].swap_boundary; }
+
+ private:
+  struct Era {
+    CalendarBank bank;
+    int64_t low;   // bounds on the first period that uses the bank
+    int64_t high;
+    int64_t swap_boundary;
+    bool high_open;  // the upper bound waits for the tail at the swap to be known
+  };
+  struct Budget {
+    int64_t depth;
+    int64_t left;
+    int64_t spent = 0;
+  };
+  using Key = std::tuple<int64_t, int, int>;  // period, era, entry
+
+  bool on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle sof, int64_t arrival, int64_t* scheduled);
+  bool on_dynamic_gate(int llid, const uint16_t* sized, int sized_total, uint8_t sized_bitmap,
+                       const DownstreamMpcp& message, int64_t arrival, bool same);
+  bool check_trim(int llid, const uint16_t* sized, int sized_total, uint8_t sized_bitmap,
+                  const DownstreamMpcp& message, int64_t arrival);
+  void tick(Cycle now);
+  void check_period(int64_t period);
+  bool applicable(int era, int64_t period) const;
+  void place(int era, int64_t period);
+  bool in_calendar(int llid) const;
+  int64_t next_block(int64_t arrival) const;
+
+  Env& env_;
+  std::vector<Era> eras_;
+  std::map<Key, Cycle> matched_;
+  std::map<int64_t, int> period_era_;
+  std::vector<int64_t> active_since_;
+  std::vector<uint8_t> epoch_seen_;
+  std::map<int, Budget> budgets_;
+  std::map<int64_t, int64_t> slots_;  // every burst the GATEs placed, by arrival
+  int64_t checked_period_ = -1;
+  int64_t stopped_at_ = -1;
+  int64_t tail_seen_ = 0;
+  Cycle gate_slack_ = 3000;
+  int64_t anchor_ = 0;
+
+  int gates_ = 0;
+  int bursts_ = 0;
+  int64_t max_deviation_ = 0;
+  int required_ = 0;
+  int unsent_ = 0;
+  int trims_ = 0;
+  int64_t refunded_ = 0;
+  int64_t max_leftover_ = 0;
+};
+
+}  // namespace tb
