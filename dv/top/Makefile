@@ -30,7 +30,14 @@ TESTS := \
   mpcpdu_flood_ds_stall:120 \
   enable_refused:121 \
   random_mix:122 \
-  random_mix_2:123
+  random_mix_2:123 \
+  fixed_grants_loaded:124 \
+  discovery_fixed_collision:125 \
+  jumbo_fixed_release:126 \
+  calendar_swap_mid_period:127 \
+  second_swap_calendar:128 \
+  trim_and_refund:129 \
+  deregistration_fixed:130
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

@@ -2123,7 +2123,12 @@ const std::vector<TestCase>& test_cases() {
       {"random_mix", 8000000, random_mix},
       {"random_mix_2", 8000000, random_mix},
   };
-  return cases;
+  static const std::vector<TestCase> all = [] {
+    std::vector<TestCase> list = cases;
+    list.insert(list.end(), calendar_test_cases().begin(), calendar_test_cases().end());
+    return list;
+  }();
+  return all;
 }
 
 }  // namespace tb

@@ -15,5 +15,6 @@ struct TestCase {
 };
 
 const std::vector<TestCase>& test_cases();
+const std::vector<TestCase>& calendar_test_cases();
 
 }  // namespace tb
