@@ -30,7 +30,8 @@ written yet. Which tests run and pass is stated in the README's results.
        release walker has started a period on the new bank. Both walkers
        use one bank for one period, and the change applies from the first
        period not yet scheduled.
-     - ``calendar_swap_mid_period`` (planned)
+     - ``calendar_swap_mid_period``
+       (failing, see ``dv/known_issues.txt``)
    * - DR-2
      - A GATE made late by a jumbo frame is moved. The cancelled entry
        completes and frees the grant, a pending REPORT is granted, and the
@@ -73,7 +74,9 @@ written yet. Which tests run and pass is stated in the README's results.
        burst monitor matches in-window bursts to reservations first. A
        REGISTER_REQ that lands on a reserved burst is a collision and
        counts a damaged fixed burst.
-     - ``discovery_fixed_collision`` (planned)
+     - ``discovery_fixed_collision``
+       (failing, see ``dv/known_issues.txt``). A
+       REGISTER_REQ on a reserved burst is not covered yet.
    * - DR-6
      - Timed GATEs released by ONU start time leave queue order. A near
        ONU's GATE ahead of a far ONU's is released later than the far one
@@ -82,7 +85,9 @@ written yet. Which tests run and pass is stated in the README's results.
      - A fixed GATE is released at ``A - release_lead_tq``, keyed on the
        arrival time, so the queue stays in order. The release lead has a
        minimum that the enable check enforces.
-     - ``fixed_near_far`` (planned)
+     - ``fixed_near_far`` (planned), and ``fixed_grants_loaded``
+       (failing, see ``dv/known_issues.txt``) with four
+       fixed LLIDs at random distances
    * - DR-7
      - With 20 evenly spread fixed entries every gap is under 391 TQ, and
        a full window of 480 TQ or more fits none. Placement passes one
@@ -93,7 +98,7 @@ written yet. Which tests run and pass is stated in the README's results.
        minimum grant are merged into one block, so a placement passes at
        most one. A calendar with overlapping entries or no gap for a
        minimum grant is refused at swap.
-     - ``dense_calendar`` (planned)
+     - ``trim_and_refund`` (failing, see ``dv/known_issues.txt``)
    * - DR-8
      - A fixed reservation at 20 km is released over 13,000 TQ before its
        arrival, more than a 125 us period, so an ONU that declared one
@@ -102,7 +107,9 @@ written yet. Which tests run and pass is stated in the README's results.
      - Only a non-fixed LLID's one dynamic or poll grant is tracked in
        service. Fixed grants are bounded by the release lead, and
        registration checks the declared pending grants against them.
-     - ``fixed_20km`` (planned)
+     - ``jumbo_fixed_release`` and ``discovery_fixed_collision``
+       (failing, see ``dv/known_issues.txt``), each
+       with a fixed LLID at 20 km and the ONU's declared-grant check
    * - DR-9
      - The OLT deregisters an LLID while its GATEs are out, the ONU sends
        in them before it hears of it, and the unmatched bursts raise rogue
@@ -122,7 +129,7 @@ written yet. Which tests run and pass is stated in the README's results.
        releases each reservation at its release time, so the timed queue
        and the reservation list hold only what lies within the release
        lead, and the swap check keeps that within the list.
-     - ``fixed_grants_loaded`` (planned)
+     - ``fixed_grants_loaded`` (failing, see ``dv/known_issues.txt``)
    * - R2-2
      - A 10 Mb/s assured LLID with an empty bucket is granted 312 bytes per
        REPORT, too little for a frame, spends them, and never sends data.
@@ -155,7 +162,8 @@ written yet. Which tests run and pass is stated in the README's results.
      - The minimum adds the PCS latency and gap, TQ alignment, the RTT's
        phase, nine control frames ahead, the timeline and builder latency
        and the GATE lead. Enabling the scheduler with less is refused.
-     - ``release_lead_minimum`` (planned)
+     - ``enable_refused`` (one TQ below the minimum),
+       ``jumbo_fixed_release`` (failing, see ``dv/known_issues.txt``)
    * - R2-6
      - A second swap while the walker still reads the old calendar bank
        makes the never-refreshed old calendar active again, silently.
@@ -163,7 +171,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - A swap stays pending until the release walker runs on the active
        calendar bank and every shadow bank is refreshed. A swap command
        while one is pending is merged.
-     - ``second_swap_calendar`` (planned)
+     - ``second_swap_calendar`` (failing, see ``dv/known_issues.txt``)
    * - RD-1
      - A late GATE's cancel reaches its burst-monitor entry after the entry
        has its result, because the late head waited for the move register

@@ -250,10 +250,13 @@ the requirements, and DR and R2 are the findings of the design review.
        guard within 1 TQ, and granted burst time at least 97% of the
        elapsed time minus one guard time per burst.
      - UC2
-   * - ``fixed_grants_loaded`` (planned)
-     - A fixed LLID at 125 us for 10 ms while 255 LLIDs report full
-       queues. Every fixed burst arrives within 1 TQ of schedule and the
-       REPORT latency bound still holds.
+   * - ``fixed_grants_loaded`` (failing, see ``dv/known_issues.txt``)
+     - Four fixed LLIDs at random distances, one calendar entry each at a
+       125 us period, for 10 ms while the other 252 LLIDs report full
+       queues. Every fixed burst arrives within 1 TQ of its calendar time,
+       every period's reservations are served, and every REPORT-driven GATE
+       leaves within 300 cycles. It prints the largest deviation, the
+       bursts checked and the largest latency.
      - UC3, R2-1
    * - ``registration_20km``
      - ONUs at 0 to 20 km register through colliding discovery windows,
@@ -334,15 +337,30 @@ the requirements, and DR and R2 are the findings of the design review.
        rogue alarm, no GATE after deregistration, no missing alarm for the
        old epoch, stale bursts counted.
      - corner case 4, DR-9
-   * - ``discovery_fixed_collision`` (planned)
-     - Discovery windows over a 125 us calendar at 20 km. Fixed grants stay
-       within 1 TQ, ONUs register through backoff, and a REGISTER_REQ that
-       hits a reserved burst counts a collision and a damaged fixed burst.
+   * - ``deregistration_fixed`` (failing, see ``dv/known_issues.txt``)
+     - A fixed LLID deregistered by software while its fixed GATEs are out
+       and one waits in the timed queue behind a 9,600-byte frame. Nothing
+       is sent for the old epoch, its slots stay empty while it is free,
+       and its fixed grants come back with the new epoch once the ONU
+       registers again.
+     - corner case 4
+   * - ``discovery_fixed_collision`` (failing, see ``dv/known_issues.txt``)
+     - Fixed LLIDs at 20 and 14 km on a 125 us calendar, then six ONUs at
+       20 km that register through windows spanning the reservations. No
+       overlap, no fixed grant lost, and every window opens no later than
+       the release lead plus one reservation and a few polls after its
+       discovery GATE. The ONUs keep their REGISTER_REQs off the reserved
+       bursts, so a REGISTER_REQ that hits one (a collision and a damaged
+       fixed burst) is not covered yet.
      - corner case 5, DR-5
-   * - ``calendar_swap_mid_period`` (planned)
-     - A swap to a calendar with other phases and LLIDs while the walkers
-       are mid-period. No overlap, no lost or duplicated fixed grant, change
-       from the first unscheduled period.
+   * - ``calendar_swap_mid_period`` (failing, see ``dv/known_issues.txt``)
+     - 16 loaded LLIDs and a swap commanded in mid-period to a calendar
+       with other phases and LLIDs. No overlap, no lost or duplicated fixed
+       grant, one bank per period and the new one from a single period on,
+       which is no earlier than the first period after the boundary plus
+       the release lead. ``SWAP_PENDING`` clears once the release walker
+       can have reached that period, and the shadow bank then reads back
+       the new calendar.
      - DR-1
    * - ``move_with_pending_report`` (planned)
      - A moved grant while the LLID has a pending REPORT. One grant in
@@ -357,10 +375,17 @@ the requirements, and DR and R2 are the findings of the design review.
      - Fixed LLIDs at 2 km and 20 km with adjacent phases. Both within 1 TQ
        every period.
      - DR-6
-   * - ``dense_calendar`` (planned)
-     - 20 evenly spread fixed entries and saturated dynamic LLIDs. Each
-       placement passes at most one block, tokens are conserved across
-       refunds, no overlap.
+   * - ``trim_and_refund`` (failing, see ``dv/known_issues.txt``)
+     - 20 evenly spread fixed entries of 200 bytes (gaps of about 360 TQ)
+       and saturated dynamic LLIDs with 8,000-byte windows. Every grant that
+       differs from its sized content is a legal trim: queues cut from
+       queue 7 down, at least the minimum grant, ending before the block
+       with less than 4 TQ to spare, and only when the whole grant would
+       not fit. Two assured LLIDs have a 60,000-byte bucket that never
+       refills, and the model credits each refund, so every later grant of
+       theirs shows the refunds, and each sends between its depth less one
+       minimum grant and its depth. Passing at most one block per placement
+       is not checked directly.
      - DR-7
    * - ``fixed_20km`` (planned)
      - A fixed LLID at 20 km at a 125 us period. No period missed, and the
@@ -374,14 +399,18 @@ the requirements, and DR and R2 are the findings of the design review.
      - Two members in one OFDMA frame, one GATE made late. The other member
        completes normally and the moved one lands in a later frame.
      - R2-4
-   * - ``release_lead_minimum`` (planned)
-     - Enable refused one TQ below the minimum release lead. At the minimum,
-       a 9,600-byte frame started just before a fixed release drops no
-       fixed GATE.
+   * - ``jumbo_fixed_release`` (failing, see ``dv/known_issues.txt``)
+     - The release lead at its minimum, a fixed LLID at 20 km with two
+       entries per period and back-to-back 9,600-byte downstream frames for
+       3 ms. No fixed GATE dropped or late, every period served. The
+       refusal one TQ below the minimum is in ``enable_refused``.
      - R2-5
-   * - ``second_swap_calendar`` (planned)
-     - The second review's sequence of two swaps under load and then idle.
-       The new calendar is used and the second swap waits, pending.
+   * - ``second_swap_calendar`` (failing, see ``dv/known_issues.txt``)
+     - Two calendar swaps, one under load and one idle, each with a second
+       command written after its boundary and a table read while it is
+       pending. The second command is merged, so ``SWAP_PENDING`` clears
+       once, the read waits and returns the new shadow entry, and the
+       calendar that was replaced is never used again.
      - R2-6
    * - ``token_buckets`` (planned)
      - Assured and best-effort LLIDs with committed and peak rates, excess
