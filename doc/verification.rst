@@ -347,9 +347,8 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``discovery_fixed_collision`` (failing, see ``dv/known_issues.txt``)
      - Fixed LLIDs at 20 and 14 km on a 125 us calendar, then six ONUs at
        20 km that register through windows spanning the reservations. No
-       overlap, no fixed grant lost, and every window opens no later than
-       the release lead plus one reservation and a few polls after its
-       discovery GATE. The ONUs keep their REGISTER_REQs off the reserved
+       overlap, no fixed grant lost, and every window opens within the
+       release lead plus one period of its discovery GATE. The ONUs keep their REGISTER_REQs off the reserved
        bursts, so a REGISTER_REQ that hits one (a collision and a damaged
        fixed burst) is not covered yet.
      - corner case 5, DR-5

@@ -62,6 +62,43 @@ CalendarModel::CalendarModel(Env& env)
     while (slots_.size() > 8192) slots_.erase(slots_.begin());
   };
   env_.model.on_tick = [this](Cycle now) { tick(now); };
+  env_.model.reserved_end = [this](int64_t from, int64_t to) {
+    int64_t last = -1;
+    int64_t first_period = period_of(from) - 1;
+    for (int64_t period = first_period; boundary(period) < to; period++)
+      for (int era = 1; era < static_cast<int>(eras_.size()); era++) {
+        if (!applicable(era, period)) continue;
+        for (const CalendarEntry& entry : eras_[era].bank) {
+          int64_t begin = scheduled(period, entry) - 2;
+          int64_t end = scheduled(period, entry) + 2 +
+                        CYCLES_PER_TQ * static_cast<int64_t>(env_.config.burst_tq(entry.length_bytes));
+          if (begin >= from && begin < to) last = std::max(last, end);
+        }
+      }
+    return last;
+  };
+}
+
+bool CalendarModel::clear_of_reservations(int64_t from, int64_t length) const {
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
+  int64_t period = period_of(from);
+  for (int64_t candidate = period - 1; candidate <= period + 1; candidate++)
+    for (int era = 1; era < static_cast<int>(eras_.size()); era++) {
+      if (!applicable(era, candidate)) continue;
+      for (const CalendarEntry& entry : eras_[era].bank) {
+        int64_t begin = scheduled(candidate, entry) - 2 - guard;
+        int64_t end = scheduled(candidate, entry) + 2 + guard +
+                      CYCLES_PER_TQ * static_cast<int64_t>(env_.config.burst_tq(entry.length_bytes));
+        if (from < end && begin < from + length) return false;
+      }
+    }
+  return true;
+}
+
+void CalendarModel::keep_requests_clear() {
+  for (size_t index = 0; index < env_.onus.size(); index++)
+    env_.onus[index].set_request_filter(
+        [this](Cycle arrival, Cycle length) { return clear_of_reservations(olt(arrival), length); });
 }
 
 // Software side
@@ -98,7 +135,7 @@ void CalendarModel::start(const CalendarBank& bank, Cycle loaded, Cycle enable_f
   int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
   int64_t low = period_of(olt(enable_from) + lead) + 1;
   int64_t high = period_of(olt(enable_to) + CHECK_CYCLES + lead) + 1;
-  eras_.push_back({bank, low, high, 0, false});
+  eras_.push_back({bank, low, high, olt(enable_to) + CHECK_CYCLES, false});
   checked_period_ = low - 1;
 }
 
@@ -185,10 +222,26 @@ void CalendarModel::place(int era, int64_t period) {
 
 bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle sof, int64_t arrival,
                                   int64_t* scheduled_out) {
-  if (!in_calendar(llid) || message.bitmap != 0x01) return false;
+  if (!in_calendar(llid)) return false;
+  int64_t gate_time = olt(sof);
+  if (message.bitmap == 0) {
+    // The DBA polls a fixed LLID only while the active bank has no entry for it
+    auto holds = [&](int64_t time) {
+      int era = 0;
+      for (int index = 1; index < static_cast<int>(eras_.size()); index++)
+        if (eras_[index].swap_boundary <= time) era = index;
+      for (const CalendarEntry& entry : eras_[era].bank)
+        if (entry.llid == llid) return true;
+      return false;
+    };
+    if (holds(gate_time - 300) && holds(gate_time - 3000))
+      fail(format("GATE with an empty bitmap for LLID %d at cycle %lld, which has entries in the active calendar", llid,
+                  (long long)sof));
+    return false;
+  }
+  if (message.bitmap != 0x01) return false;
   int64_t rtt = env_.model.rtt(llid);
   int64_t start = arrival - rtt;
-  int64_t gate_time = olt(sof);
   struct Match {
     int64_t period;
     int era;

@@ -47,6 +47,11 @@ class CalendarModel {
   // A second command merged with the pending one changes nothing
   void stop(Cycle now);
 
+  // A receiver interval that no reservation of an applicable calendar holds, guard times included
+  bool clear_of_reservations(int64_t from, int64_t length) const;
+  // ONUs draw their REGISTER_REQ delay again rather than land on a reserved burst
+  void keep_requests_clear();
+
   // Test settings
   void set_gate_slack(Cycle cycles) { gate_slack_ = cycles; }
   // An LLID whose committed bucket never refills, so every byte it is granted is counted against its depth

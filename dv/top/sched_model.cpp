@@ -475,6 +475,11 @@ void SchedulerModel::check_placement() {
     int64_t gap = previous ? slot.arrival - (previous->arrival + previous->length_cycles + guard) : INT64_MAX;
     // A reservation holds the receiver from 2 cycles before to 2 cycles after its calendar time
     bool packed = gap < CYCLES_PER_TQ + (previous && previous->kind == Kind::FIXED ? 4 : 0);
+    // Behind a block whose GATEs have not been seen yet, or whose LLID was not active
+    if (!packed && previous && reserved_end) {
+      int64_t end = reserved_end(previous->arrival + previous->length_cycles, slot.arrival);
+      packed = end >= 0 && slot.arrival - (end + guard) < CYCLES_PER_TQ;
+    }
     for (const auto& dropped : dropped_grants_)
       packed = packed || (slot.arrival >= dropped.from && slot.arrival < dropped.until && gap <= dropped.gap);
     int64_t latest = olt(slot.gate_cycle) + slot.rtt + lead + CYCLES_PER_TQ;

@@ -88,6 +88,8 @@ class SchedulerModel {
   // Bytes the LLID's tokens allow for a grant of total bytes, 0 for a REPORT-only grant
   std::function<int(int llid, int total, int64_t requested)> grant_cap;
   std::function<void(int llid, int64_t scheduled, int64_t arrival)> fixed_arrival;
+  // End of the last reservation that holds the receiver within [from, to), or -1
+  std::function<int64_t(int64_t from, int64_t to)> reserved_end;
   std::function<void(Cycle now)> on_tick;
 
   struct ReportCounts {

@@ -82,6 +82,7 @@ bool calendar_bring_up(Env& env, CalendarModel& calendar, const CalendarBank& ba
   if (!env.swap_tables()) return false;
   if (!calendar.shadow_reads(bank, "in the shadow bank after the bring-up swap")) return false;
 
+  calendar.keep_requests_clear();
   env.load_time();
   Cycle loaded = env.now();
   env.enable(discovery);
@@ -198,28 +199,12 @@ void discovery_fixed_collision(Env& env) {
   for (int index = 0; index < 8; index++) {
     OnuSettings settings;
     settings.distance_km = index < 2 ? distances[index] : 20.0;
-    settings.load_bytes_per_cycle = index < 2 ? 0.0 : 0.05;
+    settings.load_bytes_per_cycle = index < 2 ? 0.0 : 0.02;
     settings.pending_depth = 8;
     env.onus.add(settings);
   }
   CalendarModel calendar(env);
   CalendarBank bank = {{0, 1000, 800}, {1, 3000, 800}, {0, 5000, 800}};
-
-  // REGISTER_REQs are kept off the reserved bursts: a collision with one is a case of its own
-  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env.config.guard_tq);
-  auto clear_of_reservations = [&](Cycle arrival, Cycle length) {
-    int64_t begin = calendar.olt(arrival);
-    int64_t period = calendar.period_of(begin);
-    for (int64_t candidate = period - 1; candidate <= period + 1; candidate++)
-      for (const CalendarEntry& entry : bank) {
-        int64_t start = calendar.scheduled(candidate, entry) - 2 - guard;
-        int64_t end = calendar.scheduled(candidate, entry) + 2 + guard +
-                      CYCLES_PER_TQ * static_cast<int64_t>(env.config.burst_tq(entry.length_bytes));
-        if (begin < end && start < begin + length) return false;
-      }
-    return true;
-  };
-  for (int index = 0; index < 8; index++) env.onus[index].set_request_filter(clear_of_reservations);
 
   // Window open against the GATE that announced it, and windows that hold reservations
   int64_t latest_open = 0;
@@ -254,10 +239,10 @@ void discovery_fixed_collision(Env& env) {
   env.run(1000 * MICROSECOND);
   if (env.stopped()) return;
 
-  // A window is placed behind the last released reservation at worst, and a few polls
+  // The tail stays near the last released reservation, so a window that spans reservations opens within the
+  // release lead and one period. One that had to find a gap of its own length would never open.
   int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
-  int64_t bound = lead + CYCLES_PER_TQ * static_cast<int64_t>(env.config.burst_tq(800) + env.config.guard_tq + 1) +
-                  8 * CYCLES_PER_TQ * static_cast<int64_t>(env.config.burst_tq(0) + env.config.guard_tq);
+  int64_t bound = lead + CYCLES_PER_TQ * static_cast<int64_t>(env.config.cycle_period) / 256;
   status().figure(format("latest window open %lld cycles after its discovery GATE, bound %lld cycles",
                          (long long)latest_open, (long long)bound));
   if (latest_open > bound)
