@@ -75,8 +75,7 @@ written yet. Which tests run and pass is stated in the README's results.
        REGISTER_REQ that lands on a reserved burst is a collision and
        counts a damaged fixed burst.
      - ``discovery_fixed_collision``
-       (failing, see ``dv/known_issues.txt``). A
-       REGISTER_REQ on a reserved burst is not covered yet.
+       (failing, see ``dv/known_issues.txt``)
    * - DR-6
      - Timed GATEs released by ONU start time leave queue order. A near
        ONU's GATE ahead of a far ONU's is released later than the far one

@@ -348,9 +348,11 @@ the requirements, and DR and R2 are the findings of the design review.
      - Fixed LLIDs at 20 and 14 km on a 125 us calendar, then six ONUs at
        20 km that register through windows spanning the reservations. No
        overlap, no fixed grant lost, and every window opens within the
-       release lead plus one period of its discovery GATE. The ONUs keep their REGISTER_REQs off the reserved
-       bursts, so a REGISTER_REQ that hits one (a collision and a damaged
-       fixed burst) is not covered yet.
+       release lead plus one period of its discovery GATE. One
+       REGISTER_REQ is steered to start just after a reserved burst and hit
+       its REPORT, which counts a collision and a damaged fixed burst. The
+       other requests keep off the reserved bursts, so a request that
+       starts before a reserved burst and hides its start is not covered.
      - corner case 5, DR-5
    * - ``calendar_swap_mid_period`` (failing, see ``dv/known_issues.txt``)
      - 16 loaded LLIDs and a swap commanded in mid-period to a calendar

@@ -130,10 +130,15 @@ void Onu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
   int request_tq = config_.burst_tq(0);
   int spread = std::max(0, static_cast<int>(message.random_range) - request_tq);
   request_tq_ = start + rng_.range(0, spread);
-  for (int draw = 0; request_filter_ && draw < 64; draw++) {
-    Cycle arrival = request_tq_ * CYCLES_PER_TQ - offset_ + up_cycles_;
-    if (request_filter_(arrival, CYCLES_PER_TQ * config_.burst_tq(0))) break;
-    request_tq_ = start + rng_.range(0, spread);
+  if (request_filter_) {
+    // From the drawn delay on, the first one the filter takes, or no request in this window
+    int64_t drawn = request_tq_ - start;
+    bool found = false;
+    for (int64_t step = 0; step <= spread && !found; step++) {
+      request_tq_ = start + (drawn + step) % (spread + 1);
+      found = request_filter_(request_tq_ * CYCLES_PER_TQ - offset_ + up_cycles_, CYCLES_PER_TQ * config_.burst_tq(0));
+    }
+    if (!found) return;
   }
   if (request_tq_ * CYCLES_PER_TQ - offset_ <= now) {
     fail(format("ONU %d: discovery window start has passed when the discovery GATE is processed", index_));

@@ -61,8 +61,8 @@ class Onu {
   void set_silent(bool enable) { silent_ = enable; }
   void set_ack_flag(uint8_t flag) { ack_flag_ = flag; }
   void request_deregistration() { deregister_next_ = true; }
-  // Draws the REGISTER_REQ delay again while this refuses the receiver slot, given in testbench cycles at us_in
-  // without the PCS latency
+  // Takes the first REGISTER_REQ delay from the drawn one on that this accepts, given the receiver slot in testbench
+  // cycles at us_in without the PCS latency, and sends no request in a window where it accepts none
   void set_request_filter(std::function<bool(Cycle arrival, Cycle length)> filter) { request_filter_ = std::move(filter); }
 
   int index() const { return index_; }

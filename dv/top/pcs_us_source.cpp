@@ -11,11 +11,12 @@ void PcsUpstreamSource::add_burst(const UpstreamBurst& burst, Cycle now) {
     return;
   }
 
-  // Lasers that overlap at the receiver, apart from REGISTER_REQs colliding in a window
+  // Lasers that overlap at the receiver, apart from a REGISTER_REQ in a window, which may hit another request or a
+  // reserved burst there
   for (size_t index = 0; index < recent_.size(); index++) {
     const auto& interval = recent_[index];
     if (burst.start < interval.second && interval.first < burst.laser_end) {
-      if (!(burst.discovery && recent_discovery_[index]))
+      if (!burst.discovery && !recent_discovery_[index])
         fail(format("bursts overlap at the receiver: [%lld, %lld) and [%lld, %lld) (ONU %d)",
                     (long long)interval.first, (long long)interval.second, (long long)burst.start,
                     (long long)burst.laser_end, burst.onu));

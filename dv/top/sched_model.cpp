@@ -841,12 +841,25 @@ void SchedulerModel::complete(int index, Cycle now, Result result) {
 
 void SchedulerModel::on_receiver_burst(const ReceiverBurst& burst) {
   int64_t arrival = olt(burst.start_cycle) - PCS_RX_LATENCY_CYCLES;
+  bool in_window = false;
   for (auto& window : windows_) {
     if (window.open <= arrival && arrival < window.close) {
+      in_window = true;
       window.any_burst = true;
       if (burst.bad_frames > 0 || burst.good_frames == 0) window.collision = true;
     }
   }
+
+  // A reserved burst in a window with a bad frame is damaged. Whether its on-time start also counts as good is
+  // left open.
+  if (!in_window || burst.bad_frames == 0) return;
+  auto slot = slots_.lower_bound(arrival - 2);
+  if (slot == slots_.end() || slot->second.kind != Kind::FIXED || slot->first > arrival + 2) return;
+  int index = slot->second.llid;
+  counts_.global[MO_COUNT_DAMAGED_FIXED]++;
+  counts_.llid[index][MO_STAT_BURSTS_BAD]++;
+  counts_.llid[index][MO_STAT_BURSTS_OK]--;
+  counts_.llid_optional[index][MO_STAT_BURSTS_OK]++;
 }
 
 void SchedulerModel::close_windows(int64_t before) {

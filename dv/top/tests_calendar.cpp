@@ -193,7 +193,6 @@ void fixed_grants_loaded(Env& env) {
 void discovery_fixed_collision(Env& env) {
   calendar_tables(env.config, 8, 2);
   env.config.disc_period_tq = 20000;
-  env.config.disc_random_base_tq = 256;
   env.config.disc_max_exponent = 4;
   const double distances[] = {20.0, 14.0};
   for (int index = 0; index < 8; index++) {
@@ -205,6 +204,7 @@ void discovery_fixed_collision(Env& env) {
   }
   CalendarModel calendar(env);
   CalendarBank bank = {{0, 1000, 800}, {1, 3000, 800}, {0, 5000, 800}};
+  env.config.disc_random_base_tq = 4096;
 
   // Window open against the GATE that announced it, and windows that hold reservations
   int64_t latest_open = 0;
@@ -226,6 +226,21 @@ void discovery_fixed_collision(Env& env) {
   };
 
   if (!calendar_bring_up(env, calendar, bank, true)) return;
+
+  // The last ONU's first request lands just after the start of a reserved burst and hits its REPORT, so the burst
+  // start stays the reservation's. Its later requests keep clear.
+  const uint64_t* damaged = &env.model.counts().global[MO_COUNT_DAMAGED_FIXED];
+  env.onus[7].set_request_filter([&, damaged](Cycle arrival, Cycle length) {
+    int64_t from = calendar.olt(arrival);
+    if (*damaged > 0) return calendar.clear_of_reservations(from, length);
+    int64_t period = calendar.period_of(from);
+    for (int64_t candidate = period - 1; candidate <= period + 1; candidate++)
+      for (const CalendarEntry& entry : bank) {
+        int64_t planned = calendar.scheduled(candidate, entry);
+        if (from >= planned + 7 && from <= planned + 68) return true;
+      }
+    return false;
+  });
   if (!wait_active(env, {0}, 1500000) || !wait_active(env, {1}, 1500000)) return;
   if (env.onus[0].llid() != 0 || env.onus[1].llid() != 1)
     fail(format("test error: the fixed ONUs got LLIDs %d and %d", env.onus[0].llid(), env.onus[1].llid()));
@@ -249,6 +264,10 @@ void discovery_fixed_collision(Env& env) {
     fail(format("a discovery window opens %lld cycles after its GATE, beyond the %lld the reservations allow",
                 (long long)latest_open, (long long)bound));
   if (spanning < 2) fail(format("only %d discovery windows spanned reservations", spanning));
+  const ModelCounts& counts = env.model.counts();
+  status().figure(format("collisions %llu, damaged fixed bursts %llu",
+                         (unsigned long long)counts.global[MO_COUNT_COLLISIONS], (unsigned long long)*damaged));
+  if (*damaged == 0) fail("no REGISTER_REQ hit a reserved burst");
   calendar_finish(env, calendar);
   calendar_figures(env, calendar);
 }
