@@ -355,6 +355,8 @@ bool CalendarModel::check_trim(int llid, const uint16_t* sized, int sized_total,
       ordered = false;
     }
   }
+  // More than sized is no trim, and the caller reports the content
+  if (total > sized_total) return false;
   uint8_t kept_bitmap = 0;
   for (int queue = 0; queue < NUM_QUEUES; queue++)
     if (message.lengths[queue]) kept_bitmap |= static_cast<uint8_t>(1u << queue);

@@ -306,10 +306,11 @@ void jumbo_fixed_release(Env& env) {
   env.run(3000 * MICROSECOND);
   if (env.stopped()) return;
   uint32_t drops = env.read(MO_REG_COUNT(MO_COUNT_FIXED_GATE_DROPS));
-  status().figure(format("release lead %u TQ, %d jumbo frames, %d fixed GATEs, least slack to the latest egress %lld "
-                         "TQ, FIXED_GATE_DROPS %u",
+  status().figure(format("release lead %u TQ, %d jumbo frames, %d fixed GATEs, least slack to the latest egress %s, "
+                         "FIXED_GATE_DROPS %u",
                          env.config.release_lead_tq, env.data_frames(), calendar.gates() - gates_before,
-                         (long long)least_slack, drops));
+                         least_slack == INT64_MAX ? "none" : format("%lld TQ", (long long)least_slack).c_str(),
+                         drops));
   if (drops) fail(format("%u fixed GATEs dropped at the minimum release lead", drops));
   if (env.data_frames() < 50) fail("the downstream carried fewer than 50 jumbo frames");
   if (calendar.gates() - gates_before < 40) fail("fewer than 40 fixed GATEs in 3 ms");
@@ -501,8 +502,9 @@ void deregistration_fixed(Env& env) {
     env.onus.add(settings);
   }
   env.config.disc_random_base_tq = 0x2000;
-  env.model.set_latency_limit(300, false);
+  env.model.set_latency_limit(300, true);
   CalendarModel calendar(env);
+  calendar.set_gate_slack(3000 + MAX_FRAME_CYCLES + 600);
   CalendarBank bank = {{0, 1000, 1200}, {1, 3000, 1200}, {0, 5000, 1200}};
   if (!calendar_bring_up(env, calendar, bank, true)) return;
   if (!wait_active(env, {0}, 1500000)) return;
