@@ -144,7 +144,7 @@ int64_t wait_swap(Env& env, CalendarModel& calendar, Cycle timeout) {
   return -1;
 }
 
-// Runs to the middle of the next period, so that a swap commanded then takes the boundary after it
+// Runs to the middle of a period, so that a swap commanded then takes the boundary after it
 void run_to_mid_period(Env& env, CalendarModel& calendar) {
   int64_t now = calendar.olt(env.now());
   int64_t period = calendar.period_of(now);
