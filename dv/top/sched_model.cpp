@@ -42,11 +42,13 @@ void SchedulerModel::reset() {
   report_counts_ = ReportCounts();
   swap_counts_ = SwapCounts();
   swap_.reset();
+  tokens_.reset();
   offset_ = 0;
 }
 
 void SchedulerModel::set_stopped(bool stopped) {
   if (stopped_ && !stopped) {
+    restarted_at_ = last_cycle_;
     for (auto& llid : llids_) {
       if (llid.state != Llid::State::ACTIVE) continue;
       llid.poll_due = true;
@@ -65,6 +67,11 @@ void SchedulerModel::swap_tables_at(int64_t boundary, const std::vector<SlaEntry
 const LlidEntry& SchedulerModel::llid_entry(int index, bool swapped) const {
   if (swapped && swap_ && index < static_cast<int>(swap_->llid.size())) return swap_->llid[index];
   return config_.llid[index];
+}
+
+const SlaEntry& SchedulerModel::sla_entry(int index, bool swapped) const {
+  const auto& table = swapped && swap_ ? swap_->sla : config_.sla;
+  return table[llid_entry(index, swapped).sla_index % table.size()];
 }
 
 int SchedulerModel::pending_requests() const {
@@ -247,18 +254,19 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
       report_counts_.dropped++;
     } else {
       report_counts_.served++;
-      issue(index, llid.pending, now, false, 0);
+      issue(index, llid.pending, now, false, 0, restarted_at_);
     }
   }
   // A poll GATE waits downstream like any other, so the race is judged on the time the downstream let through
   Cycle race = 300;
   if (llid.expected && latency_adds_data_ && data_blocking) race += data_blocking(llid.expected->issued, now);
   if (llid.state == Llid::State::ACTIVE && llid.expected && llid.expected->bitmap != 0 && poll_shape &&
-      now - llid.expected->issued < race) {
+      now - llid.expected->issued < race && !report_only_fits(index, *llid.expected, message, frame.sof_cycle)) {
     // A sweep visit that reached the DBA just ahead of the REPORT: the poll goes out and the REPORT waits as the
     // pending request, which the order-free meeting allows
     const Expected& expected = *llid.expected;
     raced = expected.report;
+    tokens_.cancel(expected.pool_handle);
     counts_.llid[index][MO_STAT_GRANT_BYTES] -= std::min(expected.total, 0xFFFF);
     if (expected.from_report) grants_from_reports_--;
     else grants_from_pending_--;
@@ -290,39 +298,58 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
                   message.bitmap, message.length_tq, config_.burst_tq(0)));
   } else if (llid.expected) {
     kind = Kind::DYNAMIC;
-    auto matches = [&](const Expected& candidate) {
-      bool same = message.bitmap == candidate.bitmap && message.force_report == candidate.force_report &&
-                  message.length_tq == candidate.length_tq;
-      for (int queue = 0; queue < NUM_QUEUES; queue++)
-        same = same && message.lengths[queue] == candidate.lengths[queue];
+    tokens_.first_gate(index, olt(frame.sof_cycle));
+    // The total is checked against the buckets and the pool as they may have stood between the trigger and this GATE
+    int64_t total = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
+    auto matches = [&](const Expected& candidate, TokenBounds* bounds) {
+      *bounds = tokens_.bounds(index, candidate.pool_handle, candidate.sla, candidate.report, olt(frame.sof_cycle));
+      if (!bounds->allows(total)) return false;
+      GrantSplit split = split_grant(candidate.report, total);
+      bool same = message.bitmap == split.bitmap && message.force_report == candidate.force_report &&
+                  message.length_tq == config_.burst_tq(static_cast<int>(total));
+      for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == split.lengths[queue];
       return same;
     };
-    bool same = matches(*llid.expected);
-    if (!same && llid.alternative && matches(*llid.alternative)) {
+    TokenBounds bounds, other_bounds;
+    bool same = matches(*llid.expected, &bounds);
+    bool beyond = total > bounds.grant_high;
+    if (!same && llid.alternative) {
       // Sized on the other side of the swap, which the look-up timing allows
-      counts_.llid[index][MO_STAT_GRANT_BYTES] +=
-          std::min(llid.alternative->total, 0xFFFF) - std::min(llid.expected->total, 0xFFFF);
-      llid.expected = llid.alternative;
-      same = true;
+      if (matches(*llid.alternative, &other_bounds)) {
+        counts_.llid[index][MO_STAT_GRANT_BYTES] +=
+            std::min(llid.alternative->total, 0xFFFF) - std::min(llid.expected->total, 0xFFFF);
+        llid.expected = llid.alternative;
+        bounds = other_bounds;
+        same = true;
+      }
+      beyond = beyond && total > other_bounds.grant_high;
     }
     llid.alternative.reset();
-    const Expected& expected = *llid.expected;
+    Expected& expected = *llid.expected;
+    tokens_.commit(index, expected.pool_handle, expected.sla, bounds, total, olt(frame.sof_cycle));
+    counts_.llid[index][MO_STAT_GRANT_BYTES] += std::min<int64_t>(total, 0xFFFF) - std::min(expected.total, 0xFFFF);
+    expected.total = static_cast<int>(total);
     if (swap_) {
       if (expected.ambiguous)
         (expected.swapped ? swap_counts_.either_new : swap_counts_.either_old)++;
       else
         (expected.swapped ? swap_counts_.after : swap_counts_.before)++;
     }
-    if (!same) {
+    if (beyond) {
+      fail(format("GATE for LLID %d at cycle %lld grants %lld bytes, beyond its tokens (%s)", index,
+                  (long long)frame.sof_cycle, (long long)total, bounds.describe().c_str()));
+    } else if (!same) {
       std::string seen, wanted;
       for (int queue = 0; queue < NUM_QUEUES; queue++) {
         seen += format(" %d", message.lengths[queue]);
-        wanted += format(" %d", expected.lengths[queue]);
+        wanted += format(" %d", expected.report.lengths[queue]);
       }
       fail(format("GATE for LLID %d at cycle %lld: bitmap %02x force %02x length %d TQ queues%s, "
-                  "expected %02x %02x %d TQ queues%s",
+                  "expected force %02x from the report of bitmap %02x queues%s and %s",
                   index, (long long)frame.sof_cycle, message.bitmap, message.force_report, message.length_tq,
-                  seen.c_str(), expected.bitmap, expected.force_report, expected.length_tq, wanted.c_str()));
+                  seen.c_str(), expected.force_report, expected.report.bitmap, wanted.c_str(),
+                  bounds.describe().c_str()));
     }
     if (expected.from_report) {
       Cycle latency = frame.sof_cycle - expected.report_end;
@@ -348,6 +375,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
   } else {
     kind = Kind::POLL;
     polls_++;
+    if (llid.state == Llid::State::ACTIVE) tokens_.first_gate(index, olt(frame.sof_cycle));
     bool empty = message.bitmap == 0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) empty = empty && message.lengths[queue] == 0;
     if (!empty || message.force_report != 0xFF || message.length_tq != config_.burst_tq(0))
@@ -560,6 +588,7 @@ void SchedulerModel::on_ack(int index, const UpstreamFrame& frame, Cycle now) {
   // deregisters its LLID
   llid.ack_deadline = -1;
   llid.state = Llid::State::ACTIVE;
+  tokens_.activate(index, sla_entry(index, swapped_at(now)), olt(frame.end_cycle));
   llid.restart_either = false;
   llid.poll_due = true;
   llid.last_gate = now;
@@ -602,6 +631,7 @@ void SchedulerModel::deregister(int index, Cycle now, DeregCause cause) {
   dropped_grants_.push_back({olt(now) - 20000, olt(now) + largest_rtt + lead_cycles + CYCLES_PER_TQ * 0xFFFF,
                              largest_rtt + lead_cycles + grant_cycles + 2 * CYCLES_PER_TQ * config_.guard_tq});
   llid.ack_deadline = -1;
+  tokens_.deactivate(index, olt(now));
   if (!windows_.empty()) llid.held = true;
   llid.state = Llid::State::FREE;
   llid.epoch++;
@@ -651,18 +681,23 @@ void SchedulerModel::on_report(int index, const UpstreamFrame& frame, Cycle now)
     llid.restart_either = false;
     return;
   }
-  if (issue(index, report, now, true, frame.end_cycle))
+  if (issue(index, report, now, true, frame.end_cycle, frame.end_cycle)) {
     report_counts_.granted++;
-  else
-    report_counts_.idle++;
+    return;
+  }
+  report_counts_.idle++;
+  // Whether a REPORT of zero bytes adds W to the pool is not settled, so the pool may or may not have it
+  const SlaEntry& sla = sla_entry(index, swapped_at(now));
+  bool sized_class = sla.sla_class == MO_CLASS_ASSURED || sla.sla_class == MO_CLASS_BEST_EFFORT;
+  if (requested_bytes(report) == 0 && sized_class && llid_entry(index, swapped_at(now)).enable)
+    tokens_.start_sizing(index, olt(frame.end_cycle), 0, sla.max_window, 0, olt(frame.end_cycle) + 3000);
 }
 
-// Plain limited service: the whole request up to the window, queue 0 first
+// The window part, queue 0 first. The token model narrows it down when the GATE shows what the design chose.
 std::optional<SchedulerModel::Expected> SchedulerModel::size(int index, const ReportFields& report,
                                                              bool swapped) const {
   const LlidEntry& entry = llid_entry(index, swapped);
-  const auto& table = swapped && swap_ ? swap_->sla : config_.sla;
-  const SlaEntry& sla = table[entry.sla_index % table.size()];
+  const SlaEntry& sla = sla_entry(index, swapped);
   if (!entry.enable || sla.sla_class == MO_CLASS_DISABLED || sla.sla_class == MO_CLASS_FIXED) return std::nullopt;
   int64_t requested = 0;
   for (int queue = 0; queue < NUM_QUEUES; queue++)
@@ -681,10 +716,18 @@ std::optional<SchedulerModel::Expected> SchedulerModel::size(int index, const Re
   grant.force_report = entry.force_report ? entry.force_report : 0xFF;
   grant.length_tq = config_.burst_tq(grant.total);
   grant.swapped = swapped;
+  grant.sla = sla;
   return grant;
 }
 
-bool SchedulerModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle report_end) {
+// A REPORT-only grant from the minimum-grant rule has the shape of a poll when the force-report flags are 0xFF
+bool SchedulerModel::report_only_fits(int index, const Expected& expected, const DownstreamMpcp& message, Cycle sof) {
+  if (message.force_report != expected.force_report) return false;
+  return tokens_.bounds(index, expected.pool_handle, expected.sla, expected.report, olt(sof)).zero_allowed();
+}
+
+bool SchedulerModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle report_end,
+                           Cycle earliest) {
   Llid& llid = llids_[index];
   // The bank select travels with the look-up, which follows the REPORT or the burst start by a few tens of cycles
   bool after = swapped_at(now);
@@ -695,6 +738,21 @@ bool SchedulerModel::issue(int index, const ReportFields& report, Cycle now, boo
   if (either && sized.has_value() != other.has_value())
     fail(format("LLID %d gets a grant from only one bank of the swap, which the model cannot follow", index));
   if (!sized) return false;
+
+  // Contribution to the excess pool, from whichever bank sized it
+  int64_t requested = requested_bytes(report);
+  int64_t give_low = INT64_MAX, give_high = 0, draw_high = 0;
+  for (const auto* candidate : {&sized, &other}) {
+    if (!candidate->has_value()) continue;
+    const SlaEntry& sla = (*candidate)->sla;
+    int64_t give = std::max<int64_t>(0, sla.max_window - requested);
+    give_low = std::min(give_low, give);
+    give_high = std::max(give_high, give);
+    if (sla.sla_class == MO_CLASS_BEST_EFFORT)
+      draw_high = std::max<int64_t>(draw_high, std::min<int64_t>(sla.excess_cap, sla.max_window));
+  }
+  sized->pool_handle = tokens_.start_sizing(index, olt(earliest), give_low, give_high, draw_high);
+  if (other) other->pool_handle = sized->pool_handle;
   llid.alternative.reset();
   if (other) {
     sized->ambiguous = other->ambiguous = true;
@@ -786,7 +844,8 @@ void SchedulerModel::complete(int index, Cycle now, Result result) {
   if (llid.has_pending && !stopped_) {
     llid.has_pending = false;
     report_counts_.served++;
-    issue(index, llid.pending, now, false, result == Result::MISSING ? 0 : now);
+    Cycle earliest = result == Result::MISSING ? entry.arrival - offset_ + PCS_RX_LATENCY_CYCLES : now - 2;
+    issue(index, llid.pending, now, false, result == Result::MISSING ? 0 : now, earliest);
   }
 }
 
@@ -816,6 +875,7 @@ void SchedulerModel::close_windows(int64_t before) {
 }
 
 void SchedulerModel::tick(Cycle now) {
+  last_cycle_ = now;
   if ((now & 63) != 0) return;
   int64_t olt_now = olt(now);
 

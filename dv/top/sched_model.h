@@ -14,6 +14,7 @@
 #include "pcs_us_source.h"
 #include "mo_regs.h"
 #include "tb_common.h"
+#include "token_model.h"
 
 namespace tb {
 
@@ -36,7 +37,7 @@ struct Deregistration {
 
 class SchedulerModel {
  public:
-  explicit SchedulerModel(const OltConfig& config) : config_(config) {}
+  explicit SchedulerModel(const OltConfig& config) : config_(config), tokens_(config) {}
 
   // Hooks into the rest of the testbench
   std::function<int64_t(uint64_t mac)> rtt_of_mac;
@@ -95,6 +96,8 @@ class SchedulerModel {
   };
 
   const ModelCounts& counts() const { return counts_; }
+  TokenModel& tokens() { return tokens_; }
+  const TokenModel& tokens() const { return tokens_; }
   const ReportCounts& report_counts() const { return report_counts_; }
   const SwapCounts& swap_counts() const { return swap_counts_; }
   int pending_requests() const;
@@ -140,6 +143,8 @@ class SchedulerModel {
     Cycle previous_grant = 0;
     bool swapped = false;    // sized from the tables of the swap
     bool ambiguous = false;  // sized so close to the swap that either bank is right
+    SlaEntry sla;
+    int pool_handle = -1;
   };
   struct TableSwap {
     int64_t boundary;
@@ -222,8 +227,10 @@ class SchedulerModel {
   void on_ack(int llid, const UpstreamFrame& frame, Cycle now);
   bool swapped_at(Cycle now) const { return swap_ && olt(now) >= swap_->boundary; }
   const LlidEntry& llid_entry(int index, bool swapped) const;
+  const SlaEntry& sla_entry(int index, bool swapped) const;
   std::optional<Expected> size(int llid, const ReportFields& report, bool swapped) const;
-  bool issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle report_end);
+  bool issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle report_end, Cycle earliest);
+  bool report_only_fits(int llid, const Expected& expected, const DownstreamMpcp& message, Cycle sof);
   void deregister(int llid, Cycle now, DeregCause cause);
   int64_t measured_rtt(const UpstreamFrame& frame) const;
   bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
@@ -245,6 +252,9 @@ class SchedulerModel {
   ReportCounts report_counts_;
   SwapCounts swap_counts_;
   std::optional<TableSwap> swap_;
+  TokenModel tokens_;
+  Cycle restarted_at_ = 0;
+  Cycle last_cycle_ = 0;
 
   int latency_limit_ = 300;
   bool latency_adds_data_ = false;
