@@ -210,6 +210,7 @@ void Onu::on_gate(const DownstreamMpcp& message, Cycle now) {
 }
 
 int Onu::frame_length() {
+  if (settings_.frame_bytes > 0) return settings_.frame_bytes;
   double pick = rng_.uniform();
   if (pick < 0.5) return 64;
   if (pick < 0.8) return 594;
@@ -217,12 +218,14 @@ int Onu::frame_length() {
 }
 
 void Onu::arrivals(Cycle now) {
+  int queues = settings_.frame_bytes > 0 ? 1 : NUM_QUEUES;
+  double wire_bytes = settings_.frame_bytes > 0 ? settings_.frame_bytes + FRAME_GAP_BYTES : MEAN_WIRE_BYTES;
   for (int queue = 0; queue < NUM_QUEUES; queue++) {
-    if (settings_.load_bytes_per_cycle <= 0) {
+    if (settings_.load_bytes_per_cycle <= 0 || queue >= queues) {
       next_arrival_[queue] = 0;
       continue;
     }
-    double mean_gap = BATCH_FRAMES * MEAN_WIRE_BYTES / (settings_.load_bytes_per_cycle / NUM_QUEUES);
+    double mean_gap = BATCH_FRAMES * wire_bytes / (settings_.load_bytes_per_cycle / queues);
     if (next_arrival_[queue] == 0) next_arrival_[queue] = now + static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
     while (next_arrival_[queue] <= now) {
       int frames = 1;

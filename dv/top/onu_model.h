@@ -25,6 +25,8 @@ struct OnuSettings {
   bool report_flood = false;
   // Chance that a burst's REPORT carries a random bitmap and lengths instead of the queues, zero lengths included
   double random_reports = 0.0;
+  // Frames of this one length into queue 0 only, instead of the mix over all eight queues
+  int frame_bytes = 0;
 };
 
 // An extra frame a test puts into the next burst after the REPORT
@@ -46,6 +48,7 @@ class Onu {
 
   // Test controls
   void set_load(double bytes_per_cycle) { settings_.load_bytes_per_cycle = bytes_per_cycle; }
+  void set_frame_bytes(int bytes) { settings_.frame_bytes = bytes; }
   // Load whose arrivals begin now rather than at the ONU's next burst
   void start_load(double bytes_per_cycle, Cycle now) {
     set_load(bytes_per_cycle);
