@@ -30,7 +30,10 @@ TESTS := \
   mpcpdu_flood_ds_stall:120 \
   enable_refused:121 \
   random_mix:122 \
-  random_mix_2:123
+  random_mix_2:123 \
+  low_rate_tokens:124 \
+  token_conformance:125 \
+  excess_redistribution:126
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

@@ -6,6 +6,7 @@
 #include <numeric>
 
 #include "crc32.h"
+#include "tests_tokens.h"
 
 namespace tb {
 
@@ -84,6 +85,25 @@ void traffic_figures(Env& env) {
 
 void require(bool condition, const std::string& message) {
   if (!condition) fail(message);
+}
+
+void set_rates(SlaEntry& entry, double committed_mbps, uint32_t committed_depth, double peak_mbps,
+               uint32_t peak_depth) {
+  entry.cir_rate = rate_of(committed_mbps);
+  entry.cir_depth = committed_depth;
+  entry.pir_rate = rate_of(peak_mbps);
+  entry.pir_depth = peak_depth;
+}
+
+void rate_figure(const OltConfig& config, int entries) {
+  std::string text;
+  for (int index = 0; index < entries; index++) {
+    const SlaEntry& entry = config.sla[index];
+    text += format("%s %d: %s, committed %.0f Mb/s depth %u, peak %.0f Mb/s depth %u, window %u", index ? ";" : "",
+                   index, entry.sla_class == MO_CLASS_ASSURED ? "assured" : "best effort", mbps_of(entry.cir_rate),
+                   entry.cir_depth, mbps_of(entry.pir_rate), entry.pir_depth, entry.max_window);
+  }
+  status().figure("service levels" + text);
 }
 
 // Tests
@@ -509,6 +529,10 @@ void fast_grant_256(Env& env) {
   }
   // Busy LLIDs move to a short window at the swap, so their REPORTs come often
   env.config.sla[2].max_window = 2000;
+  // Real rates: the busy LLIDs offer 750 Mb/s each against 500 Mb/s, so some of their grants are REPORT-only
+  set_rates(env.config.sla[0], 125, 8000, 125, 8000);
+  set_rates(env.config.sla[1], 50, 8000, 250, 8000);
+  set_rates(env.config.sla[2], 500, 4000, 500, 4000);
   // The widest random range whose window still fits 65,535 TQ, so one window registers most of the population
   env.config.disc_random_base_tq = 0xC000;
   env.config.disc_max_exponent = 0;
@@ -538,6 +562,7 @@ void fast_grant_256(Env& env) {
   if (!start(env, 4000000)) return;
   status().figure(format("256 ONUs registered by cycle %lld through %d discovery windows", (long long)env.now(),
                          env.model.discovery_windows()));
+  rate_figure(env.config, 3);
 
   // The 32 nearest ONUs turn busy, and they are polled with the rest until their first REPORT with data
   std::vector<int> by_distance(env.onus.size());
@@ -655,6 +680,22 @@ void fast_grant_256(Env& env) {
 void saturated_upstream(Env& env) {
   default_tables(env.config, 64);
   for (int index = 0; index < 64; index++) env.config.llid[index].poll_interval = 16;
+  // Real rates, which refill more than a full window in one round of every LLID's grant, so tokens never hold the
+  // upstream idle
+  set_rates(env.config.sla[0], 250, 16000, 250, 16000);
+  set_rates(env.config.sla[1], 250, 16000, 500, 16000);
+  int64_t round_tq = 0;
+  for (int index = 0; index < 64; index++)
+    round_tq += env.config.burst_tq(env.config.sla[index % 2].max_window) + env.config.guard_tq;
+  for (int index = 0; index < 2; index++) {
+    const SlaEntry& entry = env.config.sla[index];
+    int64_t refill = static_cast<int64_t>(entry.cir_rate) * round_tq / 65536;
+    require(refill >= entry.max_window && entry.cir_depth >= entry.max_window,
+            format("service level %d refills %lld bytes in a round of %lld TQ, below its window of %u", index,
+                   (long long)refill, (long long)round_tq, entry.max_window));
+  }
+  rate_figure(env.config, 2);
+  status().figure(format("one round of 64 full windows takes %lld TQ at the receiver", (long long)round_tq));
   env.config.disc_random_base_tq = 0x4000;
   add_onus(env, 64, 0.0);
   env.model.set_latency_limit(300, false);
@@ -2122,6 +2163,9 @@ const std::vector<TestCase>& test_cases() {
       {"enable_refused", 3000000, enable_refused},
       {"random_mix", 8000000, random_mix},
       {"random_mix_2", 8000000, random_mix},
+      {"low_rate_tokens", 9000000, low_rate_tokens},
+      {"token_conformance", 9000000, token_conformance},
+      {"excess_redistribution", 6000000, excess_redistribution},
   };
   return cases;
 }
