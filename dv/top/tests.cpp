@@ -529,10 +529,11 @@ void fast_grant_256(Env& env) {
   }
   // Busy LLIDs move to a short window at the swap, so their REPORTs come often
   env.config.sla[2].max_window = 2000;
-  // Real rates: the busy LLIDs offer 750 Mb/s each against 500 Mb/s, so some of their grants are REPORT-only
+  // Real rates. The busy LLIDs get 2 Gb/s, which refills their 2,000-byte window faster than their GATE loop can
+  // spend it, so the latency figures are not mixed with REPORT-only grants.
   set_rates(env.config.sla[0], 125, 8000, 125, 8000);
   set_rates(env.config.sla[1], 50, 8000, 250, 8000);
-  set_rates(env.config.sla[2], 500, 4000, 500, 4000);
+  set_rates(env.config.sla[2], 2000, 8000, 2000, 8000);
   // The widest random range whose window still fits 65,535 TQ, so one window registers most of the population
   env.config.disc_random_base_tq = 0xC000;
   env.config.disc_max_exponent = 0;

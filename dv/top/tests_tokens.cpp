@@ -181,7 +181,9 @@ Pacing pacing(const std::vector<Grant>& grants, int64_t size) {
   return result;
 }
 
-void check_pacing(const char* what, const Pacing& seen, uint32_t rate, int64_t size) {
+// A best-effort LLID also waits for the pool, which is empty until the first donor's REPORT of each service cycle, so
+// it may need a few loops more
+void check_pacing(const char* what, const Pacing& seen, uint32_t rate, int64_t size, int loops) {
   Cycle refill = CYCLES_PER_TQ * refill_tq(rate, size);
   status().figure(format("%s: %d grants of %lld bytes, %d REPORT-only grants, data grants %.3f to %.3f ms apart "
                          "(mean %.3f ms), refill of %lld bytes %.4f ms, longest GATE spacing %.3f ms",
@@ -196,9 +198,9 @@ void check_pacing(const char* what, const Pacing& seen, uint32_t rate, int64_t s
   require(seen.data < 2 || seen.shortest >= refill - 2 * OPERATION_TO_GATE,
           format("%s: data grants %lld cycles apart, a refill takes %lld", what, (long long)seen.shortest,
                  (long long)refill));
-  require(seen.data < 2 || seen.longest <= refill + seen.longest_loop + 2 * OPERATION_TO_GATE,
-          format("%s: data grants %lld cycles apart, more than a refill (%lld) and one GATE loop (%lld)", what,
-                 (long long)seen.longest, (long long)refill, (long long)seen.longest_loop));
+  require(seen.data < 2 || seen.longest <= refill + loops * seen.longest_loop + 2 * OPERATION_TO_GATE,
+          format("%s: data grants %lld cycles apart, more than a refill (%lld) and %d GATE loops (%lld each)", what,
+                 (long long)seen.longest, (long long)refill, loops, (long long)seen.longest_loop));
 }
 
 }  // namespace
@@ -246,10 +248,10 @@ void low_rate_tokens(Env& env) {
   if (env.stopped()) return;
 
   Pacing low = pacing(grants.between(0, begin, end), depth);
-  check_pacing("assured 10 Mb/s", low, config.sla[0].cir_rate, depth);
+  check_pacing("assured 10 Mb/s", low, config.sla[0].cir_rate, depth, 1);
 
   Pacing peak = pacing(grants.between(1, begin, end), depth);
-  check_pacing("best effort, 20 Mb/s peak", peak, config.sla[1].pir_rate, depth);
+  check_pacing("best effort, 20 Mb/s peak", peak, config.sla[1].pir_rate, depth, 4);
   int64_t granted = grants.bytes(1, begin, end);
   int64_t committed_share = bucket_allows(config.sla[1].cir_rate, depth, end - begin);
   status().figure(format("best effort granted %lld bytes in %.2f ms, its committed bucket alone allows %lld",
