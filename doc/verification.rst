@@ -248,7 +248,10 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``saturated_upstream``
      - 64 LLIDs backlogged for 2 ms. No overlap, every gap equal to the
        guard within 1 TQ, and granted burst time at least 97% of the
-       elapsed time minus one guard time per burst.
+       elapsed time minus one guard time per burst. Committed rates are
+       250 Mb/s, and the test checks that each rate refills a full window
+       within one round of every LLID's burst, so the buckets never hold
+       the upstream idle.
      - UC2
    * - ``fixed_grants_loaded`` (planned)
      - A fixed LLID at 125 us for 10 ms while 255 LLIDs report full
@@ -352,6 +355,9 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``fast_grant_256``
      - 256 registered LLIDs, most idle and polled, with REPORTs arriving
        during poll bursts. Every REPORT-to-GATE latency at most 300 cycles.
+       The idle LLIDs have committed rates of 50 and 125 Mb/s, and the busy
+       ones 2 Gb/s, which refills their 2,000-byte window within one GATE
+       loop.
      - DR-3
    * - ``fixed_near_far`` (planned)
      - Fixed LLIDs at 2 km and 20 km with adjacent phases. Both within 1 TQ
@@ -366,9 +372,17 @@ the requirements, and DR and R2 are the findings of the design review.
      - A fixed LLID at 20 km at a 125 us period. No period missed, and the
        ONU never holds more grants than it declared.
      - DR-8
-   * - ``low_rate_tokens`` (planned)
-     - An assured LLID at 10 Mb/s with 1,518-byte frames. REPORT-only grants
-       until the bucket covers a frame, then one frame about every 1.2 ms.
+   * - ``low_rate_tokens``
+     - An assured LLID at 10 Mb/s (rate 1,311) and a best-effort LLID at a
+       20 Mb/s peak (rate 2,621), both backlogged with 1,518-byte frames,
+       with every depth equal to the 1,622-byte minimum grant, beside a
+       light assured LLID that leaves excess, for 20 ms. Every data grant
+       is exactly 1,622 bytes and carries one frame, and REPORT-only grants
+       fill the gaps. Data grants are at least one refill apart (81,083 TQ
+       or 1.297 ms for the assured LLID, 40,557 TQ for the best-effort one)
+       and at most one GATE loop more. The best-effort LLID may wait up to
+       four loops, because the pool is empty until the first contribution
+       of each service cycle.
      - R2-2
    * - ``ofdma_shared_frame_move`` (planned)
      - Two members in one OFDMA frame, one GATE made late. The other member
@@ -383,9 +397,26 @@ the requirements, and DR and R2 are the findings of the design review.
      - The second review's sequence of two swaps under load and then idle.
        The new calendar is used and the second swap waits, pending.
      - R2-6
-   * - ``token_buckets`` (planned)
-     - Assured and best-effort LLIDs with committed and peak rates, excess
-       draws and contributions, the pool cleared at each boundary, refunds.
+   * - ``token_conformance``
+     - Four assured and four best-effort LLIDs at 20 to 500 Mb/s, offered
+       1.5 times their limiting rate, two light assured LLIDs and two idle
+       ones, measured over 21 ms. Each LLID's granted bytes stay within its
+       committed rate (assured) or peak rate (best effort) plus one bucket
+       depth, the backlogged assured LLIDs get at least 90% of their rate,
+       and every LLID is granted within its service interval.
+     - grant sizing
+   * - ``excess_redistribution``
+     - Four light assured LLIDs leave window unused for 6 ms while four
+       backlogged best-effort LLIDs with a 20 Mb/s committed rate and caps
+       of 1,000 to 8,000 bytes take it. Then the assured LLIDs turn
+       backlogged for 6 ms. With excess, each best-effort LLID gets more
+       than its committed bucket allows, within its peak, and no grant
+       above its committed depth plus its cap. Without excess, it gets no
+       more than its committed bucket allows.
+     - grant sizing
+   * - ``token_refunds`` (planned)
+     - Trimmed grants before fixed blocks give their bytes back, and the
+       buckets stay within their depths.
      - grant sizing
    * - ``idle_polling`` (planned)
      - Idle LLIDs polled at their interval. A lost REPORT and a lost burst

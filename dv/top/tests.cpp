@@ -676,6 +676,7 @@ void fast_grant_256(Env& env) {
   env.finish();
   latency_figures(env);
   traffic_figures(env);
+  token_figures(env);
 }
 
 void saturated_upstream(Env& env) {
@@ -762,6 +763,7 @@ void saturated_upstream(Env& env) {
   env.finish();
   latency_figures(env);
   traffic_figures(env);
+  token_figures(env);
 }
 
 void registration_20km(Env& env) {

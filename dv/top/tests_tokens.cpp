@@ -136,14 +136,6 @@ Onu* onu_of(Env& env, int llid) {
 // Offered load in bytes per cycle for a rate in Mb/s
 double load_of(double mbps) { return mbps * 1e6 / 8 / 312.5e6; }
 
-void token_figures(Env& env) {
-  const TokenModel& tokens = env.model.tokens();
-  status().figure(format("grants checked against the buckets %d: %d sized exactly, %d within bounds (widest %lld "
-                         "bytes), %d REPORT-only, %d drew from the pool",
-                         tokens.checked(), tokens.exact_checks(), tokens.checked() - tokens.exact_checks(),
-                         (long long)tokens.widest(), tokens.report_only(), tokens.pool_draws()));
-}
-
 // Data grants of one LLID must come one bucket refill apart at least, and at most one REPORT-only loop later
 struct Pacing {
   int data = 0;
@@ -204,6 +196,14 @@ void check_pacing(const char* what, const Pacing& seen, uint32_t rate, int64_t s
 }
 
 }  // namespace
+
+void token_figures(Env& env) {
+  const TokenModel& tokens = env.model.tokens();
+  status().figure(format("grants checked against the buckets %d: %d sized exactly, %d within bounds (widest %lld "
+                         "bytes), %d REPORT-only, %d drew from the pool",
+                         tokens.checked(), tokens.exact_checks(), tokens.checked() - tokens.exact_checks(),
+                         (long long)tokens.widest(), tokens.report_only(), tokens.pool_draws()));
+}
 
 uint32_t rate_of(double mbps) { return static_cast<uint32_t>(std::llround(mbps * 1e6 / 8 * 16e-9 * 65536)); }
 
