@@ -1,0 +1,369 @@
+// Frame records and member list of the OFDMA allocator. Members sit in a
+// ring in allocation order, so each frame owns a contiguous run of it, and
+// frame records sit in a ring in placement order, the order in which the
+// burst monitor completes them. A frame completion marks its run resolved and
+// a walk then completes every member that was not cancelled, one per cycle,
+// freeing the run as it goes. Cancels from the GATE builder name a member
+// slot, are refused once the member is resolved, and a drop completes its
+// member at once.
+module mo_ofdma_members
+  import mo_pkg::*;
+  import mo_ofdma_pkg::*;
+(
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // new member in the open frame
+  input  logic                member_valid_i,
+  input  ofdma_member_t       member_i,
+  output member_index_t       member_slot_o,
+  output logic                member_room_o,
+  // frame records
+  input  logic                frame_take_i,
+  output frame_index_t        frame_slot_o,
+  output logic                frame_room_o,
+  input  logic                frame_close_i,
+  input  ofdma_frame_record_t frame_record_i,
+  // cancels from the GATE builder
+  input  logic                cancel_valid_i,
+  input  cancel_t             cancel_i,
+  output logic                cancel_refused_o,
+  // completions from the burst monitor
+  input  logic                monitor_valid_i,
+  output logic                monitor_ready_o,
+  input  completion_t         monitor_i,
+  // completions to the DBA
+  output logic                completion_valid_o,
+  input  logic                completion_ready_i,
+  output completion_t         completion_o
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned MEMBER_PTR_W = MEMBER_INDEX_W + 1;
+  localparam int unsigned FRAME_PTR_W = FRAME_INDEX_W + 1;
+  localparam int unsigned MEMBER_WORD_W = 64;
+  localparam int unsigned RECORD_W = $bits(ofdma_frame_record_t);
+  localparam int unsigned DROP_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
+
+  typedef logic [MEMBER_PTR_W-1:0] member_ptr_t;
+  typedef logic [FRAME_PTR_W-1:0] frame_ptr_t;
+
+  typedef enum logic [1:0] {
+    ISSUE_NONE,
+    ISSUE_DROP,
+    ISSUE_WALK,
+    ISSUE_PASS
+  } issue_e;
+
+  // Ring pointers carry a wrap bit, so full and empty differ
+  member_ptr_t member_head_q;
+  member_ptr_t member_tail_q;
+  member_ptr_t resolved_end_q;
+  frame_ptr_t  frame_head_q;
+  frame_ptr_t  frame_closed_q;
+  frame_ptr_t  frame_tail_q;
+  member_ptr_t members_used;
+  frame_ptr_t  frames_used;
+
+  assign members_used  = member_head_q - member_tail_q;
+  assign frames_used   = frame_head_q - frame_tail_q;
+  assign member_slot_o = member_head_q[MEMBER_INDEX_W-1:0];
+  assign member_room_o = members_used != member_ptr_t'(MEMBERS);
+  assign frame_slot_o  = frame_head_q[FRAME_INDEX_W-1:0];
+  assign frame_room_o  = frames_used != frame_ptr_t'(FRAME_RECORDS);
+
+  // Frame record RAM
+  // A close writes at once, and the oldest record is read ahead so that its
+  // run is known in the cycle its completion is taken.
+  logic                record_read;
+  logic                record_reading_q;
+  logic                head_loaded_q;
+  member_index_t       head_first_q;
+  member_ptr_t         head_end_q;
+  logic [RECORD_W-1:0] record_rdata;
+  ofdma_frame_record_t record_read_data;
+
+  assign record_read_data = ofdma_frame_record_t'(record_rdata);
+
+  assign record_read = !frame_close_i && !head_loaded_q && !record_reading_q &&
+                       frame_tail_q != frame_closed_q;
+
+  mo_ram_sp #(
+    .DEPTH(FRAME_RECORDS),
+    .WIDTH(RECORD_W)
+  ) u_records (
+    .clk_i  (clk_i),
+    .req_i  (frame_close_i || record_read),
+    .we_i   (frame_close_i),
+    .addr_i (frame_close_i ? frame_closed_q[FRAME_INDEX_W-1:0] : frame_tail_q[FRAME_INDEX_W-1:0]),
+    .wdata_i(frame_record_i),
+    .rdata_o(record_rdata)
+  );
+
+  // Frame completions
+  // The walk of one frame ends before the next frame's completion is taken,
+  // because the result is kept once for the whole run.
+  logic          frame_completion;
+  logic          frame_accept;
+  logic          pass_accept;
+  logic          walk_active;
+  burst_result_e walk_result_q;
+  member_ptr_t   unresolved_start;
+
+  assign frame_completion = monitor_i.kind == GRANT_FRAME;
+  assign walk_active      = member_tail_q != resolved_end_q;
+  assign frame_accept     = monitor_valid_i && frame_completion && head_loaded_q && !walk_active;
+  assign unresolved_start = frame_accept ? head_end_q : resolved_end_q;
+
+  // Cancels
+  // A cancel is refused when its member is already resolved, in the cycle of
+  // its frame's completion too, or when a drop finds no room to wait for its
+  // read. The member then completes with its frame's result.
+  member_index_t cancel_slot;
+  member_index_t cancel_distance;
+  member_ptr_t   cancel_offset;
+  member_ptr_t   resolved_span;
+  logic          cancel_live;
+  logic          cancel_resolved;
+  logic          cancel_refuse;
+  logic          cancel_take;
+  logic          drop_room;
+  logic          drop_valid;
+  logic          drop_pop;
+  member_index_t drop_slot;
+  logic [DROP_COUNT_W-1:0] drop_count;
+  logic [MEMBERS-1:0] cancelled_q;
+  logic          cancel_refused_q;
+
+  assign cancel_slot     = cancel_i.index;
+  assign cancel_distance = cancel_slot - member_tail_q[MEMBER_INDEX_W-1:0];
+  assign cancel_offset   = {1'b0, cancel_distance};
+  assign resolved_span   = unresolved_start - member_tail_q;
+  assign cancel_live     = cancel_offset < members_used;
+  assign cancel_resolved = cancel_offset < resolved_span;
+  assign cancel_refuse   = !cancel_live || cancel_resolved || cancelled_q[cancel_slot] ||
+                           (cancel_i.drop && !drop_room);
+  assign cancel_take     = cancel_valid_i && !cancel_refuse;
+
+  mo_fifo #(
+    .WIDTH(MEMBER_INDEX_W),
+    .DEPTH(DROP_DEPTH)
+  ) u_drops (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(cancel_take && cancel_i.drop),
+    .push_ready_o(drop_room),
+    .push_data_i (cancel_slot),
+    .pop_valid_o (drop_valid),
+    .pop_ready_i (drop_pop),
+    .pop_data_o  (drop_slot),
+    .count_o     (drop_count)
+  );
+
+  // Member reads
+  // One read a cycle for a drop or the walk, when the member RAM is not being
+  // written and the output FIFO has room for what is already on its way. A
+  // cancelled member is stepped over without a read.
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic                   out_credit;
+  logic                   ram_free;
+  member_index_t          walk_slot;
+  logic                   walk_skip;
+  logic                   walk_read;
+  logic                   walk_step;
+  issue_e                 issue;
+  issue_e                 issue_q;
+  burst_result_e          issue_result_q;
+  completion_t            pass_q;
+  logic [MEMBER_WORD_W-1:0] member_rdata;
+
+  assign out_credit  = 32'(out_count) + 32'(issue_q != ISSUE_NONE) < OUT_DEPTH;
+  assign ram_free    = !member_valid_i;
+  assign walk_slot   = member_tail_q[MEMBER_INDEX_W-1:0];
+  assign drop_pop    = drop_valid && ram_free && out_credit;
+  assign walk_skip   = !drop_pop && walk_active && cancelled_q[walk_slot];
+  assign walk_read   = !drop_pop && walk_active && !cancelled_q[walk_slot] && ram_free && out_credit;
+  assign walk_step   = walk_skip || walk_read;
+  assign pass_accept = monitor_valid_i && !frame_completion && !drop_pop && !walk_read && out_credit;
+
+  assign monitor_ready_o = frame_completion ? frame_accept : pass_accept;
+
+  always_comb begin
+    if (drop_pop) begin
+      issue = ISSUE_DROP;
+    end else if (walk_read) begin
+      issue = ISSUE_WALK;
+    end else if (pass_accept) begin
+      issue = ISSUE_PASS;
+    end else begin
+      issue = ISSUE_NONE;
+    end
+  end
+
+  mo_ram_sp #(
+    .DEPTH(MEMBERS),
+    .WIDTH(MEMBER_WORD_W)
+  ) u_members (
+    .clk_i  (clk_i),
+    .req_i  (member_valid_i || drop_pop || walk_read),
+    .we_i   (member_valid_i),
+    .addr_i (member_valid_i ? member_slot_o : (drop_pop ? drop_slot : walk_slot)),
+    .wdata_i(MEMBER_WORD_W'(member_i)),
+    .rdata_o(member_rdata)
+  );
+
+  // Pointers, cancel bits and the frame head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_head_q    <= '0;
+      member_tail_q    <= '0;
+      resolved_end_q   <= '0;
+      frame_head_q     <= '0;
+      frame_closed_q   <= '0;
+      frame_tail_q     <= '0;
+      record_reading_q <= 1'b0;
+      head_loaded_q    <= 1'b0;
+      head_first_q     <= '0;
+      head_end_q       <= '0;
+      walk_result_q    <= BURST_ON_TIME;
+      cancelled_q      <= '0;
+      cancel_refused_q <= 1'b0;
+      issue_q          <= ISSUE_NONE;
+      issue_result_q   <= BURST_ON_TIME;
+      pass_q           <= '0;
+    end else begin
+      if (member_valid_i) begin
+        member_head_q <= member_head_q + 1'b1;
+      end
+      if (walk_step) begin
+        member_tail_q <= member_tail_q + 1'b1;
+      end
+      if (frame_take_i) begin
+        frame_head_q <= frame_head_q + 1'b1;
+      end
+      if (frame_close_i) begin
+        frame_closed_q <= frame_closed_q + 1'b1;
+      end
+
+      record_reading_q <= record_read;
+      if (record_reading_q) begin
+        head_loaded_q <= 1'b1;
+        head_first_q  <= record_read_data.first;
+        head_end_q    <= resolved_end_q + member_ptr_t'(record_read_data.count);
+      end else if (frame_accept) begin
+        head_loaded_q <= 1'b0;
+      end
+
+      if (frame_accept) begin
+        resolved_end_q <= head_end_q;
+        walk_result_q  <= monitor_i.result;
+        frame_tail_q   <= frame_tail_q + 1'b1;
+      end
+
+      if (member_valid_i) begin
+        cancelled_q[member_slot_o] <= 1'b0;
+      end
+      if (cancel_take) begin
+        cancelled_q[cancel_slot] <= 1'b1;
+      end
+      cancel_refused_q <= cancel_valid_i && cancel_refuse;
+
+      issue_q <= issue;
+      if (drop_pop) begin
+        issue_result_q <= BURST_DROPPED;
+      end else begin
+        issue_result_q <= walk_result_q;
+      end
+      if (pass_accept) begin
+        pass_q <= monitor_i;
+      end
+    end
+  end
+
+  assign cancel_refused_o = cancel_refused_q;
+
+  // Completions out
+  ofdma_member_t member_read;
+  completion_t   out_data;
+  logic          out_ready;
+
+  assign member_read = ofdma_member_t'(member_rdata[$bits(ofdma_member_t)-1:0]);
+
+  always_comb begin
+    if (issue_q == ISSUE_PASS) begin
+      out_data = pass_q;
+    end else begin
+      out_data.kind   = member_read.kind;
+      out_data.llid   = member_read.llid;
+      out_data.epoch  = member_read.epoch;
+      out_data.tag    = member_read.tag;
+      out_data.result = issue_result_q;
+    end
+  end
+
+  mo_fifo #(
+    .WIDTH($bits(completion_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_completions (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(issue_q != ISSUE_NONE),
+    .push_ready_o(out_ready),
+    .push_data_i (out_data),
+    .pop_valid_o (completion_valid_o),
+    .pop_ready_i (completion_ready_i),
+    .pop_data_o  (completion_o),
+    .count_o     (out_count)
+  );
+
+  // Assertions
+  logic          unused_words;
+  member_index_t drop_distance;
+
+  assign drop_distance = drop_slot - member_tail_q[MEMBER_INDEX_W-1:0];
+
+  assign unused_words = ^{member_rdata[MEMBER_WORD_W-1:$bits(ofdma_member_t)], drop_count,
+                          head_first_q};
+
+  `MO_ASSERT_KNOWN(cancel_valid_known_a, cancel_valid_i)
+  `MO_ASSERT_KNOWN(cancel_known_a, cancel_i, cancel_valid_i)
+  `MO_ASSERT_KNOWN(monitor_valid_known_a, monitor_valid_i)
+  `MO_ASSERT_KNOWN(monitor_known_a, monitor_i, monitor_valid_i)
+  `MO_ASSERT_KNOWN(member_known_a, member_read, issue_q inside {ISSUE_DROP, ISSUE_WALK})
+  `MO_ASSERT_HANDSHAKE(monitor_handshake_a, monitor_valid_i, monitor_ready_o, monitor_i)
+  `MO_ASSERT_HANDSHAKE(completion_handshake_a, completion_valid_o, completion_ready_i, completion_o)
+  `MO_ASSERT(member_room_a, member_valid_i |-> member_room_o)
+  `MO_ASSERT(frame_room_a, frame_take_i |-> frame_room_o)
+  `MO_ASSERT(close_taken_a, frame_close_i |-> frame_closed_q != frame_head_q)
+  `MO_ASSERT(close_nonempty_a, frame_close_i |-> frame_record_i.count != '0)
+  `MO_ASSERT(close_in_ring_a, frame_close_i |->
+             frame_record_i.first + MEMBER_INDEX_W'(frame_record_i.count) == member_slot_o)
+  `MO_ASSERT(members_in_range_a, members_used <= member_ptr_t'(MEMBERS))
+  `MO_ASSERT(frames_in_range_a, frames_used <= frame_ptr_t'(FRAME_RECORDS))
+  `MO_ASSERT(frames_ordered_a, frame_closed_q - frame_tail_q <= frames_used)
+  `MO_ASSERT(resolved_ordered_a, resolved_end_q - member_tail_q <= members_used)
+  `MO_ASSERT(head_contiguous_a, head_loaded_q |-> head_first_q ==
+                                                  resolved_end_q[MEMBER_INDEX_W-1:0])
+  `MO_ASSERT(completion_in_order_a, monitor_valid_i && frame_completion |->
+             frame_tail_q != frame_head_q &&
+             monitor_i.llid == frame_tail_q[FRAME_INDEX_W-1:0])
+  `MO_ASSERT(frame_result_a, monitor_valid_i && frame_completion |->
+             monitor_i.result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE, BURST_MISSING})
+  `MO_ASSERT(cancel_once_a, cancel_valid_i && cancel_live && !cancel_resolved |->
+             !cancelled_q[cancel_slot])
+  `MO_ASSERT(drop_read_live_a, drop_pop |-> {1'b0, drop_distance} < members_used)
+  `MO_ASSERT(read_or_write_a, !(member_valid_i && (drop_pop || walk_read)))
+  `MO_ASSERT(out_room_a, issue_q != ISSUE_NONE |-> out_ready)
+  `MO_COVER(drop_refused_c, cancel_valid_i && cancel_i.drop && cancel_live && !cancel_resolved &&
+                            !drop_room)
+  `MO_COVER(cancel_at_completion_c, cancel_valid_i && frame_accept && cancel_live &&
+                                    cancel_offset >= resolved_end_q - member_tail_q &&
+                                    cancel_resolved)
+  `MO_COVER(walk_skip_c, walk_skip)
+  `MO_COVER(members_full_c, !member_room_o)
+  `MO_COVER(frames_full_c, !frame_room_o)
+
+endmodule
