@@ -307,9 +307,9 @@ module mo_ofdma_sizer
   );
 
   // Assertions
-  logic unused_cfg;
+  logic unused_inputs;
 
-  assign unused_cfg = ^cfg_i;
+  assign unused_inputs = ^{cfg_i, move_i, rtt_rsp_valid_i};
 
   `MO_ASSERT_KNOWN(grant_valid_known_a, grant_valid_i)
   `MO_ASSERT_KNOWN(ack_valid_known_a, ack_grant_valid_i)
