@@ -196,12 +196,12 @@ module mo_ofdma_allocator
   logic          time_close;
   logic          need_frame;
   logic          request_frame;
-  block_count_t  end_block;
+  logic [BLOCK_COUNT_W:0] end_block;
 
-  assign end_block     = next_block_q + sized.blocks;
+  assign end_block     = {1'b0, next_block_q} + {1'b0, sized.blocks};
   assign past_close    = sized.moved ? closed_move_q : closed_q;
   assign same_frame    = sized.moved && sized.moved_from == arrival_q;
-  assign room          = end_block <= block_count_t'(NUM_BLOCKS);
+  assign room          = end_block <= (BLOCK_COUNT_W + 1)'(NUM_BLOCKS);
   assign fits          = open_q && (fresh_q || (!past_close && room && !same_frame));
   assign refund_free   = !sized.trimmed || !refund_valid_o || refund_ready_i;
   assign out_free      = !gate_valid_o || gate_ready_i;
@@ -262,7 +262,7 @@ module mo_ofdma_allocator
         first_q      <= member_slot;
       end else if (allocate) begin
         fresh_q      <= 1'b0;
-        next_block_q <= end_block;
+        next_block_q <= block_count_t'(end_block);
         count_q      <= count_q + 1'b1;
       end
     end
