@@ -61,8 +61,9 @@ module mo_ofdma_allocator
   `include "mo_assert.svh"
 
   localparam int unsigned MOVE_EXTRA_TQ = MAX_FRAME_CYCLES / CYCLES_PER_TQ;
-  localparam int unsigned FRAME_LENGTH_W = $bits(cfg_i.ofdma_frame_symbols) +
-                                           $bits(cfg_i.ofdma_symbol_tq);
+  localparam int unsigned SYMBOLS_W = $bits(cfg_i.ofdma_frame_symbols);
+  localparam int unsigned SYMBOL_TQ_W = $bits(cfg_i.ofdma_symbol_tq);
+  localparam int unsigned FRAME_LENGTH_W = SYMBOLS_W + SYMBOL_TQ_W;
   localparam logic [FRAME_LENGTH_W-1:0] LENGTH_MAX = FRAME_LENGTH_W'({DUR_TQ_W{1'b1}});
 
   // a is strictly before b, modulo 2^32 TQ
@@ -93,14 +94,14 @@ module mo_ofdma_allocator
       frame_product_q <= '0;
       frame_length_q  <= '0;
     end else begin
-      lead_a_q        <= TQ_W'(cfg_i.disc_rtt_range_tq) + TQ_W'(cfg_i.proc_margin_tq);
-      lead_b_q        <= TQ_W'(cfg_i.eq_margin_tq) + TQ_W'(cfg_i.gate_lead_tq);
-      lead_sum_q      <= lead_a_q + lead_b_q;
-      lead_q          <= lead_sum_q + 1 + PCS_TX_LATENCY_TQ;
-      lead_move_q     <= lead_q + MOVE_EXTRA_TQ;
+      lead_a_q <= TQ_W'(cfg_i.disc_rtt_range_tq) + TQ_W'(cfg_i.proc_margin_tq);
+      lead_b_q <= TQ_W'(cfg_i.eq_margin_tq) + TQ_W'(cfg_i.gate_lead_tq);
+      lead_sum_q <= lead_a_q + lead_b_q;
+      lead_q <= lead_sum_q + 1 + PCS_TX_LATENCY_TQ;
+      lead_move_q <= lead_q + MOVE_EXTRA_TQ;
       frame_product_q <= FRAME_LENGTH_W'(cfg_i.ofdma_frame_symbols) *
                          FRAME_LENGTH_W'(cfg_i.ofdma_symbol_tq);
-      frame_length_q  <= (frame_product_q > LENGTH_MAX) ? '1 : DUR_TQ_W'(frame_product_q);
+      frame_length_q <= (frame_product_q > LENGTH_MAX) ? '1 : DUR_TQ_W'(frame_product_q);
     end
   end
 
@@ -172,47 +173,47 @@ module mo_ofdma_allocator
   // grant that asked for it, joins. That grant joins even if now has passed
   // the close time while the answer was on its way, so a request can never
   // chase new frames for ever.
-  logic          open_q;
-  logic          waiting_q;
-  logic          fresh_q;
-  tq_t           arrival_q;
-  tq_t           close_q;
-  tq_t           close_move_q;
-  logic          closed_q;
-  logic          closed_move_q;
-  block_count_t  next_block_q;
-  block_count_t  count_q;
-  member_index_t first_q;
-  logic          request_valid_q;
-  ofdma_frame_req_t request_q;
+  logic                               open_q;
+  logic                               waiting_q;
+  logic                               fresh_q;
+  tq_t                                arrival_q;
+  tq_t                                close_q;
+  tq_t                                close_move_q;
+  logic                               closed_q;
+  logic                               closed_move_q;
+  block_count_t                       next_block_q;
+  block_count_t                       count_q;
+  member_index_t                      first_q;
+  logic                               request_valid_q;
+  ofdma_frame_req_t                   request_q;
 
-  logic          past_close;
-  logic          same_frame;
-  logic          room;
-  logic          fits;
-  logic          refund_free;
-  logic          out_free;
-  logic          allocate;
-  logic          time_close;
-  logic          need_frame;
-  logic          request_frame;
-  logic [BLOCK_COUNT_W:0] end_block;
+  logic                               past_close;
+  logic                               same_frame;
+  logic                               room;
+  logic                               fits;
+  logic                               refund_free;
+  logic                               out_free;
+  logic                               allocate;
+  logic                               time_close;
+  logic                               need_frame;
+  logic                               request_frame;
+  logic             [BLOCK_COUNT_W:0] end_block;
 
-  assign end_block     = {1'b0, next_block_q} + {1'b0, sized.blocks};
-  assign past_close    = sized.moved ? closed_move_q : closed_q;
-  assign same_frame    = sized.moved && sized.moved_from == arrival_q;
-  assign room          = end_block <= (BLOCK_COUNT_W + 1)'(NUM_BLOCKS);
-  assign fits          = open_q && (fresh_q || (!past_close && room && !same_frame));
-  assign refund_free   = !sized.trimmed || !refund_valid_o || refund_ready_i;
-  assign out_free      = !gate_valid_o || gate_ready_i;
-  assign allocate      = sized_valid && fits && member_room && refund_free && out_free;
-  assign sized_ready   = allocate;
+  assign end_block          = {1'b0, next_block_q} + {1'b0, sized.blocks};
+  assign past_close         = sized.moved ? closed_move_q : closed_q;
+  assign same_frame         = sized.moved && sized.moved_from == arrival_q;
+  assign room               = end_block <= (BLOCK_COUNT_W + 1)'(NUM_BLOCKS);
+  assign fits               = open_q && (fresh_q || (!past_close && room && !same_frame));
+  assign refund_free        = !sized.trimmed || !refund_valid_o || refund_ready_i;
+  assign out_free           = !gate_valid_o || gate_ready_i;
+  assign allocate           = sized_valid && fits && member_room && refund_free && out_free;
+  assign sized_ready        = allocate;
 
-  assign time_close    = open_q && !fresh_q && closed_q;
-  assign need_frame    = sized_valid && !fits;
-  assign frame_close   = time_close || (open_q && need_frame);
-  assign request_frame = !open_q && !waiting_q && sized_valid && frame_room;
-  assign frame_take    = request_frame;
+  assign time_close         = open_q && !fresh_q && closed_q;
+  assign need_frame         = sized_valid && !fits;
+  assign frame_close        = time_close || (open_q && need_frame);
+  assign request_frame      = !open_q && !waiting_q && sized_valid && frame_room;
+  assign frame_take         = request_frame;
 
   assign frame_record.first = first_q;
   assign frame_record.count = count_q;
@@ -241,8 +242,8 @@ module mo_ofdma_allocator
       end
 
       if (request_frame) begin
-        waiting_q       <= 1'b1;
-        request_valid_q <= 1'b1;
+        waiting_q           <= 1'b1;
+        request_valid_q     <= 1'b1;
         request_q.frame     <= frame_slot;
         request_q.length_tq <= frame_length_q;
         request_q.moved     <= sized.moved;
@@ -272,11 +273,11 @@ module mo_ofdma_allocator
   assign frame_req_o       = request_q;
 
   // Member in the RAM, the word its completion is built from
-  assign member_valid = allocate;
-  assign member.kind  = sized.grant.kind;
-  assign member.llid  = sized.grant.llid;
-  assign member.epoch = sized.grant.epoch;
-  assign member.tag   = sized.grant.tag;
+  assign member_valid      = allocate;
+  assign member.kind       = sized.grant.kind;
+  assign member.llid       = sized.grant.llid;
+  assign member.epoch      = sized.grant.epoch;
+  assign member.tag        = sized.grant.tag;
 
   // GATE descriptor
   // The target S is the frame's arrival less the RTT rounded to the nearest

@@ -78,13 +78,13 @@ module mo_ofdma_members
   // Frame record RAM
   // A close writes at once, and the oldest record is read ahead so that its
   // run is known in the cycle its completion is taken.
-  logic                record_read;
-  logic                record_reading_q;
-  logic                head_loaded_q;
-  member_index_t       head_first_q;
-  member_ptr_t         head_end_q;
-  logic [RECORD_W-1:0] record_rdata;
-  ofdma_frame_record_t record_read_data;
+  logic                               record_read;
+  logic                               record_reading_q;
+  logic                               head_loaded_q;
+  member_index_t                      head_first_q;
+  member_ptr_t                        head_end_q;
+  logic                [RECORD_W-1:0] record_rdata;
+  ofdma_frame_record_t                record_read_data;
 
   assign record_read_data = ofdma_frame_record_t'(record_rdata);
 
@@ -122,31 +122,31 @@ module mo_ofdma_members
   // A cancel is refused when its member is already resolved, in the cycle of
   // its frame's completion too, or when a drop finds no room to wait for its
   // read. The member then completes with its frame's result.
-  member_index_t cancel_slot;
-  member_index_t cancel_distance;
-  member_ptr_t   cancel_offset;
-  member_ptr_t   resolved_span;
-  logic          cancel_live;
-  logic          cancel_resolved;
-  logic          cancel_refuse;
-  logic          cancel_take;
-  logic          drop_room;
-  logic          drop_valid;
-  logic          drop_pop;
-  member_index_t drop_slot;
-  logic [DROP_COUNT_W-1:0] drop_count;
-  logic [MEMBERS-1:0] cancelled_q;
-  logic          cancel_refused_q;
+  member_index_t                    cancel_slot;
+  member_index_t                    cancel_distance;
+  member_ptr_t                      cancel_offset;
+  member_ptr_t                      resolved_span;
+  logic                             cancel_live;
+  logic                             cancel_resolved;
+  logic                             cancel_refuse;
+  logic                             cancel_take;
+  logic                             drop_room;
+  logic                             drop_valid;
+  logic                             drop_pop;
+  member_index_t                    drop_slot;
+  logic          [DROP_COUNT_W-1:0] drop_count;
+  logic          [     MEMBERS-1:0] cancelled_q;
+  logic                             cancel_refused_q;
 
-  assign cancel_slot     = cancel_i.index;
+  assign cancel_slot = cancel_i.index;
   assign cancel_distance = cancel_slot - member_tail_q[MEMBER_INDEX_W-1:0];
-  assign cancel_offset   = {1'b0, cancel_distance};
-  assign resolved_span   = unresolved_start - member_tail_q;
-  assign cancel_live     = cancel_offset < members_used;
+  assign cancel_offset = {1'b0, cancel_distance};
+  assign resolved_span = unresolved_start - member_tail_q;
+  assign cancel_live = cancel_offset < members_used;
   assign cancel_resolved = cancel_offset < resolved_span;
   assign cancel_refuse   = !cancel_live || cancel_resolved || cancelled_q[cancel_slot] ||
                            (cancel_i.drop && !drop_room);
-  assign cancel_take     = cancel_valid_i && !cancel_refuse;
+  assign cancel_take = cancel_valid_i && !cancel_refuse;
 
   mo_fifo #(
     .WIDTH(MEMBER_INDEX_W),
@@ -167,26 +167,26 @@ module mo_ofdma_members
   // One read a cycle for a drop or the walk, when the member RAM is not being
   // written and the output FIFO has room for what is already on its way. A
   // cancelled member is stepped over without a read.
-  logic [OUT_COUNT_W-1:0] out_count;
-  logic                   out_credit;
-  logic                   ram_free;
-  member_index_t          walk_slot;
-  logic                   walk_skip;
-  logic                   walk_read;
-  logic                   walk_step;
-  issue_e                 issue;
-  issue_e                 issue_q;
-  burst_result_e          issue_result_q;
-  completion_t            pass_q;
-  logic [MEMBER_WORD_W-1:0] member_rdata;
+  logic          [  OUT_COUNT_W-1:0] out_count;
+  logic                              out_credit;
+  logic                              ram_free;
+  member_index_t                     walk_slot;
+  logic                              walk_skip;
+  logic                              walk_read;
+  logic                              walk_step;
+  issue_e                            issue;
+  issue_e                            issue_q;
+  burst_result_e                     issue_result_q;
+  completion_t                       pass_q;
+  logic          [MEMBER_WORD_W-1:0] member_rdata;
 
-  assign out_credit  = 32'(out_count) + 32'(issue_q != ISSUE_NONE) < OUT_DEPTH;
-  assign ram_free    = !member_valid_i;
-  assign walk_slot   = member_tail_q[MEMBER_INDEX_W-1:0];
-  assign drop_pop    = drop_valid && ram_free && out_credit;
-  assign walk_skip   = !drop_pop && walk_active && cancelled_q[walk_slot];
-  assign walk_read   = !drop_pop && walk_active && !cancelled_q[walk_slot] && ram_free && out_credit;
-  assign walk_step   = walk_skip || walk_read;
+  assign out_credit = 32'(out_count) + 32'(issue_q != ISSUE_NONE) < OUT_DEPTH;
+  assign ram_free = !member_valid_i;
+  assign walk_slot = member_tail_q[MEMBER_INDEX_W-1:0];
+  assign drop_pop = drop_valid && ram_free && out_credit;
+  assign walk_skip = !drop_pop && walk_active && cancelled_q[walk_slot];
+  assign walk_read = !drop_pop && walk_active && !cancelled_q[walk_slot] && ram_free && out_credit;
+  assign walk_step = walk_skip || walk_read;
   assign pass_accept = monitor_valid_i && !frame_completion && !drop_pop && !walk_read && out_credit;
 
   assign monitor_ready_o = frame_completion ? frame_accept : pass_accept;
@@ -325,8 +325,9 @@ module mo_ofdma_members
 
   assign drop_distance = drop_slot - member_tail_q[MEMBER_INDEX_W-1:0];
 
-  assign unused_words = ^{member_rdata[MEMBER_WORD_W-1:$bits(ofdma_member_t)], drop_count,
-                          head_first_q};
+  assign unused_words = ^{member_rdata[MEMBER_WORD_W-1:$bits(
+    ofdma_member_t
+  )], drop_count, head_first_q, out_ready, drop_distance};
 
   `MO_ASSERT_KNOWN(cancel_valid_known_a, cancel_valid_i)
   `MO_ASSERT_KNOWN(cancel_known_a, cancel_i, cancel_valid_i)
@@ -339,29 +340,31 @@ module mo_ofdma_members
   `MO_ASSERT(frame_room_a, frame_take_i |-> frame_room_o)
   `MO_ASSERT(close_taken_a, frame_close_i |-> frame_closed_q != frame_head_q)
   `MO_ASSERT(close_nonempty_a, frame_close_i |-> frame_record_i.count != '0)
-  `MO_ASSERT(close_in_ring_a, frame_close_i |->
-             frame_record_i.first + MEMBER_INDEX_W'(frame_record_i.count) == member_slot_o)
+  `MO_ASSERT(
+    close_in_ring_a,
+    frame_close_i |-> frame_record_i.first + MEMBER_INDEX_W'(frame_record_i.count) == member_slot_o)
   `MO_ASSERT(members_in_range_a, members_used <= member_ptr_t'(MEMBERS))
   `MO_ASSERT(frames_in_range_a, frames_used <= frame_ptr_t'(FRAME_RECORDS))
   `MO_ASSERT(frames_ordered_a, frame_closed_q - frame_tail_q <= frames_used)
   `MO_ASSERT(resolved_ordered_a, resolved_end_q - member_tail_q <= members_used)
-  `MO_ASSERT(head_contiguous_a, head_loaded_q |-> head_first_q ==
-                                                  resolved_end_q[MEMBER_INDEX_W-1:0])
-  `MO_ASSERT(completion_in_order_a, monitor_valid_i && frame_completion |->
-             frame_tail_q != frame_head_q &&
-             monitor_i.llid == frame_tail_q[FRAME_INDEX_W-1:0])
-  `MO_ASSERT(frame_result_a, monitor_valid_i && frame_completion |->
-             monitor_i.result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE, BURST_MISSING})
-  `MO_ASSERT(cancel_once_a, cancel_valid_i && cancel_live && !cancel_resolved |->
-             !cancelled_q[cancel_slot])
+  `MO_ASSERT(head_contiguous_a,
+             head_loaded_q |-> head_first_q == resolved_end_q[MEMBER_INDEX_W-1:0])
+  `MO_ASSERT(
+    completion_in_order_a,
+    monitor_valid_i && frame_completion |-> frame_tail_q != frame_head_q && monitor_i.llid == frame_tail_q[FRAME_INDEX_W-1:0])
+  `MO_ASSERT(
+    frame_result_a,
+    monitor_valid_i && frame_completion |-> monitor_i.result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE, BURST_MISSING})
+  `MO_ASSERT(cancel_once_a,
+             cancel_valid_i && cancel_live && !cancel_resolved |-> !cancelled_q[cancel_slot])
   `MO_ASSERT(drop_read_live_a, drop_pop |-> {1'b0, drop_distance} < members_used)
   `MO_ASSERT(read_or_write_a, !(member_valid_i && (drop_pop || walk_read)))
   `MO_ASSERT(out_room_a, issue_q != ISSUE_NONE |-> out_ready)
-  `MO_COVER(drop_refused_c, cancel_valid_i && cancel_i.drop && cancel_live && !cancel_resolved &&
-                            !drop_room)
-  `MO_COVER(cancel_at_completion_c, cancel_valid_i && frame_accept && cancel_live &&
-                                    cancel_offset >= resolved_end_q - member_tail_q &&
-                                    cancel_resolved)
+  `MO_COVER(drop_refused_c,
+            cancel_valid_i && cancel_i.drop && cancel_live && !cancel_resolved && !drop_room)
+  `MO_COVER(
+    cancel_at_completion_c,
+    cancel_valid_i && frame_accept && cancel_live && cancel_offset >= resolved_end_q - member_tail_q && cancel_resolved)
   `MO_COVER(walk_skip_c, walk_skip)
   `MO_COVER(members_full_c, !member_room_o)
   `MO_COVER(frames_full_c, !frame_room_o)

@@ -199,12 +199,12 @@ module mo_ofdma_sizer
     end
 
     if (s2_valid_q) begin
-      s3_grant_q      <= s2_grant_q;
-      s3_moved_q      <= s2_moved_q;
+      s3_grant_q <= s2_grant_q;
+      s3_moved_q <= s2_moved_q;
       s3_moved_from_q <= s2_moved_from_q;
       s3_blocks_q     <= RAW_BLOCKS_W'(s2_high_q) + RAW_BLOCKS_W'(s2_low_q[LOW_W-1:HALF_W]) +
                          RAW_BLOCKS_W'(s2_low_q[HALF_W-1:0] != '0);
-      s3_excess_q     <= EXCESS_W'(s2_grant_q.total_bytes) - EXCESS_W'(kept_q);
+      s3_excess_q <= EXCESS_W'(s2_grant_q.total_bytes) - EXCESS_W'(kept_q);
     end
   end
 
@@ -219,8 +219,8 @@ module mo_ofdma_sizer
   grant_req_t   s3_cut_request;
   logic         cut_valid;
   grant_req_t   cut_grant;
-  ofdma_sized_t side_q      [SPLIT_STEPS];
-  logic         side_valid_q[SPLIT_STEPS];
+  ofdma_sized_t side_q         [SPLIT_STEPS];
+  logic         side_valid_q   [SPLIT_STEPS];
   logic         round_up_q;
 
   assign s3_over      = s3_blocks_q > FULL_FRAME;
@@ -280,9 +280,9 @@ module mo_ofdma_sizer
   end
 
   // Output FIFO
-  ofdma_sized_t push_data;
-  logic         push_ready;
-  logic [CREDIT_W-1:0] fifo_count;
+  ofdma_sized_t                push_data;
+  logic                        push_ready;
+  logic         [CREDIT_W-1:0] fifo_count;
 
   always_comb begin
     push_data = side_q[SPLIT_STEPS-1];
@@ -309,7 +309,7 @@ module mo_ofdma_sizer
   // Assertions
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_i, move_i, rtt_rsp_valid_i};
+  assign unused_inputs = ^{cfg_i, move_i, rtt_rsp_valid_i, push_ready, fifo_count};
 
   `MO_ASSERT_KNOWN(grant_valid_known_a, grant_valid_i)
   `MO_ASSERT_KNOWN(ack_valid_known_a, ack_grant_valid_i)
@@ -324,14 +324,15 @@ module mo_ofdma_sizer
   `MO_ASSERT(one_input_taken_a, $onehot0({take_move, take_grant, take_ack}))
   `MO_ASSERT(ack_kind_a, ack_grant_valid_i |-> ack_grant_i.kind == GRANT_REG_ACK)
   `MO_ASSERT(grant_kind_a, grant_valid_i |-> grant_i.kind inside {GRANT_DYNAMIC, GRANT_POLL})
-  `MO_ASSERT(move_kind_a, move_valid_i |-> move_i.kind inside {GRANT_DYNAMIC, GRANT_POLL,
-                                                                GRANT_REG_ACK})
+  `MO_ASSERT(move_kind_a,
+             move_valid_i |-> move_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_REG_ACK})
   `MO_ASSERT(response_timing_a, rtt_rsp_valid_i == s3_valid_q)
   `MO_ASSERT(credit_range_a, used_q <= CREDIT_W'(FIFO_DEPTH))
   `MO_ASSERT(credit_covers_fifo_a, fifo_count <= used_q)
   `MO_ASSERT(push_room_a, side_valid_q[SPLIT_STEPS-1] |-> push_ready)
   `MO_ASSERT(cut_aligned_a, cut_valid |-> side_valid_q[SPLIT_STEPS-1])
-  `MO_ASSERT(blocks_nonzero_a, side_valid_q[0] && cfg_i.ofdma_block_recip != '0 |-> side_q[0].blocks != '0)
+  `MO_ASSERT(blocks_nonzero_a,
+             side_valid_q[0] && cfg_i.ofdma_block_recip != '0 |-> side_q[0].blocks != '0)
   `MO_ASSERT(blocks_range_a, side_valid_q[0] |-> side_q[0].blocks <= block_count_t'(NUM_BLOCKS))
   `MO_COVER(trimmed_c, side_valid_q[0] && side_q[0].trimmed)
   `MO_COVER(full_frame_c, side_valid_q[0] && side_q[0].blocks == block_count_t'(NUM_BLOCKS))
