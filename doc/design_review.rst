@@ -144,10 +144,11 @@ written yet. Which tests run and pass is stated in the README's results.
        report one as missing, and a move cancels the whole frame's entry,
        so the other member's burst looks rogue.
      - critical
-     - One expected entry per frame with a member list. Members complete
-       and cancel one by one, and a moved grant goes back through the
-       allocator to a later frame.
-     - ``ofdma_shared_frame_move`` (planned)
+     - One expected entry per frame with a member list in the allocator.
+       Members complete and cancel one by one, a member cancel goes to the
+       allocator and never to the monitor, and a moved grant goes back
+       through the allocator to a later frame with its tag.
+     - ``ofdma_allocator`` (unit), ``ofdma_shared_frame_move`` (planned)
    * - R2-5
      - At the plan's minimum release lead a 9,600-byte frame started just
        before a fixed GATE's release makes it late, and it is dropped.

@@ -973,6 +973,25 @@ DBA, timeline and builder
        early, leads here.
    * - burst start in the windows of both list heads
      - The head it is on time for wins, and otherwise the earlier head.
+   * - OFDMA: member cancel meets its frame's completion
+     - The completion wins in the allocator. A cancel in the cycle the
+       completion is taken, or later, is refused, no move is made and the
+       member completes with the frame's result.
+   * - OFDMA: drop cancel meets four drops waiting for their member read
+     - The drop is refused, and the member completes with its frame's
+       result, most often missing because its GATE was not sent.
+   * - OFDMA: move meets the open frame it left
+     - The move does not join it. The allocator closes the frame and asks
+       for a new one, placed with the lead extended by 480 TQ.
+   * - OFDMA: grant meets 256 frame records or 512 members in use
+     - The grant waits at the allocator's input until a frame completion
+       has been walked, and the DBA keeps its grants in its output queue.
+   * - OFDMA: frame completion meets a frame that is still open
+     - The completion waits at the allocator until the frame has closed at
+       ``A - frame lead`` and its record is written, which is long before A.
+   * - OFDMA: frame answer arrives after the frame's close time
+     - The grant that asked still joins the frame, and later grants open a
+       new one.
 
 Frame streams
 -------------

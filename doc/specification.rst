@@ -1442,29 +1442,43 @@ from SC-INI to SC-FIN, and all the ONUs of a frame send at the same time.
 Allocation
 ----------
 
-The allocator sits between the DBA and the timeline and keeps one open
-frame. REGISTER_ACK grants from registration pass through it too, because a
-newly registered ONU already sends in OFDMA frames.
+The allocator (``mo_ofdma_allocator``) sits between the DBA and the
+timeline and keeps one open frame. REGISTER_ACK grants from registration
+pass through it too, because a newly registered ONU already sends in OFDMA
+frames, and so do the moves of the GATE builder. It takes one request every
+2 cycles, moves first, then DBA grants, then REGISTER_ACK grants, and while
+``move_pending`` is high it takes no other request.
 
 * A grant needs ``ceil((total_bytes + 84) x ofdma_block_recip / 2^16)``
   blocks. ``ofdma_block_recip`` is 2^16 divided by the bytes one block
   carries in one frame, rounded up, so a grant never gets too few blocks.
-* If the open frame has enough free blocks the grant takes the next range.
-  Otherwise the allocator asks the timeline for a new frame and allocates
-  there. A grant larger than 64 blocks is trimmed to 64 blocks, lowest
-  priority queues first, with a refund, using the bytes per block that the
-  enable computes from the reciprocal.
+* A grant larger than 64 blocks is trimmed to the
+  ``64 x ofdma_block_bytes - 84`` bytes that 64 blocks hold, with
+  ``ofdma_block_bytes = floor(2^16 / ofdma_block_recip)`` as the enable
+  computes it. The bytes are kept from queue 0 upwards, so the
+  lowest-priority queues lose first, and a queue cut to zero loses its
+  bitmap bit. The trimmed bytes go back to the DBA as one refund with the
+  LLID and epoch, sent with the grant's GATE descriptor.
+* If the open frame has enough free blocks the grant takes the next range,
+  so ranges follow grant order from block 0 and never overlap. Otherwise
+  the allocator closes the frame and asks the timeline for a new one, and
+  the grant that asked takes blocks from 0 in it.
 * A new frame is placed at ``E = max(tail, now + frame lead)`` with
   ``frame lead = disc_rtt_range_tq + 1 + proc_margin_tq + eq_margin_tq +
-  PCS_TX_LATENCY_TQ + gate_lead_tq``, and its arrival A is E. The tail
-  becomes ``A + L + guard + 1 TQ``, the extra TQ covering the rounding of
-  the members' start times.
-* The open frame stops taking grants when ``now`` reaches
-  ``A - frame lead``, the deadline of a member with the largest RTT.
+  PCS_TX_LATENCY_TQ + gate_lead_tq``, and its arrival A is E rounded up to a
+  whole TQ. The tail becomes ``A + L + guard + 1 TQ``, the extra TQ
+  covering the rounding of the members' start times.
+* The open frame stops taking grants once ``now`` reaches
+  ``A - frame lead``, the deadline of a member with the largest RTT. The
+  allocator sees this one cycle late, which the GATE lead covers. The grant
+  that asked for the frame always joins it, even if its answer arrived
+  after that time, so a grant never chases new frames.
 
 Each member's GATE carries SC-INI, SC-FIN, the grant time ``N x
-ofdma_symbol_tq`` and a wait-time target ``S = round_nearest(A - RTT)``. The
-mux turns the target into the wait time at egress by subtracting the
+ofdma_symbol_tq`` and a wait-time target ``S = round_nearest(A - RTT)``. A is
+on a TQ edge, so with the RTT as whole TQ and a phase, S is
+``A - RTT.tq`` for a phase of 0 to 2 and one TQ less for a phase of 3 or 4.
+The mux turns the target into the wait time at egress by subtracting the
 timestamp. The ONU starts sending when the wait time has passed after the
 GATE's arrival, which is at its own time S, so its symbols arrive at
 ``(S, 0) + RTT``, within two cycles (6.4 ns) of A.
@@ -1474,27 +1488,204 @@ PCS_TX_LATENCY_TQ``, so every wait time is at least the nominal processing
 time plus the equalization margin. Software must set ``eq_margin_tq`` no
 smaller than the largest variation of the ONUs' processing time, as the
 reference method requires (OFDMA PON MAC proposal, control mechanism and
-ONU registration, section 4.3.1).
+ONU registration, section 4.3.1). The reference method holds back the GATEs
+of near ONUs instead. We send every GATE as early as the mux allows and
+let the wait time absorb the difference, which keeps the REPORT-to-GATE
+path the same as in TDMA.
 
 Two ONUs with equal RTTs in one frame get the same target S. Their GATEs
 leave at different TQ, so their wait times differ by exactly the spacing of
 their GATEs.
 
+The member's RTT comes from ranging's RTT look-up, the one path to the RTT
+table. In the OFDMA build the allocator owns that look-up port, and the
+timeline makes no look-ups, because it places frames and discovery windows
+with an RTT of zero. The allocator issues the look-up when it takes a
+request, and the response comes two cycles later, as for the timeline.
+
+The latency from a grant taken to its GATE descriptor offered to the
+builder is 8 cycles when the grant joins the open frame, plus the timeline's
+placement of a frame when it opens one. We measure 8 to 20 cycles in the
+unit test with no backpressure.
+
+Allocator interface
+-------------------
+
+The structs of ``mo_ofdma_pkg`` pass between the allocator and the other
+units. ``mo_pkg`` will take them over when the OFDMA build is integrated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Struct or signal
+     - From, to
+     - What it carries
+   * - ``grant_req_t``
+     - DBA and registration to allocator
+     - grants to place, as in TDMA
+   * - ``gate_desc_t`` (move)
+     - builder to allocator
+     - a member whose cancel the allocator took, to place again
+   * - ``ofdma_frame_req_t``
+     - allocator to timeline (valid/ready)
+     - a frame to place: the frame record index, the length
+       ``N x ofdma_symbol_tq`` (saturated at 65,535 TQ) and ``moved``,
+       set when the grant that asks is a move
+   * - ``ofdma_frame_placed_t``
+     - timeline to allocator (pulse)
+     - the frame record index and the arrival A, one answer for each
+       request, at most one request outstanding
+   * - ``gate_desc_t`` (member)
+     - allocator to builder (valid/ready)
+     - a member GATE, fields below
+   * - ``cancel_t``, ``cancel_refused``
+     - builder to allocator, and back one cycle later
+     - a member cancel, with the member slot as its index
+   * - ``refund_t``
+     - allocator to DBA (valid/ready)
+     - the bytes trimmed off a grant
+   * - ``completion_t``
+     - monitor to allocator, allocator to DBA (valid/ready)
+     - frame completions in, member completions and every other
+       completion out
+   * - ``rtt_req``, ``rtt_rsp``
+     - allocator to ranging and back
+     - RTT look-up, as the timeline's in TDMA
+   * - ``gate_waiting``
+     - allocator to builder
+     - the allocator holds a member GATE the builder has not taken
+
+A member GATE descriptor fills ``gate_desc_t`` as follows. The other fields
+are those of the grant, trimmed where it was trimmed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Member value
+   * - ``start_tq``
+     - the wait-time target S, which the builder passes to the mux as
+       ``ctl_wait_target``
+   * - ``length_tq``
+     - the grant time ``N x ofdma_symbol_tq``
+   * - ``arrival``
+     - the frame's arrival A
+   * - ``latest_egress_tq``
+     - ``S - proc_margin_tq - eq_margin_tq - PCS_TX_LATENCY_TQ``
+   * - ``expect_index``
+     - the member's slot in the member list (0 to 511), not an index of the
+       monitor's lists
+   * - ``block_first``, ``block_last``
+     - SC-INI and SC-FIN
+   * - ``moved``
+     - set for a grant that came back as a move
+
+A frame's expected entry has kind ``GRANT_FRAME`` (code 5 of
+``grant_kind_e``), the frame record index in its ``llid`` field, epoch and
+tag zero, arrival A and length L.
+
 Shared frames, completions and moves
 ------------------------------------
 
 A frame has one expected entry in the main list, and the allocator keeps
-the frame's member list (LLID, epoch, tag and a cancel bit for each). The
-burst start of the frame completes every member that is not cancelled, each
-with its own tag, and the allocator sends those completions to the DBA one
-per cycle. A frame with no start completes its members as missing.
+the frame's member list (LLID, epoch, tag and kind of each, in a RAM of 512
+members, with a cancel bit for each in flops). Members sit in a ring in
+allocation order, so each frame owns one contiguous run of it, and the
+frame record (first member and count, in a RAM of 256 records) is written
+when the frame closes. Frames complete in the order they were placed,
+because the monitor completes its main list in order.
+
+The completion of a frame's entry completes every member that is not
+cancelled, each with its own kind, LLID, epoch and tag and the frame's
+result, and the allocator sends those completions to the DBA one per cycle.
+A frame with no start completes its members as missing. Every completion of
+another kind passes through the allocator to the DBA unchanged.
 
 A late member GATE cancels that member only, and the frame's entry stays.
-The moved grant goes back through the allocator, which places it in a later
-frame with the same tag, so the other members of the frame are not
-affected. A member dropped by the builder completes at once as dropped. The
-allocator holds up to 256 frame records and 512 members, and allocation
-stalls while either is full.
+The builder sends the cancel to the allocator, which takes it unless the
+member is already resolved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cancel
+     - Outcome
+   * - move, member not resolved
+     - taken. The member completes nothing, and the builder sends the
+       grant back as a move, which the allocator places in a later frame
+       with the same tag, so the other members of the frame are not
+       affected.
+   * - drop, member not resolved
+     - taken, and the member completes at once as dropped.
+   * - any, member resolved
+     - refused with ``cancel_refused`` in the next cycle. The member
+       completes with its frame's result.
+   * - drop, four drops already waiting
+     - refused in the same way, to avoid a queue without back-pressure.
+
+A member is resolved once its frame's completion has been taken, and a
+cancel in the same cycle as the completion is refused. A move never joins
+the frame it left. It joins an open frame only up to 480 TQ
+(``MAX_FRAME_CYCLES``) before that frame's close, and a frame opened for a
+move is placed with its lead extended by the same 480 TQ, as the timeline
+does for a TDMA move.
+
+The allocator holds up to 256 frame records and 512 members. It asks for no
+frame while 256 records are in use and allocates no member while 512 are,
+and a record and its members are freed as the completion walk passes them.
+The builder must decide on a member GATE before its frame's arrival A, which
+the latest egress check ensures, because a member slot is used again once
+its frame has completed.
+
+Other units in the OFDMA build
+------------------------------
+
+The timeline, GATE builder, burst monitor and ``mo_top`` need these
+changes for the OFDMA build.
+
+Timeline:
+
+* It takes no DBA grants, REGISTER_ACK grants or moves. In their place it
+  takes frame requests from the allocator, after releases and before
+  discovery windows.
+* It places a frame with an RTT of zero at ``E = max(tail, now + frame
+  lead)``, adding 480 TQ to the lead when ``moved`` is set, with A = E
+  rounded up to a whole TQ and the tail moved to ``A + L + guard + 1 TQ``.
+* It pushes the frame's expected entry to the monitor's main list and no
+  GATE descriptor, and pulses the answer to the allocator in the push cycle.
+* It makes no RTT look-ups and leaves ranging's look-up port to the
+  allocator. It trims no dynamic grant, so only the allocator refunds.
+
+GATE builder:
+
+* It takes member descriptors from the allocator and the discovery and
+  fixed descriptors from the timeline, and its move rule reads
+  ``gate_waiting`` from both.
+* It sends the cancel of a member GATE (dynamic, poll or REGISTER_ACK) to
+  the allocator and reads ``cancel_refused`` from it. Cancels of discovery
+  and fixed GATEs still go to the monitor.
+* It sends moves to the allocator with ``move_pending``, and their
+  ``expect_index`` is the member slot it received.
+
+Burst monitor:
+
+* A ``GRANT_FRAME`` entry belongs to no LLID. It is never stale, it sends
+  no per-LLID statistics event, and its completion carries the frame
+  record index in ``llid``.
+* Every completion goes to the allocator, which passes the other kinds on
+  to the DBA.
+* It never sees a member cancel, so a frame's entry is consumed by its
+  burst start or as missing.
+
+``mo_top``:
+
+* It accepts ``VARIANT_OFDMA``, places the allocator between the DBA and
+  registration on one side and the timeline on the other, connects the
+  builder's moves, member cancels and refusals to it, ranging's look-up
+  port, the DBA's refund input and the completion path through it.
 
 Fixed reservations
 ------------------

@@ -189,9 +189,22 @@ Unit tests
        without a frame while the builder is stopped and REPORTs keep
        flowing, and the protocol models' registration counterexamples. The
        full pending-grant check is planned with the calendar.
-   * - ``ofdma_allocator`` (planned)
-     - block counts, frame opening and closing, member lists, completions
-       and cancels per member, moves into later frames
+   * - ``ofdma_allocator``
+     - block counts and trims with their refunds against an independent
+       calculation, block ranges contiguous from block 0 and never
+       overlapping in a frame, a new frame only for lack of room, a passed
+       close or a move leaving its frame, wait-time targets and latest
+       egress from random RTTs, the worked example's targets (9,136, 6,011
+       and 2,886 TQ at A = 15,386, a fourth ONU at 6,011, ONU 3's latest
+       egress at TQ 65) with the frame opened just before the TQ wrap,
+       member completions with each member's tag and the frame's result,
+       frames with no start, drops completed at once, moves placed in a
+       later frame with their tag, cancels refused for resolved members and
+       in the completion's own cycle, passed-through completions, 256 frame
+       records and 512 members in use with allocation stalled for 400
+       cycles, random backpressure on every output, resets in mid-traffic,
+       the rate (at least 0.45 grants a cycle with 1-block grants) and the
+       grant-to-GATE latency
 
 Top-level tests
 ===============
