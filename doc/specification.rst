@@ -1502,6 +1502,9 @@ table. In the OFDMA build the allocator owns that look-up port, and the
 timeline makes no look-ups, because it places frames and discovery windows
 with an RTT of zero. The allocator issues the look-up when it takes a
 request, and the response comes two cycles later, as for the timeline.
+The allocator reads neither ``active`` nor ``epoch``, because the builder
+drops the GATE of a stale member and the DBA ignores completions of another
+epoch.
 
 The latency from a grant taken to its GATE descriptor offered to the
 builder is 8 cycles when the grant joins the open frame, plus the timeline's

@@ -166,7 +166,9 @@ module mo_ofdma_members
   // Member reads
   // One read a cycle for a drop or the walk, when the member RAM is not being
   // written and the output FIFO has room for what is already on its way. A
-  // cancelled member is stepped over without a read.
+  // cancelled member is stepped over without a read. The walk waits while a
+  // drop waits, because a dropped member it passed could be given to a new
+  // grant before the drop's read.
   logic          [  OUT_COUNT_W-1:0] out_count;
   logic                              out_credit;
   logic                              ram_free;
@@ -184,8 +186,8 @@ module mo_ofdma_members
   assign ram_free = !member_valid_i;
   assign walk_slot = member_tail_q[MEMBER_INDEX_W-1:0];
   assign drop_pop = drop_valid && ram_free && out_credit;
-  assign walk_skip = !drop_pop && walk_active && cancelled_q[walk_slot];
-  assign walk_read = !drop_pop && walk_active && !cancelled_q[walk_slot] && ram_free && out_credit;
+  assign walk_skip = !drop_valid && walk_active && cancelled_q[walk_slot];
+  assign walk_read = !drop_valid && walk_active && !cancelled_q[walk_slot] && ram_free && out_credit;
   assign walk_step = walk_skip || walk_read;
   assign pass_accept = monitor_valid_i && !frame_completion && !drop_pop && !walk_read && out_credit;
 
