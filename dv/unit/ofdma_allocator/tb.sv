@@ -33,6 +33,7 @@ module tb_ofdma_allocator;
     bit              placed;
     bit              completed;
     longint unsigned complete_cycle;
+    burst_result_e   result;
     int unsigned     next_block;
     member_c         members[$];
   endclass
@@ -293,6 +294,7 @@ module tb_ofdma_allocator;
   int unsigned latency_max;
   int unsigned resets_in_traffic;
   int unsigned example_targets;
+  int unsigned late_gates;
 
   function automatic void clear_model();
     requests.delete();
@@ -490,6 +492,20 @@ module tb_ofdma_allocator;
     slot_owner[received.expect_index] = member;
     cancel_pool.push_back(member);
     if (cancel_pool.size() > 64) void'(cancel_pool.pop_front());
+
+    // A GATE held back by the builder can leave after its frame completed,
+    // and the member then completes with the frame
+    if (frame.completed) begin
+      completion_t expected;
+      expected.kind = received.kind;
+      expected.llid = received.llid;
+      expected.epoch = received.epoch;
+      expected.tag = received.tag;
+      expected.result = frame.result;
+      completions_due.push_back(expected);
+      late_gates++;
+      return;
+    end
     members_live++;
     if (members_live > max_members) max_members = members_live;
     if (members_live > MEMBER_LIMIT) fail("more than 512 members");
@@ -517,6 +533,7 @@ module tb_ofdma_allocator;
     completion_t expected;
     frame.completed = 1'b1;
     frame.complete_cycle = cycle;
+    frame.result = result;
     frames_completed++;
     foreach (frame.members[i]) begin
       members_live--;
@@ -1107,7 +1124,8 @@ module tb_ofdma_allocator;
              drops_taken, drops_refused_resolved, drops_refused_room, moves_refused);
     $display("ofdma_allocator: %0d completions, %0d missing frames, %0d passed through, at most %0d frames and %0d members",
              completions_seen, missing_frames, passed, max_frames, max_members);
-    $display("ofdma_allocator: %0d resets in traffic", resets_in_traffic);
+    $display("ofdma_allocator: %0d resets in traffic, %0d GATEs taken after their frame completed",
+             resets_in_traffic, late_gates);
     if (trims < 50 || moves_taken < 50 || drops_taken < 50 || drops_refused_resolved + moves_refused == 0 ||
         missing_frames < 20 || passed < 20 || closed_by_room < 50 || closed_by_time < 10 ||
         max_frames != FRAME_LIMIT || max_members != MEMBER_LIMIT || acks_sent < 50) begin
