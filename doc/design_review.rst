@@ -52,7 +52,7 @@ written yet. Which tests run and pass is stated in the README's results.
        then polls, discovery and REGISTER_ACK grants. The sweep and
        discovery each have one request in the path at most, so at most
        nine frames are ahead. The internal path is budgeted at 86 cycles.
-     - ``fast_grant_idle``, ``fast_grant_256`` (failing, see the README)
+     - ``fast_grant_idle``, ``fast_grant_256``
    * - DR-4
      - With whole-TQ timestamps an ONU's RTT reads as n or n+1 TQ. Gaps
        vary by 1.7 TQ, fixed grants land over 1 TQ off, the receiver strobe
@@ -136,7 +136,8 @@ written yet. Which tests run and pass is stated in the README's results.
      - Until the tokens cover ``min(request, min_grant_bytes)`` the DBA
        issues a REPORT-only grant and deducts nothing. Depths and windows
        below the minimum grant are refused at swap.
-     - ``low_rate_tokens`` (planned)
+     - ``low_rate_tokens`` (fails until the DBA sizes grants from its
+       token buckets, see ``dv/known_issues.txt``)
    * - R2-3
      - Two REPORTs in one burst. The second releases the next grant before
        it is used, and grants double every round.
@@ -150,10 +151,11 @@ written yet. Which tests run and pass is stated in the README's results.
        report one as missing, and a move cancels the whole frame's entry,
        so the other member's burst looks rogue.
      - critical
-     - One expected entry per frame with a member list. Members complete
-       and cancel one by one, and a moved grant goes back through the
-       allocator to a later frame.
-     - ``ofdma_shared_frame_move`` (planned)
+     - One expected entry per frame with a member list in the allocator.
+       Members complete and cancel one by one, a member cancel goes to the
+       allocator and never to the monitor, and a moved grant goes back
+       through the allocator to a later frame with its tag.
+     - ``ofdma_allocator`` (unit), ``ofdma_shared_frame_move`` (planned)
    * - R2-5
      - At the plan's minimum release lead a 9,600-byte frame started just
        before a fixed GATE's release makes it late, and it is dropped.

@@ -127,6 +127,20 @@ Unit tests
    * - ``ranging``
      - RTT in cycles, reference and current RTT, drift at and below the
        threshold, one alarm per registration, look-up latency and priority
+   * - ``us_path``
+     - the parser, registration and ranging together at the worst MPCPDU
+       rate. Back-to-back 64-byte MPCPDUs arrive one every 16 cycles for
+       480,000 cycles, mostly REPORTs from registered LLIDs, with
+       REGISTER_REQs inside discovery windows, REGISTER_ACKs, nacks and
+       software deregistrations mixed in. The timeline looks up RTTs every 2
+       cycles, and the DBA takes a REPORT at most every 16 cycles (a
+       one-cycle window on a fixed grid, 16 cycles after each, a random wait
+       or at once). Every MPCPDU is decoded with its arrival stamp exactly
+       37 cycles before its first beat, every REPORT reaches the DBA in
+       order with its fields, every activation, deregistration, REGISTER and
+       REGISTER_ACK grant comes out as the model gives, and every look-up
+       returns the RTT last written or one on its way, with every entry
+       exact at the end.
    * - ``gate_builder``
      - queue priority and the urgency margin, epoch and active checks,
        lateness and the action for every kind, moves and cancels, a move
@@ -189,9 +203,22 @@ Unit tests
        without a frame while the builder is stopped and REPORTs keep
        flowing, and the protocol models' registration counterexamples. The
        full pending-grant check is planned with the calendar.
-   * - ``ofdma_allocator`` (planned)
-     - block counts, frame opening and closing, member lists, completions
-       and cancels per member, moves into later frames
+   * - ``ofdma_allocator``
+     - block counts and trims with their refunds against an independent
+       calculation, block ranges contiguous from block 0 and never
+       overlapping in a frame, a new frame only for lack of room, a passed
+       close or a move leaving its frame, wait-time targets and latest
+       egress from random RTTs, the worked example's targets (9,136, 6,011
+       and 2,886 TQ at A = 15,386, a fourth ONU at 6,011, ONU 3's latest
+       egress at TQ 65) with the frame opened just before the TQ wrap,
+       member completions with each member's tag and the frame's result,
+       frames with no start, drops completed at once, moves placed in a
+       later frame with their tag, cancels refused for resolved members and
+       in the completion's own cycle, passed-through completions, 256 frame
+       records and 512 members in use with allocation stalled for 400
+       cycles, random backpressure on every output, resets in mid-traffic,
+       the rate (at least 0.45 grants a cycle with 1-block grants) and the
+       grant-to-GATE latency
 
 Top-level tests
 ===============
@@ -248,7 +275,10 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``saturated_upstream``
      - 64 LLIDs backlogged for 2 ms. No overlap, every gap equal to the
        guard within 1 TQ, and granted burst time at least 97% of the
-       elapsed time minus one guard time per burst.
+       elapsed time minus one guard time per burst. Committed rates are
+       250 Mb/s, and the test checks that each rate refills a full window
+       within one round of every LLID's burst, so the buckets never hold
+       the upstream idle.
      - UC2
    * - ``fixed_grants_loaded`` (failing, see ``dv/known_issues.txt``)
      - Four fixed LLIDs at random distances, one calendar entry each at a
@@ -307,7 +337,9 @@ the requirements, and DR and R2 are the findings of the design review.
        frames and PCS ready gaps hold the downstream. No drop counter rises,
        no counter event is lost, every REPORT is accounted for, and every
        REPORT-to-GATE latency stays within 300 cycles plus the downstream
-       holds.
+       holds. The upstream reaches one MPCPDU every 20 cycles only, because
+       ONUs start MPCPDUs on TQ edges, so the 16-cycle rate is tested in
+       ``us_path``.
      - flow control
    * - ``enable_refused``
      - Ten bad configurations, eight that each break one enable check at
@@ -371,6 +403,9 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``fast_grant_256``
      - 256 registered LLIDs, most idle and polled, with REPORTs arriving
        during poll bursts. Every REPORT-to-GATE latency at most 300 cycles.
+       The idle LLIDs have committed rates of 50 and 125 Mb/s, and the busy
+       ones 2 Gb/s, which refills their 2,000-byte window within one GATE
+       loop.
      - DR-3
    * - ``fixed_near_far`` (planned)
      - Fixed LLIDs at 2 km and 20 km with adjacent phases. Both within 1 TQ
@@ -392,9 +427,17 @@ the requirements, and DR and R2 are the findings of the design review.
      - A fixed LLID at 20 km at a 125 us period. No period missed, and the
        ONU never holds more grants than it declared.
      - DR-8
-   * - ``low_rate_tokens`` (planned)
-     - An assured LLID at 10 Mb/s with 1,518-byte frames. REPORT-only grants
-       until the bucket covers a frame, then one frame about every 1.2 ms.
+   * - ``low_rate_tokens``
+     - An assured LLID at 10 Mb/s (rate 1,311) and a best-effort LLID at a
+       20 Mb/s peak (rate 2,621), both backlogged with 1,518-byte frames,
+       with every depth equal to the 1,622-byte minimum grant, beside a
+       light assured LLID that leaves excess, for 20 ms. Every data grant
+       is exactly 1,622 bytes and carries one frame, and REPORT-only grants
+       fill the gaps. Data grants are at least one refill apart (81,083 TQ
+       or 1.297 ms for the assured LLID, 40,557 TQ for the best-effort one)
+       and at most one GATE loop more. The best-effort LLID may wait up to
+       four loops, because the pool is empty until the first contribution
+       of each service cycle.
      - R2-2
    * - ``ofdma_shared_frame_move`` (planned)
      - Two members in one OFDMA frame, one GATE made late. The other member
@@ -413,9 +456,26 @@ the requirements, and DR and R2 are the findings of the design review.
        once, the read waits and returns the new shadow entry, and the
        calendar that was replaced is never used again.
      - R2-6
-   * - ``token_buckets`` (planned)
-     - Assured and best-effort LLIDs with committed and peak rates, excess
-       draws and contributions, the pool cleared at each boundary, refunds.
+   * - ``token_conformance``
+     - Four assured and four best-effort LLIDs at 20 to 500 Mb/s, offered
+       1.5 times their limiting rate, two light assured LLIDs and two idle
+       ones, measured over 21 ms. Each LLID's granted bytes stay within its
+       committed rate (assured) or peak rate (best effort) plus one bucket
+       depth, the backlogged assured LLIDs get at least 90% of their rate,
+       and every LLID is granted within its service interval.
+     - grant sizing
+   * - ``excess_redistribution``
+     - Four light assured LLIDs leave window unused for 6 ms while four
+       backlogged best-effort LLIDs with a 20 Mb/s committed rate and caps
+       of 1,000 to 8,000 bytes take it. Then the assured LLIDs turn
+       backlogged for 6 ms. With excess, each best-effort LLID gets more
+       than its committed bucket allows, within its peak, and no grant
+       above its committed depth plus its cap. Without excess, it gets no
+       more than its committed bucket allows.
+     - grant sizing
+   * - ``token_refunds`` (planned)
+     - Trimmed grants before fixed blocks give their bytes back, and the
+       buckets stay within their depths.
      - grant sizing
    * - ``idle_polling`` (planned)
      - Idle LLIDs polled at their interval. A lost REPORT and a lost burst

@@ -31,13 +31,16 @@ TESTS := \
   enable_refused:121 \
   random_mix:122 \
   random_mix_2:123 \
-  fixed_grants_loaded:124 \
-  discovery_fixed_collision:125 \
-  jumbo_fixed_release:126 \
-  calendar_swap_mid_period:127 \
-  second_swap_calendar:128 \
-  trim_and_refund:129 \
-  deregistration_fixed:130
+  low_rate_tokens:124 \
+  token_conformance:125 \
+  excess_redistribution:126 \
+  fixed_grants_loaded:127 \
+  discovery_fixed_collision:128 \
+  jumbo_fixed_release:129 \
+  calendar_swap_mid_period:130 \
+  second_swap_calendar:131 \
+  trim_and_refund:132 \
+  deregistration_fixed:133
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

@@ -37,10 +37,8 @@ CalendarModel::CalendarModel(Env& env)
   eras_.push_back({CalendarBank(), -NO_PERIOD, -NO_PERIOD, 0, false});
   env_.model.fixed_gate = [this](int llid, const DownstreamMpcp& message, Cycle sof, int64_t arrival,
                                  int64_t* scheduled) { return on_fixed_gate(llid, message, sof, arrival, scheduled); };
-  env_.model.dynamic_gate = [this](int llid, const uint16_t* sized, int total, uint8_t bitmap,
-                                   const DownstreamMpcp& message, int64_t arrival, bool same) {
-    return on_dynamic_gate(llid, sized, total, bitmap, message, arrival, same);
-  };
+  env_.model.dynamic_gate = [this](int llid, const TokenBounds& bounds, const DownstreamMpcp& message,
+                                   int64_t arrival) { return on_dynamic_gate(llid, bounds, message, arrival); };
   env_.model.fixed_arrival = [this](int llid, int64_t scheduled, int64_t arrival) {
     int64_t deviation = arrival - scheduled;
     bursts_++;
@@ -49,13 +47,7 @@ CalendarModel::CalendarModel(Env& env)
       fail(format("fixed burst of LLID %d arrives %lld cycles off its calendar time %lld", llid, (long long)deviation,
                   (long long)scheduled));
   };
-  env_.model.grant_cap = [this](int llid, int total, int64_t requested) {
-    auto found = budgets_.find(llid);
-    if (found == budgets_.end()) return total;
-    int64_t left = found->second.left;
-    if (left < std::min<int64_t>(requested, env_.config.min_grant_bytes)) return 0;
-    return static_cast<int>(std::min<int64_t>(total, left));
-  };
+  env_.model.tokens().set_trimming(true);
   env_.model.on_slot = [this](int64_t arrival, int64_t length, int) {
     tail_seen_ = std::max(tail_seen_, arrival + length);
     slots_[arrival] = length;
@@ -152,16 +144,9 @@ void CalendarModel::swap(const CalendarBank& bank, Cycle commanded) {
 
 void CalendarModel::stop(Cycle now) { stopped_at_ = olt(now); }
 
-void CalendarModel::set_budget(int llid, int64_t depth) { budgets_[llid] = {depth, depth, 0}; }
-
-int64_t CalendarModel::spent(int llid) const {
-  auto found = budgets_.find(llid);
-  return found == budgets_.end() ? 0 : found->second.spent;
-}
-
-int64_t CalendarModel::budget(int llid) const {
-  auto found = budgets_.find(llid);
-  return found == budgets_.end() ? 0 : found->second.left;
+int64_t CalendarModel::sent(int llid) const {
+  auto found = sent_.find(llid);
+  return found == sent_.end() ? 0 : found->second;
 }
 
 int64_t CalendarModel::first_period(int era) const {
@@ -308,22 +293,40 @@ bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle
   return true;
 }
 
-bool CalendarModel::on_dynamic_gate(int llid, const uint16_t* sized, int sized_total, uint8_t sized_bitmap,
-                                    const DownstreamMpcp& message, int64_t arrival, bool same) {
-  bool right = same || check_trim(llid, sized, sized_total, sized_bitmap, message, arrival);
-  int sent = 0;
-  for (int queue = 0; queue < NUM_QUEUES; queue++) sent += message.lengths[queue];
-  auto found = budgets_.find(llid);
-  if (found != budgets_.end() && right) {
-    Budget& budget = found->second;
-    // The DBA takes the sized bytes and the refund gives back what the trim took off
-    budget.left = std::min(budget.depth, budget.left - sent);
-    budget.spent += sent;
-    if (budget.left < 0)
-      fail(format("LLID %d granted %d bytes with %lld left in its bucket", llid, sized_total,
-                  (long long)(budget.left + sent)));
+bool CalendarModel::on_dynamic_gate(int llid, const TokenBounds& bounds, const DownstreamMpcp& message,
+                                    int64_t arrival) {
+  int64_t total = 0;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
+  auto counted = sent_.find(llid);
+  if (counted != sent_.end()) counted->second += total;
+  if (total >= bounds.grant_low) return false;
+
+  // Below what the tokens give: the room before the next block took the rest. The split and the burst length
+  // have been checked against the bytes kept.
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
+  int64_t block = next_block(arrival);
+  int64_t end = arrival + CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq) + guard;
+  int64_t whole_end =
+      arrival + CYCLES_PER_TQ * static_cast<int64_t>(env_.config.burst_tq(static_cast<int>(bounds.grant_low))) + guard;
+  std::string what;
+  if (total < std::min<int64_t>(bounds.grant_low, env_.config.min_grant_bytes)) what = "below the minimum grant";
+  else if (block == NO_PERIOD) what = "no reservation after it";
+  else if (end > block) what = format("runs %lld cycles into the block", (long long)(end - block));
+  else if (whole_end <= block) what = "the whole grant fitted before the block";
+  // The room is counted in whole TQ with bytes per TQ rounded down, so a few TQ may be left
+  else if (block - end >= 4 * CYCLES_PER_TQ) what = format("leaves %lld cycles before the block", (long long)(block - end));
+  if (!what.empty()) {
+    fail(format("GATE for LLID %d arriving at %lld carries %lld bytes where its tokens give %s, and is not a legal "
+                "trim (%s), next block at %lld",
+                llid, (long long)arrival, (long long)total, bounds.describe().c_str(), what.c_str(),
+                (long long)block));
+    return false;
   }
-  return right;
+  trims_++;
+  max_leftover_ = std::max(max_leftover_, block - end);
+  if (!bounds.exact()) return false;
+  refunded_ += bounds.grant_low - total;
+  return true;
 }
 
 // Next receiver time at which a reservation holds the receiver, at or after the arrival
@@ -339,59 +342,6 @@ int64_t CalendarModel::next_block(int64_t arrival) const {
       }
     }
   return best;
-}
-
-bool CalendarModel::check_trim(int llid, const uint16_t* sized, int sized_total, uint8_t sized_bitmap,
-                               const DownstreamMpcp& message, int64_t arrival) {
-  // Lowest-priority queues give way first: a prefix kept, one queue cut, the rest empty
-  int total = 0, cut = -1;
-  bool ordered = true;
-  for (int queue = 0; queue < NUM_QUEUES; queue++) {
-    total += message.lengths[queue];
-    if (cut < 0 && message.lengths[queue] != sized[queue]) {
-      cut = queue;
-      ordered = message.lengths[queue] < sized[queue];
-    } else if (cut >= 0 && message.lengths[queue] != 0) {
-      ordered = false;
-    }
-  }
-  // More than sized is no trim, and the caller reports the content
-  if (total > sized_total) return false;
-  uint8_t kept_bitmap = 0;
-  for (int queue = 0; queue < NUM_QUEUES; queue++)
-    if (message.lengths[queue]) kept_bitmap |= static_cast<uint8_t>(1u << queue);
-  std::string what;
-  if (!ordered || total >= sized_total) what = "queues not cut from queue 7 down";
-  else if (total < std::min<int>(sized_total, env_.config.min_grant_bytes)) what = "below the minimum grant";
-  else if (message.length_tq != env_.config.burst_tq(total)) what = "burst length not that of the bytes kept";
-  else if (message.bitmap != sized_bitmap && message.bitmap != kept_bitmap) what = "bitmap";
-
-  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
-  int64_t block = next_block(arrival);
-  int64_t end = arrival + CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq) + guard;
-  int64_t whole_end = arrival + CYCLES_PER_TQ * static_cast<int64_t>(env_.config.burst_tq(sized_total)) + guard;
-  if (what.empty() && block == NO_PERIOD) what = "no reservation after it";
-  else if (what.empty() && end > block) what = format("runs %lld cycles into the block", (long long)(end - block));
-  else if (what.empty() && whole_end <= block) what = "the whole grant fitted before the block";
-  // The room is counted in whole TQ with bytes per TQ rounded down, so a few TQ may be left
-  else if (what.empty() && block - end >= 4 * CYCLES_PER_TQ)
-    what = format("leaves %lld cycles before the block", (long long)(block - end));
-  if (!what.empty()) {
-    std::string seen, wanted;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) {
-      seen += format(" %d", message.lengths[queue]);
-      wanted += format(" %d", sized[queue]);
-    }
-    fail(format("GATE for LLID %d arriving at %lld is not a legal trim (%s): queues%s, %d TQ, sized%s, next block at "
-                "%lld",
-                llid, (long long)arrival, what.c_str(), seen.c_str(), message.length_tq, wanted.c_str(),
-                (long long)block));
-    return false;
-  }
-  trims_++;
-  refunded_ += sized_total - total;
-  max_leftover_ = std::max(max_leftover_, block - end);
-  return true;
 }
 
 // Reservations due

@@ -54,8 +54,8 @@ class CalendarModel {
 
   // Test settings
   void set_gate_slack(Cycle cycles) { gate_slack_ = cycles; }
-  // An LLID whose committed bucket never refills, so every byte it is granted is counted against its depth
-  void set_budget(int llid, int64_t depth);
+  // Bytes an LLID is sent in its dynamic GATEs, trims included
+  void count_sent(int llid) { sent_[llid] = 0; }
 
   // OLT time in cycles
   int64_t olt(Cycle cycle) const;
@@ -79,8 +79,7 @@ class CalendarModel {
   int trims() const { return trims_; }
   int64_t refunded() const { return refunded_; }
   int64_t max_leftover() const { return max_leftover_; }
-  int64_t spent(int llid) const;
-  int64_t budget(int llid) const;
+  int64_t sent(int llid) const;
   // First period of a hand-over as the GATEs show it, or -1 while no GATE has told
   int64_t first_period(int era) const;
   int64_t lowest_first_period(int era) const { return eras_[era].low; }
@@ -95,18 +94,10 @@ class CalendarModel {
     int64_t swap_boundary;
     bool high_open;  // the upper bound waits for the tail at the swap to be known
   };
-  struct Budget {
-    int64_t depth;
-    int64_t left;
-    int64_t spent = 0;
-  };
   using Key = std::tuple<int64_t, int, int>;  // period, era, entry
 
   bool on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle sof, int64_t arrival, int64_t* scheduled);
-  bool on_dynamic_gate(int llid, const uint16_t* sized, int sized_total, uint8_t sized_bitmap,
-                       const DownstreamMpcp& message, int64_t arrival, bool same);
-  bool check_trim(int llid, const uint16_t* sized, int sized_total, uint8_t sized_bitmap,
-                  const DownstreamMpcp& message, int64_t arrival);
+  bool on_dynamic_gate(int llid, const TokenBounds& bounds, const DownstreamMpcp& message, int64_t arrival);
   void tick(Cycle now);
   void check_period(int64_t period);
   bool applicable(int era, int64_t period) const;
@@ -120,7 +111,7 @@ class CalendarModel {
   std::map<int64_t, int> period_era_;
   std::vector<int64_t> active_since_;
   std::vector<uint8_t> epoch_seen_;
-  std::map<int, Budget> budgets_;
+  std::map<int, int64_t> sent_;
   std::map<int64_t, int64_t> slots_;  // every burst the GATEs placed, by arrival
   int64_t checked_period_ = -1;
   int64_t stopped_at_ = -1;

@@ -458,7 +458,7 @@ void trim_and_refund(Env& env) {
   }
   env.model.set_latency_limit(300, false);
   CalendarModel calendar(env);
-  for (int llid : budget_llids) calendar.set_budget(llid, depth);
+  for (int llid : budget_llids) calendar.count_sent(llid);
   // Gaps of about 360 TQ, shorter than a full window of 8,000 bytes
   CalendarBank bank = spread(20, range(0, fixed), 100, 200, env.config);
   if (!calendar_bring_up(env, calendar, bank, true)) return;
@@ -470,7 +470,7 @@ void trim_and_refund(Env& env) {
   env.run_until(
       [&] {
         for (int llid : budget_llids)
-          if (calendar.budget(llid) >= env.config.min_grant_bytes) return false;
+          if (calendar.sent(llid) <= depth - env.config.min_grant_bytes) return false;
         return calendar.trims() >= 50;
       },
       6000 * MICROSECOND, "the budget LLIDs to use up their buckets");
@@ -481,11 +481,10 @@ void trim_and_refund(Env& env) {
                          "before the block",
                          calendar.trims(), (long long)calendar.refunded(), (long long)calendar.max_leftover()));
   for (int llid : budget_llids) {
-    status().figure(format("LLID %d with a bucket of %lld bytes and no refill sent %lld bytes", llid,
-                           (long long)depth, (long long)calendar.spent(llid)));
-    if (calendar.spent(llid) > depth || calendar.spent(llid) <= depth - env.config.min_grant_bytes)
-      fail(format("LLID %d sent %lld bytes from a bucket of %lld", llid, (long long)calendar.spent(llid),
-                  (long long)depth));
+    status().figure(format("LLID %d with a bucket of %lld bytes and no refill was granted %lld bytes", llid,
+                           (long long)depth, (long long)calendar.sent(llid)));
+    if (calendar.sent(llid) > depth) fail(format("LLID %d was granted %lld bytes from a bucket of %lld", llid,
+                                                 (long long)calendar.sent(llid), (long long)depth));
   }
   if (calendar.trims() < 50) fail(format("only %d trims", calendar.trims()));
   calendar_finish(env, calendar);
