@@ -413,15 +413,15 @@ the requirements, and DR and R2 are the findings of the design review.
      - DR-6
    * - ``trim_and_refund`` (failing, see ``dv/known_issues.txt``)
      - 20 evenly spread fixed entries of 200 bytes (gaps of about 360 TQ)
-       and saturated dynamic LLIDs with 8,000-byte windows. Every grant that
-       differs from its sized content is a legal trim: queues cut from
-       queue 7 down, at least the minimum grant, ending before the block
-       with less than 4 TQ to spare, and only when the whole grant would
-       not fit. Two assured LLIDs have a 60,000-byte bucket that never
-       refills, and the model credits each refund, so every later grant of
-       theirs shows the refunds, and each sends between its depth less one
-       minimum grant and its depth. Passing at most one block per placement
-       is not checked directly.
+       and saturated dynamic LLIDs with 8,000-byte windows. Every grant below
+       what its tokens give is a legal trim: queues cut from queue 7 down,
+       at least the minimum grant, ending before the block with less than
+       4 TQ to spare, and only when the whole grant would not fit. Two assured LLIDs have a 60,000-byte bucket that never
+       refills. The token model gives back each refund before the next
+       sizing, so every later grant of theirs must show it, and each is
+       granted more than its depth less one minimum grant and never more
+       than its depth. Passing at most one block per placement is not
+       checked directly.
      - DR-7
    * - ``fixed_20km`` (planned)
      - A fixed LLID at 20 km at a 125 us period. No period missed, and the
