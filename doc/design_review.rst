@@ -84,9 +84,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - A fixed GATE is released at ``A - release_lead_tq``, keyed on the
        arrival time, so the queue stays in order. The release lead has a
        minimum that the enable check enforces.
-     - ``fixed_near_far`` (planned), and ``fixed_grants_loaded``
-       (failing, see ``dv/known_issues.txt``) with four
-       fixed LLIDs at random distances
+     - ``fixed_near_far`` (failing, see ``dv/known_issues.txt``)
    * - DR-7
      - With 20 evenly spread fixed entries every gap is under 391 TQ, and
        a full window of 480 TQ or more fits none. Placement passes one
@@ -106,9 +104,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - Only a non-fixed LLID's one dynamic or poll grant is tracked in
        service. Fixed grants are bounded by the release lead, and
        registration checks the declared pending grants against them.
-     - ``jumbo_fixed_release`` and ``discovery_fixed_collision``
-       (failing, see ``dv/known_issues.txt``), each
-       with a fixed LLID at 20 km and the ONU's declared-grant check
+     - ``fixed_20km`` (failing, see ``dv/known_issues.txt``)
    * - DR-9
      - The OLT deregisters an LLID while its GATEs are out, the ONU sends
        in them before it hears of it, and the unmatched bursts raise rogue

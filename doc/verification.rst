@@ -407,10 +407,11 @@ the requirements, and DR and R2 are the findings of the design review.
        ones 2 Gb/s, which refills their 2,000-byte window within one GATE
        loop.
      - DR-3
-   * - ``fixed_near_far`` (planned)
-     - Fixed LLIDs at 2 km and 20 km with adjacent phases. Both within 1 TQ
-       every period.
-     - DR-6
+   * - ``fixed_near_far`` (failing, see ``dv/known_issues.txt``)
+     - Fixed LLIDs at 20 km and 2 km on adjacent phases (one burst length
+       plus the guard and 1 TQ apart, so they form one block), the near one
+       first in one block and last in the other, with four loaded dynamic
+       LLIDs for 2 ms. Both within 1 TQ every period, none missed.
    * - ``trim_and_refund`` (failing, see ``dv/known_issues.txt``)
      - 20 evenly spread fixed entries of 200 bytes (gaps of about 360 TQ)
        and saturated dynamic LLIDs with 8,000-byte windows. Every grant below
@@ -423,10 +424,11 @@ the requirements, and DR and R2 are the findings of the design review.
        than its depth. Passing at most one block per placement is not
        checked directly.
      - DR-7
-   * - ``fixed_20km`` (planned)
-     - A fixed LLID at 20 km at a 125 us period. No period missed, and the
-       ONU never holds more grants than it declared.
-     - DR-8
+   * - ``fixed_20km`` (failing, see ``dv/known_issues.txt``)
+     - A fixed LLID at 20 km with one entry at a 125 us period, whose ONU
+       declares exactly ``ceil(release_lead_tq / period) + 1`` pending
+       grants, for 2 ms. No period missed, and the ONU never holds more
+       grants than it declared.
    * - ``low_rate_tokens``
      - An assured LLID at 10 Mb/s (rate 1,311) and a best-effort LLID at a
        20 Mb/s peak (rate 2,621), both backlogged with 1,518-byte frames,

@@ -40,7 +40,9 @@ TESTS := \
   calendar_swap_mid_period:130 \
   second_swap_calendar:131 \
   trim_and_refund:132 \
-  deregistration_fixed:133
+  deregistration_fixed:133 \
+  fixed_near_far:134 \
+  fixed_20km:135
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

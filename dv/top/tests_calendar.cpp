@@ -564,6 +564,68 @@ void deregistration_fixed(Env& env) {
   calendar_figures(env, calendar);
 }
 
+// Fixed LLIDs at 20 km and 2 km on adjacent phases, which merge into one block, with dynamic load around them
+void fixed_near_far(Env& env) {
+  calendar_tables(env.config, 8, 2);
+  const double distances[] = {20.0, 2.0, 6.0, 11.0, 15.0, 19.0};
+  for (int index = 0; index < 6; index++) {
+    OnuSettings settings;
+    settings.distance_km = distances[index];
+    settings.load_bytes_per_cycle = index < 2 ? 0.1 : 0.6;
+    settings.pending_depth = 8;
+    env.onus.add(settings);
+  }
+  env.config.disc_random_base_tq = 0x2000;
+  env.model.set_latency_limit(300, false);
+  CalendarModel calendar(env);
+  const uint16_t length = 1000;
+  uint32_t next = 1000 + static_cast<uint32_t>(env.config.burst_tq(length) + env.config.guard_tq + 1);
+  CalendarBank bank = {{0, 1000, length}, {1, next, length}, {1, 4500, length}, {0, 4500 + next - 1000, length}};
+  if (!calendar_bring_up(env, calendar, bank, true)) return;
+  if (!wait_active(env, {0}, 1500000) || !wait_active(env, {1}, 1500000)) return;
+  if (env.onus[0].llid() != 0 || env.onus[1].llid() != 1)
+    fail(format("test error: the fixed ONUs got LLIDs %d and %d", env.onus[0].llid(), env.onus[1].llid()));
+  if (!wait_active(env, range(0, 6), 3000000)) return;
+  env.enable(false);
+  int gates_before = calendar.gates();
+  env.run(2000 * MICROSECOND);
+  if (env.stopped()) return;
+  status().figure(format("RTTs %lld and %lld cycles, entries %u TQ apart, %d fixed GATEs in 2 ms",
+                         (long long)env.onus[0].rtt_cycles(), (long long)env.onus[1].rtt_cycles(), next - 1000,
+                         calendar.gates() - gates_before));
+  if (calendar.gates() - gates_before < 56) fail("fewer than 56 fixed GATEs in 2 ms");
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
+// A fixed LLID at 20 km whose ONU declares exactly the pending grants the registration check asks for
+void fixed_20km(Env& env) {
+  calendar_tables(env.config, 4, 1);
+  int release_periods = static_cast<int>(std::ceil(env.config.release_lead_tq / (env.config.cycle_period / 256.0)));
+  for (int index = 0; index < 4; index++) {
+    OnuSettings settings;
+    settings.distance_km = index ? 5.0 * index : 20.0;
+    settings.load_bytes_per_cycle = index ? 0.3 : 0.2;
+    settings.pending_depth = index ? 4 : release_periods + 1;
+    env.onus.add(settings);
+  }
+  env.model.set_latency_limit(300, false);
+  CalendarModel calendar(env);
+  CalendarBank bank = {{0, 3000, 1500}};
+  if (!calendar_bring_up(env, calendar, bank, true)) return;
+  if (!wait_active(env, {0}, 1500000)) return;
+  if (!wait_active(env, range(0, 4), 1500000)) return;
+  env.enable(false);
+  int gates_before = calendar.gates();
+  env.run(2000 * MICROSECOND);
+  if (env.stopped()) return;
+  status().figure(format("ONU at 20 km (RTT %lld cycles) declared %d pending grants, %d fixed GATEs in 2 ms",
+                         (long long)env.onus[0].rtt_cycles(), release_periods + 1, calendar.gates() - gates_before));
+  if (calendar.gates() - gates_before < 15) fail("fewer than 15 fixed GATEs in 2 ms");
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& calendar_test_cases() {
@@ -575,6 +637,8 @@ const std::vector<TestCase>& calendar_test_cases() {
       {"second_swap_calendar", 10000000, second_swap_calendar},
       {"trim_and_refund", 8000000, trim_and_refund},
       {"deregistration_fixed", 8000000, deregistration_fixed},
+      {"fixed_near_far", 6000000, fixed_near_far},
+      {"fixed_20km", 6000000, fixed_20km},
   };
   return cases;
 }
