@@ -1,15 +1,17 @@
-// Service-level and LLID tables, each held as an active and a shadow bank.
-// The DBA reads the active banks through a fixed four-cycle pipeline (LLID
-// entry, then the service-level entry it points at), and software reads and
-// writes the shadow banks in the cycles each RAM is left free. A swap first
-// walks the shadow banks through the swap checks, flips the active bank at the
-// next cycle boundary if they pass, and then copies the new active banks into
-// the new shadow banks before software may touch them again. A second walker
-// runs the same checks over the active banks for the scheduler enable.
+// Service-level, LLID and calendar tables, each held as an active and a
+// shadow bank. The DBA reads the active banks through a fixed four-cycle
+// pipeline (LLID entry, then the service-level entry it points at), and
+// software reads and writes the shadow banks in the cycles each RAM is left
+// free. A swap first walks the shadow banks through the swap checks, flips the
+// active bank at the next cycle boundary if they pass, and then copies the new
+// active banks into the new shadow banks before software may touch them again.
+// The calendar copy also waits until the release walker has left the old bank.
 module mo_config_tables
   import mo_pkg::*;
   import mo_reg_pkg::*;
-(
+#(
+  parameter variant_e VARIANT = VARIANT_TDMA
+) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
   input  cfg_t                  cfg_i,
@@ -36,6 +38,16 @@ module mo_config_tables
   input  llid_t                 dba_llid_i,
   output sla_entry_t            dba_sla_o,
   output llid_entry_t           dba_llid_o,
+  output cal_count_t            dba_cal_count_o,
+  // calendar for the timeline and registration
+  output calendar_bank_t [1:0]  cal_banks_o,
+  output cal_count_t     [1:0]  cal_counts_o,
+  output logic                  cal_active_bank_o,
+  input  logic                  cal_release_bank_i,
+  input  llid_t                 cal_lookup_llid_i,
+  output cal_count_t            cal_lookup_count_o,
+  // valid entries of the active calendar, for the enable checks
+  output cal_count_t            active_cal_count_o,
   // status
   output logic                  init_done_o
 );
@@ -55,6 +67,7 @@ module mo_config_tables
   // Tables in the order of table_select_e
   localparam int unsigned SLA = 0;
   localparam int unsigned LLID = 1;
+  localparam logic [1:0] CALENDAR = 2'(TABLE_CALENDAR);
 
   `MO_STATIC_ASSERT(
     TABLE_READ_LATENCY == 4 && SLA_W == DATA_W && LLID_ENTRY_W <= DATA_W && int'(TABLE_SLA) == SLA && int'(TABLE_LLID) == LLID,
@@ -92,6 +105,8 @@ module mo_config_tables
   logic                                          swap_now;
   logic                                          refresh_done;
   logic                                          swap_refused_q;
+  logic                                          cal_copy;
+  logic                                          cal_copied_q;
 
   // Check walkers, one on each bank role
   logic                                          swap_check_run;
@@ -104,6 +119,14 @@ module mo_config_tables
   logic                                          active_check_free;
   logic                                          active_check_read;
   index_t                                        active_check_index;
+  logic                                          table_check_done;
+  logic                                          table_check_pass;
+  logic                                          cal_swap_check_done;
+  logic                                          cal_swap_check_pass;
+  logic                                          table_active_done;
+  logic                                          table_active_pass;
+  logic                                          cal_active_done;
+  logic                                          cal_active_pass;
 
   // Init walk
   logic          [   COUNT_W-1:0]                walk_count_q;
@@ -122,6 +145,10 @@ module mo_config_tables
   access_state_e                                 access_state_q;
   logic          [           1:0]                access_table_q;
   logic                                          access_known_table;
+  logic                                          access_calendar;
+  logic                                          access_in_calendar;
+  logic                                          cal_write;
+  calendar_entry_t                               cal_read_entry;
   index_t                                        access_index_q;
   logic                                          access_write_q;
   data_t                                         access_wdata_q;
@@ -245,8 +272,8 @@ module mo_config_tables
     .index_o           (swap_check_index),
     .sla_i             (sla_entry_t'(ram_rdata[SLA][shadow])),
     .llid_i            (llid_entry_t'(ram_rdata[LLID][shadow][LLID_ENTRY_W-1:0])),
-    .done_o            (swap_check_done),
-    .pass_o            (swap_check_pass)
+    .done_o            (table_check_done),
+    .pass_o            (table_check_pass)
   );
 
   // Checks on the active banks
@@ -268,16 +295,58 @@ module mo_config_tables
     .index_o           (active_check_index),
     .sla_i             (sla_entry_t'(ram_rdata[SLA][active_q])),
     .llid_i            (llid_entry_t'(ram_rdata[LLID][active_q][LLID_ENTRY_W-1:0])),
-    .done_o            (active_check_done_o),
-    .pass_o            (active_check_pass_o)
+    .done_o            (table_active_done),
+    .pass_o            (table_active_pass)
   );
+
+  // Calendar banks and their check walks
+  assign access_calendar    = access_table_q == CALENDAR;
+  assign access_in_calendar = access_index_q < index_t'(CAL_ENTRIES);
+  assign cal_write = access_state_q == ACCESS_WAIT && access_calendar && access_in_calendar &&
+      access_write_q;
+  assign cal_copy = swap_state_q == SWAP_REFRESH && !cal_copied_q && cal_release_bank_i == active_q;
+
+  mo_config_calendar #(
+    .VARIANT(VARIANT)
+  ) u_calendar (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .cfg_i                 (cfg_i),
+    .active_i              (active_q),
+    .write_i               (cal_write),
+    .index_i               (access_index_q[CAL_INDEX_W-1:0]),
+    .write_entry_i         (calendar_entry_t'(access_wdata_q[$bits(calendar_entry_t)-1:0])),
+    .read_entry_o          (cal_read_entry),
+    .copy_i                (cal_copy),
+    .swap_check_run_i      (swap_check_run),
+    .swap_check_done_o     (cal_swap_check_done),
+    .swap_check_pass_o     (cal_swap_check_pass),
+    .active_check_run_i    (active_check_run),
+    .active_check_restart_i(swap_now),
+    .active_check_done_o   (cal_active_done),
+    .active_check_pass_o   (cal_active_pass),
+    .banks_o               (cal_banks_o),
+    .counts_o              (cal_counts_o),
+    .dba_req_i             (dba_req_i),
+    .dba_llid_i            (dba_llid_i),
+    .dba_count_o           (dba_cal_count_o),
+    .lookup_llid_i         (cal_lookup_llid_i),
+    .lookup_count_o        (cal_lookup_count_o)
+  );
+
+  assign swap_check_done     = table_check_done && cal_swap_check_done;
+  assign swap_check_pass     = table_check_pass && cal_swap_check_pass;
+  assign active_check_done_o = table_active_done && cal_active_done;
+  assign active_check_pass_o = table_active_pass && cal_active_pass;
+  assign cal_active_bank_o   = active_q;
+  assign active_cal_count_o  = cal_counts_o[active_q];
 
   // Swap
   // A boundary that finds a software access in flight is let pass, so that
   // access always completes in the bank it was accepted for.
   assign swap_now = swap_state_q == SWAP_WAIT && cycle_boundary_i && init_done_q &&
       access_state_q == ACCESS_IDLE;
-  assign refresh_done = &copy_done;
+  assign refresh_done = &copy_done && cal_copied_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,8 +354,14 @@ module mo_config_tables
       swap_again_q   <= 1'b0;
       swap_refused_q <= 1'b0;
       active_q       <= 1'b0;
+      cal_copied_q   <= 1'b0;
     end else begin
       swap_refused_q <= 1'b0;
+      if (swap_now) begin
+        cal_copied_q <= 1'b0;
+      end else if (cal_copy) begin
+        cal_copied_q <= 1'b1;
+      end
       case (swap_state_q)
         SWAP_IDLE: begin
           if (swap_request_i) begin
@@ -385,7 +460,7 @@ module mo_config_tables
           end
         end
         ACCESS_WAIT: begin
-          // The calendar is not held here, so its accesses end at once
+          // Calendar accesses and unknown tables end at once
           if (!access_known_table || (access_issue && access_write_q)) begin
             access_state_q <= ACCESS_IDLE;
             rsp_valid_q    <= 1'b1;
@@ -411,7 +486,8 @@ module mo_config_tables
       access_bank_q  <= shadow;
     end
     if (access_state_q == ACCESS_WAIT && !access_known_table) begin
-      rsp_data_q <= '0;
+      rsp_data_q <= (access_calendar && access_in_calendar && !access_write_q) ?
+          data_t'(cal_read_entry) : '0;
     end else if (access_state_q == ACCESS_READ) begin
       rsp_data_q <= access_table_q[0] == 1'(LLID) ?
           data_t'(ram_rdata[LLID][access_bank_q][LLID_ENTRY_W-1:0]) :
@@ -465,8 +541,6 @@ module mo_config_tables
 
   assign init_done_o = init_done_q;
 
-  logic unused_cfg;
-  assign unused_cfg = ^cfg_i;
 
   // Assertions
   `MO_ASSERT_HANDSHAKE(table_req_a, table_req_valid_i, table_req_ready_o, {
@@ -487,6 +561,9 @@ module mo_config_tables
   `MO_ASSERT(active_check_alone_a, active_check_read |-> !(|copy_read))
   `MO_ASSERT(checks_after_init_a, swap_check_read || active_check_read |-> init_done_q)
   `MO_ASSERT(refusal_keeps_banks_a, swap_refused_q |-> $stable(active_q))
+  `MO_ASSERT(no_calendar_write_while_swapping_a, cal_write |-> swap_state_q == SWAP_IDLE)
+  `MO_ASSERT(old_calendar_left_before_swap_a, swap_now |-> cal_release_bank_i == active_q)
+  `MO_ASSERT(calendar_copied_once_a, cal_copy |=> !cal_copy)
 
   `MO_COVER(swap_with_lookups_c, swap_now && dba_req_i && |lookup_valid_q)
   `MO_COVER(boundary_passed_for_access_c,
@@ -495,5 +572,7 @@ module mo_config_tables
   `MO_COVER(swap_refused_c, swap_refused_q)
   `MO_COVER(active_check_restarted_c, active_check_run && swap_now)
   `MO_COVER(both_checks_read_c, swap_check_read && active_check_read)
+  `MO_COVER(calendar_copy_waits_c, swap_state_q == SWAP_REFRESH && &copy_done &&
+            cal_release_bank_i != active_q)
 
 endmodule

@@ -60,6 +60,7 @@ module mo_registers
   output logic                               active_check_request_o,
   input  logic                               active_check_done_i,
   input  logic                               active_check_pass_i,
+  input  cal_count_t                         active_cal_count_i,
   // status
   input  time_t                              now_i,
   input  events_t                            events_i,
@@ -146,10 +147,15 @@ module mo_registers
   localparam int unsigned LEAD_SUM_W = 18;
   localparam int unsigned GUARD_CYCLES_W = 11;
   localparam int unsigned WINDOW_SUM_W = 17;
+  localparam int unsigned RESERVATION_W = 16;
+  localparam int unsigned MAX_RESERVATIONS = EXP_DEPTH / 2;
 
   // Fields the enable checks read; a change restarts them
-  localparam cfg_t CHECKED_FIELDS = '{
+  localparam cfg_t CHECKED_TDMA = '{
     cycle_period: '1,
+    laser_on_tq: '1,
+    laser_off_tq: '1,
+    sync_tq: '1,
     guard_tq: '1,
     proc_margin_tq: '1,
     gate_lead_tq: '1,
@@ -165,6 +171,15 @@ module mo_registers
     sweep_step_cycles: '1,
     default: '0
   };
+  localparam cfg_t CHECKED_OFDMA_ONLY = '{
+    ofdma_symbol_tq: '1,
+    ofdma_block_recip: '1,
+    eq_margin_tq: '1,
+    ofdma_frame_symbols: '1,
+    default: '0
+  };
+  localparam cfg_t CHECKED_FIELDS = VARIANT == VARIANT_OFDMA ?
+      CHECKED_TDMA | CHECKED_OFDMA_ONLY : CHECKED_TDMA;
 
   // Registers the running scheduler depends on
   localparam cfg_t LOCKED_FIELDS = '{
@@ -183,10 +198,12 @@ module mo_registers
     early_window_cycles: '1,
     late_window_cycles: '1,
     disc_rtt_range_tq: '1,
+    watchdog_timeout_tq: '1,
     sweep_step_cycles: '1,
     ofdma_symbol_tq: '1,
     ofdma_block_recip: '1,
     eq_margin_tq: '1,
+    ofdma_frame_symbols: '1,
     default: '0
   };
 
@@ -276,6 +293,16 @@ module mo_registers
   logic                                                   fixed_ok_q;
   logic                                                   lead_ok_q;
   logic                                                   others_ok_q;
+  logic                                                   ofdma_ok_q;
+
+  // Values computed at enable
+  logic                                                   derive_run;
+  logic                                                   derive_done;
+  logic                                                   derive_settled_q;
+  logic                                                   reservations_ok_q;
+  logic                                       [     31:0] derived_trim;
+  logic                                       [      8:0] derived_release_periods;
+  logic                                       [     15:0] derived_block_bytes;
 
   // Command pulses
   logic                                                   time_load_q;
@@ -355,7 +382,8 @@ module mo_registers
       REG_LATE_WINDOW, REG_DRIFT_THRESHOLD, REG_DISC_PERIOD, REG_DISC_RTT_RANGE,
       REG_DISC_RANDOM, REG_DISC_REQ_LENGTH, REG_WATCHDOG_TIMEOUT, REG_ACK_TIMEOUT,
       REG_OLT_MAC_LOW, REG_OLT_MAC_HIGH, REG_DEREG_COMMAND, REG_REG_STATUS, REG_SWEEP_STEP,
-      REG_OFDMA_SYMBOL, REG_OFDMA_BLOCK_RECIP, REG_EQ_MARGIN, REG_IRQ_CAUSE, REG_IRQ_MASK,
+      REG_OFDMA_SYMBOL, REG_OFDMA_BLOCK_RECIP, REG_EQ_MARGIN, REG_OFDMA_FRAME, REG_IRQ_CAUSE,
+      REG_IRQ_MASK,
       REG_TABLE_CTRL, REG_TABLE_DATA0, REG_TABLE_DATA1, REG_TABLE_DATA2, REG_TABLE_DATA3,
       REG_STAT_CTRL, REG_STAT_DATA:
       mapped = 1'b1;
@@ -464,6 +492,7 @@ module mo_registers
       REG_OFDMA_SYMBOL:      read_data = word_t'(cfg_q.ofdma_symbol_tq);
       REG_OFDMA_BLOCK_RECIP: read_data = word_t'(cfg_q.ofdma_block_recip);
       REG_EQ_MARGIN:         read_data = word_t'(cfg_q.eq_margin_tq);
+      REG_OFDMA_FRAME:       read_data = word_t'(cfg_q.ofdma_frame_symbols);
       REG_IRQ_CAUSE:         read_data = word_t'(irq_cause);
       REG_IRQ_MASK:          read_data = word_t'(irq_mask_q);
       REG_TABLE_CTRL:        read_data = table_ctrl_image;
@@ -631,6 +660,10 @@ module mo_registers
           word = merge(word_t'(cfg_q.eq_margin_tq), write_data, write_strb);
           cfg_d.eq_margin_tq = word[$bits(cfg_q.eq_margin_tq)-1:0];
         end
+        REG_OFDMA_FRAME: begin
+          word = merge(word_t'(cfg_q.ofdma_frame_symbols), write_data, write_strb);
+          cfg_d.ofdma_frame_symbols = word[$bits(cfg_q.ofdma_frame_symbols)-1:0];
+        end
         REG_IRQ_CAUSE: begin
           word        = merge('0, write_data, write_strb);
           cause_clear = word[NUM_IRQ_CAUSES-1:0];
@@ -739,10 +772,17 @@ module mo_registers
       fixed_ok_q          <= 1'b0;
       lead_ok_q           <= 1'b0;
       others_ok_q         <= 1'b0;
+      ofdma_ok_q          <= 1'b0;
     end else begin
       lead_range_margin_q <= LEAD_SUM_W'(cfg_q.disc_rtt_range_tq) +
           LEAD_SUM_W'(cfg_q.proc_margin_tq);
-      lead_gate_q <= LEAD_SUM_W'(cfg_q.gate_lead_tq) + LEAD_SUM_W'(RELEASE_LEAD_MARGIN_TQ);
+      // The OFDMA build also needs the equalization margin ahead of a release
+      if (VARIANT == VARIANT_OFDMA) begin
+        lead_gate_q <= LEAD_SUM_W'(cfg_q.gate_lead_tq) + LEAD_SUM_W'(RELEASE_LEAD_MARGIN_TQ) +
+            LEAD_SUM_W'(cfg_q.eq_margin_tq);
+      end else begin
+        lead_gate_q <= LEAD_SUM_W'(cfg_q.gate_lead_tq) + LEAD_SUM_W'(RELEASE_LEAD_MARGIN_TQ);
+      end
       guard_cycles_q <= GUARD_CYCLES_W'(cfg_q.guard_tq) * GUARD_CYCLES_W'(GUARD_CYCLES_PER_TQ);
       window_sum_q <= WINDOW_SUM_W'(cfg_q.early_window_cycles) +
           WINDOW_SUM_W'(cfg_q.late_window_cycles);
@@ -752,11 +792,13 @@ module mo_registers
           cfg_q.on_time_tol_cycles <= cfg_q.late_window_cycles;
       period_ok_q <= cfg_q.cycle_period >= CYCLE_PERIOD_MIN;
       coding_ok_q <= cfg_q.coding_mult != '0;
+      ofdma_ok_q <= VARIANT != VARIANT_OFDMA || (cfg_q.ofdma_symbol_tq != '0 &&
+          cfg_q.ofdma_frame_symbols != '0 && cfg_q.ofdma_block_recip != '0);
 
       lead_sum_q <= lead_range_margin_q + lead_gate_q;
       brx_ok_q <= cfg_q.brx_lead_cycles < 16'(guard_cycles_q);
       window_ok_q <= window_sum_q < WINDOW_SUM_W'(guard_cycles_q);
-      fixed_ok_q <= sweep_ok_q && tolerance_ok_q && period_ok_q && coding_ok_q;
+      fixed_ok_q <= sweep_ok_q && tolerance_ok_q && period_ok_q && coding_ok_q && ofdma_ok_q;
 
       lead_ok_q <= cfg_q.release_lead_tq >= 20'(lead_sum_q);
       others_ok_q <= brx_ok_q && window_ok_q && fixed_ok_q;
@@ -764,6 +806,34 @@ module mo_registers
   end
 
   assign settings_ok = lead_ok_q && others_ok_q;
+
+  // Derived values, computed alongside the table walk and restarted with it
+  assign derive_run = check_request_q;
+
+  mo_registers_derive #(
+    .VARIANT(VARIANT)
+  ) u_derive (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .run_i              (derive_run),
+    .cfg_i              (cfg_q),
+    .done_o             (derive_done),
+    .trim_bytes_per_tq_o(derived_trim),
+    .release_periods_o  (derived_release_periods),
+    .ofdma_block_bytes_o(derived_block_bytes)
+  );
+
+  // The reservation list must hold every reservation within the release lead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      derive_settled_q  <= 1'b0;
+      reservations_ok_q <= 1'b0;
+    end else begin
+      derive_settled_q  <= derive_done;
+      reservations_ok_q <= RESERVATION_W'(active_cal_count_i) *
+          (RESERVATION_W'(derived_release_periods) + 1'b1) <= RESERVATION_W'(MAX_RESERVATIONS);
+    end
+  end
 
   // Scheduler enable
   // The checks start once the reset walks are done. A refusal clears
@@ -784,9 +854,13 @@ module mo_registers
           end
         end
         SCHED_CHECKING: begin
-          if (check_request_q && active_check_done_i && !checked_change) begin
-            if (active_check_pass_i && settings_ok) begin
-              sched_state_d = SCHED_RUNNING;
+          if (check_request_q && active_check_done_i && derive_done && derive_settled_q &&
+              !checked_change) begin
+            if (active_check_pass_i && settings_ok && reservations_ok_q) begin
+              sched_state_d                = SCHED_RUNNING;
+              cfg_next.trim_bytes_per_tq   = derived_trim;
+              cfg_next.release_periods     = derived_release_periods;
+              cfg_next.ofdma_block_bytes   = derived_block_bytes;
             end else begin
               sched_state_d         = SCHED_STOPPED;
               enable_refused        = 1'b1;
@@ -904,6 +978,8 @@ module mo_registers
   `MO_COVER(swap_held_c, swap_wait_q)
   `MO_COVER(enable_refused_c, enable_refused)
   `MO_COVER(check_restarted_c, sched_state_q == SCHED_CHECKING && checked_change)
+  `MO_COVER(derive_last_c, sched_state_q == SCHED_CHECKING && active_check_done_i && !derive_done)
+  `MO_COVER(reservations_refused_c, enable_refused && !reservations_ok_q)
   `MO_COVER(enable_cleared_in_check_c, sched_state_q == SCHED_CHECKING && !cfg_d.sched_enable)
   `MO_COVER(read_write_same_register_c, read_valid && write_valid && read_addr == write_addr)
 

@@ -13,9 +13,12 @@ rtl/mo_ranging.sv
 rtl/mo_timeline.sv
 rtl/mo_statistics.sv
 rtl/mo_config_check.sv
+rtl/mo_config_calendar_check.sv
+rtl/mo_config_calendar.sv
 rtl/mo_config_tables.sv
 rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv
+rtl/mo_registers_derive.sv
 rtl/mo_registers.sv
 rtl/mo_gate_builder.sv
 rtl/mo_burst_monitor_pkg.sv

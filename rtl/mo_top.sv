@@ -194,6 +194,7 @@ module mo_top
   logic                                   active_check_request;
   logic                                   active_check_done;
   logic                                   active_check_pass;
+  cal_count_t                             active_cal_count;
   logic                                   table_req_valid;
   logic                                   table_req_ready;
   table_select_e                          table_select;
@@ -207,6 +208,15 @@ module mo_top
   stat_counter_e                          stat_read_counter;
   logic                                   stat_read_done;
   logic              [STAT_COUNTER_W-1:0] stat_read_data;
+
+  // Calendar
+  calendar_bank_t    [               1:0] cal_banks;
+  cal_count_t        [               1:0] cal_counts;
+  logic                                   cal_active_bank;
+  logic                                   cal_release_bank;
+  cal_count_t                             table_cal_count;
+  llid_t                                  cal_lookup_llid;
+  cal_count_t                             cal_lookup_count;
 
   // Statistics sources
   typedef enum int unsigned {
@@ -540,7 +550,18 @@ module mo_top
     .overflow_o    (statistics_overflow)
   );
 
-  mo_config_tables u_config_tables (
+  // The timeline and registration sides of the calendar are not in this
+  // build yet, so the release walker follows the active bank as it does while
+  // stopped, and registration never asks.
+  assign cal_release_bank = cal_active_bank;
+  assign cal_lookup_llid  = '0;
+
+  logic unused_calendar;
+  assign unused_calendar = ^{cal_banks, cal_counts, table_cal_count, cal_lookup_count};
+
+  mo_config_tables #(
+    .VARIANT(VARIANT)
+  ) u_config_tables (
     .clk_i                 (clk_i),
     .rst_ni                (rst_n),
     .cfg_i                 (cfg),
@@ -563,6 +584,14 @@ module mo_top
     .dba_llid_i            (table_llid),
     .dba_sla_o             (table_sla),
     .dba_llid_o            (table_llid_entry),
+    .dba_cal_count_o       (table_cal_count),
+    .cal_banks_o           (cal_banks),
+    .cal_counts_o          (cal_counts),
+    .cal_active_bank_o     (cal_active_bank),
+    .cal_release_bank_i    (cal_release_bank),
+    .cal_lookup_llid_i     (cal_lookup_llid),
+    .cal_lookup_count_o    (cal_lookup_count),
+    .active_cal_count_o    (active_cal_count),
     .init_done_o           (init_done_tables)
   );
 
@@ -629,6 +658,7 @@ module mo_top
     .active_check_request_o(active_check_request),
     .active_check_done_i(active_check_done),
     .active_check_pass_i(active_check_pass),
+    .active_cal_count_i(active_cal_count),
     .now_i(now),
     .events_i(register_events),
     .init_done_i           (init_done_registration && init_done_ranging && init_done_dba &&

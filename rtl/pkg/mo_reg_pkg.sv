@@ -54,6 +54,7 @@ package mo_reg_pkg;
   localparam reg_addr_t REG_OFDMA_SYMBOL = 12'h0A0;
   localparam reg_addr_t REG_OFDMA_BLOCK_RECIP = 12'h0A4;
   localparam reg_addr_t REG_EQ_MARGIN = 12'h0A8;
+  localparam reg_addr_t REG_OFDMA_FRAME = 12'h0AC;
 
   // Interrupt
   localparam reg_addr_t REG_IRQ_CAUSE = 12'h0C0;

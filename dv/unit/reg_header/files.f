@@ -5,5 +5,6 @@ rtl/lib/mo_ram_sp.sv
 rtl/lib/mo_fifo.sv
 rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv
+rtl/mo_registers_derive.sv
 rtl/mo_registers.sv
 dv/unit/reg_header/mo_regs_dpi.c

@@ -5,7 +5,10 @@ rtl/lib/mo_ram_sp.sv
 rtl/lib/mo_fifo.sv
 rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv
+rtl/mo_registers_derive.sv
 rtl/mo_registers.sv
 rtl/mo_config_check.sv
+rtl/mo_config_calendar_check.sv
+rtl/mo_config_calendar.sv
 rtl/mo_config_tables.sv
 rtl/mo_statistics.sv
