@@ -38,6 +38,7 @@
 #define MO_REG_OFDMA_SYMBOL         0x0A0u
 #define MO_REG_OFDMA_BLOCK_RECIP    0x0A4u
 #define MO_REG_EQ_MARGIN            0x0A8u
+#define MO_REG_OFDMA_FRAME          0x0ACu
 #define MO_REG_IRQ_CAUSE            0x0C0u
 #define MO_REG_IRQ_MASK             0x0C4u
 #define MO_REG_TABLE_CTRL           0x100u
@@ -165,6 +166,8 @@
 #define MO_OFDMA_BLOCK_RECIP_VALUE_WIDTH  16u
 #define MO_EQ_MARGIN_VALUE_LSB            0u
 #define MO_EQ_MARGIN_VALUE_WIDTH          16u
+#define MO_OFDMA_FRAME_VALUE_LSB          0u
+#define MO_OFDMA_FRAME_VALUE_WIDTH        8u
 
 #define MO_IRQ_CAUSE_VALUE_LSB            0u
 #define MO_IRQ_CAUSE_VALUE_WIDTH          12u
@@ -216,6 +219,7 @@
 #define MO_OFDMA_SYMBOL_RESET       0x00000000u
 #define MO_OFDMA_BLOCK_RECIP_RESET  0x00000000u
 #define MO_EQ_MARGIN_RESET          0x00000271u
+#define MO_OFDMA_FRAME_RESET        0x00000000u
 #define MO_IRQ_CAUSE_RESET          0x00000000u
 #define MO_IRQ_MASK_RESET           0x00000000u
 #define MO_TABLE_CTRL_RESET         0x00000000u
@@ -330,6 +334,18 @@ typedef enum {
 #define MO_LLID_SERVICE_INTERVAL_WIDTH   16u
 #define MO_LLID_ENABLE_LSB               48u
 #define MO_LLID_ENABLE_WIDTH             1u
+
+/* Calendar entry, 48 bits in TABLE_DATA0..1, 32 entries */
+#define MO_CAL_ENTRIES                   32u
+#define MO_CAL_ENTRY_BITS                48u
+#define MO_CAL_LENGTH_BYTES_LSB          0u
+#define MO_CAL_LENGTH_BYTES_WIDTH        16u
+#define MO_CAL_PHASE_LSB                 16u
+#define MO_CAL_PHASE_WIDTH               23u
+#define MO_CAL_LLID_LSB                  39u
+#define MO_CAL_LLID_WIDTH                8u
+#define MO_CAL_VALID_LSB                 47u
+#define MO_CAL_VALID_WIDTH               1u
 
 /* Put a field of up to 32 bits into an entry held as four data words */
 static inline void mo_entry_set(uint32_t data[MO_TABLE_DATA_WORDS], unsigned lsb, unsigned width,

@@ -123,6 +123,7 @@ module tb_reg_header;
     .events_i           ('0),
     .init_done_i        (1'b0),
     .swap_pending_i     (1'b0),
+    .active_cal_count_i ('0),
     .backoff_exponent_i (backoff_exponent),
     .free_count_i       (free_count),
     .irq_o              (irq)
@@ -230,6 +231,7 @@ module tb_reg_header;
     check_header("MO_REG_OFDMA_SYMBOL", REG_OFDMA_SYMBOL);
     check_header("MO_REG_OFDMA_BLOCK_RECIP", REG_OFDMA_BLOCK_RECIP);
     check_header("MO_REG_EQ_MARGIN", REG_EQ_MARGIN);
+    check_header("MO_REG_OFDMA_FRAME", REG_OFDMA_FRAME);
     check_header("MO_REG_IRQ_CAUSE", REG_IRQ_CAUSE);
     check_header("MO_REG_IRQ_MASK", REG_IRQ_MASK);
     check_header("MO_REG_TABLE_CTRL", REG_TABLE_CTRL);
@@ -332,11 +334,14 @@ module tb_reg_header;
 
   // Entry layouts
   task automatic check_entries();
-    sla_entry_t  sla;
-    llid_entry_t llid_entry;
+    sla_entry_t      sla;
+    llid_entry_t     llid_entry;
+    calendar_entry_t cal;
 
     check_header("MO_SLA_ENTRY_BITS", $bits(sla_entry_t));
     check_header("MO_LLID_ENTRY_BITS", $bits(llid_entry_t));
+    check_header("MO_CAL_ENTRY_BITS", $bits(calendar_entry_t));
+    check_header("MO_CAL_ENTRIES", CAL_ENTRIES);
 
     for (int unsigned round = 0; round < RANDOM_ROUNDS; round++) begin
       int unsigned value;
@@ -379,6 +384,19 @@ module tb_reg_header;
       llid_entry = '0;
       llid_entry.enable = 1'b1;
       check_entry_field("MO_LLID_ENABLE", 128'(llid_entry), value);
+
+      cal = '0;
+      cal.length_bytes = '1;
+      check_entry_field("MO_CAL_LENGTH_BYTES", 128'(cal), value);
+      cal = '0;
+      cal.phase_tq = '1;
+      check_entry_field("MO_CAL_PHASE", 128'(cal), value);
+      cal = '0;
+      cal.llid = '1;
+      check_entry_field("MO_CAL_LLID", 128'(cal), value);
+      cal = '0;
+      cal.valid = 1'b1;
+      check_entry_field("MO_CAL_VALID", 128'(cal), value);
     end
   endtask
 
@@ -458,6 +476,7 @@ module tb_reg_header;
     check_reset_value("OFDMA_SYMBOL");
     check_reset_value("OFDMA_BLOCK_RECIP");
     check_reset_value("EQ_MARGIN");
+    check_reset_value("OFDMA_FRAME");
     check_reset_value("IRQ_CAUSE");
     check_reset_value("IRQ_MASK");
     check_reset_value("TABLE_CTRL");
@@ -573,6 +592,9 @@ module tb_reg_header;
       data = $urandom();
       axi_write(address("EQ_MARGIN"), data, resp);
       check("EQ_MARGIN.VALUE", field("MO_EQ_MARGIN_VALUE", data), cfg.eq_margin_tq);
+      data = $urandom();
+      axi_write(address("OFDMA_FRAME"), data, resp);
+      check("OFDMA_FRAME.VALUE", field("MO_OFDMA_FRAME_VALUE", data), cfg.ofdma_frame_symbols);
 
       data = $urandom();
       axi_write(address("IRQ_MASK"), data, resp);
