@@ -1,5 +1,6 @@
 // Unit test of mo_config_tables: swap checks, swap and refresh, software access
-// during a swap, merged swaps and the active-bank checks for the enable
+// during a swap, merged swaps, the active-bank checks for the enable, and the
+// calendar with its checks, bank hand-over and LLID counts
 // The testbench keeps its models in blocking variables of clocked processes
 // and sizes values loosely, so these rules are off here
 /* verilator lint_off DECLFILENAME */
@@ -48,6 +49,14 @@ module tb_config_tables;
   sla_entry_t            dba_sla;
   llid_entry_t           dba_llid_entry;
   logic                  init_done;
+  cal_count_t            dba_cal_count;
+  calendar_bank_t [1:0]  cal_banks;
+  cal_count_t     [1:0]  cal_counts;
+  logic                  cal_active_bank;
+  logic                  cal_release_bank;
+  llid_t                 cal_lookup_llid;
+  cal_count_t            cal_lookup_count;
+  cal_count_t            active_cal_count;
 
   always #5 clk = ~clk;
 
@@ -78,6 +87,14 @@ module tb_config_tables;
     .dba_llid_i            (dba_llid),
     .dba_sla_o             (dba_sla),
     .dba_llid_o            (dba_llid_entry),
+    .dba_cal_count_o       (dba_cal_count),
+    .cal_banks_o           (cal_banks),
+    .cal_counts_o          (cal_counts),
+    .cal_active_bank_o     (cal_active_bank),
+    .cal_release_bank_i    (cal_release_bank),
+    .cal_lookup_llid_i     (cal_lookup_llid),
+    .cal_lookup_count_o    (cal_lookup_count),
+    .active_cal_count_o    (active_cal_count),
     .init_done_o           (init_done)
   );
 
@@ -99,9 +116,10 @@ module tb_config_tables;
   // ---------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------
-  sla_entry_t  sla_bank     [2][ENTRIES];
-  llid_entry_t llid_bank    [2][ENTRIES];
-  bit          model_active;
+  sla_entry_t      sla_bank     [2][ENTRIES];
+  llid_entry_t     llid_bank    [2][ENTRIES];
+  calendar_entry_t cal_bank     [2][CAL_ENTRIES];
+  bit              model_active;
 
   typedef enum {
     MODEL_IDLE,
@@ -109,8 +127,14 @@ module tb_config_tables;
     MODEL_REFRESH
   } model_swap_e;
 
-  model_swap_e model_swap;
-  bit          swap_again;
+  model_swap_e     model_swap;
+  bit              swap_again;
+  calendar_entry_t cal_old          [CAL_ENTRIES];
+  bit              cal_handed;
+  int unsigned     hand_over_waits;
+  int unsigned     dba_counts_nonzero;
+  int unsigned     lookup_counts_nonzero;
+  longint          release_seen;
   int unsigned swaps_done;
   int unsigned swaps_refused;
   longint      swap_started;
@@ -132,7 +156,83 @@ module tb_config_tables;
     return entry.poll_interval < entry.service_interval && service_tq < longint'(watchdog);
   endfunction
 
-  function automatic bit bank_passes(bit bank);
+  // Calendar checks, written from the rules for software: every value in TQ
+  // times 256, so the fractional period needs no rounding
+  function automatic longint burst_tq(longint bytes);
+    longint product;
+    product = (bytes + REPORT_WIRE_BYTES) * longint'(cfg.coding_mult);
+    return longint'(cfg.laser_on_tq) + longint'(cfg.sync_tq) + (product + 65535) / 65536 +
+        longint'(cfg.laser_off_tq);
+  endfunction
+
+  function automatic int calendar_count(bit bank);
+    int count = 0;
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      count += cal_bank[bank][index].valid;
+    end
+    return count;
+  endfunction
+
+  function automatic string calendar_violation(calendar_entry_t entries[CAL_ENTRIES], bit running);
+    int     count;
+    longint period;
+    longint minimum_gap;
+    bit     gap_found;
+    count = 0;
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      if (entries[index].valid) begin
+        if (count != index) begin
+          return "valid entry after an invalid one";
+        end
+        count++;
+      end
+    end
+    if (count == 0) begin
+      return "";
+    end
+    period = longint'(cfg.cycle_period);
+    minimum_gap = 256 * (burst_tq(cfg.min_grant_bytes) + 2 * longint'(cfg.guard_tq) + 2);
+    gap_found = 1'b0;
+    for (int index = 0; index < count; index++) begin
+      longint start;
+      longint next;
+      longint length;
+      int following;
+      start = 256 * longint'(entries[index].phase_tq);
+      if (start >= period) begin
+        return "phase not below the period";
+      end
+      following = (index + 1) % count;
+      next = 256 * longint'(entries[following].phase_tq) + (following <= index ? period : 0);
+      if (next < start) begin
+        return "phases out of order";
+      end
+      length = 256 * burst_tq(entries[index].length_bytes);
+      if (next - start < length + 256 * (longint'(cfg.guard_tq) + 1)) begin
+        return following <= index ? "reservations too close across the period's end" :
+            "reservations too close";
+      end
+      if (next - start - length >= minimum_gap) begin
+        gap_found = 1'b1;
+      end
+    end
+    if (!gap_found) begin
+      return "no gap holds a minimum grant";
+    end
+    if (running && count * (int'(cfg.release_periods) + 1) > 256) begin
+      return "more reservations within the release lead than the list holds";
+    end
+    return "";
+  endfunction
+
+  function automatic bit calendar_passes(bit bank, bit running);
+    return calendar_violation(cal_bank[bank], running) == "";
+  endfunction
+
+  function automatic bit bank_passes(bit bank, bit running = 1'b0);
+    if (!calendar_passes(bank, running)) begin
+      return 1'b0;
+    end
     for (int index = 0; index < ENTRIES; index++) begin
       if (!sla_passes(
           sla_bank[bank][index], cfg.min_grant_bytes
@@ -151,6 +251,7 @@ module tb_config_tables;
     llid_t       llid;
     sla_entry_t  sla;
     llid_entry_t entry;
+    int          cal_count;
   } lookup_t;
 
   lookup_t             lookups             [$];
@@ -174,7 +275,11 @@ module tb_config_tables;
         sla_bank[bank][index]  = '0;
         llid_bank[bank][index] = '0;
       end
+      for (int index = 0; index < CAL_ENTRIES; index++) begin
+        cal_bank[bank][index] = '0;
+      end
     end
+    cal_handed        = 1'b1;
     model_active      = 1'b0;
     model_swap        = MODEL_IDLE;
     swap_again        = 1'b0;
@@ -197,7 +302,7 @@ module tb_config_tables;
     if (cycle - swap_started < ENTRIES) begin
       fail("swap decided before its check could have read every entry");
     end
-    expected_pass = bank_passes(!model_active);
+    expected_pass = bank_passes(!model_active, cfg.sched_enable);
     if (refused) begin
       swaps_refused++;
       if (expected_pass) begin
@@ -212,12 +317,20 @@ module tb_config_tables;
     if (!cycle_boundary) begin
       fail("banks swapped away from a cycle boundary");
     end
+    if (cal_release_bank != model_active) begin
+      fail("calendar swapped while the release walker still read the bank before the last swap");
+    end
     swaps_done++;
     model_active = !model_active;
+    cal_old = cal_bank[!model_active];
     for (int index = 0; index < ENTRIES; index++) begin
       sla_bank[!model_active][index]  = sla_bank[model_active][index];
       llid_bank[!model_active][index] = llid_bank[model_active][index];
     end
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      cal_bank[!model_active][index] = cal_bank[model_active][index];
+    end
+    cal_handed = 1'b0;
     model_swap = MODEL_REFRESH;
   endfunction
 
@@ -232,6 +345,11 @@ module tb_config_tables;
         lookup.llid  = dba_llid;
         lookup.entry = llid_bank[model_active][dba_llid];
         lookup.sla   = sla_bank[model_active][lookup.entry.sla_index];
+        lookup.cal_count = 0;
+        for (int index = 0; index < CAL_ENTRIES; index++) begin
+          lookup.cal_count += cal_bank[model_active][index].valid &&
+              cal_bank[model_active][index].llid == dba_llid;
+        end
         lookups.push_back(lookup);
       end
       if (lookups.size() > 0 && lookups[0].due == cycle) begin
@@ -241,6 +359,28 @@ module tb_config_tables;
         if (dba_sla != lookup.sla || dba_llid_entry != lookup.entry) begin
           fail($sformatf("look-up of LLID %0d returned the wrong entries", lookup.llid));
         end
+        if (dba_cal_count != lookup.cal_count) begin
+          fail($sformatf("look-up of LLID %0d counted %0d calendar entries, expected %0d",
+                         lookup.llid, dba_cal_count, lookup.cal_count));
+        end
+        if (lookup.cal_count != 0) begin
+          dba_counts_nonzero++;
+        end
+      end
+
+      // Registration count, one cycle after the LLID, from the bank active
+      // before any flip now
+      if (lookup_expected_valid && cal_lookup_count != lookup_expected) begin
+        fail($sformatf("registration count %0d, expected %0d", cal_lookup_count, lookup_expected));
+      end
+      lookup_expected = 0;
+      for (int index = 0; index < CAL_ENTRIES; index++) begin
+        lookup_expected += cal_bank[model_active][index].valid &&
+            cal_bank[model_active][index].llid == cal_lookup_llid;
+      end
+      lookup_expected_valid = 1'b1;
+      if (lookup_expected != 0) begin
+        lookup_counts_nonzero++;
       end
 
       // Swap outcomes
@@ -253,9 +393,54 @@ module tb_config_tables;
         end
         swap_outcome(1'b0);
       end
+      // Calendar hand-over: the old bank keeps the old calendar, and the swap
+      // stays pending, until the release walker is on the new bank
+      if (model_swap == MODEL_REFRESH && !cal_handed) begin
+        if (cal_release_bank == model_active) begin
+          cal_handed   = 1'b1;
+          release_seen = cycle;
+        end else begin
+          hand_over_waits++;
+          for (int index = 0; index < CAL_ENTRIES; index++) begin
+            if (cal_banks[!model_active][index] != cal_old[index]) begin
+              fail($sformatf("old calendar bank entry %0d changed before the release walker left it",
+                             index));
+              break;
+            end
+          end
+          if (!swap_pending) begin
+            fail("SWAP_PENDING cleared before the release walker left the old calendar bank");
+          end
+        end
+      end
       if (model_swap == MODEL_REFRESH && !swap_again && !swap_pending) begin
+        if (!cal_handed || cycle == release_seen) begin
+          fail("swap completed without its calendar refresh");
+        end
         model_swap = MODEL_IDLE;
       end
+
+      // Calendar banks as seen by the walkers; the flip shows the cycle after
+      // swap_now
+      if (cal_active_bank != (model_active ^ swap_now)) begin
+        fail("cal_active_bank_o differs from the bank the last swap made active");
+      end
+      for (int index = 0; index < CAL_ENTRIES; index++) begin
+        if (cal_banks[model_active][index] != cal_bank[model_active][index]) begin
+          fail($sformatf("active calendar entry %0d differs from the model", index));
+          break;
+        end
+        if (model_swap == MODEL_IDLE && !access_busy &&
+            cal_banks[!model_active][index] != cal_bank[!model_active][index]) begin
+          fail($sformatf("shadow calendar entry %0d differs from the model", index));
+          break;
+        end
+      end
+      if (cal_counts[model_active] != calendar_count(model_active) ||
+          (!swap_now && active_cal_count != calendar_count(model_active))) begin
+        fail("calendar count of the active bank wrong");
+      end
+
       if ((model_swap == MODEL_IDLE) == swap_pending) begin
         fail($sformatf(
              "SWAP_PENDING is %0b with the model swap in state %s", swap_pending, model_swap.name()
@@ -311,6 +496,15 @@ module tb_config_tables;
               access_expected = 128'(llid_bank[!model_active][table_index]);
             end
           end
+          TABLE_CALENDAR: begin
+            if (table_index < CAL_ENTRIES) begin
+              if (table_write) begin
+                cal_bank[!model_active][table_index] = calendar_entry_t'(table_wdata[47:0]);
+              end else begin
+                access_expected = 128'(cal_bank[!model_active][table_index]);
+              end
+            end
+          end
           default: ;
         endcase
       end
@@ -348,11 +542,42 @@ module tb_config_tables;
   int unsigned lookup_percent = 100;
   int unsigned boundary_count = 0;
 
-  // Look-ups at the DBA's highest rate, one every two cycles
+  int          lookup_expected;
+  bit          lookup_expected_valid = 1'b0;
+
+  // Look-ups at the DBA's highest rate, one every two cycles, mostly on the
+  // few LLIDs the calendars use
   always @(posedge clk) begin
-    dba_req  <= lookups_on && rst_n && init_done && !dba_req && chance(lookup_percent);
-    dba_llid <= llid_t'(rand32());
+    dba_req         <= lookups_on && rst_n && init_done && !dba_req && chance(lookup_percent);
+    dba_llid        <= chance(75) ? llid_t'(rand_range(0, 7)) : llid_t'(rand32());
+    cal_lookup_llid <= chance(75) ? llid_t'(rand_range(0, 7)) : llid_t'(rand32());
   end
+
+  // Release walker of the timeline. While the scheduler is stopped it follows
+  // the active bank. While it runs it moves to the new bank release_lag
+  // boundaries after a swap, when it starts the first period on it.
+  bit          release_q;
+  int unsigned release_lag = 1;
+  int unsigned release_left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q    <= 1'b0;
+      release_left <= 0;
+    end else if (!cfg.sched_enable) begin
+      release_q    <= cal_active_bank;
+      release_left <= 0;
+    end else if (swap_now) begin
+      release_left <= release_lag;
+    end else if (cycle_boundary && release_left != 0) begin
+      release_left <= release_left - 1;
+      if (release_left == 1) begin
+        release_q <= cal_active_bank;
+      end
+    end
+  end
+
+  assign cal_release_bank = cfg.sched_enable ? release_q : cal_active_bank;
 
   always @(posedge clk) begin
     boundary_count <= (boundary_count + 1 >= BOUNDARY_PERIOD) ? 0 : boundary_count + 1;
@@ -458,7 +683,7 @@ module tb_config_tables;
     int unsigned start_refused;
     start_done    = swaps_done;
     start_refused = swaps_refused;
-    if (bank_passes(!model_active) != expect_pass) begin
+    if (bank_passes(!model_active, cfg.sched_enable) != expect_pass) begin
       fail("the test built a shadow bank with the wrong check result");
     end
     request_swap();
@@ -735,6 +960,206 @@ module tb_config_tables;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // Calendar
+  // ---------------------------------------------------------------------
+  typedef calendar_entry_t calendar_t[CAL_ENTRIES];
+
+  function automatic calendar_entry_t reservation(int llid, int phase, int bytes);
+    calendar_entry_t entry;
+    entry.valid        = 1'b1;
+    entry.llid         = llid_t'(llid);
+    entry.phase_tq     = CAL_PHASE_W'(phase);
+    entry.length_bytes = QLEN_W'(bytes);
+    return entry;
+  endfunction
+
+  function automatic calendar_t empty_calendar();
+    calendar_t entries;
+    foreach (entries[index]) begin
+      entries[index] = '0;
+    end
+    return entries;
+  endfunction
+
+  // Reservations packed from phase 0 with random lengths and slack, leaving
+  // the rest of the period free, on LLIDs 0 to 3 so LLIDs repeat
+  function automatic calendar_t packed_calendar(int count);
+    calendar_t entries;
+    int phase;
+    entries = empty_calendar();
+    phase = rand_range(0, 40);
+    for (int index = 0; index < count; index++) begin
+      int bytes;
+      bytes = rand_range(0, 400);
+      entries[index] = reservation(rand_range(0, 3), phase, bytes);
+      phase += int'(burst_tq(bytes)) + cfg.guard_tq + 1 + rand_range(0, 3);
+    end
+    return entries;
+  endfunction
+
+  // Short reservations spread evenly over the period
+  function automatic calendar_t even_calendar(int count);
+    calendar_t entries;
+    int slot;
+    entries = empty_calendar();
+    slot = int'(cfg.cycle_period / 256) / count;
+    for (int index = 0; index < count; index++) begin
+      entries[index] = reservation(index % 4, index * slot, 64);
+    end
+    return entries;
+  endfunction
+
+  task automatic write_calendar(calendar_t entries);
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      access (TABLE_CALENDAR, index, 1'b1, 128'(entries[index]));
+    end
+  endtask
+
+  // One calendar swapped in or refused; the rule the model names must be the
+  // one the case is about
+  task automatic calendar_case(string what, calendar_t entries, string rule);
+    string violation;
+    write_calendar(entries);
+    violation = calendar_violation(entries, cfg.sched_enable);
+    if (violation != rule) begin
+      fail($sformatf("case \"%s\" breaks \"%s\" in the model, not \"%s\"", what, violation,
+                     rule));
+    end
+    swap_and_wait(rule == "");
+    $display("calendar, %s: %s", what, rule == "" ? "accepted" : {"refused (", rule, ")"});
+  endtask
+
+  task automatic calendar_access();
+    calendar_entry_t entry;
+    for (int round = 0; round < 60; round++) begin
+      int index;
+      index = chance(15) ? rand_range(CAL_ENTRIES, 255) : rand_range(0, CAL_ENTRIES - 1);
+      entry = calendar_entry_t'({rand32(), rand32()});
+      access (TABLE_CALENDAR, index, chance(50), 128'(entry) | (128'(rand32()) << 64));
+      access (TABLE_CALENDAR, index, 1'b0, '0);
+    end
+    write_calendar(empty_calendar());
+  endtask
+
+  task automatic calendar_refusals();
+    calendar_t entries;
+    int phase;
+    int length;
+    int count;
+
+    calendar_case("eight packed reservations", packed_calendar(8), "");
+
+    entries = packed_calendar(8);
+    entries[3].valid = 1'b0;
+    calendar_case("valid entry after an invalid one", entries, "valid entry after an invalid one");
+
+    entries = packed_calendar(8);
+    phase = entries[4].phase_tq;
+    entries[4].phase_tq = entries[5].phase_tq;
+    entries[5].phase_tq = phase;
+    calendar_case("two phases swapped", entries, "phases out of order");
+
+    entries = empty_calendar();
+    entries[0] = reservation(1, (cfg.cycle_period + 255) / 256, 100);
+    calendar_case("one reservation at the period", entries, "phase not below the period");
+    entries[0].phase_tq = (cfg.cycle_period - 1) / 256;
+    calendar_case("one reservation just below the period", entries, "");
+
+    entries = packed_calendar(2);
+    length  = int'(burst_tq(entries[0].length_bytes));
+    entries[1].phase_tq = entries[0].phase_tq + length + cfg.guard_tq;
+    calendar_case("second reservation 1 TQ too close", entries, "reservations too close");
+    entries[1].phase_tq = entries[0].phase_tq + length + cfg.guard_tq + 1;
+    calendar_case("second reservation just far enough", entries, "");
+
+    entries[1].phase_tq = entries[0].phase_tq;
+    calendar_case("two reservations at one phase", entries, "reservations too close");
+
+    // Across the period's end the first reservation comes one period later
+    entries = packed_calendar(2);
+    entries[0].phase_tq = 0;
+    length = int'(burst_tq(entries[1].length_bytes));
+    entries[1].phase_tq = (cfg.cycle_period - 256 * (length + cfg.guard_tq + 1)) / 256 + 1;
+    calendar_case("last reservation too close to the next period", entries,
+                  "reservations too close across the period's end");
+    entries[1].phase_tq = entries[1].phase_tq - 1;
+    calendar_case("last reservation just far enough from the next period", entries, "");
+
+    // The fewest evenly spread reservations that leave no gap for a minimum grant
+    count = 2;
+    while (count < CAL_ENTRIES &&
+           calendar_violation(even_calendar(count), 1'b0) != "no gap holds a minimum grant") begin
+      count++;
+    end
+    calendar_case($sformatf("%0d reservations spread evenly", count), even_calendar(count),
+                  "no gap holds a minimum grant");
+    calendar_case($sformatf("%0d reservations spread evenly", count - 1), even_calendar(count - 1),
+                  "");
+
+    // The gap across the period's end is the only one that holds a minimum grant
+    calendar_case("thirty-two packed reservations", packed_calendar(CAL_ENTRIES), "");
+    write_calendar(empty_calendar());
+    swap_and_wait(1'b1);
+  endtask
+
+  // Reservation count, and the hand-over while the scheduler runs
+  task automatic calendar_running();
+    int unsigned start_done;
+    longint      accepted;
+    calendar_t   entries;
+
+    cfg.release_periods = 9'd15;
+    calendar_case("seventeen reservations, fifteen release periods, stopped",
+                  packed_calendar(17), "");
+    cfg.sched_enable = 1'b1;
+    release_lag      = 2;
+    calendar_case("seventeen reservations, fifteen release periods, running",
+                  packed_calendar(17),
+                  "more reservations within the release lead than the list holds");
+    calendar_case("sixteen reservations, fifteen release periods, running", packed_calendar(16),
+                  "");
+    cfg.release_periods = 9'd3;
+
+    // A write after the swap waits until the release walker left the old bank
+    entries = packed_calendar(12);
+    write_calendar(entries);
+    start_done = swaps_done;
+    request_swap();
+    while (swaps_done == start_done) begin
+      @(posedge clk);
+    end
+    start_access(TABLE_CALENDAR, 5, 1'b1, 128'(reservation(6, 12, 34)));
+    accepted = cycle;
+    if (!cal_handed || accepted < release_seen) begin
+      fail("calendar write accepted before the release walker left the old bank");
+    end
+    finish_access();
+    wait_swap_idle();
+
+    // A second swap during the hand-over, then a third at once: each swap
+    // waits for the walkers to take the bank before it
+    write_calendar(packed_calendar(5));
+    start_done = swaps_done;
+    request_swap();
+    while (swaps_done == start_done) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    request_swap();
+    wait_cycles(50);
+    request_swap();
+    wait_swap_idle();
+    if (swaps_done != start_done + 2) begin
+      fail($sformatf("%0d swaps where two were expected", swaps_done - start_done));
+    end
+
+    release_lag = 1;
+    write_calendar(packed_calendar(4));
+    swap_and_wait(1'b1);
+    cfg.sched_enable = 1'b0;
+  endtask
+
   initial begin
     int seed_argument;
     rng_state = SEED;
@@ -746,6 +1171,17 @@ module tb_config_tables;
     cfg                     = '0;
     cfg.min_grant_bytes     = MIN_GRANT;
     cfg.watchdog_timeout_tq = WATCHDOG_TQ;
+    cfg.cycle_period        = CYCLE_PERIOD_RESET;
+    cfg.laser_on_tq         = 8'd32;
+    cfg.laser_off_tq        = 8'd32;
+    cfg.sync_tq             = 8'd32;
+    cfg.guard_tq            = 8'd8;
+    cfg.coding_mult         = 18'h0_0D33;
+    cfg.release_periods     = 9'd3;
+    cal_lookup_llid         = '0;
+    dba_counts_nonzero      = 0;
+    lookup_counts_nonzero   = 0;
+    hand_over_waits         = 0;
     table_req_valid         = 1'b0;
     table_select            = TABLE_SLA;
     table_index             = '0;
@@ -785,17 +1221,32 @@ module tb_config_tables;
     active_checks();
     checks_side_by_side();
 
-    // Calendar accesses end at once and read zero
-    access (TABLE_CALENDAR, 1, 1'b0, '0);
+    calendar_access();
+    calendar_refusals();
+    calendar_running();
+
+    // Look-ups and both walks over a calendar with repeated LLIDs
+    write_calendar(packed_calendar(20));
+    swap_and_wait(1'b1);
+    wait_cycles(2000);
+    active_check(1'b1);
     lookups_on = 1'b0;
     wait_cycles(10);
+
+    if (dba_counts_nonzero < 100 || lookup_counts_nonzero < 100) begin
+      fail($sformatf("only %0d DBA and %0d registration counts were nonzero", dba_counts_nonzero,
+                     lookup_counts_nonzero));
+    end
+    if (hand_over_waits < 1000) begin
+      fail($sformatf("the old calendar was held for only %0d cycles in all", hand_over_waits));
+    end
 
     if (lookups_checked < 1000) begin
       fail($sformatf("only %0d look-ups checked", lookups_checked));
     end
     if (errors == 0) begin
-      $display("PASS %s (%0d swaps, %0d refusals, %0d look-ups)", NAME, swaps_done, swaps_refused,
-               lookups_checked);
+      $display("PASS %s (%0d swaps, %0d refusals, %0d look-ups, %0d cycles on the old calendar)",
+               NAME, swaps_done, swaps_refused, lookups_checked, hand_over_waits);
       $finish;
     end else begin
       $display("FAIL %s: %0d errors", NAME, errors);
