@@ -40,7 +40,7 @@ module tb_registers;
     logic        locked;
   } plain_t;
 
-  localparam int unsigned NUM_PLAIN = 32;
+  localparam int unsigned NUM_PLAIN = 33;
   localparam plain_t PLAIN[NUM_PLAIN] = '{
     '{REG_CTRL, 32'h0, 32'h3, 1'b0},
     '{REG_TIME_LOAD, 32'h0, 32'hFFFF_FFFF, 1'b0},
@@ -60,7 +60,7 @@ module tb_registers;
     '{REG_DISC_RTT_RANGE, 32'd12500, 32'hFFFF, 1'b1},
     '{REG_DISC_RANDOM, 32'h0004_0040, 32'hF_FFFF, 1'b0},
     '{REG_DISC_REQ_LENGTH, 32'd128, 32'hFFFF, 1'b0},
-    '{REG_WATCHDOG_TIMEOUT, 32'd3125000, 32'hFFFF_FFFF, 1'b0},
+    '{REG_WATCHDOG_TIMEOUT, 32'd3125000, 32'hFFFF_FFFF, 1'b1},
     '{REG_ACK_TIMEOUT, 32'd62500, 32'hFFFF_FFFF, 1'b0},
     '{REG_OLT_MAC_LOW, 32'h0, 32'hFFFF_FFFF, 1'b0},
     '{REG_OLT_MAC_HIGH, 32'h0, 32'hFFFF, 1'b0},
@@ -68,6 +68,7 @@ module tb_registers;
     '{REG_OFDMA_SYMBOL, 32'h0, 32'hFFFF, 1'b1},
     '{REG_OFDMA_BLOCK_RECIP, 32'h0, 32'hFFFF, 1'b1},
     '{REG_EQ_MARGIN, 32'd625, 32'hFFFF, 1'b1},
+    '{REG_OFDMA_FRAME, 32'h0, 32'hFF, 1'b1},
     '{REG_IRQ_MASK, 32'h0, 32'hFFF, 1'b0},
     '{REG_TABLE_DATA0, 32'h0, 32'hFFFF_FFFF, 1'b0},
     '{REG_TABLE_DATA1, 32'h0, 32'hFFFF_FFFF, 1'b0},
@@ -155,6 +156,12 @@ module tb_registers;
   logic                               active_check_done;
   logic                               active_check_pass;
   logic                               tables_init_done;
+  cal_count_t                         dba_cal_count;
+  calendar_bank_t [1:0]               cal_banks;
+  cal_count_t     [1:0]               cal_counts;
+  logic                               cal_active_bank;
+  cal_count_t                         cal_lookup_count;
+  cal_count_t                         active_cal_count;
   logic                               statistics_init_done;
   logic                               statistics_overflow;
   logic                               cycle_boundary;
@@ -232,6 +239,7 @@ module tb_registers;
     .active_check_request_o(active_check_request),
     .active_check_done_i   (active_check_done),
     .active_check_pass_i   (active_check_pass),
+    .active_cal_count_i    (active_cal_count),
     .now_i                 (now),
     .events_i              (events),
     .init_done_i           (init_done),
@@ -265,6 +273,14 @@ module tb_registers;
     .dba_llid_i            (dba_llid),
     .dba_sla_o             (dba_sla),
     .dba_llid_o            (dba_llid_entry),
+    .dba_cal_count_o       (dba_cal_count),
+    .cal_banks_o           (cal_banks),
+    .cal_counts_o          (cal_counts),
+    .cal_active_bank_o     (cal_active_bank),
+    .cal_release_bank_i    (cal_active_bank),
+    .cal_lookup_llid_i     ('0),
+    .cal_lookup_count_o    (cal_lookup_count),
+    .active_cal_count_o    (active_cal_count),
     .init_done_o           (tables_init_done)
   );
 
@@ -657,8 +673,37 @@ module tb_registers;
     return model_running;
   endfunction
 
+  // Values the enable computes, from the registers at the last start
+  logic [31:0] model_trim;
+  logic [ 8:0] model_release_periods;
+  logic [15:0] model_block_bytes;
+  int unsigned derived_checked = 0;
+
+  longint gate_lead_written = -1;
+  logic   enable_passing;
+  // States of mo_registers: 1 checking, 2 running
+  assign enable_passing = u_dut.sched_state_q == 2'd1 && u_dut.sched_state_d == 2'd2;
+  longint last_decision = -1;
+
+  function automatic void derive_from_registers();
+    longint coding_mult;
+    longint lead;
+    longint period;
+    coding_mult = longint'(plain[REG_CODING_MULT][17:0]);
+    lead        = longint'(plain[REG_RELEASE_LEAD][19:0]) * 256;
+    period      = longint'(plain[REG_CYCLE_PERIOD][23:0]);
+    model_trim  = (longint'(1) << 32) / coding_mult > 64'hFFFF_FFFF ? 32'hFFFF_FFFF :
+        32'((longint'(1) << 32) / coding_mult);
+    model_release_periods = 9'((lead + period - 1) / period);
+    model_block_bytes = '0;
+  endfunction
+
   function automatic cfg_t build_cfg();
     cfg_t value;
+    value.ofdma_frame_symbols    = plain[REG_OFDMA_FRAME][7:0];
+    value.trim_bytes_per_tq      = model_trim;
+    value.release_periods        = model_release_periods;
+    value.ofdma_block_bytes      = model_block_bytes;
     value.sched_enable           = model_running;
     value.discovery_enable       = plain[REG_CTRL][1];
     value.cycle_period           = plain[REG_CYCLE_PERIOD][23:0];
@@ -692,6 +737,9 @@ module tb_registers;
   endfunction
 
   function automatic void model_reset();
+    model_trim            = 32'd1271076;
+    model_release_periods = 9'd3;
+    model_block_bytes     = '0;
     foreach (PLAIN[index]) begin
       plain[PLAIN[index].addr] = PLAIN[index].reset;
     end
@@ -875,6 +923,9 @@ module tb_registers;
           plain[word] = ((plain[word] & ~mask) | effective) & PLAIN[index].writable;
         end
       end
+      if (word == REG_GATE_LEAD) begin
+        gate_lead_written = cycle;
+      end
       if (word == REG_CTRL) begin
         if (!plain[REG_CTRL][CTRL_SCHED_ENABLE]) begin
           model_running = 1'b0;
@@ -926,6 +977,7 @@ module tb_registers;
   // ---------------------------------------------------------------------
   sla_entry_t          sla_bank         [2][TABLE_ENTRIES];
   llid_entry_t         llid_bank        [2][TABLE_ENTRIES];
+  calendar_entry_t     cal_bank         [2][CAL_ENTRIES];
   bit                  model_active;
   bit                  swap_waiting;
   bit                  access_in_flight;
@@ -976,7 +1028,29 @@ module tb_registers;
     return result;
   endfunction
 
+  function automatic int calendar_count(bit bank);
+    int count = 0;
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      count += cal_bank[bank][index].valid;
+    end
+    return count;
+  endfunction
+
+  // Calendars in this test hold reservations packed from phase 0, so only
+  // the fill rule and the count can fail
+  function automatic bit calendar_passes(bit bank);
+    for (int index = 1; index < CAL_ENTRIES; index++) begin
+      if (cal_bank[bank][index].valid && !cal_bank[bank][index-1].valid) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit bank_passes(bit bank);
+    if (!calendar_passes(bank)) begin
+      return 1'b0;
+    end
     for (int index = 0; index < TABLE_ENTRIES; index++) begin
       if (!sla_passes(sla_bank[bank][index]) || !llid_passes(llid_bank[bank][index])) begin
         return 1'b0;
@@ -1018,6 +1092,10 @@ module tb_registers;
     if (!bank_passes(model_active)) begin
       return "active tables";
     end
+    if (calendar_count(model_active) * (((longint'(value.release_lead_tq) * 256) +
+        longint'(value.cycle_period) - 1) / longint'(value.cycle_period) + 1) > 256) begin
+      return "reservation count";
+    end
     return "";
   endfunction
 
@@ -1026,6 +1104,9 @@ module tb_registers;
       for (int index = 0; index < TABLE_ENTRIES; index++) begin
         sla_bank[bank][index]  = '0;
         llid_bank[bank][index] = '0;
+      end
+      for (int index = 0; index < CAL_ENTRIES; index++) begin
+        cal_bank[bank][index] = '0;
       end
     end
     model_active     = 1'b0;
@@ -1079,6 +1160,12 @@ module tb_registers;
         if (enable_unsettled()) begin
           expected_now.sched_enable = 1'b0;
           seen_now.sched_enable     = 1'b0;
+          expected_now.trim_bytes_per_tq = '0;
+          seen_now.trim_bytes_per_tq     = '0;
+          expected_now.release_periods   = '0;
+          seen_now.release_periods       = '0;
+          expected_now.ofdma_block_bytes = '0;
+          seen_now.ofdma_block_bytes     = '0;
         end
         if (seen_now != expected_now) begin
           fail("cfg_o differs from the registers written");
@@ -1185,6 +1272,36 @@ module tb_registers;
         fail("counter read port differs from STAT_CTRL");
       end
 
+      // Enable decisions, taken by the design on the registers before this
+      // cycle's write; the refusal joins this cycle's events
+      if (u_dut.enable_refused || enable_passing) begin
+        string violation;
+        violation = enable_violation();
+        last_decision = cycle;
+        if (!enable_window) begin
+          fail("enable decided with no check running");
+        end else if (cycle - enable_since > ENABLE_BOUND) begin
+          fail($sformatf("enable decided %0d cycles after the write", cycle - enable_since));
+        end
+        if (u_dut.enable_refused) begin
+          enables_refused++;
+          if (violation == "") begin
+            fail("enable refused although every check passes");
+          end
+          plain[REG_CTRL][CTRL_SCHED_ENABLE] = 1'b0;
+          cause[IRQ_CONFIG_ERROR] = 1'b1;
+        end else begin
+          enables_passed++;
+          if (violation != "") begin
+            fail({"scheduler started although this check fails: ", violation});
+          end
+          model_running = 1'b1;
+          derive_from_registers();
+        end
+        enable_window = 1'b0;
+        relax_until   = cycle + CFG_LATENCY + 2;
+      end
+
       // Write whose last handshake is this cycle
       if (awvalid && awready) begin
         aw_seen   = 1'b1;
@@ -1207,34 +1324,6 @@ module tb_registers;
         end else if (bresp != expected_bresp.pop_front()) begin
           fail("write response code wrong");
         end
-      end
-
-      // Enable decisions; the refusal joins this cycle's events
-      if (u_dut.enable_refused ||
-          (cfg.sched_enable && !model_running && (enable_window || cycle >= relax_until))) begin
-        string violation;
-        violation = enable_violation();
-        if (!enable_window) begin
-          fail("enable decided with no check running");
-        end else if (cycle - enable_since > ENABLE_BOUND) begin
-          fail($sformatf("enable decided %0d cycles after the write", cycle - enable_since));
-        end
-        if (u_dut.enable_refused) begin
-          enables_refused++;
-          if (violation == "") begin
-            fail("enable refused although every check passes");
-          end
-          plain[REG_CTRL][CTRL_SCHED_ENABLE] = 1'b0;
-          cause[IRQ_CONFIG_ERROR] = 1'b1;
-        end else begin
-          enables_passed++;
-          if (violation != "") begin
-            fail({"scheduler started although this check fails: ", violation});
-          end
-          model_running = 1'b1;
-        end
-        enable_window = 1'b0;
-        relax_until   = cycle + CFG_LATENCY + 2;
       end
 
       // Events of this cycle; a clear in the same cycle loses
@@ -1278,6 +1367,15 @@ module tb_registers;
               llid_bank[!model_active][table_index] = llid_entry_t'(table_wdata[63:0]);
             end else begin
               access_expected = 128'(llid_bank[!model_active][table_index]);
+            end
+          end
+          TABLE_CALENDAR: begin
+            if (table_index < CAL_ENTRIES) begin
+              if (table_write) begin
+                cal_bank[!model_active][table_index] = calendar_entry_t'(table_wdata[47:0]);
+              end else begin
+                access_expected = 128'(cal_bank[!model_active][table_index]);
+              end
             end
           end
           default: ;
@@ -1325,6 +1423,9 @@ module tb_registers;
         for (int index = 0; index < TABLE_ENTRIES; index++) begin
           sla_bank[!model_active][index]  = sla_bank[model_active][index];
           llid_bank[!model_active][index] = llid_bank[model_active][index];
+        end
+        for (int index = 0; index < CAL_ENTRIES; index++) begin
+          cal_bank[!model_active][index] = cal_bank[model_active][index];
         end
       end
       if (swap_request) begin
@@ -1853,9 +1954,56 @@ module tb_registers;
     end
     lookups_on = 1'b1;
 
-    // Calendar accesses end at once and read zero
-    table_read_check(TABLE_CALENDAR, 8'd1, '0);
+    // Calendar: four reservations and random invalid entries, read back,
+    // swapped in and read back from the refreshed shadow bank. An index
+    // beyond the calendar has no effect and reads zero.
+    write_baseline();
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      entry = calendar_entry(index, index < 4);
+      table_access(TABLE_CALENDAR, 8'(index), 1'b1, entry);
+      if (index % 5 == 0) begin
+        table_read_check(TABLE_CALENDAR, 8'(index), entry);
+      end
+    end
+    table_access(TABLE_CALENDAR, 8'(CAL_ENTRIES + 3), 1'b1, calendar_entry(0, 1'b1));
+    table_read_check(TABLE_CALENDAR, 8'(CAL_ENTRIES + 3), '0);
+    start_swaps = swaps_done;
+    axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
+    wait_swap_done();
+    if (swaps_done != start_swaps + 1) begin
+      fail("calendar swap did not happen");
+    end
+    for (int index = 0; index < 6; index++) begin
+      table_read_check(TABLE_CALENDAR, 8'(index), 128'(cal_bank[model_active][index]));
+    end
     lookups_on = 1'b0;
+  endtask
+
+  // Reservations packed 200 TQ apart from phase 0, or an invalid entry with
+  // random fields
+  function automatic logic [127:0] calendar_entry(int index, bit valid);
+    calendar_entry_t entry;
+    entry = calendar_entry_t'({$urandom(), $urandom()});
+    entry.valid = valid;
+    if (valid) begin
+      entry.phase_tq     = CAL_PHASE_W'(200 * index);
+      entry.length_bytes = QLEN_W'($urandom_range(0, 200));
+      entry.llid         = llid_t'($urandom_range(0, 15));
+    end
+    return 128'(entry);
+  endfunction
+
+  task automatic write_calendar(int count);
+    int unsigned start_swaps;
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      table_access(TABLE_CALENDAR, 8'(index), 1'b1, calendar_entry(index, index < count));
+    end
+    start_swaps = swaps_done;
+    axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
+    wait_swap_done();
+    if (swaps_done != start_swaps + 1) begin
+      fail("calendar swap did not happen");
+    end
   endtask
 
   // Counter reads end to end
@@ -2034,6 +2182,123 @@ module tb_registers;
     end
     axi_write(REG_IRQ_CAUSE, 32'h1 << IRQ_CONFIG_ERROR);
     write_baseline();
+
+    // Reservations within the release lead: sixteen periods of lead give 17
+    // periods of reservations, so 15 entries fit the list of 256 and 16 do not
+    write_calendar(16);
+    one_setting("16 reservations, 17 periods within the release lead", REG_RELEASE_LEAD,
+                32'd125000, 1'b0);
+    write_calendar(15);
+    one_setting("15 reservations, 17 periods within the release lead", REG_RELEASE_LEAD,
+                32'd125000, 1'b1);
+    write_calendar(4);
+  endtask
+
+  // Derived values for random legal settings against our own arithmetic.
+  // The calendar is emptied first, because a large multiplier makes its
+  // reservations overlap.
+  task automatic derived_values();
+    write_baseline();
+    write_calendar(0);
+    for (int round = 0; round < 12; round++) begin
+      logic [31:0] coding_mult;
+      logic [31:0] period;
+      logic [31:0] lead;
+      coding_mult = round == 0 ? 32'd1 : round == 1 ? 32'h3_FFFF : $urandom_range(1, 18'h3_FFFF);
+      period      = round == 2 ? 32'h0010_0000 : round == 3 ? 32'h00FF_FFFF :
+          $urandom_range(24'h10_0000, 24'hFF_FFFF);
+      lead        = round == 2 ? 32'd8192 * 3 : $urandom_range(12500 + 1024 + 128 + 540, 20'hF_FFFF);
+      write_baseline();
+      axi_write(REG_CODING_MULT, coding_mult);
+      axi_write(REG_CYCLE_PERIOD, period);
+      axi_write(REG_RELEASE_LEAD, lead);
+      enable_case($sformatf("derived values, multiplier 0x%0h, period 0x%0h, lead %0d", coding_mult,
+                            period, lead), 1'b1, 1'b1);
+      if (cfg.trim_bytes_per_tq != model_trim || cfg.release_periods != model_release_periods ||
+          cfg.ofdma_block_bytes != model_block_bytes) begin
+        fail($sformatf("derived values %0d, %0d, %0d, expected %0d, %0d, %0d",
+                       cfg.trim_bytes_per_tq, cfg.release_periods, cfg.ofdma_block_bytes,
+                       model_trim, model_release_periods, model_block_bytes));
+      end
+      derived_checked++;
+      axi_write(REG_CTRL, 32'h0);
+    end
+    write_baseline();
+    write_calendar(4);
+  endtask
+
+  // A checked register written in the last cycles before the decision must
+  // start the checks again. We find the decision latency first, then move
+  // the write of a failing GATE_LEAD across it one cycle at a time.
+  task automatic restart_on_write();
+    longint latency;
+    longint written;
+    int unsigned started_passed;
+    int unsigned started_refused;
+    int unsigned close_writes = 0;
+    int id;
+    logic [1:0] resp;
+
+    lookups_on    = 1'b0;
+    events_on     = 1'b0;
+    random_timing = 1'b0;
+    write_baseline();
+    started_passed  = enables_passed;
+    started_refused = enables_refused;
+    axi_write(REG_CTRL, 32'h1 << CTRL_SCHED_ENABLE);
+    wait_enable_decision(started_passed, started_refused);
+    latency = last_decision - enable_since;
+    axi_write(REG_CTRL, 32'h0);
+    wait_cycles(4);
+
+    for (longint gap = latency + 2; gap >= latency - 14 && gap > 6; gap--) begin
+      started_passed  = enables_passed;
+      started_refused = enables_refused;
+      id = queue_write(REG_CTRL, 32'h1 << CTRL_SCHED_ENABLE, 4'hF, 1'b1);
+      wait_cycles(int'(gap));
+      void'(queue_write(REG_GATE_LEAD, 32'd4000, 4'hF, 1'b1));
+      wait_write(id, resp);
+      wait_enable_decision(started_passed, started_refused);
+      written = gate_lead_written - enable_since;
+      if (written <= latency && written >= latency - 4) begin
+        close_writes++;
+      end
+      axi_write(REG_CTRL, 32'h0);
+      axi_write(REG_IRQ_CAUSE, 32'h1 << IRQ_CONFIG_ERROR);
+      axi_write(REG_GATE_LEAD, 32'd128);
+      wait_cycles(4);
+    end
+    $display("restart on write: decision %0d cycles after the enable, %0d writes in its last 5 cycles",
+             latency, close_writes);
+    if (close_writes < 3) begin
+      fail($sformatf("only %0d writes landed in the last cycles before the decision",
+                     close_writes));
+    end
+    random_timing = 1'b1;
+  endtask
+
+  // WATCHDOG_TIMEOUT is locked while running, so an active LLID entry that
+  // passed against it cannot be put beyond it
+  task automatic watchdog_locked();
+    llid_entry_t entry;
+    logic [31:0] data;
+    entry                  = llid_entry_t'(random_entry(TABLE_LLID));
+    entry.enable           = 1'b1;
+    entry.service_interval = 16'd40000;
+    entry.poll_interval    = 16'd100;
+    table_access(TABLE_LLID, 8'd2, 1'b1, 128'(entry));
+    axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
+    wait_swap_done();
+    write_baseline();
+    enable_case("watchdog lock, scheduler started", 1'b1, 1'b1);
+    axi_write(REG_WATCHDOG_TIMEOUT, 32'd64 * 40000);
+    axi_read(REG_WATCHDOG_TIMEOUT, data);
+    if (data != 32'd3125000 || cfg.watchdog_timeout_tq != 32'd3125000) begin
+      fail("WATCHDOG_TIMEOUT changed while the scheduler runs");
+    end
+    axi_write(REG_CTRL, 32'h0);
+    one_setting("watchdog timeout at the active LLID's service interval", REG_WATCHDOG_TIMEOUT,
+                32'd64 * 40000, 1'b0);
   endtask
 
   // Every read-write register written with the scheduler running; the model
@@ -2052,11 +2317,9 @@ module tb_registers;
       end
     end
     foreach (BASELINE[index]) begin
-      if (BASELINE[index].addr != REG_WATCHDOG_TIMEOUT) begin
-        axi_read(BASELINE[index].addr, data);
-        if (data != BASELINE[index].value) begin
-          fail($sformatf("locked register 0x%03h reads 0x%08h", BASELINE[index].addr, data));
-        end
+      axi_read(BASELINE[index].addr, data);
+      if (data != BASELINE[index].value) begin
+        fail($sformatf("locked register 0x%03h reads 0x%08h", BASELINE[index].addr, data));
       end
     end
     events_on = 1'b1;
@@ -2181,6 +2444,9 @@ module tb_registers;
     tables();
     counter_reads();
     enable_checks();
+    derived_values();
+    restart_on_write();
+    watchdog_locked();
     locked_registers();
     events_on = 1'b1;
     reset_mid_transaction();
@@ -2190,14 +2456,17 @@ module tb_registers;
     if (same_cycle_pairs == 0) begin
       fail("no read and write of one register met in one cycle");
     end
+    if (derived_checked < 12) begin
+      fail($sformatf("only %0d derived-value checks ran", derived_checked));
+    end
     if (first_cycle_accepts < 4) begin
       fail($sformatf("only %0d resets ended with an access taken at once", first_cycle_accepts));
     end
     if (errors == 0) begin
       $display(
-        "PASS %s (%0d reads, %0d writes, %0d look-ups, %0d swaps, %0d enables, %0d refused, %0d resets)",
+        "PASS %s (%0d reads, %0d writes, %0d look-ups, %0d swaps, %0d enables, %0d refused, %0d resets, %0d derived checks)",
         NAME, reads_checked, writes_checked, lookups_checked, swaps_done, enables_passed,
-        enables_refused, first_cycle_accepts);
+        enables_refused, first_cycle_accepts, derived_checked);
       $finish;
     end else begin
       $display("FAIL %s: %0d errors", NAME, errors);
