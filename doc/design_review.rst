@@ -30,7 +30,9 @@ written yet. Which tests run and pass is stated in the README's results.
        release walker has started a period on the new bank. Both walkers
        use one bank for one period, and the change applies from the first
        period not yet scheduled.
-     - ``calendar_swap_mid_period`` (planned)
+     - ``config_tables`` unit test for the tables side (old bank held and
+       unrefreshed while the release walker reads it).
+       ``calendar_swap_mid_period`` for the walkers (planned)
    * - DR-2
      - A GATE made late by a jumbo frame is moved. The cancelled entry
        completes and frees the grant, a pending REPORT is granted, and the
@@ -163,7 +165,9 @@ written yet. Which tests run and pass is stated in the README's results.
      - A swap stays pending until the release walker runs on the active
        calendar bank and every shadow bank is refreshed. A swap command
        while one is pending is merged.
-     - ``second_swap_calendar`` (planned)
+     - ``config_tables`` unit test for the tables side (swap pending
+       through the hand-over, two more swaps during it taken one by one
+       after it). ``second_swap_calendar`` for the walkers (planned)
    * - RD-1
      - A late GATE's cancel reaches its burst-monitor entry after the entry
        has its result, because the late head waited for the move register

@@ -842,6 +842,15 @@ Software and the block
      - The walkers keep the old calendar to the end of their current
        periods. The old bank is refreshed only after the release walker
        has left it, and the swap stays pending until then.
+   * - swap command while the release walker still reads the old calendar
+     - Held with ``STATUS.SWAP_PENDING`` set until the old bank is
+       refreshed, then checked and taken at the next boundary after that,
+       so the old calendar never becomes active again before the walkers
+       have used the new one.
+   * - register read by an enable check written in the cycle before the
+       decision
+     - The checks and the derived values start again, and the decision
+       comes a whole walk later with the new value.
    * - swap pending when the scheduler is stopped
      - Completes at the next boundary, followed by its refresh.
    * - ``TABLE_CTRL`` or ``STAT_CTRL`` written while GO reads 1

@@ -165,7 +165,7 @@ Register map
      - REGISTER_REQ burst length, 128 TQ
    * - 0x070
      - ``WATCHDOG_TIMEOUT``
-     - RW
+     - RW, locked
      - 0x002FAF08
      - LLID watchdog timeout, 3,125,000 TQ (50 ms)
    * - 0x074
@@ -214,6 +214,11 @@ Register map
      - RW, locked
      - 0x00000271
      - OFDMA equalization margin, 625 TQ (10 us)
+   * - 0x0AC
+     - ``OFDMA_FRAME``
+     - RW, locked
+     - 0x00000000
+     - OFDMA frame length in symbols (8 bits)
    * - 0x0C0
      - ``IRQ_CAUSE``
      - W1C
@@ -252,10 +257,14 @@ Register map
      - global event counters, one word each
 
 Registers marked locked keep their value while ``STATUS.SCHED_RUNNING`` is
-set, and writes to them are then ignored with an OKAY response. The OFDMA
-registers reset to zero and must be programmed before the scheduler is
-enabled in the OFDMA build. Their scaling is given with the OFDMA
-allocator.
+set, and writes to them are then ignored with an OKAY response.
+``WATCHDOG_TIMEOUT`` is locked because the enable checks compared every
+active LLID's service interval with it, and a lower value written while
+running would not be checked again. Stop the scheduler, write it and enable
+again. The OFDMA registers reset to zero and must be programmed before the
+scheduler is enabled in the OFDMA build, where a zero symbol time, frame
+length or block reciprocal refuses the enable. Their scaling is given with
+the OFDMA allocator.
 
 Fields
 ======
@@ -264,7 +273,8 @@ Every field not listed here is a single field at bit 0 that fills the width
 of its ``cfg_t`` member (24 bits for ``CYCLE_PERIOD``, 18 for
 ``CODING_MULT``, 20 for ``RELEASE_LEAD``, 32 for ``TIME_LOAD``,
 ``DISC_PERIOD``, ``WATCHDOG_TIMEOUT``, ``ACK_TIMEOUT`` and ``OLT_MAC_LOW``,
-16 for the others). The header names such a field ``VALUE``.
+8 for ``OFDMA_FRAME``, 16 for the others). The header names such a field
+``VALUE``.
 
 .. list-table::
    :header-rows: 1
@@ -596,8 +606,9 @@ wraps.
 Table access
 ============
 
-The service-level and LLID tables each have an active bank, which the DBA
-reads, and a shadow bank, which software reads and writes. To write an
+The service-level, LLID and calendar tables each have an active bank, which
+the DBA and the timeline read, and a shadow bank, which software reads and
+writes. To write an
 entry, software puts it into ``TABLE_DATA0`` to ``TABLE_DATA3``, writes
 ``TABLE_CTRL`` with the index, the table, ``WRITE`` and ``GO``, and polls
 ``TABLE_CTRL`` until ``GO`` reads 0. A read is the same with ``WRITE`` clear,
@@ -609,8 +620,8 @@ While ``GO`` reads 1, writes to ``TABLE_CTRL`` and to the data registers are
 ignored. An access also waits, with ``GO`` set, while the reset walks run,
 while a swap is pending and while the shadow banks are being refreshed, and
 then goes to the new shadow bank. An LLID table index at or above
-``NUM_LLIDS`` ends at once with no effect and reads zero. The calendar is
-not held in this build, and its accesses end at once and read zero.
+``NUM_LLIDS``, or a calendar index at or above 32, ends at once with no
+effect and reads zero.
 
 When the shadow banks are ready, software writes ``COMMAND.TABLE_SWAP`` and
 waits for ``STATUS.SWAP_PENDING`` to clear. The swap checks first walk the
@@ -632,6 +643,11 @@ correct them and command the swap again. Note these cases:
 * A boundary that meets a table access in flight is let pass. This cannot
   happen behind the register file, because a swap is held while an access
   is busy.
+* While the scheduler runs, the timeline's walkers keep reading the old
+  calendar to the end of the period they are in. ``SWAP_PENDING`` stays set,
+  and table accesses wait, until the release walker runs on the new
+  calendar bank and the old one has been refreshed. That can take up to two
+  service cycles.
 
 An entry is a packed struct of ``mo_pkg``, with bit 0 of the struct in bit 0
 of ``TABLE_DATA0``. Bits beyond the struct are ignored on writes and read
@@ -711,8 +727,40 @@ zero. A field may span two data registers.
      - DATA1 31:17
      - write zero
 
-Both banks of both tables are zero after reset, so every LLID is disabled
-with class disabled until software writes its entries and swaps them in.
+.. list-table:: Calendar entry (``calendar_entry_t``, 48 bits)
+   :header-rows: 1
+   :widths: 22 14 24 40
+
+   * - Field
+     - Entry bits
+     - Data bits
+     - Meaning
+   * - ``length_bytes``
+     - 15:0
+     - DATA0 15:0
+     - bytes granted each period, REPORT not included
+   * - ``phase_tq``
+     - 38:16
+     - DATA0 31:16, DATA1 6:0
+     - scheduled arrival in whole TQ after the period's start
+   * - ``llid``
+     - 46:39
+     - DATA1 14:7
+     - LLID of the reservation
+   * - ``valid``
+     - 47
+     - DATA1 15
+     - the entry is a reservation
+
+The valid calendar entries must fill indexes 0 upwards in phase order, and
+the swap checks refuse a calendar that breaks this or any of the other
+calendar rules of the specification. To write three reservations, for
+example, software writes entries 0, 1 and 2 with ``valid`` set and clears
+``valid`` in entries 3 to 31.
+
+Every bank of every table is zero after reset, so every LLID is disabled
+with class disabled and the calendar is empty until software writes its
+entries and swaps them in.
 
 Counter access
 ==============

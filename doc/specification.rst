@@ -77,10 +77,13 @@ under ``rtl/``, and the shared definitions are in ``mo_pkg``,
      - ``mo_statistics``
      - per-LLID counters in RAM
    * - Registers and tables
-     - ``mo_registers``, ``mo_config_tables``, ``mo_config_check``
+     - ``mo_registers``, ``mo_registers_derive``, ``mo_config_tables``,
+       ``mo_config_check``, ``mo_config_calendar``,
+       ``mo_config_calendar_check``
      - AXI4-Lite slave, configuration, enable and swap checks and their
-       refusals, locked registers, interrupt, global counters, shadowed
-       tables and their swap
+       refusals, values computed at enable, locked registers, interrupt,
+       global counters, shadowed tables and their swap, calendar banks and
+       their hand-over
    * - OFDMA allocator
      - ``mo_ofdma_allocator``
      - OFDMA build only: frames, block ranges, member lists, wait-time
@@ -808,9 +811,10 @@ Fixed-grant calendar
 --------------------
 
 The calendar has up to 32 entries (``calendar_entry_t``), each an LLID, a
-phase in whole TQ within the service cycle and a length in bytes. Valid
-entries are sorted by phase, and every phase is below the period. A
-reservation is one entry in one period. Period k starts at service-cycle
+phase in whole TQ within the service cycle and a length in bytes. The valid
+entries fill indexes 0 to count - 1 with no invalid entry between them, so
+the walkers stop at the first invalid entry. They are sorted by phase, and
+every phase is below the period. A reservation is one entry in one period. Period k starts at service-cycle
 boundary k (in cycles, as the time base computes it), and the reservation's
 scheduled arrival is ``A* = boundary k + 5 x phase`` cycles.
 
@@ -878,6 +882,23 @@ again before the walkers had ever used the new one.
 While the scheduler is stopped the walkers do not run, and a swap completes
 at the next boundary followed by its refresh. On enable both walkers start
 at the first period that begins after ``now + release_lead_tq``.
+
+The tables give the timeline both banks (``cal_banks``), the number of valid
+entries of each (``cal_counts``) and the bank the last swap made active
+(``cal_active_bank``), and the timeline returns the bank its release walker
+reads (``cal_release_bank``). While the scheduler is stopped that is always
+the active bank. The old bank is copied from the active bank in the first
+cycle after the swap in which the two are equal, and
+``STATUS.SWAP_PENDING`` clears two cycles after that copy or after the last
+RAM refresh, whichever is later. For example, if the release
+walker starts its first period on the new bank two boundaries after the
+swap, the old calendar stays readable by the walkers for those two service
+cycles and software table accesses wait for them.
+
+Two units count the entries of one LLID in the active bank. The DBA gets the
+count with every table look-up, at the same latency and from the same bank
+as the service-level entry. Registration presents an LLID and gets its count
+the next cycle.
 
 Timeline
 ========
@@ -1581,19 +1602,45 @@ Enable checks
 
 Software starts the scheduler by setting ``CTRL.SCHED_ENABLE``. Once the
 reset walks are done, the block checks the configuration and computes three
-values it keeps while the scheduler runs: the bytes per TQ for trimming,
-``ceil(release_lead_tq / period)`` by repeated addition, and in the OFDMA
-build the bytes per block. The register checks run in a short pipeline, and
-the table check walks the 256 entries of both active banks in cycles the
-DBA leaves free, so the whole takes at most 1,024 cycles after
+values it keeps while the scheduler runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - ``cfg_t`` field
+     - Value
+     - Computed by
+   * - ``trim_bytes_per_tq``
+     - ``floor(2^32 / coding_mult)``, bytes per TQ in 16.16, saturated to
+       32 bits
+     - shift and subtract, one quotient bit a cycle (33 cycles)
+   * - ``release_periods``
+     - ``ceil(release_lead_tq / period)``, at most 256
+     - adding the period once a cycle (at most 256 cycles)
+   * - ``ofdma_block_bytes``
+     - OFDMA build: ``floor((2^16 - 1) / ofdma_block_recip)``. TDMA
+       build: 0.
+     - shift and subtract (16 cycles)
+
+The register checks run in a short pipeline, the derived values are
+computed alongside the table walk, and the table check walks the 256 entries
+of both active banks in cycles the DBA leaves free and the 32 calendar
+entries of the active bank, so the whole takes at most 1,024 cycles after
 ``STATUS.INIT_DONE``. If every check passes, ``STATUS.SCHED_RUNNING``
-rises, and only then do the units see the scheduler enabled. If one fails,
-``CTRL.SCHED_ENABLE`` is cleared again and a configuration error is raised.
+rises, and in the same cycle the units see the scheduler enabled and the
+three new values. They keep their reset values (those of the reset
+registers) until the first start. If one check fails,
+``CTRL.SCHED_ENABLE`` is cleared again, a configuration error is raised and
+the three values stay as they were.
 
 The decision always uses the values in the registers. A write that changes
-a register one of the checks reads (those named below, ``MIN_GRANT`` and
-``WATCHDOG_TIMEOUT``) while the checks run starts them again, and a table
-swap while they run starts the table walk again on the new active banks.
+a register one of the checks reads (those named below, the burst overheads,
+``MIN_GRANT``, ``WATCHDOG_TIMEOUT`` and in the OFDMA build the OFDMA
+settings) while the checks run starts them again, together with the
+derived values, and a table swap while they run starts the table walk again
+on the new active banks. A write in the cycle before the decision therefore
+delays it by a whole walk.
 The checks are:
 
 * ``release_lead_tq >= disc_rtt_range_tq + proc_margin_tq + gate_lead_tq +
@@ -1610,14 +1657,17 @@ The checks are:
   ``early_window_cycles + late_window_cycles`` less than five times
   ``guard_tq``.
 * A cycle period of at least 4,096 TQ and a nonzero ``coding_mult``.
-* The active tables pass the swap checks below.
+* The active tables pass the swap checks below. The reservation count is
+  checked with the ``release_periods`` just computed.
 * OFDMA build: a nonzero symbol time, frame length and block reciprocal.
 
 Registers that the running scheduler depends on are locked while
 ``STATUS.SCHED_RUNNING`` is set, and writes to them are ignored. They are
 the cycle period, burst overheads, processing margin, GATE lead, coding
 multiplier, release lead, minimum grant, receiver lead and burst windows,
-discovery RTT range, sweep step and the OFDMA settings. Clearing
+discovery RTT range, watchdog timeout, sweep step and the OFDMA settings.
+The watchdog timeout is locked because the swap check of the active LLID
+table used it, and a lower value would not be checked again. Clearing
 ``CTRL.SCHED_ENABLE`` stops the scheduler at once. Grants already accepted
 by the timeline are still placed and sent, but the DBA issues no new grant,
 the sweep and discovery stop and the walkers release nothing. REPORTs that
@@ -1631,9 +1681,11 @@ Tables and the swap
 
 The service-level table (two banks of 256 x 128) and the LLID table (two
 banks of 256 x 64) are one-port RAMs, and the calendar (two banks of 32
-entries) is in flops. Software reads and writes the shadow banks through
-the indirect access registers, and the DBA and the walkers read the active
-banks.
+entries of 48 bits) is in flops. Software reads and writes the shadow banks
+through the indirect access registers, and the DBA and the walkers read the
+active banks. A calendar access takes no RAM cycle and ends in the cycle
+after it is accepted, and an index of 32 or more has no effect and reads
+zero.
 
 1. ``COMMAND.TABLE_SWAP`` sets ``STATUS.SWAP_PENDING``. Once any software
    access accepted before the command has finished, the swap checks walk
@@ -1661,6 +1713,7 @@ holds:
 
 * an assured or best-effort service-level entry with a bucket depth or a
   maximum window below ``min_grant_bytes``
+* a valid calendar entry after an invalid one
 * an enabled LLID entry whose poll interval is not below its service
   interval, or whose service interval times 64 is not below the watchdog
   timeout
@@ -1674,9 +1727,18 @@ holds:
   above 256, checked while the scheduler runs
 * in the OFDMA build, an equal-phase group that needs more than 64 blocks.
 
-The limits are taken from ``MIN_GRANT`` and ``WATCHDOG_TIMEOUT`` while the
-walk runs, and a change of either starts it again. A swap that has passed
-its checks and waits for its boundary is not checked again.
+A reservation's burst length is the one of the bytes-to-TQ section, with the
+REPORT included, and the calendar walk computes it with the timeline's split
+multiply, one entry a cycle. In the OFDMA build a reservation occupies a
+whole frame (``ofdma_frame_symbols x ofdma_symbol_tq``), the minimum grant
+is one frame too, and the entries of an equal-phase group are one
+reservation, so the spacing and gap rules apply between groups.
+
+The limits are taken from the registers while the walk runs (``MIN_GRANT``,
+``WATCHDOG_TIMEOUT``, the cycle period, burst overheads, coding multiplier
+and the OFDMA settings) and from the held ``release_periods``, and a change
+of any of them starts the walk again. A swap that has passed its checks and
+waits for its boundary is not checked again.
 
 Statistics
 ----------
