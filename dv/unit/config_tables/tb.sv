@@ -1160,6 +1160,135 @@ module tb_config_tables;
     cfg.sched_enable = 1'b0;
   endtask
 
+  // OFDMA calendar rules, on the check walk of the OFDMA build alone: an
+  // equal-phase group is one frame-long reservation and may use 64 blocks
+  cfg_t           ofdma_cfg;
+  calendar_bank_t ofdma_bank;
+  logic           ofdma_run;
+  logic           ofdma_done;
+  logic           ofdma_pass;
+  int unsigned    ofdma_cases = 0;
+
+  mo_config_calendar_check #(
+    .VARIANT(VARIANT_OFDMA)
+  ) u_ofdma_check (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .run_i       (ofdma_run),
+    .restart_i   (1'b0),
+    .cfg_i       (ofdma_cfg),
+    .count_rule_i(1'b0),
+    .bank_i      (ofdma_bank),
+    .done_o      (ofdma_done),
+    .pass_o      (ofdma_pass)
+  );
+
+  function automatic longint ofdma_blocks(longint bytes);
+    return ((bytes + REPORT_WIRE_BYTES) * longint'(ofdma_cfg.ofdma_block_recip) + 65535) / 65536;
+  endfunction
+
+  function automatic string ofdma_violation(calendar_bank_t entries);
+    longint frame;
+    longint period;
+    longint blocks;
+    int     groups;
+    longint phases[$];
+    bit     gap_found;
+    frame  = longint'(ofdma_cfg.ofdma_frame_symbols) * longint'(ofdma_cfg.ofdma_symbol_tq);
+    period = longint'(ofdma_cfg.cycle_period);
+    for (int index = 0; index < CAL_ENTRIES && entries[index].valid; index++) begin
+      if (index > 0 && entries[index].phase_tq == entries[index-1].phase_tq) begin
+        blocks += ofdma_blocks(entries[index].length_bytes);
+      end else begin
+        phases.push_back(longint'(entries[index].phase_tq));
+        blocks = ofdma_blocks(entries[index].length_bytes);
+      end
+      if (blocks > NUM_BLOCKS) begin
+        return "group needs more than 64 blocks";
+      end
+    end
+    gap_found = 1'b0;
+    foreach (phases[group]) begin
+      longint start;
+      longint next;
+      start = 256 * phases[group];
+      next  = group + 1 < phases.size() ? 256 * phases[group+1] : 256 * phases[0] + period;
+      if (next - start < 256 * (frame + longint'(ofdma_cfg.guard_tq) + 1)) begin
+        return "groups too close";
+      end
+      if (next - start - 256 * frame >= 256 * (frame + 2 * longint'(ofdma_cfg.guard_tq) + 2)) begin
+        gap_found = 1'b1;
+      end
+    end
+    if (phases.size() > 0 && !gap_found) begin
+      return "no gap holds a minimum grant";
+    end
+    return "";
+  endfunction
+
+  // Bytes of one entry that needs the given number of blocks
+  function automatic int ofdma_bytes_for(longint blocks);
+    int bytes = 0;
+    while (ofdma_blocks(bytes + 1) <= blocks) begin
+      bytes++;
+    end
+    return bytes;
+  endfunction
+
+  task automatic ofdma_case(string what, calendar_bank_t entries, string rule);
+    int unsigned waited = 0;
+    string violation;
+    violation = ofdma_violation(entries);
+    if (violation != rule) begin
+      fail($sformatf("OFDMA case \"%s\" breaks \"%s\" in the model, not \"%s\"", what,
+                     violation, rule));
+    end
+    ofdma_bank <= entries;
+    @(posedge clk);
+    ofdma_run <= 1'b1;
+    @(posedge clk);
+    while (!ofdma_done) begin
+      @(posedge clk);
+      if (++waited > 200) begin
+        fail("OFDMA calendar walk never finished");
+        break;
+      end
+    end
+    if (ofdma_pass != (rule == "")) begin
+      fail($sformatf("OFDMA case \"%s\": walk gave %0b", what, ofdma_pass));
+    end
+    ofdma_cases++;
+    ofdma_run <= 1'b0;
+    @(posedge clk);
+    $display("OFDMA calendar, %s: %s", what, rule == "" ? "accepted" : {"refused (", rule, ")"});
+  endtask
+
+  task automatic ofdma_calendars();
+    calendar_bank_t entries;
+    int frame;
+    frame = int'(ofdma_cfg.ofdma_frame_symbols) * int'(ofdma_cfg.ofdma_symbol_tq);
+
+    entries = '0;
+    entries[0] = reservation(1, 100, ofdma_bytes_for(30));
+    entries[1] = reservation(2, 100, ofdma_bytes_for(20));
+    entries[2] = reservation(3, 100, ofdma_bytes_for(14));
+    entries[3] = reservation(4, 100 + frame + ofdma_cfg.guard_tq + 1, ofdma_bytes_for(64));
+    ofdma_case("group of 64 blocks, then a full frame just far enough", entries, "");
+
+    entries[2].length_bytes = ofdma_bytes_for(15);
+    ofdma_case("group of 65 blocks", entries, "group needs more than 64 blocks");
+
+    entries[2].length_bytes = ofdma_bytes_for(14);
+    entries[3].phase_tq = entries[3].phase_tq - 1;
+    ofdma_case("next frame 1 TQ too close", entries, "groups too close");
+
+    entries = '0;
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      entries[index] = reservation(index, (index / 4) * (frame + ofdma_cfg.guard_tq + 1), 10);
+    end
+    ofdma_case("thirty-two entries in eight frames", entries, "");
+  endtask
+
   initial begin
     int seed_argument;
     rng_state = SEED;
@@ -1179,6 +1308,16 @@ module tb_config_tables;
     cfg.coding_mult         = 18'h0_0D33;
     cfg.release_periods     = 9'd3;
     cal_lookup_llid         = '0;
+    ofdma_run               = 1'b0;
+    ofdma_bank              = '0;
+    ofdma_cfg               = '0;
+    ofdma_cfg.cycle_period  = CYCLE_PERIOD_RESET;
+    ofdma_cfg.guard_tq      = 8'd8;
+    ofdma_cfg.coding_mult   = 18'h0_0D33;
+    ofdma_cfg.min_grant_bytes = MIN_GRANT;
+    ofdma_cfg.ofdma_symbol_tq = 16'd20;
+    ofdma_cfg.ofdma_frame_symbols = 8'd10;
+    ofdma_cfg.ofdma_block_recip = 16'd328;
     dba_counts_nonzero      = 0;
     lookup_counts_nonzero   = 0;
     hand_over_waits         = 0;
@@ -1221,6 +1360,7 @@ module tb_config_tables;
     active_checks();
     checks_side_by_side();
 
+    ofdma_calendars();
     calendar_access();
     calendar_refusals();
     calendar_running();
@@ -1236,6 +1376,9 @@ module tb_config_tables;
     if (dba_counts_nonzero < 100 || lookup_counts_nonzero < 100) begin
       fail($sformatf("only %0d DBA and %0d registration counts were nonzero", dba_counts_nonzero,
                      lookup_counts_nonzero));
+    end
+    if (ofdma_cases != 4) begin
+      fail($sformatf("%0d of 4 OFDMA calendar cases ran", ofdma_cases));
     end
     if (hand_over_waits < 1000) begin
       fail($sformatf("the old calendar was held for only %0d cycles in all", hand_over_waits));
