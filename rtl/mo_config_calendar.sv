@@ -9,36 +9,36 @@ module mo_config_calendar
 #(
   parameter variant_e VARIANT = VARIANT_TDMA
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  cfg_t                            cfg_i,
-  input  logic                            active_i,
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  cfg_t                              cfg_i,
+  input  logic                              active_i,
   // software access to the shadow bank
-  input  logic                            write_i,
+  input  logic                              write_i,
   input  logic            [CAL_INDEX_W-1:0] index_i,
-  input  calendar_entry_t                 write_entry_i,
-  output calendar_entry_t                 read_entry_o,
+  input  calendar_entry_t                   write_entry_i,
+  output calendar_entry_t                   read_entry_o,
   // refresh of the shadow bank from the active bank
-  input  logic                            copy_i,
+  input  logic                              copy_i,
   // swap checks on the shadow bank
-  input  logic                            swap_check_run_i,
-  output logic                            swap_check_done_o,
-  output logic                            swap_check_pass_o,
+  input  logic                              swap_check_run_i,
+  output logic                              swap_check_done_o,
+  output logic                              swap_check_pass_o,
   // checks on the active bank for the enable
-  input  logic                            active_check_run_i,
-  input  logic                            active_check_restart_i,
-  output logic                            active_check_done_o,
-  output logic                            active_check_pass_o,
+  input  logic                              active_check_run_i,
+  input  logic                              active_check_restart_i,
+  output logic                              active_check_done_o,
+  output logic                              active_check_pass_o,
   // banks for the timeline
-  output calendar_bank_t  [          1:0] banks_o,
-  output cal_count_t      [          1:0] counts_o,
+  output calendar_bank_t  [            1:0] banks_o,
+  output cal_count_t      [            1:0] counts_o,
   // DBA count, with the latency and bank of the table look-up
-  input  logic                            dba_req_i,
-  input  llid_t                           dba_llid_i,
-  output cal_count_t                      dba_count_o,
+  input  logic                              dba_req_i,
+  input  llid_t                             dba_llid_i,
+  output cal_count_t                        dba_count_o,
   // registration count, the cycle after the LLID
-  input  llid_t                           lookup_llid_i,
-  output cal_count_t                      lookup_count_o
+  input  llid_t                             lookup_llid_i,
+  output cal_count_t                        lookup_count_o
 );
 
   `include "mo_assert.svh"
@@ -53,16 +53,16 @@ module mo_config_calendar
 
   typedef logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_counts_t;
 
-  calendar_bank_t [NUM_BANKS-1:0]    bank_q;
-  cal_count_t     [NUM_BANKS-1:0]    count_q;
-  logic                              shadow;
+  calendar_bank_t [  NUM_BANKS-1:0] bank_q;
+  cal_count_t     [  NUM_BANKS-1:0] count_q;
+  logic                             shadow;
 
-  logic           [           3:1]   dba_valid_q;
-  logic           [CAL_ENTRIES-1:0]  dba_match_q;
-  group_counts_t                     dba_groups_q;
-  cal_count_t                        dba_sum_q;
-  cal_count_t                        dba_count_q;
-  cal_count_t                        lookup_count_q;
+  logic           [            3:1] dba_valid_q;
+  logic           [CAL_ENTRIES-1:0] dba_match_q;
+  group_counts_t                    dba_groups_q;
+  cal_count_t                       dba_sum_q;
+  cal_count_t                       dba_count_q;
+  cal_count_t                       lookup_count_q;
 
   assign shadow = !active_i;
 
@@ -201,8 +201,8 @@ module mo_config_calendar
 
   // Assertions
   `MO_ASSERT(copy_or_write_a, !(copy_i && write_i))
-  `MO_ASSERT(counts_in_range_a, count_q[0] <= cal_count_t'(CAL_ENTRIES) &&
-                                count_q[1] <= cal_count_t'(CAL_ENTRIES))
+  `MO_ASSERT(counts_in_range_a,
+             count_q[0] <= cal_count_t'(CAL_ENTRIES) && count_q[1] <= cal_count_t'(CAL_ENTRIES))
   `MO_ASSERT_KNOWN(dba_llid_known_a, dba_llid_i, dba_req_i)
   `MO_ASSERT_KNOWN(lookup_llid_known_a, lookup_llid_i)
 

@@ -51,9 +51,9 @@ module mo_config_calendar_check
   localparam int unsigned MAX_RESERVATIONS = EXP_DEPTH / 2;
   localparam int unsigned MAX_GROUP_BLOCKS = NUM_BLOCKS;
 
-  `MO_STATIC_ASSERT(AIR_TQ_W < LENGTH_W && OVERHEAD_W < LENGTH_W && FRAME_TQ_W < LENGTH_W &&
-                    CAL_PHASE_W + PERIOD_FRAC_W < 32,
-                    "mo_config_calendar_check: length or phase widths changed")
+  `MO_STATIC_ASSERT(
+    AIR_TQ_W < LENGTH_W && OVERHEAD_W < LENGTH_W && FRAME_TQ_W < LENGTH_W && CAL_PHASE_W + PERIOD_FRAC_W < 32,
+    "mo_config_calendar_check: length or phase widths changed")
 
   typedef enum logic [1:0] {
     KIND_MIN_GRANT,
@@ -71,78 +71,78 @@ module mo_config_calendar_check
   } stage_t;
 
   // Limits, captured while the walk is idle
-  logic           [     PERIOD_W-1:0]       period_q;
-  logic           [              7:0]       laser_on_q;
-  logic           [              7:0]       laser_off_q;
-  logic           [              7:0]       sync_q;
-  logic           [              7:0]       guard_q;
-  logic           [       MULT_W-1:0]       coding_mult_q;
-  logic           [       QLEN_W-1:0]       min_grant_q;
-  logic           [              8:0]       release_periods_q;
-  logic           [             15:0]       symbol_q;
-  logic           [              7:0]       frame_symbols_q;
-  logic           [      RECIP_W-1:0]       recip_q;
-  logic                                     count_rule_q;
-  logic           [   OVERHEAD_W-1:0]       overhead_q;
-  logic           [   FRAME_TQ_W-1:0]       frame_tq_q;
-  logic                                     limits_changed;
-  logic                                     start;
+  logic            [       PERIOD_W-1:0] period_q;
+  logic            [                7:0] laser_on_q;
+  logic            [                7:0] laser_off_q;
+  logic            [                7:0] sync_q;
+  logic            [                7:0] guard_q;
+  logic            [         MULT_W-1:0] coding_mult_q;
+  logic            [         QLEN_W-1:0] min_grant_q;
+  logic            [                8:0] release_periods_q;
+  logic            [               15:0] symbol_q;
+  logic            [                7:0] frame_symbols_q;
+  logic            [        RECIP_W-1:0] recip_q;
+  logic                                  count_rule_q;
+  logic            [     OVERHEAD_W-1:0] overhead_q;
+  logic            [     FRAME_TQ_W-1:0] frame_tq_q;
+  logic                                  limits_changed;
+  logic                                  start;
 
   // Walk
-  logic           [       STEP_W-1:0]       step_q;
-  logic                                     issue;
-  calendar_entry_t                          issue_entry;
+  logic            [         STEP_W-1:0] step_q;
+  logic                                  issue;
+  calendar_entry_t                       issue_entry;
 
   // Pipeline
-  stage_t                                   a_q;
-  logic           [       QLEN_W-1:0]       a_bytes_q;
-  stage_t                                   b_q;
-  logic           [ WIRE_BYTES_W-1:0]       b_wire_bytes_q;
-  stage_t                                   c_q;
-  logic           [ AIR_PRODUCT_W-1:0]      c_air_low_q;
-  logic           [ AIR_PRODUCT_W-1:0]      c_air_high_q;
-  logic           [BLOCK_PRODUCT_W-1:0]     c_block_low_q;
-  logic           [BLOCK_PRODUCT_W-1:0]     c_block_high_q;
-  stage_t                                   d_q;
-  logic           [ AIR_PRODUCT_W-1:0]      d_air_q;
-  logic           [BLOCK_PRODUCT_W-1:0]     d_block_q;
-  stage_t                                   e_q;
-  logic           [     AIR_TQ_W-1:0]       e_air_tq_q;
-  logic           [     BLOCKS_W-1:0]       e_blocks_q;
-  stage_t                                   f_q;
-  logic           [     LENGTH_W-1:0]       f_length_q;
-  logic           [     BLOCKS_W-1:0]       f_blocks_q;
-  stage_t                                   g_q;
-  logic           [     LENGTH_W-1:0]       g_space_q;
-  logic           [     LENGTH_W-1:0]       g_gap_q;
-  logic           [     BLOCKS_W-1:0]       g_blocks_q;
-  stage_t                                   h_q;
-  logic           [      POINT_W-1:0]       h_space_point_q;
-  logic           [      POINT_W-1:0]       h_gap_point_q;
-  logic           [     BLOCKS_W-1:0]       h_blocks_q;
-  logic           [     LENGTH_W-1:0]       gap_need_q;
+  stage_t                                a_q;
+  logic            [         QLEN_W-1:0] a_bytes_q;
+  stage_t                                b_q;
+  logic            [   WIRE_BYTES_W-1:0] b_wire_bytes_q;
+  stage_t                                c_q;
+  logic            [  AIR_PRODUCT_W-1:0] c_air_low_q;
+  logic            [  AIR_PRODUCT_W-1:0] c_air_high_q;
+  logic            [BLOCK_PRODUCT_W-1:0] c_block_low_q;
+  logic            [BLOCK_PRODUCT_W-1:0] c_block_high_q;
+  stage_t                                d_q;
+  logic            [  AIR_PRODUCT_W-1:0] d_air_q;
+  logic            [BLOCK_PRODUCT_W-1:0] d_block_q;
+  stage_t                                e_q;
+  logic            [       AIR_TQ_W-1:0] e_air_tq_q;
+  logic            [       BLOCKS_W-1:0] e_blocks_q;
+  stage_t                                f_q;
+  logic            [       LENGTH_W-1:0] f_length_q;
+  logic            [       BLOCKS_W-1:0] f_blocks_q;
+  stage_t                                g_q;
+  logic            [       LENGTH_W-1:0] g_space_q;
+  logic            [       LENGTH_W-1:0] g_gap_q;
+  logic            [       BLOCKS_W-1:0] g_blocks_q;
+  stage_t                                h_q;
+  logic            [        POINT_W-1:0] h_space_point_q;
+  logic            [        POINT_W-1:0] h_gap_point_q;
+  logic            [       BLOCKS_W-1:0] h_blocks_q;
+  logic            [       LENGTH_W-1:0] gap_need_q;
 
   // Step state
-  logic                                     seen_invalid_q;
-  logic                                     seen_valid_q;
-  cal_count_t                               count_q;
-  logic           [  CAL_PHASE_W-1:0]       first_phase_q;
-  logic           [  CAL_PHASE_W-1:0]       last_phase_q;
-  logic           [      POINT_W-1:0]       last_space_point_q;
-  logic           [      POINT_W-1:0]       last_gap_point_q;
-  logic           [GROUP_BLOCKS_W-1:0]      group_blocks_q;
-  logic           [GROUP_BLOCKS_W-1:0]      group_blocks;
-  logic                                     gap_found_q;
-  logic                                     refused_q;
-  logic                                     step_refuse;
-  logic                                     step_gap;
-  logic                                     same_group;
+  logic                                  seen_invalid_q;
+  logic                                  seen_valid_q;
+  cal_count_t                            count_q;
+  logic            [    CAL_PHASE_W-1:0] first_phase_q;
+  logic            [    CAL_PHASE_W-1:0] last_phase_q;
+  logic            [        POINT_W-1:0] last_space_point_q;
+  logic            [        POINT_W-1:0] last_gap_point_q;
+  logic            [ GROUP_BLOCKS_W-1:0] group_blocks_q;
+  logic            [ GROUP_BLOCKS_W-1:0] group_blocks;
+  logic                                  gap_found_q;
+  logic                                  refused_q;
+  logic                                  step_refuse;
+  logic                                  step_gap;
+  logic                                  same_group;
 
   // Wrap stages after the end marker
-  logic                                     wrap_valid_q;
-  logic           [       WRAP_W-1:0]       wrap_point_q;
-  logic           [RESERVATION_W-1:0]       reservations_q;
-  logic                                     finished_q;
+  logic                                  wrap_valid_q;
+  logic            [         WRAP_W-1:0] wrap_point_q;
+  logic            [  RESERVATION_W-1:0] reservations_q;
+  logic                                  finished_q;
 
   assign limits_changed = cfg_i.cycle_period != period_q || cfg_i.laser_on_tq != laser_on_q ||
       cfg_i.laser_off_tq != laser_off_q || cfg_i.sync_tq != sync_q || cfg_i.guard_tq != guard_q ||
@@ -170,22 +170,21 @@ module mo_config_calendar_check
       overhead_q        <= '0;
       frame_tq_q        <= '0;
     end else if (start) begin
-      period_q          <= cfg_i.cycle_period;
-      laser_on_q        <= cfg_i.laser_on_tq;
-      laser_off_q       <= cfg_i.laser_off_tq;
-      sync_q            <= cfg_i.sync_tq;
-      guard_q           <= cfg_i.guard_tq;
-      coding_mult_q     <= cfg_i.coding_mult;
-      min_grant_q       <= cfg_i.min_grant_bytes;
+      period_q <= cfg_i.cycle_period;
+      laser_on_q <= cfg_i.laser_on_tq;
+      laser_off_q <= cfg_i.laser_off_tq;
+      sync_q <= cfg_i.sync_tq;
+      guard_q <= cfg_i.guard_tq;
+      coding_mult_q <= cfg_i.coding_mult;
+      min_grant_q <= cfg_i.min_grant_bytes;
       release_periods_q <= cfg_i.release_periods;
-      symbol_q          <= cfg_i.ofdma_symbol_tq;
-      frame_symbols_q   <= cfg_i.ofdma_frame_symbols;
-      recip_q           <= cfg_i.ofdma_block_recip;
-      count_rule_q      <= count_rule_i;
+      symbol_q <= cfg_i.ofdma_symbol_tq;
+      frame_symbols_q <= cfg_i.ofdma_frame_symbols;
+      recip_q <= cfg_i.ofdma_block_recip;
+      count_rule_q <= count_rule_i;
       overhead_q        <= OVERHEAD_W'(cfg_i.laser_on_tq) + OVERHEAD_W'(cfg_i.sync_tq) +
           OVERHEAD_W'(cfg_i.laser_off_tq);
-      frame_tq_q        <= FRAME_TQ_W'(cfg_i.ofdma_frame_symbols) *
-          FRAME_TQ_W'(cfg_i.ofdma_symbol_tq);
+      frame_tq_q <= FRAME_TQ_W'(cfg_i.ofdma_frame_symbols) * FRAME_TQ_W'(cfg_i.ofdma_symbol_tq);
     end
   end
 
@@ -198,7 +197,7 @@ module mo_config_calendar_check
       issue_entry.valid        = 1'b1;
       issue_entry.length_bytes = min_grant_q;
     end else if (step_q < END_STEP) begin
-      issue_entry = bank_i[CAL_INDEX_W'(step_q - FIRST_ENTRY_STEP)];
+      issue_entry = bank_i[CAL_INDEX_W'(step_q-FIRST_ENTRY_STEP)];
     end
   end
 
@@ -232,7 +231,6 @@ module mo_config_calendar_check
       a_q.kind       <= step_q == '0 ? KIND_MIN_GRANT : step_q == END_STEP ? KIND_END : KIND_ENTRY;
       a_q.valid      <= issue_entry.valid;
       a_q.phase      <= issue_entry.phase_tq;
-      a_q.phase_over <= 1'b0;
       b_q            <= a_q;
       b_q.phase_over <= {a_q.phase, PERIOD_FRAC_W'(0)} >= (CAL_PHASE_W + PERIOD_FRAC_W)'(period_q);
       c_q            <= b_q;
@@ -245,20 +243,18 @@ module mo_config_calendar_check
   end
 
   always_ff @(posedge clk_i) begin
-    a_bytes_q      <= issue_entry.length_bytes;
+    a_bytes_q <= issue_entry.length_bytes;
     b_wire_bytes_q <= WIRE_BYTES_W'(a_bytes_q) + WIRE_BYTES_W'(REPORT_WIRE_BYTES);
 
-    c_air_low_q    <= AIR_PRODUCT_W'(b_wire_bytes_q) *
-        AIR_PRODUCT_W'(coding_mult_q[MULT_HALF_W-1:0]);
+    c_air_low_q <= AIR_PRODUCT_W'(b_wire_bytes_q) * AIR_PRODUCT_W'(coding_mult_q[MULT_HALF_W-1:0]);
     c_air_high_q   <= AIR_PRODUCT_W'(b_wire_bytes_q) *
         AIR_PRODUCT_W'(coding_mult_q[MULT_W-1:MULT_HALF_W]);
-    c_block_low_q  <= BLOCK_PRODUCT_W'(b_wire_bytes_q) *
-        BLOCK_PRODUCT_W'(recip_q[RECIP_HALF_W-1:0]);
+    c_block_low_q <= BLOCK_PRODUCT_W'(b_wire_bytes_q) * BLOCK_PRODUCT_W'(recip_q[RECIP_HALF_W-1:0]);
     c_block_high_q <= BLOCK_PRODUCT_W'(b_wire_bytes_q) *
         BLOCK_PRODUCT_W'(recip_q[RECIP_W-1:RECIP_HALF_W]);
 
-    d_air_q        <= c_air_low_q + (c_air_high_q << MULT_HALF_W);
-    d_block_q      <= c_block_low_q + (c_block_high_q << RECIP_HALF_W);
+    d_air_q <= c_air_low_q + (c_air_high_q << MULT_HALF_W);
+    d_block_q <= c_block_low_q + (c_block_high_q << RECIP_HALF_W);
 
     e_air_tq_q     <= AIR_TQ_W'(d_air_q[AIR_PRODUCT_W-1:PRODUCT_FRAC_W]) +
         AIR_TQ_W'(|d_air_q[PRODUCT_FRAC_W-1:0]);
@@ -293,7 +289,7 @@ module mo_config_calendar_check
   end
 
   // Step: each valid entry against the last one
-  assign same_group  = seen_valid_q && h_q.phase == last_phase_q;
+  assign same_group = seen_valid_q && h_q.phase == last_phase_q;
   assign group_blocks = same_group ? group_blocks_q + GROUP_BLOCKS_W'(h_blocks_q) :
       GROUP_BLOCKS_W'(h_blocks_q);
 

@@ -12,44 +12,44 @@ module mo_config_tables
 #(
   parameter variant_e VARIANT = VARIANT_TDMA
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  cfg_t                  cfg_i,
-  input  logic                  cycle_boundary_i,
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  cfg_t                   cfg_i,
+  input  logic                   cycle_boundary_i,
   // software access to shadow banks
-  input  logic                  table_req_valid_i,
-  output logic                  table_req_ready_o,
-  input  table_select_e         table_select_i,
-  input  logic          [  7:0] table_index_i,
-  input  logic                  table_write_i,
-  input  logic          [127:0] table_wdata_i,
-  output logic                  table_rsp_valid_o,
-  output logic          [127:0] table_rdata_o,
+  input  logic                   table_req_valid_i,
+  output logic                   table_req_ready_o,
+  input  table_select_e          table_select_i,
+  input  logic           [  7:0] table_index_i,
+  input  logic                   table_write_i,
+  input  logic           [127:0] table_wdata_i,
+  output logic                   table_rsp_valid_o,
+  output logic           [127:0] table_rdata_o,
   // swap
-  input  logic                  swap_request_i,
-  output logic                  swap_pending_o,
-  output logic                  swap_refused_o,
+  input  logic                   swap_request_i,
+  output logic                   swap_pending_o,
+  output logic                   swap_refused_o,
   // checks of the active banks for the scheduler enable
-  input  logic                  active_check_request_i,
-  output logic                  active_check_done_o,
-  output logic                  active_check_pass_o,
+  input  logic                   active_check_request_i,
+  output logic                   active_check_done_o,
+  output logic                   active_check_pass_o,
   // DBA look-up of the active banks, fixed latency
-  input  logic                  dba_req_i,
-  input  llid_t                 dba_llid_i,
-  output sla_entry_t            dba_sla_o,
-  output llid_entry_t           dba_llid_o,
-  output cal_count_t            dba_cal_count_o,
+  input  logic                   dba_req_i,
+  input  llid_t                  dba_llid_i,
+  output sla_entry_t             dba_sla_o,
+  output llid_entry_t            dba_llid_o,
+  output cal_count_t             dba_cal_count_o,
   // calendar for the timeline and registration
-  output calendar_bank_t [1:0]  cal_banks_o,
-  output cal_count_t     [1:0]  cal_counts_o,
-  output logic                  cal_active_bank_o,
-  input  logic                  cal_release_bank_i,
-  input  llid_t                 cal_lookup_llid_i,
-  output cal_count_t            cal_lookup_count_o,
+  output calendar_bank_t [  1:0] cal_banks_o,
+  output cal_count_t     [  1:0] cal_counts_o,
+  output logic                   cal_active_bank_o,
+  input  logic                   cal_release_bank_i,
+  input  llid_t                  cal_lookup_llid_i,
+  output cal_count_t             cal_lookup_count_o,
   // valid entries of the active calendar, for the enable checks
-  output cal_count_t            active_cal_count_o,
+  output cal_count_t             active_cal_count_o,
   // status
-  output logic                  init_done_o
+  output logic                   init_done_o
 );
 
   `include "mo_assert.svh"
@@ -90,83 +90,83 @@ module mo_config_tables
   } access_state_e;
 
   // RAM ports
-  logic          [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_req;
-  logic          [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_we;
-  index_t        [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_addr;
-  data_t         [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_wdata;
-  data_t         [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_rdata;
-  logic          [NUM_TABLES-1:0][NUM_BANKS-1:0] dba_use;
+  logic            [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_req;
+  logic            [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_we;
+  index_t          [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_addr;
+  data_t           [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_wdata;
+  data_t           [NUM_TABLES-1:0][NUM_BANKS-1:0] ram_rdata;
+  logic            [NUM_TABLES-1:0][NUM_BANKS-1:0] dba_use;
 
   // Bank state
-  logic                                          active_q;
-  logic                                          shadow;
-  swap_state_e                                   swap_state_q;
-  logic                                          swap_again_q;
-  logic                                          swap_now;
-  logic                                          refresh_done;
-  logic                                          swap_refused_q;
-  logic                                          cal_copy;
-  logic                                          cal_copied_q;
+  logic                                            active_q;
+  logic                                            shadow;
+  swap_state_e                                     swap_state_q;
+  logic                                            swap_again_q;
+  logic                                            swap_now;
+  logic                                            refresh_done;
+  logic                                            swap_refused_q;
+  logic                                            cal_copy;
+  logic                                            cal_copied_q;
 
   // Check walkers, one on each bank role
-  logic                                          swap_check_run;
-  logic                                          swap_check_free;
-  logic                                          swap_check_read;
-  index_t                                        swap_check_index;
-  logic                                          swap_check_done;
-  logic                                          swap_check_pass;
-  logic                                          active_check_run;
-  logic                                          active_check_free;
-  logic                                          active_check_read;
-  index_t                                        active_check_index;
-  logic                                          table_check_done;
-  logic                                          table_check_pass;
-  logic                                          cal_swap_check_done;
-  logic                                          cal_swap_check_pass;
-  logic                                          table_active_done;
-  logic                                          table_active_pass;
-  logic                                          cal_active_done;
-  logic                                          cal_active_pass;
+  logic                                            swap_check_run;
+  logic                                            swap_check_free;
+  logic                                            swap_check_read;
+  index_t                                          swap_check_index;
+  logic                                            swap_check_done;
+  logic                                            swap_check_pass;
+  logic                                            active_check_run;
+  logic                                            active_check_free;
+  logic                                            active_check_read;
+  index_t                                          active_check_index;
+  logic                                            table_check_done;
+  logic                                            table_check_pass;
+  logic                                            cal_swap_check_done;
+  logic                                            cal_swap_check_pass;
+  logic                                            table_active_done;
+  logic                                            table_active_pass;
+  logic                                            cal_active_done;
+  logic                                            cal_active_pass;
 
   // Init walk
-  logic          [   COUNT_W-1:0]                walk_count_q;
-  logic                                          init_done_q;
-  logic                                          walk_write;
+  logic            [   COUNT_W-1:0]                walk_count_q;
+  logic                                            init_done_q;
+  logic                                            walk_write;
 
   // Look-up pipeline
-  logic          [           3:1]                lookup_valid_q;
-  logic          [           3:1]                lookup_bank_q;
-  llid_entry_t                                   lookup_llid_q;
-  llid_entry_t                                   lookup_llid_late_q;
-  sla_entry_t                                    sla_out_q;
-  llid_entry_t                                   llid_out_q;
+  logic            [           3:1]                lookup_valid_q;
+  logic            [           3:1]                lookup_bank_q;
+  llid_entry_t                                     lookup_llid_q;
+  llid_entry_t                                     lookup_llid_late_q;
+  sla_entry_t                                      sla_out_q;
+  llid_entry_t                                     llid_out_q;
 
   // Software access
-  access_state_e                                 access_state_q;
-  logic          [           1:0]                access_table_q;
-  logic                                          access_known_table;
-  logic                                          access_calendar;
-  logic                                          access_in_calendar;
-  logic                                          cal_write;
-  calendar_entry_t                               cal_read_entry;
-  index_t                                        access_index_q;
-  logic                                          access_write_q;
-  data_t                                         access_wdata_q;
-  logic                                          access_bank_q;
-  logic                                          access_issue;
-  logic                                          access_accept;
-  logic                                          rsp_valid_q;
-  data_t                                         rsp_data_q;
+  access_state_e                                   access_state_q;
+  logic            [           1:0]                access_table_q;
+  logic                                            access_known_table;
+  logic                                            access_calendar;
+  logic                                            access_in_calendar;
+  logic                                            cal_write;
+  calendar_entry_t                                 cal_read_entry;
+  index_t                                          access_index_q;
+  logic                                            access_write_q;
+  data_t                                           access_wdata_q;
+  logic                                            access_bank_q;
+  logic                                            access_issue;
+  logic                                            access_accept;
+  logic                                            rsp_valid_q;
+  data_t                                           rsp_data_q;
 
   // Refresh copy, one per table
-  logic          [NUM_TABLES-1:0][  COUNT_W-1:0] copy_count_q;
-  logic          [NUM_TABLES-1:0]                copy_read;
-  logic          [NUM_TABLES-1:0]                copy_read_q;
-  logic          [NUM_TABLES-1:0]                copy_write;
-  logic          [NUM_TABLES-1:0]                copy_full_q;
-  data_t         [NUM_TABLES-1:0]                copy_data_q;
-  index_t        [NUM_TABLES-1:0]                copy_index_q;
-  logic          [NUM_TABLES-1:0]                copy_done;
+  logic            [NUM_TABLES-1:0][  COUNT_W-1:0] copy_count_q;
+  logic            [NUM_TABLES-1:0]                copy_read;
+  logic            [NUM_TABLES-1:0]                copy_read_q;
+  logic            [NUM_TABLES-1:0]                copy_write;
+  logic            [NUM_TABLES-1:0]                copy_full_q;
+  data_t           [NUM_TABLES-1:0]                copy_data_q;
+  index_t          [NUM_TABLES-1:0]                copy_index_q;
+  logic            [NUM_TABLES-1:0]                copy_done;
 
   assign shadow = !active_q;
 
@@ -300,7 +300,7 @@ module mo_config_tables
   );
 
   // Calendar banks and their check walks
-  assign access_calendar    = access_table_q == CALENDAR;
+  assign access_calendar = access_table_q == CALENDAR;
   assign access_in_calendar = access_index_q < index_t'(CAL_ENTRIES);
   assign cal_write = access_state_q == ACCESS_WAIT && access_calendar && access_in_calendar &&
       access_write_q;
@@ -334,12 +334,12 @@ module mo_config_tables
     .lookup_count_o        (cal_lookup_count_o)
   );
 
-  assign swap_check_done     = table_check_done && cal_swap_check_done;
-  assign swap_check_pass     = table_check_pass && cal_swap_check_pass;
+  assign swap_check_done = table_check_done && cal_swap_check_done;
+  assign swap_check_pass = table_check_pass && cal_swap_check_pass;
   assign active_check_done_o = table_active_done && cal_active_done;
   assign active_check_pass_o = table_active_pass && cal_active_pass;
-  assign cal_active_bank_o   = active_q;
-  assign active_cal_count_o  = cal_counts_o[active_q];
+  assign cal_active_bank_o = active_q;
+  assign active_cal_count_o = cal_counts_o[active_q];
 
   // Swap
   // A boundary that finds a software access in flight is let pass, so that
@@ -572,7 +572,7 @@ module mo_config_tables
   `MO_COVER(swap_refused_c, swap_refused_q)
   `MO_COVER(active_check_restarted_c, active_check_run && swap_now)
   `MO_COVER(both_checks_read_c, swap_check_read && active_check_read)
-  `MO_COVER(calendar_copy_waits_c, swap_state_q == SWAP_REFRESH && &copy_done &&
-            cal_release_bank_i != active_q)
+  `MO_COVER(calendar_copy_waits_c,
+            swap_state_q == SWAP_REFRESH && &copy_done && cal_release_bank_i != active_q)
 
 endmodule

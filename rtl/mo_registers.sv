@@ -300,9 +300,9 @@ module mo_registers
   logic                                                   derive_done;
   logic                                                   derive_settled_q;
   logic                                                   reservations_ok_q;
-  logic                                       [     31:0] derived_trim;
-  logic                                       [      8:0] derived_release_periods;
-  logic                                       [     15:0] derived_block_bytes;
+  logic         [                   31:0]                 derived_trim;
+  logic         [                    8:0]                 derived_release_periods;
+  logic         [                   15:0]                 derived_block_bytes;
 
   // Command pulses
   logic                                                   time_load_q;
@@ -808,7 +808,7 @@ module mo_registers
   assign settings_ok = lead_ok_q && others_ok_q;
 
   // Derived values, computed alongside the table walk and restarted with it
-  assign derive_run = check_request_q;
+  assign derive_run  = check_request_q;
 
   mo_registers_derive #(
     .VARIANT(VARIANT)
@@ -829,7 +829,7 @@ module mo_registers
       derive_settled_q  <= 1'b0;
       reservations_ok_q <= 1'b0;
     end else begin
-      derive_settled_q  <= derive_done;
+      derive_settled_q <= derive_done;
       reservations_ok_q <= RESERVATION_W'(active_cal_count_i) *
           (RESERVATION_W'(derived_release_periods) + 1'b1) <= RESERVATION_W'(MAX_RESERVATIONS);
     end
@@ -857,10 +857,10 @@ module mo_registers
           if (check_request_q && active_check_done_i && derive_done && derive_settled_q &&
               !checked_change) begin
             if (active_check_pass_i && settings_ok && reservations_ok_q) begin
-              sched_state_d                = SCHED_RUNNING;
-              cfg_next.trim_bytes_per_tq   = derived_trim;
-              cfg_next.release_periods     = derived_release_periods;
-              cfg_next.ofdma_block_bytes   = derived_block_bytes;
+              sched_state_d              = SCHED_RUNNING;
+              cfg_next.trim_bytes_per_tq = derived_trim;
+              cfg_next.release_periods   = derived_release_periods;
+              cfg_next.ofdma_block_bytes = derived_block_bytes;
             end else begin
               sched_state_d         = SCHED_STOPPED;
               enable_refused        = 1'b1;

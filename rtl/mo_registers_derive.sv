@@ -35,22 +35,22 @@ module mo_registers_derive
   localparam logic [PERIODS_W-1:0] MAX_PERIODS = PERIODS_W'(256);
 
   // Trim: 2^32 / coding_mult, dividend bit 32 first
-  logic [       MULT_W:0]       trim_remainder_q;
-  logic [       MULT_W:0]       trim_shifted;
-  logic [TRIM_QUOTIENT_W-1:0]   trim_quotient_q;
-  logic [     TRIM_BIT_W-1:0]   trim_bits_q;
-  logic                         trim_done;
+  logic [           MULT_W:0] trim_remainder_q;
+  logic [           MULT_W:0] trim_shifted;
+  logic [TRIM_QUOTIENT_W-1:0] trim_quotient_q;
+  logic [     TRIM_BIT_W-1:0] trim_bits_q;
+  logic                       trim_done;
 
   // Block bytes: (2^16 - 1) / ofdma_block_recip
-  logic                         block_done;
+  logic                       block_done;
 
   // Release periods: whole periods until the lead is covered
-  logic [         LEAD_W-1:0]   lead;
-  logic [          SUM_W-1:0]   period_sum_q;
-  logic [      PERIODS_W-1:0]   periods_q;
-  logic                         periods_done;
+  logic [         LEAD_W-1:0] lead;
+  logic [          SUM_W-1:0] period_sum_q;
+  logic [      PERIODS_W-1:0] periods_q;
+  logic                       periods_done;
 
-  assign trim_done    = trim_bits_q == '0;
+  assign trim_done = trim_bits_q == '0;
   assign trim_shifted = {trim_remainder_q[MULT_W-1:0], trim_bits_q == TRIM_BIT_W'(TRIM_QUOTIENT_W)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,8 +78,8 @@ module mo_registers_derive
   assign trim_bytes_per_tq_o = trim_quotient_q[TRIM_W] ? '1 : trim_quotient_q[TRIM_W-1:0];
 
   if (VARIANT == VARIANT_OFDMA) begin : g_block
-    logic [    RECIP_W:0] block_remainder_q;
-    logic [    RECIP_W:0] block_shifted;
+    logic [            RECIP_W:0] block_remainder_q;
+    logic [            RECIP_W:0] block_shifted;
     logic [    BLOCK_BYTES_W-1:0] block_quotient_q;
     logic [BLOCK_BYTES_BIT_W-1:0] block_bits_q;
 
@@ -142,8 +142,8 @@ module mo_registers_derive
 
   // Assertions
   `MO_ASSERT(periods_in_range_a, periods_q <= MAX_PERIODS)
-  `MO_ASSERT(results_held_a, done_o && $past(done_o) |-> $stable(
-                             {trim_bytes_per_tq_o, release_periods_o, ofdma_block_bytes_o}))
+  `MO_ASSERT(results_held_a, done_o && $past(done_o) |-> $stable
+                             ({trim_bytes_per_tq_o, release_periods_o, ofdma_block_bytes_o}))
 
   `MO_COVER(trim_saturated_c, done_o && trim_quotient_q[TRIM_W])
   `MO_COVER(periods_at_limit_c, done_o && periods_q == MAX_PERIODS)
