@@ -870,6 +870,9 @@ Software and the block
      - ``irq_o`` follows the new mask and the new cause one cycle later.
    * - write to a locked register while the scheduler runs
      - Ignored, with an OKAY response.
+   * - write to ``WATCHDOG_TIMEOUT`` while the scheduler runs
+     - Taken if it raises the timeout, ignored with an OKAY response if it
+       would lower it.
    * - time load command while the scheduler runs
      - Ignored.
    * - time load in the cycle of a service-cycle boundary

@@ -165,7 +165,7 @@ Register map
      - REGISTER_REQ burst length, 128 TQ
    * - 0x070
      - ``WATCHDOG_TIMEOUT``
-     - RW, locked
+     - RW, raise only
      - 0x002FAF08
      - LLID watchdog timeout, 3,125,000 TQ (50 ms)
    * - 0x074
@@ -258,10 +258,12 @@ Register map
 
 Registers marked locked keep their value while ``STATUS.SCHED_RUNNING`` is
 set, and writes to them are then ignored with an OKAY response.
-``WATCHDOG_TIMEOUT`` is locked because the enable checks compared every
-active LLID's service interval with it, and a lower value written while
-running would not be checked again. Stop the scheduler, write it and enable
-again. The OFDMA registers reset to zero and must be programmed before the
+``WATCHDOG_TIMEOUT`` is marked raise only. While ``STATUS.SCHED_RUNNING``
+is set, a write that would lower it is ignored with an OKAY response and a
+write that raises it takes effect. The enable checks compared every active
+LLID's service interval with it, and a lower value would not be checked
+again, while a higher one cannot break that check. To lower it, stop the
+scheduler, write it and enable again. The OFDMA registers reset to zero and must be programmed before the
 scheduler is enabled in the OFDMA build, where a zero symbol time, frame
 length or block reciprocal refuses the enable. Their scaling is given with
 the OFDMA allocator.

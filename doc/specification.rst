@@ -1665,9 +1665,10 @@ Registers that the running scheduler depends on are locked while
 ``STATUS.SCHED_RUNNING`` is set, and writes to them are ignored. They are
 the cycle period, burst overheads, processing margin, GATE lead, coding
 multiplier, release lead, minimum grant, receiver lead and burst windows,
-discovery RTT range, watchdog timeout, sweep step and the OFDMA settings.
-The watchdog timeout is locked because the swap check of the active LLID
-table used it, and a lower value would not be checked again. Clearing
+discovery RTT range, sweep step and the OFDMA settings. The watchdog
+timeout can only be raised while the scheduler runs, and a write that would
+lower it is ignored, because the active LLID table was checked against it
+and a lower value would not be checked again. Clearing
 ``CTRL.SCHED_ENABLE`` stops the scheduler at once. Grants already accepted
 by the timeline are still placed and sent, but the DBA issues no new grant,
 the sweep and discovery stop and the walkers release nothing. REPORTs that

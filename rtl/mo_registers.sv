@@ -198,7 +198,6 @@ module mo_registers
     early_window_cycles: '1,
     late_window_cycles: '1,
     disc_rtt_range_tq: '1,
-    watchdog_timeout_tq: '1,
     sweep_step_cycles: '1,
     ofdma_symbol_tq: '1,
     ofdma_block_recip: '1,
@@ -721,9 +720,14 @@ module mo_registers
       endcase
     end
 
-    // Locked registers keep their values while the scheduler runs
+    // Locked registers keep their values while the scheduler runs. The
+    // watchdog timeout may still be raised, because the active LLID table was
+    // only checked against the value at enable, and a higher one cannot break it.
     if (sched_running) begin
       cfg_d = (cfg_d & ~LOCKED_FIELDS) | (cfg_q & LOCKED_FIELDS);
+      if (cfg_d.watchdog_timeout_tq < cfg_q.watchdog_timeout_tq) begin
+        cfg_d.watchdog_timeout_tq = cfg_q.watchdog_timeout_tq;
+      end
     end
 
     // Table handshake and response; an LLID index beyond NUM_LLIDS ends at
@@ -972,6 +976,8 @@ module mo_registers
                                           (sched_state_q == SCHED_CHECKING))
   `MO_ASSERT(locked_while_running_a, sched_running && $past(sched_running) |-> $stable
                                      (cfg_q & LOCKED_FIELDS))
+  `MO_ASSERT(watchdog_not_lowered_a, sched_running && $past(sched_running) |->
+                                     cfg_q.watchdog_timeout_tq >= $past(cfg_q.watchdog_timeout_tq))
   `MO_ASSERT_KNOWN(check_result_known_a, {active_check_done_i, active_check_pass_i},
                    check_request_q)
 

@@ -60,7 +60,7 @@ module tb_registers;
     '{REG_DISC_RTT_RANGE, 32'd12500, 32'hFFFF, 1'b1},
     '{REG_DISC_RANDOM, 32'h0004_0040, 32'hF_FFFF, 1'b0},
     '{REG_DISC_REQ_LENGTH, 32'd128, 32'hFFFF, 1'b0},
-    '{REG_WATCHDOG_TIMEOUT, 32'd3125000, 32'hFFFF_FFFF, 1'b1},
+    '{REG_WATCHDOG_TIMEOUT, 32'd3125000, 32'hFFFF_FFFF, 1'b0},
     '{REG_ACK_TIMEOUT, 32'd62500, 32'hFFFF_FFFF, 1'b0},
     '{REG_OLT_MAC_LOW, 32'h0, 32'hFFFF_FFFF, 1'b0},
     '{REG_OLT_MAC_HIGH, 32'h0, 32'hFFFF, 1'b0},
@@ -920,7 +920,12 @@ module tb_registers;
     end else if (register_is_plain(word)) begin
       foreach (PLAIN[index]) begin
         if (PLAIN[index].addr == word && !(PLAIN[index].locked && sched_running())) begin
-          plain[word] = ((plain[word] & ~mask) | effective) & PLAIN[index].writable;
+          logic [31:0] value;
+          value = ((plain[word] & ~mask) | effective) & PLAIN[index].writable;
+          // While running the watchdog timeout can only be raised
+          if (!(word == REG_WATCHDOG_TIMEOUT && sched_running() && value < plain[word])) begin
+            plain[word] = value;
+          end
         end
       end
       if (word == REG_GATE_LEAD) begin
@@ -2277,8 +2282,8 @@ module tb_registers;
     random_timing = 1'b1;
   endtask
 
-  // WATCHDOG_TIMEOUT is locked while running, so an active LLID entry that
-  // passed against it cannot be put beyond it
+  // WATCHDOG_TIMEOUT cannot be lowered while running, so an active LLID entry
+  // that passed against it cannot be put beyond it. Raising it is allowed.
   task automatic watchdog_locked();
     llid_entry_t entry;
     logic [31:0] data;
@@ -2294,9 +2299,20 @@ module tb_registers;
     axi_write(REG_WATCHDOG_TIMEOUT, 32'd64 * 40000);
     axi_read(REG_WATCHDOG_TIMEOUT, data);
     if (data != 32'd3125000 || cfg.watchdog_timeout_tq != 32'd3125000) begin
-      fail("WATCHDOG_TIMEOUT changed while the scheduler runs");
+      fail("WATCHDOG_TIMEOUT lowered while the scheduler runs");
+    end
+    axi_write(REG_WATCHDOG_TIMEOUT, 32'h0030_0000, 4'h4);
+    axi_read(REG_WATCHDOG_TIMEOUT, data);
+    if (data != 32'h0030_AF08) begin
+      fail($sformatf("WATCHDOG_TIMEOUT raised by one byte lane reads 0x%08h", data));
+    end
+    axi_write(REG_WATCHDOG_TIMEOUT, 32'd3125000);
+    axi_read(REG_WATCHDOG_TIMEOUT, data);
+    if (data != 32'h0030_AF08) begin
+      fail("WATCHDOG_TIMEOUT lowered while the scheduler runs");
     end
     axi_write(REG_CTRL, 32'h0);
+    axi_write(REG_WATCHDOG_TIMEOUT, 32'd3125000);
     one_setting("watchdog timeout at the active LLID's service interval", REG_WATCHDOG_TIMEOUT,
                 32'd64 * 40000, 1'b0);
   endtask
@@ -2317,9 +2333,11 @@ module tb_registers;
       end
     end
     foreach (BASELINE[index]) begin
-      axi_read(BASELINE[index].addr, data);
-      if (data != BASELINE[index].value) begin
-        fail($sformatf("locked register 0x%03h reads 0x%08h", BASELINE[index].addr, data));
+      if (BASELINE[index].addr != REG_WATCHDOG_TIMEOUT) begin
+        axi_read(BASELINE[index].addr, data);
+        if (data != BASELINE[index].value) begin
+          fail($sformatf("locked register 0x%03h reads 0x%08h", BASELINE[index].addr, data));
+        end
       end
     end
     events_on = 1'b1;
