@@ -1684,8 +1684,8 @@ The service-level table (two banks of 256 x 128) and the LLID table (two
 banks of 256 x 64) are one-port RAMs, and the calendar (two banks of 32
 entries of 48 bits) is in flops. Software reads and writes the shadow banks
 through the indirect access registers, and the DBA and the walkers read the
-active banks. A calendar access takes no RAM cycle and ends in the cycle
-after it is accepted, and an index of 32 or more has no effect and reads
+active banks. A calendar access never waits for the DBA, because the
+calendar is not a RAM, and an index of 32 or more has no effect and reads
 zero.
 
 1. ``COMMAND.TABLE_SWAP`` sets ``STATUS.SWAP_PENDING``. Once any software
