@@ -1,11 +1,12 @@
-// The burst monitor checks the bursts seen at the receiver against the
-// expected-burst list. The oldest entries sit in a few slots with their windows already
-// in port cycles, so a burst start is matched in the cycle it is seen and the
-// outcome is registered for the next one. Entries are resolved in place and
-// retire in list order, which is when completions, statistics and events go
-// out, and the receiver reset strobe fires from the same slots. A cancel from
-// the GATE builder and the resolution of its entry meet in the slot update, and
-// a cancel that finds its entry already decided is refused in the next cycle.
+// The burst monitor checks the bursts seen at the receiver against two
+// expected-burst lists, the main list and the reservation list for fixed
+// grants. The oldest entries of each list sit in slots with their windows in
+// port cycles, so a burst start is matched in the cycle it is seen, to one
+// head or the other, and the outcome is registered for the next one. Entries
+// are resolved in place and retire in list order, which is when completions,
+// statistics and events go out. A cancel from the GATE builder and the
+// resolution of its entry meet in the slot update, and a cancel that finds its
+// entry already decided is refused in the next cycle.
 module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -58,29 +59,9 @@ module mo_burst_monitor
   `include "mo_assert.svh"
 
   localparam int unsigned SLOTS = 4;
-  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
-  localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned COMPLETION_DEPTH = 8;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
-
-  typedef struct packed {
-    logic          valid;
-    grant_kind_e   kind;
-    llid_t         llid;
-    epoch_t        epoch;
-    tag_t          tag;
-    exp_index_t    index;
-    cycle_t        early_open;
-    cycle_t        on_time_open;
-    cycle_t        on_time_close;
-    cycle_t        late_close;
-    cycle_t        strobe;
-    logic          strobe_done;
-    logic          resolved;
-    burst_result_e result;
-    logic          cancelled;
-    logic          drop;
-  } slot_t;
+  localparam int unsigned NUM_LISTS = 2;
 
   // Port time
   // now_cycle_q is the current cycle and next_cycle_q the one after it. Both
@@ -111,45 +92,66 @@ module mo_burst_monitor
     end
   end
 
-  // Expected list
-  logic     landing_valid;
-  logic     landing_ready;
-  landing_t landing;
-  logic     slot_retire;
-  logic     window_retire;
-  logic     cancel_listed;
+  // Expected lists
+  // Index 0 is the main list and index 1 the reservation list, as bit 8 of
+  // an expected-burst index.
+  logic                           offered_fixed;
+  logic       [NUM_LISTS-1:0]     list_push;
+  logic       [NUM_LISTS-1:0]     list_ready;
+  exp_index_t [NUM_LISTS-1:0]     list_index;
+  logic       [NUM_LISTS-1:0]     cancel_listed;
+  logic       [NUM_LISTS-1:0]     landing_valid;
+  logic       [NUM_LISTS-1:0]     landing_ready;
+  landing_t   [NUM_LISTS-1:0]     landing;
+  logic       [NUM_LISTS-1:0]     slot_retire;
+  logic                           window_retire;
 
-  mo_burst_monitor_list #(
-    .SLOTS(SLOTS)
-  ) u_list (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .now_i          (now_i),
-    .cfg_i          (cfg_i),
-    .expect_valid_i (expect_valid_i),
-    .expect_ready_o (expect_ready_o),
-    .expect_i       (expect_i),
-    .expect_index_o (expect_index_o),
-    .cancel_valid_i (cancel_valid_i),
-    .cancel_i       (cancel_i),
-    .cancel_listed_o(cancel_listed),
-    .landing_valid_o(landing_valid),
-    .landing_ready_i(landing_ready),
-    .landing_o      (landing),
-    .slot_retire_i  (slot_retire),
-    .window_retire_i(window_retire)
-  );
+  assign offered_fixed = expect_i.kind == GRANT_FIXED;
+  assign list_push[LIST_MAIN] = expect_valid_i && !offered_fixed;
+  assign list_push[LIST_RESERVATION] = expect_valid_i && offered_fixed;
+  assign expect_ready_o = list_ready[offered_fixed];
+  assign expect_index_o = list_index[offered_fixed];
+
+  for (genvar list = 0; list < NUM_LISTS; list++) begin : g_list
+    mo_burst_monitor_list #(
+      .SLOTS(SLOTS),
+      .LIST (1'(list))
+    ) u_list (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (now_i),
+      .cfg_i          (cfg_i),
+      .expect_valid_i (list_push[list]),
+      .expect_ready_o (list_ready[list]),
+      .expect_i       (expect_i),
+      .expect_index_o (list_index[list]),
+      .cancel_valid_i (cancel_valid_i),
+      .cancel_i       (cancel_i),
+      .cancel_listed_o(cancel_listed[list]),
+      .landing_valid_o(landing_valid[list]),
+      .landing_ready_i(landing_ready[list]),
+      .landing_o      (landing[list]),
+      .slot_retire_i  (slot_retire[list]),
+      .window_retire_i(list == LIST_MAIN ? window_retire : 1'b0)
+    );
+  end
 
   // Discovery window
+  // Discovery entries come only through the main list and wait there while a
+  // window is still running.
   logic window_idle;
   logic window_load;
   logic window_open;
   logic window_strobe;
   logic window_cancel;
+  logic window_damage;
   logic matched;
+  logic matched_fixed;
 
-  assign landing_ready = landing.kind != GRANT_DISCOVERY || window_idle;
-  assign window_load   = landing_valid && landing.kind == GRANT_DISCOVERY && window_idle;
+  assign landing_ready[LIST_MAIN] = landing[LIST_MAIN].kind != GRANT_DISCOVERY || window_idle;
+  assign landing_ready[LIST_RESERVATION] = 1'b1;
+  assign window_load = landing_valid[LIST_MAIN] && landing[LIST_MAIN].kind == GRANT_DISCOVERY &&
+                       window_idle;
 
   mo_burst_monitor_window u_window (
     .clk_i              (clk_i),
@@ -158,13 +160,14 @@ module mo_burst_monitor
     .next_cycle_i       (next_cycle_q),
     .idle_o             (window_idle),
     .load_i             (window_load),
-    .entry_i            (landing),
+    .entry_i            (landing[LIST_MAIN]),
     .cancel_valid_i     (cancel_valid_i),
     .cancel_i           (cancel_i),
     .cancel_taken_o     (window_cancel),
     .us_burst_start_i   (us_burst_start_i),
     .us_burst_end_i     (us_burst_end_i),
     .matched_i          (matched),
+    .matched_fixed_i    (matched_fixed),
     .frame_valid_i      (frame_valid_i),
     .frame_i            (frame_i),
     .open_o             (window_open),
@@ -172,110 +175,131 @@ module mo_burst_monitor
     .retire_o           (window_retire),
     .disc_result_valid_o(disc_result_valid_o),
     .disc_result_o      (disc_result_o),
-    .damaged_fixed_o    (damaged_fixed_o)
+    .damage_o           (window_damage)
   );
 
-  // Slot state against now
-  slot_t                    slot_q         [SLOTS];
-  logic  [SLOT_COUNT_W-1:0] slot_count_q;
-  logic  [       SLOTS-1:0] pending;
-  logic  [       SLOTS-1:0] expired;
-  logic  [       SLOTS-1:0] too_early;
-  logic  [       SLOTS-1:0] early;
-  logic  [       SLOTS-1:0] late;
-  logic  [       SLOTS-1:0] strobe_due;
-  logic  [       SLOTS-1:0] strobe_waiting;
+  // Slots of each list
+  logic          [NUM_LISTS-1:0]            land;
+  logic          [NUM_LISTS-1:0]            candidate;
+  logic          [NUM_LISTS-1:0]            candidate_on_time;
+  cycle_t        [NUM_LISTS-1:0]            candidate_arrival;
+  logic          [NUM_LISTS-1:0]            match;
+  logic          [NUM_LISTS-1:0]            slot_cancel;
+  logic          [NUM_LISTS-1:0]            slot_strobe;
+  slot_t         [NUM_LISTS-1:0]            front;
+  logic          [NUM_LISTS-1:0]            front_done;
+  exp_index_t    [NUM_LISTS-1:0][SLOTS-1:0] slot_index;
+  logic          [NUM_LISTS-1:0][SLOTS-1:0] resolving;
 
-  always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      pending[k] = slot_q[k].valid && !slot_q[k].resolved && !slot_q[k].cancelled;
-      expired[k] = cycle_before(slot_q[k].late_close, now_cycle_q);
-      too_early[k] = cycle_before(now_cycle_q, slot_q[k].early_open);
-      early[k] = cycle_before(now_cycle_q, slot_q[k].on_time_open);
-      late[k] = cycle_before(slot_q[k].on_time_close, now_cycle_q);
-      strobe_due[k] = !cycle_before(next_cycle_q, slot_q[k].strobe);
-      strobe_waiting[k] = slot_q[k].valid && !slot_q[k].strobe_done && !slot_q[k].cancelled;
-    end
+  for (genvar list = 0; list < NUM_LISTS; list++) begin : g_slots
+    assign land[list] = landing_valid[list] && landing[list].kind != GRANT_DISCOVERY;
+
+    mo_burst_monitor_slots #(
+      .SLOTS(SLOTS)
+    ) u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .now_cycle_i        (now_cycle_q),
+      .next_cycle_i       (next_cycle_q),
+      .land_i             (land[list]),
+      .landing_i          (landing[list]),
+      .candidate_o        (candidate[list]),
+      .candidate_on_time_o(candidate_on_time[list]),
+      .candidate_arrival_o(candidate_arrival[list]),
+      .match_i            (match[list]),
+      .cancel_valid_i     (cancel_valid_i),
+      .cancel_i           (cancel_i),
+      .cancel_taken_o     (slot_cancel[list]),
+      .strobe_o           (slot_strobe[list]),
+      .front_o            (front[list]),
+      .front_done_o       (front_done[list]),
+      .retire_i           (slot_retire[list]),
+      .slot_index_o       (slot_index[list]),
+      .resolving_o        (resolving[list])
+    );
   end
 
   // Burst matching
-  // A start is matched against the oldest entry that is neither resolved nor
-  // past its late window, which skips heads that expire in this same cycle.
-  logic                             target_found;
-  logic          [SLOT_INDEX_W-1:0] target;
-  logic                             strobe_found;
-  logic          [SLOT_INDEX_W-1:0] strobe_slot;
-  burst_result_e                    target_result;
-  logic                             rogue;
-  logic                             discovery_burst;
-  logic                             slot_strobe;
+  // When a start falls in the windows of both heads, the head it is on time
+  // for wins, and otherwise the earlier head. Inside a discovery window the
+  // reservation head is always tried first.
+  logic main_earlier;
+  logic take_reservation;
+  logic rogue;
+  logic discovery_burst;
+
+  assign main_earlier = cycle_before(candidate_arrival[LIST_MAIN],
+                                     candidate_arrival[LIST_RESERVATION]);
 
   always_comb begin
-    target_found = 1'b0;
-    target = '0;
-    strobe_found = 1'b0;
-    strobe_slot = '0;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      if (pending[k] && !expired[k]) begin
-        target_found = 1'b1;
-        target = SLOT_INDEX_W'(k);
-      end
-      if (strobe_waiting[k]) begin
-        strobe_found = 1'b1;
-        strobe_slot  = SLOT_INDEX_W'(k);
+    take_reservation = candidate[LIST_RESERVATION];
+    if (candidate[LIST_RESERVATION] && candidate[LIST_MAIN] && !window_open) begin
+      if (candidate_on_time[LIST_MAIN] != candidate_on_time[LIST_RESERVATION]) begin
+        take_reservation = candidate_on_time[LIST_RESERVATION];
+      end else begin
+        take_reservation = !main_earlier;
       end
     end
   end
 
-  always_comb begin
-    if (early[target]) begin
-      target_result = BURST_EARLY;
-    end else if (late[target]) begin
-      target_result = BURST_LATE;
-    end else begin
-      target_result = BURST_ON_TIME;
-    end
-  end
-
-  assign matched = us_burst_start_i && target_found && !too_early[target];
+  assign match[LIST_RESERVATION] = us_burst_start_i && take_reservation;
+  assign match[LIST_MAIN] = us_burst_start_i && candidate[LIST_MAIN] && !take_reservation;
+  assign matched = |match;
+  assign matched_fixed = match[LIST_RESERVATION];
   assign rogue = us_burst_start_i && !matched && !window_open;
   assign discovery_burst = us_burst_start_i && !matched && window_open;
-  assign slot_strobe = strobe_found && strobe_due[strobe_slot];
 
   // Retirement
-  // An entry resolved by a burst that came before its strobe time stays until
-  // the strobe has gone out. Staleness is judged in the cycle an entry retires.
-  slot_t                    front;
-  logic                     front_done;
-  logic                     front_stale;
-  logic                     needs_completion;
-  logic                     completion_push_ready;
-  logic  [LLID_INDEX_W-1:0] front_llid_index;
+  // One entry retires per cycle, the earlier of the two fronts when both are
+  // done. Staleness is judged in the cycle an entry retires. A reservation
+  // front whose result raises the damaged-fixed event waits while a burst
+  // raises it, so the two never share a pulse.
+  logic [NUM_LISTS-1:0] front_stale;
+  logic [NUM_LISTS-1:0] front_damaging;
+  logic [NUM_LISTS-1:0] front_ready;
+  logic                 retire_reservation;
+  slot_t                chosen;
+  logic                 chosen_stale;
+  logic                 chosen_done;
+  logic                 needs_completion;
+  logic                 completion_push_ready;
+  logic                 retire;
 
-  assign front = slot_q[0];
-  assign front_llid_index = LLID_INDEX_W'(front.llid);
-  assign front_done = front.valid && (front.cancelled || (front.resolved && front.strobe_done));
-  assign front_stale = 32'(front.llid) >= NUM_LLIDS || epoch_i[front_llid_index] != front.epoch;
-  assign needs_completion = front.cancelled ? front.drop : !front_stale;
-  assign slot_retire = front_done && (!needs_completion || completion_push_ready);
+  for (genvar list = 0; list < NUM_LISTS; list++) begin : g_front
+    logic [LLID_INDEX_W-1:0] llid_index;
 
-  // Cancels
-  // A slot takes a cancel only while it has no result and none arrives in this
-  // cycle. Otherwise the burst or the expiry has decided the entry first, and
-  // the builder learns from the refusal that its move must not happen.
-  logic [SLOTS-1:0] slot_cancel;
-  logic             cancel_taken;
-  logic             cancel_refused_q;
+    assign llid_index = LLID_INDEX_W'(front[list].llid);
+    assign front_stale[list] = 32'(front[list].llid) >= NUM_LLIDS ||
+                               epoch_i[llid_index] != front[list].epoch;
+    assign front_damaging[list] = front[list].kind == GRANT_FIXED && !front[list].cancelled &&
+                                  front[list].result != BURST_ON_TIME;
+    assign front_ready[list] = front_done[list] &&
+                               !(front_damaging[list] && !front_stale[list] && window_damage);
+  end
 
   always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      slot_cancel[k] = cancel_valid_i && slot_q[k].valid && !slot_q[k].resolved &&
-                       cancel_i.index == slot_q[k].index && !(pending[k] && expired[k]) &&
-                       !(matched && target == SLOT_INDEX_W'(k));
+    retire_reservation = front_ready[LIST_RESERVATION];
+    if (front_ready[LIST_RESERVATION] && front_ready[LIST_MAIN]) begin
+      retire_reservation = cycle_before(front[LIST_RESERVATION].arrival, front[LIST_MAIN].arrival);
     end
   end
 
-  assign cancel_taken = cancel_listed || window_cancel || |slot_cancel;
+  assign chosen = front[retire_reservation];
+  assign chosen_stale = front_stale[retire_reservation];
+  assign chosen_done = front_ready[retire_reservation];
+  assign needs_completion = chosen.cancelled ? chosen.drop : !chosen_stale;
+  assign retire = chosen_done && (!needs_completion || completion_push_ready);
+  assign slot_retire[LIST_MAIN] = retire && !retire_reservation;
+  assign slot_retire[LIST_RESERVATION] = retire && retire_reservation;
+
+  // Cancels
+  // A cancel is taken by the list, a slot or the window that holds its entry.
+  // Otherwise the burst or the expiry has decided the entry first, and the
+  // builder learns from the refusal that its move must not happen.
+  logic cancel_taken;
+  logic cancel_refused_q;
+
+  assign cancel_taken = |cancel_listed || window_cancel || |slot_cancel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,93 +311,16 @@ module mo_burst_monitor
 
   assign cancel_refused_o = cancel_refused_q;
 
-  // Slot updates
-  slot_t                    slot_updated  [SLOTS];
-  slot_t                    slot_d        [SLOTS];
-  slot_t                    landed;
-  logic                     land;
-  logic  [SLOT_COUNT_W-1:0] land_position;
-
-  always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      slot_updated[k] = slot_q[k];
-      if (pending[k] && expired[k]) begin
-        slot_updated[k].resolved = 1'b1;
-        slot_updated[k].result   = BURST_MISSING;
-      end else if (matched && target == SLOT_INDEX_W'(k)) begin
-        slot_updated[k].resolved = 1'b1;
-        slot_updated[k].result   = target_result;
-      end else if (slot_cancel[k]) begin
-        slot_updated[k].cancelled = 1'b1;
-        slot_updated[k].drop = cancel_i.drop;
-      end
-      if (slot_strobe && strobe_slot == SLOT_INDEX_W'(k)) begin
-        slot_updated[k].strobe_done = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    landed.valid = 1'b1;
-    landed.kind = landing.kind;
-    landed.llid = landing.llid;
-    landed.epoch = landing.epoch;
-    landed.tag = landing.tag;
-    landed.index = landing.index;
-    landed.early_open = landing.early_open;
-    landed.on_time_open = landing.on_time_open;
-    landed.on_time_close = landing.on_time_close;
-    landed.late_close = landing.late_close;
-    landed.strobe = landing.strobe;
-    landed.strobe_done = 1'b0;
-    landed.resolved = 1'b0;
-    landed.result = BURST_ON_TIME;
-    landed.cancelled = landing.cancelled;
-    landed.drop = landing.drop;
-  end
-
-  assign land = landing_valid && landing.kind != GRANT_DISCOVERY;
-  assign land_position = slot_count_q - SLOT_COUNT_W'(slot_retire);
-
-  always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      if (!slot_retire) begin
-        slot_d[k] = slot_updated[k];
-      end else if (k < SLOTS - 1) begin
-        slot_d[k] = slot_updated[k+1];
-      end else begin
-        slot_d[k] = '0;
-      end
-      if (land && land_position == SLOT_COUNT_W'(k)) begin
-        slot_d[k] = landed;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < SLOTS; k++) begin
-        slot_q[k] <= '0;
-      end
-      slot_count_q <= '0;
-    end else begin
-      for (int k = 0; k < SLOTS; k++) begin
-        slot_q[k] <= slot_d[k];
-      end
-      slot_count_q <= land_position + SLOT_COUNT_W'(land);
-    end
-  end
-
   // Completions
   completion_t                                  completion;
   logic        [$clog2(COMPLETION_DEPTH+1)-1:0] completion_count;
 
   always_comb begin
-    completion.kind = front.kind;
-    completion.llid = front.llid;
-    completion.epoch = front.epoch;
-    completion.tag = front.tag;
-    completion.result = front.cancelled ? BURST_DROPPED : front.result;
+    completion.kind = chosen.kind;
+    completion.llid = chosen.llid;
+    completion.epoch = chosen.epoch;
+    completion.tag = chosen.tag;
+    completion.result = chosen.cancelled ? BURST_DROPPED : chosen.result;
   end
 
   mo_fifo #(
@@ -382,7 +329,7 @@ module mo_burst_monitor
   ) u_completions (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(slot_retire && needs_completion),
+    .push_valid_i(retire && needs_completion),
     .push_ready_o(completion_push_ready),
     .push_data_i (completion),
     .pop_valid_o (completion_valid_o),
@@ -393,7 +340,8 @@ module mo_burst_monitor
 
   // Statistics and events
   logic        counted;
-  logic        front_bad;
+  logic        chosen_bad;
+  logic        result_damage;
   logic        brx_reset_q;
   logic        rogue_q;
   logic        stat_valid_q;
@@ -401,11 +349,13 @@ module mo_burst_monitor
   logic        stale_burst_q;
   logic        missing_burst_q;
   logic        early_late_burst_q;
+  logic        damaged_fixed_q;
 
   // A dropped entry counts as a bad burst, and one cancelled for a move is not
   // counted because its grant completes again from the later entry
-  assign counted   = slot_retire && !front_stale && (!front.cancelled || front.drop);
-  assign front_bad = front.cancelled || front.result != BURST_ON_TIME;
+  assign counted = retire && !chosen_stale && (!chosen.cancelled || chosen.drop);
+  assign chosen_bad = chosen.cancelled || chosen.result != BURST_ON_TIME;
+  assign result_damage = counted && front_damaging[retire_reservation];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,20 +366,22 @@ module mo_burst_monitor
       stale_burst_q <= 1'b0;
       missing_burst_q <= 1'b0;
       early_late_burst_q <= 1'b0;
+      damaged_fixed_q <= 1'b0;
     end else begin
-      brx_reset_q <= slot_strobe || window_strobe;
+      brx_reset_q <= |slot_strobe || window_strobe;
       rogue_q <= rogue;
       stat_valid_q <= counted;
       if (counted) begin
-        stat_q.llid <= front.llid;
-        stat_q.counter <= front_bad ? STAT_BURSTS_BAD : STAT_BURSTS_OK;
+        stat_q.llid <= chosen.llid;
+        stat_q.counter <= chosen_bad ? STAT_BURSTS_BAD : STAT_BURSTS_OK;
         stat_q.amount <= STAT_AMOUNT_W'(1);
       end
-      stale_burst_q <= slot_retire && !front.cancelled && front_stale &&
-                       front.result != BURST_MISSING;
-      missing_burst_q <= counted && !front.cancelled && front.result == BURST_MISSING;
-      early_late_burst_q <= counted && !front.cancelled &&
-                            front.result inside {BURST_EARLY, BURST_LATE};
+      stale_burst_q <= retire && !chosen.cancelled && chosen_stale &&
+                       chosen.result != BURST_MISSING;
+      missing_burst_q <= counted && !chosen.cancelled && chosen.result == BURST_MISSING;
+      early_late_burst_q <= counted && !chosen.cancelled &&
+                            chosen.result inside {BURST_EARLY, BURST_LATE};
+      damaged_fixed_q <= window_damage || result_damage;
     end
   end
 
@@ -440,34 +392,33 @@ module mo_burst_monitor
   assign stale_burst_o = stale_burst_q;
   assign missing_burst_o = missing_burst_q;
   assign early_late_burst_o = early_late_burst_q;
+  assign damaged_fixed_o = damaged_fixed_q;
 
   // Staleness is decided by the epoch alone, because REGISTER_ACK entries
   // belong to LLIDs that are not active yet
   logic unused_active;
-  logic unused_front;
+  logic unused_chosen;
   logic unused_completion_count;
+  logic unused_bookkeeping;
   assign unused_active = ^active_i;
-  assign unused_front = ^{front.index, front.early_open, front.on_time_open, front.on_time_close,
-                          front.late_close, front.strobe};
+  assign unused_chosen = ^{chosen.valid, chosen.index, chosen.arrival, chosen.early_open,
+                           chosen.on_time_open, chosen.on_time_close, chosen.late_close,
+                           chosen.strobe, chosen.strobe_done, chosen.resolved};
   assign unused_completion_count = ^completion_count;
+  assign unused_bookkeeping = ^{slot_index, resolving};
 
   // Assertions
   `MO_ASSERT_KNOWN(burst_known_a, {us_burst_start_i, us_burst_end_i, frame_valid_i})
   `MO_ASSERT_KNOWN(cancel_valid_known_a, cancel_valid_i)
   `MO_ASSERT_KNOWN(completion_ready_known_a, completion_ready_i)
   `MO_ASSERT(rogue_after_start_a, rogue_burst_o |-> $past(us_burst_start_i))
-  `MO_ASSERT(slot_strobe_exact_a, slot_strobe |-> next_cycle_q == slot_q[strobe_slot].strobe)
-  `MO_ASSERT(slot_room_a, land |-> land_position < SLOT_COUNT_W'(SLOTS))
-  `MO_ASSERT(slot_count_a, slot_count_q <= SLOT_COUNT_W'(SLOTS))
   `MO_ASSERT(one_result_per_start_a, us_burst_start_i |-> $onehot({matched, rogue, discovery_burst}
                                                                    ))
-
-  // Valid slots stay packed at the front, in arrival order
-  for (genvar k = 1; k < SLOTS; k++) begin : g_slot_order
-    `MO_ASSERT(slots_packed_a, slot_q[k].valid |-> slot_q[k-1].valid)
-    `MO_ASSERT(slots_in_order_a,
-               slot_q[k].valid |-> !cycle_before(slot_q[k].strobe, slot_q[k-1].strobe))
-  end
+  `MO_ASSERT(one_match_a, $onehot0(match))
+  `MO_ASSERT(damage_pulses_apart_a, !(window_damage && result_damage))
+  `MO_ASSERT(reservation_fixed_only_a,
+             front[LIST_RESERVATION].valid |-> front[LIST_RESERVATION].kind == GRANT_FIXED)
+  `MO_ASSERT(main_no_fixed_a, front[LIST_MAIN].valid |-> front[LIST_MAIN].kind != GRANT_FIXED)
 
   // Every cancel takes effect or is refused in the next cycle, never both
   `MO_ASSERT(cancel_answered_a, cancel_valid_i |=> cancel_refused_o == !$past(cancel_taken))
@@ -482,16 +433,17 @@ module mo_burst_monitor
   logic   [NUM_LLIDS-1:0] completed_q;
   epoch_t                 completed_epoch_q[NUM_LLIDS];
   tag_t                   completed_tag_q  [NUM_LLIDS];
-  logic                   completion_push;
   logic                   grant_completion;
   logic                   repeated_tag;
+  logic [LLID_INDEX_W-1:0] chosen_llid_index;
 
-  assign completion_push = slot_retire && needs_completion;
-  assign grant_completion = completion_push && front.kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
-                            32'(front.llid) < NUM_LLIDS;
-  assign repeated_tag = completed_q[front_llid_index] &&
-                        completed_epoch_q[front_llid_index] == front.epoch &&
-                        completed_tag_q[front_llid_index] == front.tag;
+  assign chosen_llid_index = LLID_INDEX_W'(chosen.llid);
+  assign grant_completion = retire && needs_completion &&
+                            chosen.kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
+                            32'(chosen.llid) < NUM_LLIDS;
+  assign repeated_tag = completed_q[chosen_llid_index] &&
+                        completed_epoch_q[chosen_llid_index] == chosen.epoch &&
+                        completed_tag_q[chosen_llid_index] == chosen.tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,22 +451,24 @@ module mo_burst_monitor
       discovery_q <= '0;
       completed_q <= '0;
     end else begin
-      for (int k = 0; k < SLOTS; k++) begin
-        if (slot_q[k].valid && !slot_q[k].resolved && slot_updated[k].resolved) begin
-          open_q[slot_q[k].index] <= 1'b0;
+      for (int list = 0; list < NUM_LISTS; list++) begin
+        for (int k = 0; k < SLOTS; k++) begin
+          if (resolving[list][k]) begin
+            open_q[slot_index[list][k]] <= 1'b0;
+          end
         end
       end
-      if (slot_retire) begin
-        open_q[front.index] <= 1'b0;
+      if (retire) begin
+        open_q[chosen.index] <= 1'b0;
       end
       if (expect_valid_i && expect_ready_o) begin
         open_q[expect_index_o] <= 1'b1;
         discovery_q[expect_index_o] <= expect_i.kind == GRANT_DISCOVERY;
       end
       if (grant_completion) begin
-        completed_q[front_llid_index] <= 1'b1;
-        completed_epoch_q[front_llid_index] <= front.epoch;
-        completed_tag_q[front_llid_index] <= front.tag;
+        completed_q[chosen_llid_index] <= 1'b1;
+        completed_epoch_q[chosen_llid_index] <= chosen.epoch;
+        completed_tag_q[chosen_llid_index] <= chosen.tag;
       end
     end
   end
@@ -536,12 +490,14 @@ module mo_burst_monitor
 `endif
 
   `MO_COVER(cancel_refused_c, cancel_refused_o)
-  `MO_COVER(cancel_meets_burst_c,
-            cancel_valid_i && matched && slot_q[target].index == cancel_i.index)
-  `MO_COVER(cancel_meets_expiry_c, cancel_valid_i && |(pending & expired) && !cancel_taken)
-
-  `MO_COVER(early_before_strobe_c, front.resolved && !front.strobe_done)
-  `MO_COVER(completion_blocked_c, front_done && needs_completion && !completion_push_ready)
-  `MO_COVER(expire_and_match_c, matched && |(pending & expired))
+  `MO_COVER(completion_blocked_c, chosen_done && needs_completion && !completion_push_ready)
+  `MO_COVER(both_heads_c, us_burst_start_i && &candidate)
+  `MO_COVER(both_heads_on_time_pick_c,
+            us_burst_start_i && &candidate && candidate_on_time[LIST_MAIN] !=
+            candidate_on_time[LIST_RESERVATION])
+  `MO_COVER(both_fronts_done_c, &front_ready)
+  `MO_COVER(retire_waits_for_damage_c,
+            front_done[LIST_RESERVATION] && !front_ready[LIST_RESERVATION])
+  `MO_COVER(fixed_in_window_c, matched_fixed && window_open)
 
 endmodule

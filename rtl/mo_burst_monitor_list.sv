@@ -1,5 +1,6 @@
-// The expected-burst list is a FIFO in a one-port RAM, with one cancel bit and
-// one drop bit per index in flops. Entries are read ahead into a short pipeline
+// One expected-burst list, a FIFO in a one-port RAM with one cancel bit and one
+// drop bit per entry in flops. The monitor has two of them, and the LIST
+// parameter is bit 8 of every index this one hands out or answers to. Entries are read ahead into a short pipeline
 // that rebuilds the arrival against now and works out every window edge in
 // port cycles, one add per stage. A push owns the RAM port in its cycle and
 // reads take the cycles between pushes, so ready drops for one cycle after
@@ -9,7 +10,8 @@ module mo_burst_monitor_list
   import mo_reg_pkg::*;
   import mo_burst_monitor_pkg::*;
 #(
-  parameter int unsigned SLOTS = 4
+  parameter int unsigned SLOTS = 4,
+  parameter logic        LIST  = LIST_MAIN
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
@@ -35,16 +37,16 @@ module mo_burst_monitor_list
 
   `include "mo_assert.svh"
 
-  localparam int unsigned COUNT_W = EXP_INDEX_W + 1;
+  localparam int unsigned COUNT_W = LIST_INDEX_W + 1;
   localparam int unsigned CREDIT_W = $clog2(SLOTS + 1);
-  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(EXP_DEPTH);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(LIST_DEPTH);
   localparam int unsigned LENGTH_CYCLES_W = DUR_TQ_W + 3;
   localparam int unsigned OFFSET_W = 6;
   localparam logic [OFFSET_W-1:0] RX_LATENCY = OFFSET_W'(PCS_RX_LATENCY_CYCLES);
 
   // Pointers and counts
-  exp_index_t write_ptr_q;
-  exp_index_t read_ptr_q;
+  list_index_t write_ptr_q;
+  list_index_t read_ptr_q;
   logic [COUNT_W-1:0] stored_q;
   logic [COUNT_W-1:0] live_q;
   logic [COUNT_W-1:0] live_d;
@@ -75,8 +77,8 @@ module mo_burst_monitor_list
       credits_q <= CREDIT_W'(SLOTS);
       ready_q <= 1'b0;
     end else begin
-      write_ptr_q <= write_ptr_q + EXP_INDEX_W'(push);
-      read_ptr_q <= read_ptr_q + EXP_INDEX_W'(read);
+      write_ptr_q <= write_ptr_q + LIST_INDEX_W'(push);
+      read_ptr_q <= read_ptr_q + LIST_INDEX_W'(read);
       stored_q <= stored_q + COUNT_W'(push) - COUNT_W'(read);
       live_q <= live_d;
       credits_q <= credits_q - CREDIT_W'(read) + CREDIT_W'(slot_retire_i) +
@@ -86,40 +88,44 @@ module mo_burst_monitor_list
   end
 
   assign expect_ready_o = ready_q;
-  assign expect_index_o = write_ptr_q;
+  assign expect_index_o = {LIST, write_ptr_q};
 
   // Entries not landed yet
   // They sit in the RAM or the read-ahead pipeline, in index order from
   // land_ptr_q, and none of them can have a result yet.
-  exp_index_t               land_ptr_q;
-  logic       [COUNT_W-1:0] queued_q;
-  exp_index_t               cancel_offset;
+  list_index_t               land_ptr_q;
+  logic        [COUNT_W-1:0] queued_q;
+  list_index_t               cancel_offset;
+  logic                      cancel_here;
+  list_index_t               cancel_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_ptr_q <= '0;
       queued_q   <= '0;
     end else begin
-      land_ptr_q <= land_ptr_q + EXP_INDEX_W'(landed);
+      land_ptr_q <= land_ptr_q + LIST_INDEX_W'(landed);
       queued_q   <= queued_q + COUNT_W'(push) - COUNT_W'(landed);
     end
   end
 
-  assign cancel_offset   = cancel_i.index - land_ptr_q;
-  assign cancel_listed_o = COUNT_W'(cancel_offset) < queued_q;
+  assign cancel_here = cancel_valid_i && cancel_i.index[LIST_INDEX_W] == LIST;
+  assign cancel_entry = cancel_i.index[LIST_INDEX_W-1:0];
+  assign cancel_offset = cancel_entry - land_ptr_q;
+  assign cancel_listed_o = cancel_here && COUNT_W'(cancel_offset) < queued_q;
 
   // Cancel bits, cleared when the index is pushed again
-  logic [EXP_DEPTH-1:0] cancelled_q;
-  logic [EXP_DEPTH-1:0] drop_q;
+  logic [LIST_DEPTH-1:0] cancelled_q;
+  logic [LIST_DEPTH-1:0] drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cancelled_q <= '0;
       drop_q <= '0;
     end else begin
-      if (cancel_valid_i) begin
-        cancelled_q[cancel_i.index] <= 1'b1;
-        drop_q[cancel_i.index] <= cancel_i.drop;
+      if (cancel_here) begin
+        cancelled_q[cancel_entry] <= 1'b1;
+        drop_q[cancel_entry] <= cancel_i.drop;
       end
       if (push) begin
         cancelled_q[write_ptr_q] <= 1'b0;
@@ -143,7 +149,7 @@ module mo_burst_monitor_list
   end
 
   mo_ram_sp #(
-    .DEPTH(EXP_DEPTH),
+    .DEPTH(LIST_DEPTH),
     .WIDTH(LIST_WORD_W)
   ) u_ram (
     .clk_i  (clk_i),
@@ -164,7 +170,7 @@ module mo_burst_monitor_list
   } fields_t;
 
   logic                              read_valid_q;
-  exp_index_t                        read_index_q;
+  list_index_t                       read_index_q;
   logic                              rebuilt_valid_q;
   fields_t                           rebuilt_fields_q;
   tq_t                               rebuilt_tq_q;
@@ -204,7 +210,7 @@ module mo_burst_monitor_list
     read_fields.llid  = read_word.llid;
     read_fields.epoch = read_word.epoch;
     read_fields.tag   = read_word.tag;
-    read_fields.index = read_index_q;
+    read_fields.index = {LIST, read_index_q};
   end
 
   // Window edges (stage 4)
@@ -281,8 +287,8 @@ module mo_burst_monitor_list
   // Cancels that reached the bits before the entry landed, or land with it
   always_comb begin
     landing_o = landing_q;
-    landing_o.cancelled = cancelled_q[landing_q.index];
-    landing_o.drop = drop_q[landing_q.index];
+    landing_o.cancelled = cancelled_q[landing_q.index[LIST_INDEX_W-1:0]];
+    landing_o.drop = drop_q[landing_q.index[LIST_INDEX_W-1:0]];
     if (cancel_valid_i && cancel_i.index == landing_q.index) begin
       landing_o.cancelled = 1'b1;
       landing_o.drop = cancel_i.drop;
@@ -332,7 +338,8 @@ module mo_burst_monitor_list
   `MO_ASSERT_HANDSHAKE(expect_handshake_a, expect_valid_i, expect_ready_o, expect_i)
   `MO_ASSERT(live_in_range_a, live_q <= FULL_COUNT && stored_q <= live_q)
   `MO_ASSERT(queued_in_range_a, stored_q <= queued_q && queued_q <= live_q)
-  `MO_ASSERT(landing_in_sequence_a, landing_valid_o |-> landing_q.index == land_ptr_q)
+  `MO_ASSERT(landing_in_sequence_a, landing_valid_o |-> landing_q.index == {LIST, land_ptr_q})
+  `MO_ASSERT(push_kind_a, push |-> (expect_i.kind == GRANT_FIXED) == (LIST == LIST_RESERVATION))
   `MO_ASSERT(push_not_full_a, push |-> live_q != FULL_COUNT)
   `MO_ASSERT(push_every_other_cycle_a, push |=> !expect_ready_o)
   `MO_ASSERT(credits_in_range_a, credits_q <= CREDIT_W'(SLOTS))

@@ -8,6 +8,14 @@ package mo_burst_monitor_pkg;
   localparam int unsigned CYCLE_W = 32;
   typedef logic [CYCLE_W-1:0] cycle_t;
 
+  // Two lists of 256 entries. Bit 8 of an expected-burst index names the list
+  // and bits 7:0 the entry.
+  localparam int unsigned LIST_DEPTH = 256;
+  localparam int unsigned LIST_INDEX_W = 8;
+  localparam logic LIST_MAIN = 1'b0;
+  localparam logic LIST_RESERVATION = 1'b1;
+  typedef logic [LIST_INDEX_W-1:0] list_index_t;
+
   // List entry as stored in the RAM. The arrival keeps the low TQ bits only
   // and is rebuilt against now, since every entry lies within 2^23 TQ of it.
   localparam int unsigned STORED_TQ_W = 24;
@@ -40,6 +48,27 @@ package mo_burst_monitor_pkg;
     logic        cancelled;
     logic        drop;
   } landing_t;
+
+  // Entry in a slot, waiting for its burst, its expiry or its strobe
+  typedef struct packed {
+    logic          valid;
+    grant_kind_e   kind;
+    llid_t         llid;
+    epoch_t        epoch;
+    tag_t          tag;
+    exp_index_t    index;
+    cycle_t        arrival;
+    cycle_t        early_open;
+    cycle_t        on_time_open;
+    cycle_t        on_time_close;
+    cycle_t        late_close;
+    cycle_t        strobe;
+    logic          strobe_done;
+    logic          resolved;
+    burst_result_e result;
+    logic          cancelled;
+    logic          drop;
+  } slot_t;
 
   // a is strictly before b
   function automatic logic cycle_before(cycle_t a, cycle_t b);

@@ -21,6 +21,7 @@ rtl/mo_gate_builder.sv
 rtl/mo_burst_monitor_pkg.sv
 rtl/mo_burst_monitor_list.sv
 rtl/mo_burst_monitor_window.sv
+rtl/mo_burst_monitor_slots.sv
 rtl/mo_burst_monitor.sv
 rtl/mo_dba_pkg.sv
 rtl/mo_dba_sweep.sv

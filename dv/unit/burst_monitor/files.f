@@ -7,4 +7,5 @@ rtl/lib/mo_fifo.sv
 rtl/mo_burst_monitor_pkg.sv
 rtl/mo_burst_monitor_list.sv
 rtl/mo_burst_monitor_window.sv
+rtl/mo_burst_monitor_slots.sv
 rtl/mo_burst_monitor.sv

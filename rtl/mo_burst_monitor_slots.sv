@@ -1,0 +1,242 @@
+// The oldest entries of one expected-burst list, held in a few slots with
+// their windows in port cycles. Each cycle we offer the oldest entry that is
+// still waiting as the candidate for a burst start, and the monitor tells us
+// whether the start went to it. Entries are resolved in place, fire their
+// receiver strobe, and leave from the front when the monitor retires them.
+module mo_burst_monitor_slots
+  import mo_pkg::*;
+  import mo_burst_monitor_pkg::*;
+#(
+  parameter int unsigned SLOTS = 4
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  cycle_t                          now_cycle_i,
+  input  cycle_t                          next_cycle_i,
+  // entries from the list
+  input  logic                            land_i,
+  input  landing_t                        landing_i,
+  // burst matching
+  output logic                            candidate_o,
+  output logic                            candidate_on_time_o,
+  output cycle_t                          candidate_arrival_o,
+  input  logic                            match_i,
+  // cancels from GATE builder
+  input  logic                            cancel_valid_i,
+  input  cancel_t                         cancel_i,
+  output logic                            cancel_taken_o,
+  // receiver strobe
+  output logic                            strobe_o,
+  // front entry
+  output slot_t                           front_o,
+  output logic                            front_done_o,
+  input  logic                            retire_i,
+  // entry bookkeeping for the monitor's checks
+  output exp_index_t [SLOTS-1:0]          slot_index_o,
+  output logic       [SLOTS-1:0]          resolving_o
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
+
+  // Slot state against now
+  slot_t                    slot_q        [SLOTS];
+  logic  [SLOT_COUNT_W-1:0] slot_count_q;
+  logic  [       SLOTS-1:0] pending;
+  logic  [       SLOTS-1:0] expired;
+  logic  [       SLOTS-1:0] too_early;
+  logic  [       SLOTS-1:0] early;
+  logic  [       SLOTS-1:0] late;
+  logic  [       SLOTS-1:0] strobe_due;
+  logic  [       SLOTS-1:0] strobe_waiting;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      pending[k] = slot_q[k].valid && !slot_q[k].resolved && !slot_q[k].cancelled;
+      expired[k] = cycle_before(slot_q[k].late_close, now_cycle_i);
+      too_early[k] = cycle_before(now_cycle_i, slot_q[k].early_open);
+      early[k] = cycle_before(now_cycle_i, slot_q[k].on_time_open);
+      late[k] = cycle_before(slot_q[k].on_time_close, now_cycle_i);
+      strobe_due[k] = !cycle_before(next_cycle_i, slot_q[k].strobe);
+      strobe_waiting[k] = slot_q[k].valid && !slot_q[k].strobe_done && !slot_q[k].cancelled;
+    end
+  end
+
+  // Candidate for a burst start
+  // The oldest entry that is neither resolved nor past its late window, which
+  // skips heads that expire in this same cycle. It is offered once its early
+  // window has opened.
+  logic                    target_found;
+  logic [SLOT_INDEX_W-1:0] target;
+  logic                    strobe_found;
+  logic [SLOT_INDEX_W-1:0] strobe_slot;
+  logic                    matched;
+  burst_result_e           target_result;
+
+  always_comb begin
+    target_found = 1'b0;
+    target = '0;
+    strobe_found = 1'b0;
+    strobe_slot = '0;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      if (pending[k] && !expired[k]) begin
+        target_found = 1'b1;
+        target = SLOT_INDEX_W'(k);
+      end
+      if (strobe_waiting[k]) begin
+        strobe_found = 1'b1;
+        strobe_slot  = SLOT_INDEX_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    if (early[target]) begin
+      target_result = BURST_EARLY;
+    end else if (late[target]) begin
+      target_result = BURST_LATE;
+    end else begin
+      target_result = BURST_ON_TIME;
+    end
+  end
+
+  assign candidate_o = target_found && !too_early[target];
+  assign candidate_on_time_o = !early[target] && !late[target];
+  assign candidate_arrival_o = slot_q[target].arrival;
+  assign matched = match_i && candidate_o;
+  assign strobe_o = strobe_found && strobe_due[strobe_slot];
+
+  // Cancels
+  // A slot takes a cancel only while it has no result and none arrives in this
+  // cycle. Otherwise the burst or the expiry has decided the entry first.
+  logic [SLOTS-1:0] slot_cancel;
+  logic [SLOTS-1:0] slot_decided;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_decided[k] = slot_q[k].resolved || (pending[k] && expired[k]) ||
+                        (matched && target == SLOT_INDEX_W'(k));
+      slot_cancel[k] = cancel_valid_i && slot_q[k].valid && cancel_i.index == slot_q[k].index &&
+                       !slot_decided[k];
+    end
+  end
+
+  assign cancel_taken_o = |slot_cancel;
+
+  // Slot updates
+  slot_t                    slot_updated [SLOTS];
+  slot_t                    slot_d       [SLOTS];
+  slot_t                    landed;
+  logic  [SLOT_COUNT_W-1:0] land_position;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_updated[k] = slot_q[k];
+      if (pending[k] && expired[k]) begin
+        slot_updated[k].resolved = 1'b1;
+        slot_updated[k].result   = BURST_MISSING;
+      end else if (matched && target == SLOT_INDEX_W'(k)) begin
+        slot_updated[k].resolved = 1'b1;
+        slot_updated[k].result   = target_result;
+      end else if (slot_cancel[k]) begin
+        slot_updated[k].cancelled = 1'b1;
+        slot_updated[k].drop = cancel_i.drop;
+      end
+      if (strobe_o && strobe_slot == SLOT_INDEX_W'(k)) begin
+        slot_updated[k].strobe_done = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    landed.valid = 1'b1;
+    landed.kind = landing_i.kind;
+    landed.llid = landing_i.llid;
+    landed.epoch = landing_i.epoch;
+    landed.tag = landing_i.tag;
+    landed.index = landing_i.index;
+    landed.arrival = landing_i.arrival;
+    landed.early_open = landing_i.early_open;
+    landed.on_time_open = landing_i.on_time_open;
+    landed.on_time_close = landing_i.on_time_close;
+    landed.late_close = landing_i.late_close;
+    landed.strobe = landing_i.strobe;
+    landed.strobe_done = 1'b0;
+    landed.resolved = 1'b0;
+    landed.result = BURST_ON_TIME;
+    landed.cancelled = landing_i.cancelled;
+    landed.drop = landing_i.drop;
+  end
+
+  assign land_position = slot_count_q - SLOT_COUNT_W'(retire_i);
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      if (!retire_i) begin
+        slot_d[k] = slot_updated[k];
+      end else if (k < SLOTS - 1) begin
+        slot_d[k] = slot_updated[k+1];
+      end else begin
+        slot_d[k] = '0;
+      end
+      if (land_i && land_position == SLOT_COUNT_W'(k)) begin
+        slot_d[k] = landed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        slot_q[k] <= '0;
+      end
+      slot_count_q <= '0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        slot_q[k] <= slot_d[k];
+      end
+      slot_count_q <= land_position + SLOT_COUNT_W'(land_i);
+    end
+  end
+
+  // Front entry
+  // An entry resolved by a burst that came before its strobe time stays until
+  // the strobe has gone out.
+  assign front_o = slot_q[0];
+  assign front_done_o = slot_q[0].valid &&
+                        (slot_q[0].cancelled || (slot_q[0].resolved && slot_q[0].strobe_done));
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_index_o[k] = slot_q[k].index;
+      resolving_o[k]  = slot_q[k].valid && !slot_q[k].resolved && slot_updated[k].resolved;
+    end
+  end
+
+  // Fields kept for the monitor only
+  logic unused_landing;
+  assign unused_landing = ^{landing_i.window_close};
+
+  // Assertions
+  `MO_ASSERT(strobe_exact_a, strobe_o |-> next_cycle_i == slot_q[strobe_slot].strobe)
+  `MO_ASSERT(slot_room_a, land_i |-> land_position < SLOT_COUNT_W'(SLOTS))
+  `MO_ASSERT(slot_count_a, slot_count_q <= SLOT_COUNT_W'(SLOTS))
+  `MO_ASSERT(retire_front_done_a, retire_i |-> front_done_o)
+  `MO_ASSERT(match_candidate_a, match_i |-> candidate_o)
+
+  // Valid slots stay packed at the front, in arrival order
+  for (genvar k = 1; k < SLOTS; k++) begin : g_slot_order
+    `MO_ASSERT(slots_packed_a, slot_q[k].valid |-> slot_q[k-1].valid)
+    `MO_ASSERT(slots_in_order_a,
+               slot_q[k].valid |-> !cycle_before(slot_q[k].strobe, slot_q[k-1].strobe))
+  end
+
+  `MO_COVER(cancel_meets_burst_c,
+            cancel_valid_i && matched && slot_q[target].index == cancel_i.index)
+  `MO_COVER(cancel_meets_expiry_c, cancel_valid_i && |(pending & expired) && !cancel_taken_o)
+  `MO_COVER(early_before_strobe_c, slot_q[0].resolved && !slot_q[0].strobe_done)
+  `MO_COVER(expire_and_match_c, matched && |(pending & expired))
+
+endmodule
