@@ -5,7 +5,10 @@ module tb_burst_monitor;
 
   localparam int unsigned NUM_LLIDS = MAX_LLIDS;
   localparam int unsigned TB_LLIDS = 8;
-  localparam int unsigned LIST_DEPTH = EXP_DEPTH;
+  localparam int unsigned LIST_DEPTH = 256;
+  localparam int unsigned NUM_LISTS = 2;
+  localparam int MAIN = 0;
+  localparam int RESERVATION = 1;
   localparam int unsigned RX_LATENCY = PCS_RX_LATENCY_CYCLES;
   localparam int unsigned NUM_SEEDS = 4;
   localparam longint WATCHDOG_CYCLES = 4000000;
@@ -172,6 +175,8 @@ module tb_burst_monitor;
     bit          expect_refused;
     bit          refused;
     int          moved_from;
+    // The timeline writes an entry only once its epoch exists
+    longint      epoch_ready_at;
   } entry_t;
 
   typedef struct {
@@ -181,6 +186,7 @@ module tb_burst_monitor;
     bit            missing;
     bit            early_late;
     bit            stale;
+    bit            damaged;
   } record_t;
 
   typedef struct {
@@ -209,8 +215,8 @@ module tb_burst_monitor;
   bit             brx_at               [longint];
   bit             rogue_at             [longint];
   bit             damaged_at           [longint];
-  completion_t    completions          [       $];
-  record_t        records              [       $];
+  completion_t    completions          [NUM_LISTS][$];
+  record_t        records              [NUM_LISTS][$];
   window_result_t window_results       [       $];
 
   // Generation state
@@ -227,11 +233,12 @@ module tb_burst_monitor;
   longint         window_free_at;
 
   // Runtime state
-  int             ready_base;
-  int             pushes;
-  int             retire_events;
+  int             pushes               [NUM_LISTS];
+  int             retires              [NUM_LISTS];
+  int             retired_last;
+  int             held_position;
   bit             exact_ready;
-  bit             pushed_last;
+  bit             pushed_last          [NUM_LISTS];
   int             stall_left;
   bit             held_mode;
   bit             held_may_cancel;
@@ -261,6 +268,12 @@ module tb_burst_monitor;
   int             count_dropped_stats;
   int             count_held;
   int             count_race_taken;
+  int             count_fixed_damaged;
+  int             count_overlaps;
+  int             count_both_heads;
+  int             count_epoch_held;
+  int             count_full_lists;
+  bit             both_full;
   int             count_race_refused;
 
   function automatic void clear_schedule();
@@ -273,13 +286,14 @@ module tb_burst_monitor;
     brx_at.delete();
     rogue_at.delete();
     damaged_at.delete();
-    completions.delete();
-    records.delete();
+    foreach (completions[l]) completions[l].delete();
+    foreach (records[l]) records[l].delete();
     window_results.delete();
     pending_cancels.delete();
     race_cancel_at.delete();
     answer_at = -1;
     next_push = 0;
+    held_position = -1;
   endfunction
 
   // A burst with its frame results, which arrive before the next burst starts
@@ -381,11 +395,19 @@ module tb_burst_monitor;
     return OUT_MISSING;
   endfunction
 
-  // Entries leave in list order with these completions, statistics and events
+  function automatic int list_of(grant_kind_e kind);
+    return (kind == GRANT_FIXED) ? RESERVATION : MAIN;
+  endfunction
+
+  // Entries leave each list in order with these completions, statistics and
+  // events. A fixed entry that is early, late or missing also raises the
+  // damaged-fixed event with its statistics.
   function automatic void expect_entry_results(entry_t entry);
     completion_t done;
     record_t record;
     bit stale;
+    int list;
+    list = list_of(entry.kind);
     done.kind = entry.kind;
     done.llid = entry.llid;
     done.epoch = entry.epoch;
@@ -396,19 +418,20 @@ module tb_burst_monitor;
         counter: STAT_BURSTS_OK,
         missing: 1'b0,
         early_late: 1'b0,
-        stale: 1'b0
+        stale: 1'b0,
+        damaged: 1'b0
     };
     stale = entry.epoch != llid_epoch[entry.llid];
     take_tag(entry, entry.cancelled ? entry.drop : !stale);
     if (entry.cancelled) begin
       if (entry.drop) begin
         done.result = BURST_DROPPED;
-        completions.push_back(done);
+        completions[list].push_back(done);
         count_cancel_dropped++;
         if (!stale) begin
           record.stat = 1'b1;
           record.counter = STAT_BURSTS_BAD;
-          records.push_back(record);
+          records[list].push_back(record);
           count_dropped_stats++;
         end
       end else begin
@@ -420,7 +443,7 @@ module tb_burst_monitor;
     if (stale) begin
       if (entry.outcome != OUT_MISSING) begin
         record.stale = 1'b1;
-        records.push_back(record);
+        records[list].push_back(record);
         count_stale++;
       end
       return;
@@ -443,12 +466,14 @@ module tb_burst_monitor;
         count_missing++;
       end
     endcase
-    completions.push_back(done);
+    completions[list].push_back(done);
     record.stat = 1'b1;
     record.counter = (entry.outcome == OUT_ON_TIME) ? STAT_BURSTS_OK : STAT_BURSTS_BAD;
     record.missing = entry.outcome == OUT_MISSING;
     record.early_late = entry.outcome inside {OUT_EARLY, OUT_LATE};
-    records.push_back(record);
+    record.damaged = entry.kind == GRANT_FIXED && entry.outcome != OUT_ON_TIME;
+    if (record.damaged) count_fixed_damaged++;
+    records[list].push_back(record);
   endfunction
 
   // The builder drops a GATE of an old epoch once the new epoch is visible,
@@ -458,7 +483,7 @@ module tb_burst_monitor;
     longint earliest;
     longint at;
     entry = entries[position];
-    earliest = entry.push_at + 6;
+    earliest = max2(entry.push_at, entry.epoch_ready_at) + 6;
     if (entry.kind != GRANT_DISCOVERY && entry.epoch != llid_epoch[entry.llid]) begin
       earliest = max2(earliest, epoch_changed_at[entry.llid] + 1);
     end
@@ -503,6 +528,15 @@ module tb_burst_monitor;
     return entry;
   endfunction
 
+  function automatic void push_entry(entry_t entry);
+    entry.epoch_ready_at = 0;
+    if (entry.kind != GRANT_DISCOVERY && int'(entry.llid) < int'(TB_LLIDS) &&
+        entry.epoch == llid_epoch[entry.llid]) begin
+      entry.epoch_ready_at = epoch_changed_at[entry.llid] + 1;
+    end
+    entries.push_back(entry);
+  endfunction
+
   // The DBA gives each dynamic or poll grant of an LLID the next tag. An entry
   // that gives no completion leaves its tag to the next one, as a moved grant
   // keeps it.
@@ -518,6 +552,14 @@ module tb_burst_monitor;
       entry.port_arrival = max2(entry.port_arrival, epoch_changed_at[entry.llid] + lead + 40);
       last_arrival[entry.llid] = max2(last_arrival[entry.llid], entry.port_arrival);
     end
+  endfunction
+
+  function automatic grant_kind_e random_main_kind();
+    case (rand32() % 3)
+      0: return GRANT_DYNAMIC;
+      1: return GRANT_POLL;
+      default: return GRANT_REG_ACK;
+    endcase
   endfunction
 
   function automatic grant_kind_e random_kind();
@@ -580,7 +622,7 @@ module tb_burst_monitor;
     end
 
     set_push_time(entry, earliest_push);
-    entries.push_back(entry);
+    push_entry(entry);
     if (entry.cancelled) schedule_cancel(entries.size() - 1);
     expect_entry_results(entry);
     cursor = max2(entry.port_arrival + late_window + 1, busy_until + 1) + rand_range(8, 80);
@@ -620,7 +662,7 @@ module tb_burst_monitor;
     window.drop = chance(50);
     close_at = open_at + 5 * window.length_tq;
     set_push_time(window, max2(earliest_push, window_free_at + 2));
-    entries.push_back(window);
+    push_entry(window);
     window_position = entries.size() - 1;
     if (window.cancelled) schedule_cancel(window_position);
     else brx_at[open_at-lead] = 1'b1;
@@ -686,7 +728,7 @@ module tb_burst_monitor;
           end
         end
         set_push_time(fixed, earliest_push);
-        entries.push_back(fixed);
+        push_entry(fixed);
         if (fixed.cancelled) schedule_cancel(entries.size() - 1);
         expect_entry_results(fixed);
         inner = max2(fixed.port_arrival + late_window + 1, busy_until + 1) + rand_range(2, 30);
@@ -754,7 +796,9 @@ module tb_burst_monitor;
         epoch_changed_at[llid] = cursor;
         llid_epoch[llid] = llid_epoch[llid] + 1'b1;
         stale_credit[llid] = 3;
-        cursor++;
+        // Entries of the new epoch wait for the change, so the next arrivals
+        // leave room for their pushes
+        cursor += max2(lead, early_window) + 60;
         return;
       end
       llid = (llid + 1) % TB_LLIDS;
@@ -796,19 +840,166 @@ module tb_burst_monitor;
     count_held++;
   endfunction
 
-  // 520 entries pushed as fast as the list takes them, all missing
+  // 264 entries for each list, fixed and other kinds in turn, pushed as fast as
+  // the lists take them and all missing. Both lists fill up together.
   function automatic void generate_full_list(longint first_push);
     cursor = max2(cycle + 1400, busy_until + 1);
-    for (int i = 0; i < int'(LIST_DEPTH) + 8; i++) begin
+    for (int i = 0; i < 2 * (int'(LIST_DEPTH) + 8); i++) begin
       entry_t entry;
-      entry = new_entry(random_kind(), cursor);
+      entry = new_entry(i % 2 == 0 ? GRANT_FIXED : random_main_kind(), cursor);
       entry.epoch = llid_epoch[entry.llid];
       entry.push_at = first_push;
-      entries.push_back(entry);
+      push_entry(entry);
       expect_entry_results(entry);
       cursor += early_window + late_window + rand_range(3, 12);
     end
     last_event = cursor + late_window + 2;
+  endfunction
+
+  function automatic outcome_e outcome_at(longint offset);
+    if (offset < -tolerance) return OUT_EARLY;
+    if (offset > tolerance) return OUT_LATE;
+    return OUT_ON_TIME;
+  endfunction
+
+  function automatic bit in_window(longint start, longint arrival);
+    return start >= arrival - early_window && start <= arrival + late_window;
+  endfunction
+
+  // A main entry and a fixed entry whose windows overlap, with one burst in
+  // their union. When the start is in both windows, the head it is on time
+  // for takes it, otherwise the earlier head, the fixed one on a tie. The
+  // other entry goes missing.
+  function automatic void add_both_heads(longint earliest_push);
+    entry_t main_entry;
+    entry_t fixed_entry;
+    longint spread;
+    longint first;
+    longint last;
+    longint start;
+    bit main_in;
+    bit fixed_in;
+    bit take_fixed;
+    bit any_good;
+    bit any_bad;
+    longint first_bad;
+
+    spread = early_window + late_window;
+    main_entry = new_entry(random_main_kind(),
+                           max2(cursor, busy_until + 1) + early_window + spread + rand_range(0, 20));
+    fixed_entry = new_entry(GRANT_FIXED, main_entry.port_arrival + rand_range(-spread, spread));
+    main_entry.epoch = llid_epoch[main_entry.llid];
+    fixed_entry.epoch = llid_epoch[fixed_entry.llid];
+    first = (main_entry.port_arrival < fixed_entry.port_arrival) ? main_entry.port_arrival :
+        fixed_entry.port_arrival;
+    last = max2(main_entry.port_arrival, fixed_entry.port_arrival);
+    start = rand_range(int'(first - early_window), int'(last + late_window));
+    main_in = in_window(start, main_entry.port_arrival);
+    fixed_in = in_window(start, fixed_entry.port_arrival);
+    if (main_in && fixed_in) begin
+      bit main_on_time;
+      bit fixed_on_time;
+      count_both_heads++;
+      main_on_time = outcome_at(start - main_entry.port_arrival) == OUT_ON_TIME;
+      fixed_on_time = outcome_at(start - fixed_entry.port_arrival) == OUT_ON_TIME;
+      if (main_on_time != fixed_on_time) take_fixed = fixed_on_time;
+      else take_fixed = fixed_entry.port_arrival <= main_entry.port_arrival;
+    end else begin
+      take_fixed = fixed_in;
+    end
+    main_entry.outcome = OUT_MISSING;
+    fixed_entry.outcome = OUT_MISSING;
+    if (take_fixed) fixed_entry.outcome = outcome_at(start - fixed_entry.port_arrival);
+    else main_entry.outcome = outcome_at(start - main_entry.port_arrival);
+    add_burst(start, random_mix(), any_good, any_bad, first_bad);
+
+    set_push_time(main_entry, earliest_push);
+    push_entry(main_entry);
+    expect_entry_results(main_entry);
+    set_push_time(fixed_entry, earliest_push);
+    push_entry(fixed_entry);
+    expect_entry_results(fixed_entry);
+    cursor = max2(last + late_window + 1, busy_until + 1) + rand_range(8, 80);
+    last_event = max2(last_event, last + late_window + 2);
+  endfunction
+
+  // A fixed burst on time and a second burst that starts before the first one
+  // has ended. The second start is rogue and damages the fixed burst.
+  function automatic void add_overlapped_fixed(longint earliest_push);
+    entry_t fixed;
+    longint start;
+    longint second;
+    longint finish;
+
+    fixed = new_entry(GRANT_FIXED, max2(cursor, busy_until + 1) + early_window + rand_range(0, 20));
+    fixed.epoch = llid_epoch[fixed.llid];
+    fixed.outcome = OUT_ON_TIME;
+    start = fixed.port_arrival + start_offset(OUT_ON_TIME);
+    second = start + rand_range(1, 9);
+    finish = second + rand_range(2, 8);
+    start_at[start] = 1'b1;
+    end_at[start+10] = 1'b1;
+    start_at[second] = 1'b1;
+    end_at[finish] = 1'b1;
+    rogue_at[second+1] = 1'b1;
+    damaged_at[second+1] = 1'b1;
+    count_rogue++;
+    count_overlaps++;
+    busy_until = max2(start + 10, finish) + 6;
+    last_event = max2(last_event, busy_until);
+
+    set_push_time(fixed, earliest_push);
+    push_entry(fixed);
+    expect_entry_results(fixed);
+    cursor = max2(fixed.port_arrival + late_window + 1, busy_until + 1) + rand_range(8, 80);
+    last_event = max2(last_event, fixed.port_arrival + late_window + 2);
+  endfunction
+
+  function automatic void generate_heads(int count, longint first_push);
+    int first;
+    first  = entries.size();
+    cursor = max2(cycle + 700, busy_until + 1);
+    for (int i = 0; i < count; i++) begin
+      if (i % 4 == 3) add_overlapped_fixed(first_push);
+      else add_both_heads(first_push);
+    end
+    entries[first].push_at = first_push;
+  endfunction
+
+  // Entries of an LLID's new epoch that are due for their push before the
+  // epoch change has reached the monitor. They wait for it. Their drop cancels
+  // are due a few cycles after the requested push, wait for the push too, and
+  // retire the entries at once, in the new epoch. Pushed early, they would
+  // retire in the old epoch and rightly be judged stale.
+  function automatic void generate_epoch_hold(longint first_push);
+    int llid;
+    longint change;
+    llid = rand_range(0, TB_LLIDS - 1);
+    change = cycle + 200;
+    epoch_change_at[change] = llid;
+    epoch_changed_at[llid] = change;
+    llid_epoch[llid] = llid_epoch[llid] + 1'b1;
+    stale_credit[llid] = 0;
+    cursor = max2(change + max2(lead, early_window) + 100, busy_until + 1);
+    for (int i = 0; i < 4; i++) begin
+      entry_t entry;
+      longint at;
+      entry = new_entry(i % 2 == 0 ? GRANT_FIXED : random_main_kind(),
+                        cursor + early_window + rand_range(0, 30));
+      entry.llid = llid_t'(llid);
+      entry.epoch = llid_epoch[llid];
+      entry.cancelled = 1'b1;
+      entry.drop = 1'b1;
+      entry.push_at = first_push + 2 * i;
+      last_arrival[llid] = entry.port_arrival;
+      push_entry(entry);
+      at = entry.push_at + 6;
+      while (cancel_at.exists(at)) at++;
+      cancel_at[at] = entries.size() - 1;
+      expect_entry_results(entry);
+      cursor = entry.port_arrival + late_window + rand_range(8, 40);
+    end
+    last_event = max2(last_event, cursor);
   endfunction
 
   // Cancels that meet the result of their entry. A late head can wait for the
@@ -883,7 +1074,7 @@ module tb_burst_monitor;
         count_rogue++;
       end
     end
-    entries.push_back(entry);
+    push_entry(entry);
     race_cancel_at[entry.race_cancel_at] = entries.size() - 1;
 
     // A refused cancel leaves the entry's own result, and the strobe has gone
@@ -908,7 +1099,7 @@ module tb_burst_monitor;
       add_burst(moved.port_arrival + start_offset(OUT_ON_TIME), random_mix(), any_good, any_bad,
                 first_bad);
     end
-    entries.push_back(moved);
+    push_entry(moved);
     if (!refused) expect_entry_results(moved);
     cursor = moved.port_arrival + late_window + rand_range(40, 80);
     last_event = max2(last_event, cursor);
@@ -980,6 +1171,15 @@ module tb_burst_monitor;
     end
 
     expect_valid = rst_n && next_push < entries.size() && entries[next_push].push_at <= cycle;
+    // An entry of a new epoch waits until the epoch change has reached the
+    // monitor, as the timeline cannot place a grant for an epoch not yet made
+    if (expect_valid && cycle < entries[next_push].epoch_ready_at) begin
+      expect_valid = 1'b0;
+      if (held_position != next_push) begin
+        held_position = next_push;
+        count_epoch_held++;
+      end
+    end
     expect_entry = '0;
     if (expect_valid) begin
       entry_t entry;
@@ -1013,11 +1213,14 @@ module tb_burst_monitor;
         stale_burst || missing_burst || early_late_burst || damaged_fixed || expect_ready) begin
       fail($sformatf("cycle %0d: output active in reset", cycle));
     end
-    pushed_last = 1'b0;
+    pushed_last  = '{default: 1'b0};
+    retired_last = -1;
   endfunction
 
   function automatic void check_outputs();
     bit expected;
+    bit record_damaged;
+    int list;
 
     // Receiver reset strobe, exact to the cycle
     expected = brx_at.exists(cycle);
@@ -1036,12 +1239,6 @@ module tb_burst_monitor;
     end
     rogue_at.delete(cycle);
 
-    expected = damaged_at.exists(cycle);
-    if (damaged_fixed !== expected) begin
-      fail($sformatf("cycle %0d: damaged_fixed_o %b, expected %b", cycle, damaged_fixed, expected));
-    end
-    damaged_at.delete(cycle);
-
     // Cancels are refused exactly when they meet a decided entry
     expected = answer_at == cycle && answer_position >= 0 && entries[answer_position].expect_refused;
     if (cancel_refused !== expected) begin
@@ -1055,26 +1252,37 @@ module tb_burst_monitor;
       count_race_taken++;
     end
 
-    // Completions in list order
+    // Completions in the order of each list
     if (completion_valid && completion_ready) begin
-      if (completions.size() == 0) fail($sformatf("cycle %0d: unexpected completion", cycle));
-      if (completion !== completions[0]) begin
-        fail($sformatf("cycle %0d: completion %p, expected %p", cycle, completion, completions[0]));
+      list = list_of(completion.kind);
+      if (completions[list].size() == 0) begin
+        fail($sformatf("cycle %0d: unexpected completion %p", cycle, completion));
       end
-      void'(completions.pop_front());
+      if (completion !== completions[list][0]) begin
+        fail($sformatf(
+             "cycle %0d: completion %p, expected %p", cycle, completion, completions[list][0]));
+      end
+      void'(completions[list].pop_front());
       count_completions++;
     end
 
-    // Statistics and events at retirement, in list order
+    // Statistics and events come the cycle after an entry retires, in the
+    // order of its list. The monitor's retire strobe tells which list it was.
+    record_damaged = 1'b0;
     if (stat_valid || stale_burst || missing_burst || early_late_burst) begin
       record_t record;
-      if (records.size() == 0) fail($sformatf("cycle %0d: unexpected retirement event", cycle));
-      record = records.pop_front();
+      if (retired_last < 0) fail($sformatf("cycle %0d: retirement event without a retirement", cycle
+                                 ));
+      if (records[retired_last].size() == 0) begin
+        fail($sformatf("cycle %0d: unexpected retirement event from list %0d", cycle, retired_last));
+      end
+      record = records[retired_last].pop_front();
       if (stat_valid !== record.stat || stale_burst !== record.stale ||
           missing_burst !== record.missing || early_late_burst !== record.early_late) begin
         fail($sformatf(
-             "cycle %0d: events stat %b stale %b missing %b early_late %b, expected %p",
+             "cycle %0d: list %0d events stat %b stale %b missing %b early_late %b, expected %p",
              cycle,
+             retired_last,
              stat_valid,
              stale_burst,
              missing_burst,
@@ -1086,8 +1294,18 @@ module tb_burst_monitor;
                           stat.amount !== 16'd1)) begin
         fail($sformatf("cycle %0d: stat %p, expected %p", cycle, stat, record));
       end
-      retire_events++;
+      record_damaged = record.damaged;
     end
+
+    // Damaged fixed bursts, from a burst or from a result, never both at once
+    expected = damaged_at.exists(cycle) || record_damaged;
+    if (damaged_fixed !== expected) begin
+      fail($sformatf("cycle %0d: damaged_fixed_o %b, expected %b", cycle, damaged_fixed, expected));
+    end
+    if (damaged_at.exists(cycle) && record_damaged) begin
+      fail($sformatf("cycle %0d: burst and result damage share a cycle", cycle));
+    end
+    damaged_at.delete(cycle);
 
     // Discovery window results
     if (disc_result_valid) begin
@@ -1107,27 +1325,32 @@ module tb_burst_monitor;
       fail($sformatf("cycle %0d: disc_result missing", cycle));
     end
 
-    // Pushes
+    // Pushes go to the list of the entry's kind, and ready is that list's room
+    list = list_of(expect_entry.kind);
+    if (pushes[MAIN] - retires[MAIN] == int'(LIST_DEPTH) &&
+        pushes[RESERVATION] - retires[RESERVATION] == int'(LIST_DEPTH)) begin
+      both_full = 1'b1;
+    end
     if (exact_ready) begin
-      expected = !pushed_last && pushes - retire_events - ready_base != int'(LIST_DEPTH);
+      expected = !pushed_last[list] && pushes[list] - retires[list] != int'(LIST_DEPTH);
       if (expect_ready !== expected) begin
         fail($sformatf(
-             "cycle %0d: expect_ready_o %b with %0d entries",
+             "cycle %0d: expect_ready_o %b with %0d entries in list %0d",
              cycle,
              expect_ready,
-             pushes - retire_events - ready_base
+             pushes[list] - retires[list],
+             list
              ));
       end
     end
-    pushed_last = 1'b0;
+    pushed_last = '{default: 1'b0};
     if (expect_valid && expect_ready) begin
       entry_t entry;
+      exp_index_t index;
       entry = entries[next_push];
-      if (expect_index !== exp_index_t'(pushes)) begin
-        fail(
-            $sformatf(
-            "cycle %0d: expect_index_o %0d, expected %0d", cycle, expect_index, exp_index_t'(pushes)
-            ));
+      index = {1'(list), 8'(pushes[list])};
+      if (expect_index !== index) begin
+        fail($sformatf("cycle %0d: expect_index_o %0d, expected %0d", cycle, expect_index, index));
       end
       if (cycle > entry.port_arrival - max2(lead, early_window) - 20) begin
         fail($sformatf("cycle %0d: entry pushed too late", cycle));
@@ -1135,21 +1358,34 @@ module tb_burst_monitor;
       entries[next_push].pushed = 1'b1;
       entries[next_push].index  = expect_index;
       next_push++;
-      pushes++;
-      pushed_last = 1'b1;
+      pushes[list]++;
+      pushed_last[list] = 1'b1;
     end
+
+    // Retirements in this cycle, for the events of the next one and the room
+    // of each list
+    retired_last = -1;
+    for (int l = 0; l < int'(NUM_LISTS); l++) begin
+      if (u_dut.slot_retire[l]) begin
+        retired_last = l;
+        retires[l]++;
+      end
+    end
+    if (u_dut.window_retire) retires[MAIN]++;
   endfunction
 
   task automatic wait_done(longint limit);
-    while (next_push < entries.size() || cycle < last_event || completions.size() != 0 ||
-           records.size() != 0 || window_results.size() != 0 || brx_at.size() != 0) begin
+    while (next_push < entries.size() || cycle < last_event || completions[MAIN].size() != 0 ||
+           completions[RESERVATION].size() != 0 || records[MAIN].size() != 0 ||
+           records[RESERVATION].size() != 0 || window_results.size() != 0 ||
+           brx_at.size() != 0) begin
       @(posedge clk);
       if (cycle > limit) begin
         fail($sformatf(
              "segment did not finish: %0d pushes left, %0d completions, %0d events",
              entries.size() - next_push,
-             completions.size(),
-             records.size()
+             completions[MAIN].size() + completions[RESERVATION].size(),
+             records[MAIN].size() + records[RESERVATION].size()
              ));
       end
     end
@@ -1162,14 +1398,15 @@ module tb_burst_monitor;
     #2;
     rst_n = 1'b0;
     clear_schedule();
-    pushes = 0;
-    retire_events = 0;
+    pushes  = '{default: 0};
+    retires = '{default: 0};
     busy_until = cycle + 2;
     window_free_at = cycle;
     // Epoch changes not yet applied are gone with the schedule
     for (int l = 0; l < int'(TB_LLIDS); l++) begin
-      llid_epoch[l]   = epoch[l];
+      llid_epoch[l] = epoch[l];
       stale_credit[l] = 0;
+      epoch_changed_at[l] = 0;
     end
     repeat (cycles) @(posedge clk);
     #2;
@@ -1246,12 +1483,19 @@ module tb_burst_monitor;
     generate_races();
     wait_done(cycle + 200000);
 
+    // Both heads' windows overlapping, and bursts overlapping a fixed one
+    generate_heads(40, cycle + 1);
+    wait_done(cycle + 200000);
+
+    // Entries of a new epoch held until the change has reached the monitor
+    generate_epoch_hold(cycle + 1);
+    wait_done(cycle + 200000);
+
     // Eight completions wait for the DBA while later entries land and strobe
     generate_held(cycle + 1);
     wait_done(cycle + 200000);
 
     // The list fills up, ready drops and comes back as entries retire
-    ready_base  = pushes - retire_events;
     exact_ready = 1'b1;
     generate_full_list(cycle + 2);
     wait_done(cycle + 200000);
@@ -1301,11 +1545,16 @@ module tb_burst_monitor;
     $display("completions %0d, strobes %0d, resets %0d, dropped counted %0d, held %0d",
              count_completions, count_brx, count_resets, count_dropped_stats, count_held);
     $display("race cancels: %0d refused, %0d taken", count_race_refused, count_race_taken);
+    $display("fixed results damaged %0d, overlaps %0d, both heads %0d, held for epoch %0d",
+             count_fixed_damaged, count_overlaps, count_both_heads, count_epoch_held);
+    $display("both lists full: %0b", both_full);
     if (count_on_time == 0 || count_early == 0 || count_late == 0 || count_missing == 0 ||
         count_rogue == 0 || count_stale == 0 || count_cancel_silent == 0 ||
         count_cancel_dropped == 0 || count_windows == 0 || count_collisions == 0 ||
         count_damaged == 0 || count_resets < int'(NUM_SEEDS) || count_dropped_stats == 0 ||
-        count_held < int'(NUM_SEEDS) || count_race_refused == 0 || count_race_taken == 0) begin
+        count_held < int'(NUM_SEEDS) || count_race_refused == 0 || count_race_taken == 0 ||
+        count_fixed_damaged == 0 || count_overlaps == 0 || count_both_heads == 0 ||
+        count_epoch_held < int'(NUM_SEEDS) || !both_full) begin
       fail("a case was never exercised");
     end
     $display("PASS %s", name);
