@@ -48,6 +48,9 @@ module mo_registration
   // software deregistration
   input  logic                              dereg_cmd_valid_i,
   input  llid_t                             dereg_cmd_llid_i,
+  // calendar entries of an LLID in the active bank, for the pending-grant check
+  output llid_t                             cal_lookup_llid_o,
+  input  cal_count_t                        cal_lookup_count_i,
   // LLID state for every unit
   output logic              [NUM_LLIDS-1:0] active_o,
   output epoch_t            [NUM_LLIDS-1:0] epoch_o,
@@ -72,9 +75,9 @@ module mo_registration
   localparam int unsigned TABLE_W = 128;
   localparam wire_llid_t LLID_LIMIT = WIRE_LLID_W'(NUM_LLIDS);
 
-  // The fixed-grant term of the pending-grant check needs the calendar, which
-  // this unit does not see, so only the one dynamic or poll grant is checked
-  localparam logic [7:0] MIN_PENDING_GRANTS = 8'd1;
+  // Fixed grants an ONU can hold at once, at most 32 entries times 256 periods,
+  // plus its one dynamic or poll grant
+  localparam int unsigned GRANT_BOUND_W = CAL_COUNT_W + $bits(cfg_i.release_periods) + 1;
 
   `MO_STATIC_ASSERT(NUM_LLIDS >= 1 && NUM_LLIDS <= MAX_LLIDS,
                     "mo_registration: NUM_LLIDS must be 1 to MAX_LLIDS")
@@ -611,6 +614,43 @@ module mo_registration
     .register_busy_o  (register_busy)
   );
 
+  // Pending-grant check
+  // The new LLID goes to the tables from a flop in the cycle after its
+  // allocation, its calendar count comes back one cycle later, and the error
+  // is raised in the cycle after that.
+  logic                     lookup_valid_q;
+  llid_t                    lookup_llid_q;
+  logic [              7:0] lookup_pending_q;
+  logic                     compare_valid_q;
+  logic [              7:0] compare_pending_q;
+  logic [GRANT_BOUND_W-1:0] grant_bound;
+  logic                     too_few_grants;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q    <= 1'b0;
+      lookup_llid_q     <= '0;
+      lookup_pending_q  <= '0;
+      compare_valid_q   <= 1'b0;
+      compare_pending_q <= '0;
+    end else begin
+      lookup_valid_q  <= do_allocate;
+      compare_valid_q <= lookup_valid_q;
+      if (do_allocate) begin
+        lookup_llid_q    <= selected_llid;
+        lookup_pending_q <= message.pending_grants;
+      end
+      if (lookup_valid_q) begin
+        compare_pending_q <= lookup_pending_q;
+      end
+    end
+  end
+
+  assign cal_lookup_llid_o = lookup_llid_q;
+  assign grant_bound = GRANT_BOUND_W'(cal_lookup_count_i) * GRANT_BOUND_W'(cfg_i.release_periods) +
+                       1'b1;
+  assign too_few_grants = compare_valid_q && GRANT_BOUND_W'(compare_pending_q) < grant_bound;
+
   // Event pulses
   logic unregistered_q;
   logic stale_mpcpdu_q;
@@ -636,7 +676,7 @@ module mo_registration
       register_refusal_q   <= do_refuse || do_refuse_full;
       deregistration_q     <= do_deregister;
       registration_q       <= do_activate;
-      config_error_q       <= do_allocate && message.pending_grants < MIN_PENDING_GRANTS;
+      config_error_q       <= too_few_grants;
     end
   end
 
@@ -700,6 +740,9 @@ module mo_registration
   `MO_ASSERT(allocate_once_per_window_a, do_allocate |-> !allocated_wide[selected_llid])
   `MO_ASSERT(freed_in_window_held_a, (pool_free & freed_in_window_q) == '0)
   `MO_ASSERT(command_deregisters_a, source == SOURCE_COMMAND |-> do_deregister)
+  `MO_ASSERT_KNOWN(cal_lookup_count_known_a, cal_lookup_count_i, compare_valid_q)
+  `MO_ASSERT(cal_lookup_count_range_a,
+             compare_valid_q |-> cal_lookup_count_i <= CAL_COUNT_W'(CAL_ENTRIES))
 
   `MO_COVER(dereg_onu_request_c, source == SOURCE_MPCP && do_deregister && !head_nack)
   `MO_COVER(dereg_nack_c, source == SOURCE_MPCP && do_deregister && head_nack)
@@ -716,5 +759,8 @@ module mo_registration
   `MO_COVER(refuse_while_held_c, do_refuse && pool_held != '0)
   `MO_COVER(window_releases_c, window_closed && pool_held != '0)
   `MO_COVER(last_llid_taken_c, do_allocate && free_count_o == (LLID_W + 1)'(1))
+  `MO_COVER(too_few_grants_c, too_few_grants && cal_lookup_count_i != '0)
+  `MO_COVER(enough_grants_at_bound_c,
+            compare_valid_q && !too_few_grants && GRANT_BOUND_W'(compare_pending_q) == grant_bound)
 
 endmodule

@@ -207,6 +207,8 @@ module mo_top
   stat_counter_e                          stat_read_counter;
   logic                                   stat_read_done;
   logic              [STAT_COUNTER_W-1:0] stat_read_data;
+  llid_t                                  cal_lookup_llid;
+  cal_count_t                             cal_lookup_count;
 
   // Statistics sources
   typedef enum int unsigned {
@@ -270,6 +272,12 @@ module mo_top
     .stat_o          (stat[SOURCE_PARSER])
   );
 
+  // Calendar look-up until the tables answer it: no entries, so the check
+  // asks for the one dynamic or poll grant only
+  logic unused_cal_lookup_llid;
+  assign cal_lookup_count = '0;
+  assign unused_cal_lookup_llid = ^cal_lookup_llid;
+
   mo_registration #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_registration (
@@ -304,6 +312,8 @@ module mo_top
     .disc_random_range_o (disc_random_range),
     .dereg_cmd_valid_i   (dereg_cmd_valid),
     .dereg_cmd_llid_i    (dereg_cmd_llid),
+    .cal_lookup_llid_o   (cal_lookup_llid),
+    .cal_lookup_count_i  (cal_lookup_count),
     .active_o            (active),
     .epoch_o             (epoch),
     .backoff_exponent_o  (backoff_exponent),

@@ -74,6 +74,8 @@ module registration_harness
   logic              [          15:0] random_range;
   logic                               dereg_valid;
   llid_t                              dereg_llid;
+  llid_t                              cal_lookup_llid;
+  cal_count_t                         cal_lookup_count;
   logic              [ NUM_LLIDS-1:0] active;
   epoch_t            [ NUM_LLIDS-1:0] epoch;
   logic              [           3:0] backoff;
@@ -117,6 +119,8 @@ module registration_harness
     .disc_random_range_o (random_range),
     .dereg_cmd_valid_i   (dereg_valid),
     .dereg_cmd_llid_i    (dereg_llid),
+    .cal_lookup_llid_o   (cal_lookup_llid),
+    .cal_lookup_count_i  (cal_lookup_count),
     .active_o            (active),
     .epoch_o             (epoch),
     .backoff_exponent_o  (backoff),
@@ -336,6 +340,47 @@ module registration_harness
     return 0;
   endfunction
 
+  // Calendar entries of each LLID in the active bank, as the tables hold them
+  typedef enum int {
+    GRANTS_BELOW,
+    GRANTS_AT,
+    GRANTS_ABOVE
+  } grant_case_e;
+
+  cal_count_t cal_entries [NUM_LLIDS];
+  int         lookup_queue[$];
+  bit         lookup_due;
+  cal_count_t cal_count_next;
+  int         lookups_checked;
+  int         grant_cases [3];
+
+  function automatic int grant_bound(int l);
+    return int'(cal_entries[l]) * int'(cfg.release_periods) + 1;
+  endfunction
+
+  // The tables answer the LLID presented in one cycle with its count in the
+  // next. In every other cycle they drive a random count, so a check that
+  // takes the count in another cycle gets a wrong bound.
+  always @(negedge clk) begin
+    cal_count_next = cal_count_t'(random32() % (CAL_ENTRIES + 1));
+    if (lookup_due) begin
+      int l;
+      if (lookup_queue.size() == 0) fail("calendar look-up without an allocation in the model");
+      l = lookup_queue.pop_front();
+      if (cal_lookup_llid !== llid_t'(l)) begin
+        fail($sformatf("calendar look-up for LLID %0d, expected %0d", cal_lookup_llid, l));
+      end
+      cal_count_next = cal_entries[l];
+      lookups_checked++;
+    end
+    lookup_due = rst_n === 1'b1 && u_dut.do_allocate === 1'b1;
+  end
+
+  always @(posedge clk) begin
+    #1;
+    cal_lookup_count = cal_count_next;
+  end
+
   // An MPCPDU as registration sees it when it is taken
   function automatic void model_mpcp(mpcp_rx_t m, longint arrival);
     int l;
@@ -372,7 +417,15 @@ module registration_harness
       expected_registers.push_back('{llid_wire: wire_llid_t'(l), destination_mac: m.source_mac,
                                    flag: REG_FLAG_ACCEPT, pending_grants: m.pending_grants,
                                    epoch: m_epoch[l]});
-      if (m.pending_grants == 8'd0) expected_events[EV_CONFIG_ERROR]++;
+      if (int'(m.pending_grants) < grant_bound(l)) begin
+        expected_events[EV_CONFIG_ERROR]++;
+        grant_cases[GRANTS_BELOW]++;
+      end else if (int'(m.pending_grants) == grant_bound(l)) begin
+        grant_cases[GRANTS_AT]++;
+      end else begin
+        grant_cases[GRANTS_ABOVE]++;
+      end
+      lookup_queue.push_back(l);
       return;
     end
 
@@ -743,6 +796,8 @@ module registration_harness
   longint        probe_latency;
 
   function automatic void clear_model();
+    lookup_queue.delete();
+    lookup_due = 0;
     for (int l = 0; l < NUM_LLIDS; l++) begin
       m_state[l] = M_FREE;
       m_epoch[l] = '0;
@@ -1499,6 +1554,57 @@ module registration_harness
     send_mpcp(make_leave(l, m_epoch[l]), 0);
     send_mpcp(make_report(l, m_epoch[l] - 1'b1), 0);
     settle_and_check("ONU deregistration");
+    deregister_all();
+  endtask
+
+  // The declared pending grants below, at and above the bound of
+  // entries x release periods + 1. The LLID is registered in every case.
+  typedef struct {
+    int entries;
+    int periods;
+    int pending;
+  } grant_trial_t;
+
+  task automatic test_pending_grants();
+    grant_trial_t trials[$];
+    logic [8:0] periods_before;
+    note("test_pending_grants");
+    periods_before = cfg.release_periods;
+    trials = '{
+        '{entries: 0, periods: 3, pending: 0},
+        '{entries: 0, periods: 3, pending: 1},
+        '{entries: 2, periods: 3, pending: 6},
+        '{entries: 2, periods: 3, pending: 7},
+        '{entries: 2, periods: 3, pending: 8},
+        '{entries: 32, periods: 7, pending: 224},
+        '{entries: 32, periods: 7, pending: 225},
+        '{entries: 32, periods: 7, pending: 226},
+        '{entries: 32, periods: 256, pending: 255},
+        '{entries: 1, periods: 1, pending: 2}
+    };
+    set_discovery(1, 40, 100, 16, 4);
+    open_window();
+    foreach (trials[t]) begin
+      int expected_llid;
+      int l;
+      int errors;
+      if (lowest_free() < 0) begin
+        deregister_all();
+        open_window();
+      end
+      expected_llid = lowest_free();
+      cfg.release_periods = 9'(trials[t].periods);
+      cal_entries[expected_llid] = cal_count_t'(trials[t].entries);
+      errors = expected_events[EV_CONFIG_ERROR];
+      register_onu(l, 1, 8'(trials[t].pending));
+      settle_and_check("pending-grant check");
+      if (l != expected_llid) fail($sformatf("pending-grant trial %0d took LLID %0d", t, l));
+      if ((expected_events[EV_CONFIG_ERROR] != errors) !=
+          (trials[t].pending < trials[t].entries * trials[t].periods + 1)) begin
+        fail($sformatf("pending-grant trial %0d: wrong configuration error", t));
+      end
+    end
+    cfg.release_periods = periods_before;
     deregister_all();
   endtask
 
@@ -2307,6 +2413,14 @@ module registration_harness
     requests_seen = 0;
     results_sent = 0;
     timeouts_seen = 0;
+    cfg.release_periods = 9'(pick(1, 3));
+    for (int l = 0; l < NUM_LLIDS; l++) begin
+      cal_entries[l] = chance(400) ? '0 : cal_count_t'(pick(1, 3));
+    end
+    cal_lookup_count = '0;
+    cal_count_next = '0;
+    lookups_checked = 0;
+    grant_cases = '{default: 0};
     clear_model();
     #2;
     rst_n = 1'b0;
@@ -2315,6 +2429,7 @@ module registration_harness
     test_walk();
     test_backoff();
     test_handshake();
+    test_pending_grants();
     test_window_edges();
     test_acks();
     reg_window_waits_for_register();
@@ -2351,6 +2466,14 @@ module registration_harness
     run_random(120_000, 1);
     run_random(120_000, 0);
     check_state("end");
+    $display("registration %s LLIDs: %0d calendar look-ups, pending grants %0d below, %0d at, %0d above the bound",
+             NAME, lookups_checked, grant_cases[GRANTS_BELOW], grant_cases[GRANTS_AT],
+             grant_cases[GRANTS_ABOVE]);
+    if (lookups_checked == 0 || grant_cases[GRANTS_BELOW] == 0 || grant_cases[GRANTS_AT] == 0 ||
+        grant_cases[GRANTS_ABOVE] == 0) begin
+      fail("the pending-grant check missed a case");
+    end
+    if (lookup_queue.size() != 0) fail("allocations without a calendar look-up");
     $display(
       "registration %s LLIDs, since the last reset: %0d registrations, %0d deregistrations (%0d timeouts), %0d refusals, %0d outside a window, %0d unregistered, %0d stale, %0d collisions",
       NAME, seen_events[EV_REGISTRATION], seen_events[EV_DEREGISTRATION], timeouts_seen,
