@@ -68,7 +68,8 @@ module mo_gate_builder
   `include "mo_assert.svh"
 
   localparam int unsigned IMMEDIATE_DEPTH = 8;
-  localparam int unsigned TIMED_DEPTH = 8;
+  // Every calendar entry can have one fixed GATE waiting for the mux
+  localparam int unsigned TIMED_DEPTH = CAL_ENTRIES;
   localparam int unsigned SMALL_DEPTH = 4;
   localparam int unsigned REGISTER_DEPTH = 2;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
@@ -655,6 +656,7 @@ module mo_gate_builder
   `MO_ASSERT(cancel_matches_action_a,
              cancel_valid_o |-> cancel_o.drop != (move_state_q == MOVE_CANCEL))
   `MO_ASSERT(move_only_when_idle_a, move |-> move_state_q == MOVE_IDLE)
+  `MO_ASSERT(fixed_never_moved_a, move |-> selected_gate.kind != GRANT_FIXED)
 
   // A move reaches the timeline only after the monitor took its cancel, and
   // the monitor answers only cancels
@@ -678,6 +680,8 @@ module mo_gate_builder
             move_state_q == MOVE_IDLE && timeline_blocked && |(must_move & head_valid & ~eligible))
   `MO_COVER(refused_then_moved_c, ctl_refused_i && move)
   `MO_COVER(late_gate_drop_c, late_gate_drop_o)
+  `MO_COVER(fixed_gate_drop_c, fixed_gate_drop_o)
+  `MO_COVER(timed_queue_full_c, gate_valid_i && target == QUEUE_TIMED && !push_ready[QUEUE_TIMED])
   `MO_COVER(withdraw_c, ctl_valid_o && ctl_sof_o && !ctl_ready_i ##1 !ctl_valid_o)
   `MO_COVER(urgent_small_first_c,
             selected == QUEUE_SMALL && eligible[QUEUE_IMMEDIATE] && action == ACTION_OFFER)

@@ -207,6 +207,7 @@ module tb_gate_builder;
   int refusals_seen;
   int attempts[int];
   tq_t first_attempt_tq[int];
+  longint first_attempt_cycle[int];
 
   function automatic queue_e queue_of(item_t item);
     if (item.is_register) return Q_REGISTER;
@@ -258,7 +259,7 @@ module tb_gate_builder;
   function automatic int queue_capacity(queue_e queue);
     case (queue)
       Q_IMMEDIATE: return 8;
-      Q_TIMED:     return 8;
+      Q_TIMED:     return CAL_ENTRIES;
       Q_SMALL:     return 4;
       default:     return 2;
     endcase
@@ -761,6 +762,7 @@ module tb_gate_builder;
       if (!attempts.exists(frame_item.id)) begin
         attempts[frame_item.id] = 0;
         first_attempt_tq[frame_item.id] = ceil_tq(now);
+        first_attempt_cycle[frame_item.id] = cycle;
       end
       attempts[frame_item.id]++;
       if (!frame_item.is_register) begin
@@ -1177,6 +1179,133 @@ module tb_gate_builder;
     if (sent_ids.size() != first + 1) fail("fixed GATE not sent after its release");
   endtask
 
+  // The cycle in which now reaches a given time
+  function automatic longint cycle_of(time_t value);
+    return start_cycle + 5 * longint'(tq_diff(value.tq, start_tq)) + longint'(value.phase);
+  endfunction
+
+  // A near ONU's fixed GATE ahead of a far ONU's in the timed queue. The far
+  // ONU starts earlier but its burst arrives later, so it is released later
+  // and the queue stays in order. Each GATE leaves within the builder's
+  // latency of its own release, and the far one never waits for a release
+  // keyed on the near one's start time.
+  task automatic test_near_far();
+    item_t near_gate;
+    item_t far_gate;
+    int first;
+    longint release_cycle;
+    ctl_mode = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    first = sent_ids.size();
+    near_gate = new_fixed(20, 300);
+    far_gate = new_fixed(45, 40);
+    // Near ONU at an RTT of 200 TQ, far ONU at 12,500 TQ
+    near_gate.desc.start_tq = near_gate.desc.arrival.tq - 200;
+    far_gate.desc.start_tq = far_gate.desc.arrival.tq - 12500;
+    if (tq_diff(far_gate.desc.start_tq, near_gate.desc.start_tq) >= 0) begin
+      fail("near and far GATEs set up in the wrong order");
+    end
+    submit(near_gate);
+    submit(far_gate);
+    wait_idle(2000);
+    if (sent_ids.size() != first + 2 || sent_ids[first] != near_gate.id ||
+        sent_ids[first+1] != far_gate.id) begin
+      fail("near and far fixed GATEs not sent in arrival order");
+    end
+    for (int i = 0; i < 2; i++) begin
+      item_t item;
+      item = (i == 0) ? near_gate : far_gate;
+      release_cycle = cycle_of(item.release_time);
+      if (first_attempt_cycle[item.id] < release_cycle ||
+          first_attempt_cycle[item.id] > release_cycle + LATENCY_BUDGET) begin
+        fail($sformatf(
+             "fixed GATE %0d offered at cycle %0d, released at %0d",
+             item.id,
+             first_attempt_cycle[item.id],
+             release_cycle
+             ));
+      end
+    end
+  endtask
+
+  // The mux is held as by a 9,600-byte frame while one fixed GATE per
+  // calendar entry is released. The timed queue takes them all and refuses
+  // one more, and once the mux is free they go out in arrival order.
+  task automatic test_timed_depth();
+    item_t items[$];
+    item_t extra;
+    int first;
+    int waited;
+    ctl_mode = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    ctl_mode = READY_NEVER;
+    first = sent_ids.size();
+    for (int i = 0; i < int'(CAL_ENTRIES); i++) items.push_back(new_fixed(-40 + i, 3000 + i));
+    extra = new_fixed(-5, 3100);
+    foreach (items[i]) submit(items[i]);
+    submit(extra);
+    waited = 0;
+    while (pending_gates.size() != 1) begin
+      @(posedge clk);
+      if (++waited > 4 * int'(CAL_ENTRIES)) fail("timed queue did not take one GATE per entry");
+    end
+    run(40);
+    if (queue_timed.size() != int'(CAL_ENTRIES) || pending_gates.size() != 1 || gate_ready[0]) begin
+      fail($sformatf(
+           "timed queue holds %0d with %0d waiting, expected %0d and 1",
+           queue_timed.size(),
+           pending_gates.size(),
+           CAL_ENTRIES
+           ));
+    end
+    ctl_mode = READY_ALWAYS;
+    wait_idle(4000);
+    items.push_back(extra);
+    if (sent_ids.size() != first + items.size()) fail("fixed GATEs lost after the full timed queue");
+    foreach (items[i]) begin
+      if (sent_ids[first+i] != items[i].id) fail("fixed GATEs left the timed queue out of order");
+    end
+  endtask
+
+  // A downstream frame holds the mux past the latest egress of three fixed
+  // GATEs and a dynamic one. Each fixed GATE is dropped with a drop cancel and
+  // counted, none is moved, and the dynamic GATE moves.
+  task automatic test_fixed_late_by_frame();
+    item_t fixed_items[$];
+    item_t dynamic_item;
+    int fixed_drops;
+    int moves;
+    ctl_mode = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    moved_items.delete();
+    fixed_drops = fixed_drops_seen;
+    moves = moved_ids.size();
+    ctl_mode = READY_NEVER;
+    for (int i = 0; i < 3; i++) fixed_items.push_back(new_fixed(-2 - i, 20 + 10 * i));
+    dynamic_item = new_gate(GRANT_DYNAMIC, 30);
+    foreach (fixed_items[i]) submit(fixed_items[i]);
+    submit(dynamic_item);
+    run(5 * 480);
+    if (fixed_drops_seen != fixed_drops + 3) begin
+      fail($sformatf("%0d fixed GATEs dropped late, expected 3", fixed_drops_seen - fixed_drops));
+    end
+    foreach (fixed_items[i]) begin
+      if (!contains(dropped_ids, fixed_items[i].id) || contains(moved_ids, fixed_items[i].id))
+      begin
+        fail($sformatf("late fixed GATE %0d was not dropped, or was moved", fixed_items[i].id));
+      end
+    end
+    if (moved_ids.size() != moves + 1 || moved_ids[$] != dynamic_item.id) begin
+      fail("late dynamic GATE next to the fixed ones did not move");
+    end
+    moved_items.delete();
+    ctl_mode = READY_ALWAYS;
+    wait_idle(400);
+  endtask
+
   task automatic test_late();
     item_t first_try;
     item_t second_try;
@@ -1569,6 +1698,9 @@ module tb_gate_builder;
     test_priority();
     test_urgency();
     test_release();
+    test_near_far();
+    test_timed_depth();
+    test_fixed_late_by_frame();
     test_late();
     test_refused();
     test_move_answer();
