@@ -70,10 +70,13 @@ written yet. Which tests run and pass is stated in the README's results.
        and no ONU could register while a fixed LLID exists.
      - critical
      - A discovery window spans reservations, which keep their slots. The
-       burst monitor matches in-window bursts to reservations first. A
-       REGISTER_REQ that lands on a reserved burst is a collision and
-       counts a damaged fixed burst.
-     - ``discovery_fixed_collision`` (planned)
+       burst monitor keeps reservations on their own list and matches
+       in-window bursts to that list's head first. A REGISTER_REQ that
+       lands on a reserved burst is a collision and counts a damaged fixed
+       burst, whether it shows as a bad frame or as an overlapping start.
+     - ``burst_monitor`` unit test (windows with reservations inside, bad
+       frames and overlaps on reserved bursts), ``discovery_fixed_collision``
+       (planned)
    * - DR-6
      - Timed GATEs released by ONU start time leave queue order. A near
        ONU's GATE ahead of a far ONU's is released later than the far one
@@ -81,8 +84,10 @@ written yet. Which tests run and pass is stated in the README's results.
      - critical
      - A fixed GATE is released at ``A - release_lead_tq``, keyed on the
        arrival time, so the queue stays in order. The release lead has a
-       minimum that the enable check enforces.
-     - ``fixed_near_far`` (planned)
+       minimum that the enable check enforces. The timed queue holds one
+       GATE per calendar entry.
+     - ``gate_builder`` unit test (``test_near_far``, ``test_timed_depth``),
+       ``fixed_near_far`` (planned)
    * - DR-7
      - With 20 evenly spread fixed entries every gap is under 391 TQ, and
        a full window of 480 TQ or more fits none. Placement passes one
@@ -101,8 +106,10 @@ written yet. Which tests run and pass is stated in the README's results.
      - major
      - Only a non-fixed LLID's one dynamic or poll grant is tracked in
        service. Fixed grants are bounded by the release lead, and
-       registration checks the declared pending grants against them.
-     - ``fixed_20km`` (planned)
+       registration checks the declared pending grants against the LLID's
+       calendar entries times ``ceil(release_lead_tq / period)`` plus one.
+     - ``registration`` unit test (``test_pending_grants`` and random
+       traffic), ``fixed_20km`` (planned)
    * - DR-9
      - The OLT deregisters an LLID while its GATEs are out, the ONU sends
        in them before it hears of it, and the unmatched bursts raise rogue
@@ -110,8 +117,9 @@ written yet. Which tests run and pass is stated in the README's results.
      - major
      - An entry keeps its window whatever the epoch. A burst in a stale
        entry is counted as stale, not rogue, and gives no completion and
-       no missing alarm.
-     - ``deregistration_outstanding`` (failing, see the README)
+       no missing alarm. This holds on both expected lists.
+     - ``burst_monitor`` unit test (stale entries of every kind),
+       ``deregistration_outstanding`` (failing, see the README)
    * - R2-1
      - With 255 saturated LLIDs the tail runs about 2 ms ahead, but the
        walker looks only two periods ahead. Grants beyond it take the

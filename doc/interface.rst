@@ -245,8 +245,9 @@ Burst receiver and interrupt
      - out
      - 1
      - One-cycle strobe ``brx_lead_cycles`` before the predicted
-       ``us_burst_start_i`` of each expected burst, exact to one cycle.
-       Low in reset.
+       ``us_burst_start_i`` of each expected burst, fixed or not, exact to
+       one cycle. Two strobes due in one cycle give one pulse. Low in
+       reset.
    * - ``irq_o``
      - out
      - 1
@@ -916,6 +917,9 @@ Registration
        the close time is not.
    * - drift alarm for an epoch that has since changed
      - Ignored.
+   * - REGISTER_REQ meets a calendar swap
+     - Order free. The count is that of the active bank in the cycle after
+       the allocation, the old or the new one.
 
 DBA, timeline and builder
 -------------------------
@@ -972,7 +976,22 @@ DBA, timeline and builder
        head that waited for the move register, or a stray burst matched
        early, leads here.
    * - burst start in the windows of both list heads
-     - The head it is on time for wins, and otherwise the earlier head.
+     - The head it is on time for wins. If it is on time for both or for
+       neither, the earlier head wins, and the reservation head on equal
+       arrivals. Inside a discovery window the reservation head is the
+       only one tried.
+   * - both list fronts ready to retire in one cycle
+     - The earlier arrival retires first and the other in a later cycle.
+       Completions and events keep the order of each list.
+   * - fixed result to report while a fixed burst is found damaged
+     - The retirement waits one cycle, and ``damaged_fixed_o`` pulses once
+       for each.
+   * - fixed release meets a full reservation list or a full timed queue
+     - The release waits at the timeline, which stalls. A fixed GATE that
+       turns late while it waits is dropped by the builder and counted.
+   * - fixed GATE made late by a downstream frame
+     - Dropped, its entry cancelled with ``drop`` set, counted in
+       ``fixed_gate_drop``. It is never moved.
 
 Frame streams
 -------------

@@ -416,7 +416,7 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
      - activations and deregistrations, highest priority at the DBA.
    * - Burst monitor to DBA
      - valid/ready
-     - Completions in list order. The monitor keeps up to eight waiting.
+     - Completions in the order of each list. The monitor keeps up to eight waiting.
        Only control requests, REPORTs and the same-LLID stall can hold a
        completion back in the DBA. Each operation ahead of it issues at most
        6 cycles after the one before, and REPORTs and control requests come
@@ -1024,7 +1024,7 @@ The builder keeps four descriptor queues.
      - first
    * - timed
      - ``GRANT_FIXED``
-     - 8
+     - 32
      - second, once ``now >= A - release_lead_tq``
    * - small
      - ``GRANT_POLL``, ``GRANT_REG_ACK``, ``GRANT_DISCOVERY``
@@ -1040,8 +1040,24 @@ offered before everything else, the earliest deadline first. The builder
 accepts a descriptor when its target queue has room. The timed queue keeps
 the order of arrival, because release is keyed on the arrival time A and not
 on the ONU start time, so a near ONU's fixed GATE never holds up a far
-ONU's. Because the release walker sends a fixed descriptor at its release
-time, the timed queue only holds GATEs waiting for the mux.
+ONU's. The release walker releases reservations in order of their scheduled
+arrival, and two reservations are more than 4 cycles apart, so the arrivals
+A in the queue rise and only its head needs the release check. Because the
+release walker sends a fixed descriptor at its release time, the timed
+queue only holds GATEs waiting for the mux.
+
+The timed queue has one place per calendar entry. The release lead is sized
+so that a fixed GATE still leaves in time after waiting for one 9,600-byte
+frame and nine control frames (540 TQ, see the enable checks). Within that
+time, which is shorter than the smallest period of 4,096 TQ, each calendar
+entry is released at most once, so at most 32 fixed GATEs wait for the mux
+at once. The spacing rule gives no lower bound, because reservations need
+only be their burst length plus the guard time plus 1 TQ apart, and 32
+short fixed grants fit in 540 TQ. A fixed GATE can wait longer only while
+REPORT-driven GATEs keep the mux busy. The timed queue may then fill, the
+timeline stalls the release walker, and a GATE that turns late is dropped
+and counted as below, so the cost is a counted drop and never a GATE sent
+late.
 
 Checks at selection
 -------------------
@@ -1075,7 +1091,10 @@ Every cycle the builder checks the head it is about to offer.
      - drop, cancel with ``drop`` set, count ``late_gate_drop``
 
 A grant moves at most once. A late fixed GATE is dropped and not moved,
-because a moved fixed grant would be off its schedule. A drop cancel that
+because a moved fixed grant would be off its schedule. This is also what
+happens to a fixed GATE that a downstream frame in flight makes late: it is
+dropped, its entry is cancelled with ``drop`` set and ``fixed_gate_drop``
+counts it. A drop cancel that
 the monitor refuses needs no action in the builder, because its entry
 completes with its own result (on time, early, late or missing instead of
 dropped).
@@ -1198,17 +1217,30 @@ Expected-burst lists
 --------------------
 
 The monitor keeps two expected-burst lists, each a FIFO of 256 entries in
-one 256 x 64 RAM, with a cancel bit per entry in flops. The timeline writes
-dynamic, poll, REGISTER_ACK and discovery entries to the main list in
-arrival order, and the release walker's fixed entries to the reservation
-list in arrival order. ``expect_index_o`` is the index that the entry
-offered on ``expect_i`` will get (bit 8 selects the list), so the timeline
-can put it in the GATE descriptor before the GATE exists.
+one 256 x 64 RAM, with a cancel bit and a drop bit per entry in flops. The
+main list holds the timeline's dynamic, poll, REGISTER_ACK and discovery
+entries, and the reservation list holds the release walker's fixed entries
+(``GRANT_FIXED``). Each list is written in arrival order. Bit 8 of an
+expected-burst index selects the list (1 for the reservation list) and bits
+7:0 the entry. ``expect_index_o`` is the index that the entry offered on
+``expect_i`` will get, so the timeline can put it in the GATE descriptor
+before the GATE exists, and ``expect_ready_o`` is the room of the list that
+the offered entry's kind selects. A list writes its RAM in the cycle of a
+push and reads ahead in the others, so its ready is low for one cycle after
+each push. Pushes to the two lists can come in consecutive cycles.
 
-The monitor keeps the head of each list in registers with its windows
-already computed, so it classifies a burst start in the cycle after
-``us_burst_start_i``. When a start falls in the windows of both heads, the
-head it is on time for wins, and otherwise the earlier head.
+Each list feeds four slots that hold its oldest entries with their windows
+already in port cycles. The head of a list is its oldest slot entry that is
+neither resolved nor past its late window. Because both heads are in
+registers, the monitor classifies a burst start in the cycle after
+``us_burst_start_i``.
+
+Entries leave each list from its front, once they have a result and their
+strobe has gone out. One entry retires per cycle, and when both fronts are
+ready the one with the earlier arrival goes first. Completions, statistics
+events and the events below therefore keep the order of each list, while
+the two lists interleave. Completions wait for the DBA in an eight-entry
+FIFO, and a front that needs a completion waits while the FIFO is full.
 
 Classification
 --------------
@@ -1232,15 +1264,31 @@ head's arrival A.
      - rogue, with ``rogue_burst_o`` pulsing in the cycle after
        ``us_burst_start_i``, and no head is consumed
 
+A start that falls in the window of one head only goes to that head. When it
+falls in the windows of both heads, the head it is on time for wins. If it
+is on time for both or for neither, the head with the earlier arrival wins,
+and the reservation head on equal arrivals. The other head keeps waiting
+and is missing if no later start falls in its window. For example, with a
+tolerance of 2, an early window of 12 and a late window of 15 cycles, a
+dynamic head at A = 1,000 and a fixed head at A = 1,010, a start at 1,009 is
+on time for the fixed head and goes to it. A start at 1,004 is late for the
+dynamic head and early for the fixed head, so the dynamic head takes it. In
+normal operation the windows of the two heads never overlap, because a
+dynamic burst ends a guard time before a reservation and the windows
+together are shorter than the guard. The rule decides the rare start that
+still lands in both.
+
 A head whose late window passes without a start is missing. Every consumed
 entry that was not cancelled gives a completion (on time, early, late or
 missing) with its tag, and a statistics event (``STAT_BURSTS_OK`` for on
-time, ``STAT_BURSTS_BAD`` otherwise). An entry with ``drop`` set in its
-cancel is consumed as soon as it reaches the head, with the completion
+time, ``STAT_BURSTS_BAD`` otherwise). Fixed entries complete like any other
+kind, and the DBA ignores their completions. An entry with ``drop`` set in
+its cancel is consumed as soon as it reaches the front, with the completion
 ``BURST_DROPPED``. An entry cancelled with ``drop`` clear is consumed
 silently. The completion for a burst is sent when the burst starts.
 
-A cancel that arrives once the entry's burst has been matched or its late
+A cancel names its entry by the full index, so it works on either list. A
+cancel that arrives once the entry's burst has been matched or its late
 window has passed, or in that same cycle, is refused with
 ``cancel_refused``, and the entry completes with its own result. We keep the
 first result rather than turning a resolved entry into ``BURST_DROPPED``,
@@ -1249,39 +1297,68 @@ burst is the real outcome of the grant.
 
 The on-time tolerance is at most each window, and the early plus late
 windows are less than the guard time, so the windows of consecutive entries
-never overlap (the enable check refuses other values).
+of one list never overlap (the enable check refuses other values).
+
+Damaged fixed bursts
+--------------------
+
+``damaged_fixed_o`` is a one-cycle pulse for a fixed burst that did not
+arrive as reserved. It pulses in two cases.
+
+* A reservation entry that is neither cancelled nor stale retires early,
+  late or missing. The pulse comes with the entry's statistics event, in
+  the cycle after it retires.
+* A burst matched to a reservation entry is damaged. Either the parser
+  reports a bad frame while the burst lies in an open discovery window, or
+  another burst starts before this one's ``us_burst_end_i`` (an overlap,
+  inside a window or not). The pulse comes in the cycle after the bad frame
+  or the overlapping start, at most once per burst. Staleness is not
+  checked here, because it is judged only at retirement.
+
+When a retirement of the first kind meets a pulse of the second kind in one
+cycle, the retirement waits one cycle, so every pulse counts one event. An
+early fixed burst that also carries a bad frame in a window therefore gives
+two pulses. The overlapping start itself is classified as usual, mostly as a
+rogue or a discovery burst.
 
 Stale entries
 -------------
 
-An entry whose epoch differs from ``epoch_i[llid]`` when its burst starts or
-its window ends keeps its window. A burst in it is counted as a stale burst
-and is not flagged as rogue. A stale entry gives no completion and no
-missing-burst alarm. The ONU of a deregistered LLID can still send in GATEs
-it received before it heard the deregistration, and those bursts land in
-such windows.
+An entry of either list whose epoch differs from ``epoch_i[llid]`` when it
+retires keeps its window until then. A burst in it is counted as a stale
+burst and is not flagged as rogue. A stale entry gives no completion, no
+statistics event and no missing-burst or damaged-fixed alarm for its result.
+The ONU of a deregistered LLID can still send in GATEs it received before it
+heard the deregistration, and those bursts land in such windows. The
+timeline writes an entry only for an epoch that registration has already
+made, so an entry of the current epoch is never judged stale.
 
 Discovery windows
 -----------------
 
-A discovery entry covers ``[A, A + length)``. Inside it, a burst start is
-first matched to the reservation list's head, and is otherwise a discovery
-burst. A bad frame in the window, or a discovery burst with no good frame
-before its end, is a collision. A reserved burst in the window that carries
-a bad frame is a collision and a damaged fixed burst. At the window's close
-the monitor sends ``{collision, any_burst}`` to registration.
+A discovery entry covers ``[A, A + length)``. It leaves the main list as
+soon as it is read ahead, and the next discovery entry waits there until
+the window has closed. Inside the window, a burst start goes to the
+reservation head when it falls in that head's window, and is otherwise a
+discovery burst. A bad frame in the window, or a discovery burst with no
+good frame before its end, is a collision. A reserved burst in the window
+that carries a bad frame is a collision and a damaged fixed burst. At the
+window's close the monitor sends ``{collision, any_burst}`` to
+registration.
 
 Receiver reset strobe
 ---------------------
 
-``brx_reset_o`` is a one-cycle strobe for each expected entry that is not
-cancelled, asserted exactly ``brx_lead_cycles`` before the entry's predicted
-``us_burst_start_i``, that is in the cycle where
+``brx_reset_o`` is a one-cycle strobe for each expected entry of either list
+that is not cancelled, asserted exactly ``brx_lead_cycles`` before the
+entry's predicted ``us_burst_start_i``, that is in the cycle where
 ``now - PCS_RX_LATENCY_CYCLES + brx_lead_cycles == A``. For a discovery
 window the strobe is at its open. The lead must be less than the guard time
-in cycles, so strobes never collide. The predicted arrival differs from the
-real one by at most one cycle of RTT quantization, so the strobe is exact to
-one cycle.
+in cycles, so the strobes of one list never collide. A reservation that
+starts exactly at a discovery window's open shares its strobe with the
+window, and the two give one pulse. The predicted arrival differs from the
+real one by at most one cycle of RTT quantization, so the strobe is exact
+to one cycle.
 
 Discovery and registration
 ==========================
@@ -1338,9 +1415,17 @@ held request would block the REPORTs behind it.
 At registration the declared pending-grant count is checked against the
 fixed grants the ONU will hold. An ONU holds at most
 ``ceil(release_lead_tq / period)`` fixed grants per calendar entry for its
-LLID, plus one dynamic or poll grant. A count below
-``entries x ceil(release_lead_tq / period) + 1`` raises a configuration
-error, and the LLID is still registered. The ratio is computed at enable.
+LLID, plus one dynamic or poll grant. The ratio is ``cfg.release_periods``,
+which the enable checks compute. In the cycle after an allocation,
+registration presents the new LLID on ``cal_lookup_llid_o``, and the tables
+return the number of its entries in the active calendar bank on
+``cal_lookup_count_i`` one cycle later. A count below
+``entries x release_periods + 1`` raises the configuration error in the
+cycle after that, three cycles after the allocation, and the LLID is
+registered either way. For example, an ONU with two calendar entries and a
+release lead of 2.5 periods (``release_periods`` of 3) must declare at least
+7 pending grants. A bound above 255 cannot be met by the 8-bit count, so
+such an ONU always raises the error.
 
 Accepted MPCPDUs
 ----------------

@@ -133,14 +133,23 @@ Unit tests
        held for the monitor's answer and dropped after a refusal, random
        traffic with refused cancels, the stall between a full queue and the
        move register, every frame field of every message,
-       ``register_sent_o``
+       ``register_sent_o``, a near and a far ONU's fixed GATEs each leaving
+       within the builder's latency of its release in arrival order, 32
+       fixed GATEs held in the timed queue while the mux is busy and a 33rd
+       refused, fixed GATEs made late by a downstream frame dropped and
+       counted, never moved
    * - ``burst_monitor``
-     - classification windows against both list heads, missing and rogue
-       bursts and their timing, cancels with and without drop, cancels at,
-       after and one cycle before a match, an expiry or a retirement (taken
-       or refused, one completion per grant), stale
-       entries, discovery windows, collisions and damaged fixed bursts,
-       strobe timing, completions and their order
+     - fixed and other entries interleaved on both lists against the
+       testbench's model, on time, early, late, missing, rogue and stale
+       for every kind, starts in the windows of both heads, missing and
+       rogue bursts and their timing, cancels on both lists with and
+       without drop, cancels at, after and one cycle before a match, an
+       expiry or a retirement (taken or refused, one completion per grant),
+       stale entries, discovery windows with reservations inside,
+       collisions, damaged fixed bursts from results, bad frames and
+       overlaps, strobes of both lists to the cycle, completions in the
+       order of each list, both lists full, and entries of a new epoch held
+       until the epoch change has reached the monitor
    * - ``registers``
      - AXI4-Lite handshakes with address and data in either order, reset
        values, read and write of one register in one cycle, write-one-to-
@@ -187,8 +196,9 @@ Unit tests
        is, a software deregistration meeting a REGISTER_ACK (both orders
        seen) and a watchdog expiry at every offset, REGISTER_REQs refused
        without a frame while the builder is stopped and REPORTs keep
-       flowing, and the protocol models' registration counterexamples. The
-       full pending-grant check is planned with the calendar.
+       flowing, the protocol models' registration counterexamples, and the
+       pending-grant check below, at and above the bound with the calendar
+       look-up answered only in the cycle the contract gives
    * - ``ofdma_allocator`` (planned)
      - block counts, frame opening and closing, member lists, completions
        and cancels per member, moves into later frames
