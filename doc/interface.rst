@@ -983,9 +983,12 @@ DBA, timeline and builder
    * - both list fronts ready to retire in one cycle
      - The earlier arrival retires first and the other in a later cycle.
        Completions and events keep the order of each list.
-   * - fixed result to report while a fixed burst is found damaged
+   * - fixed result to report while a damaged fixed burst is about to be
+       reported
      - The retirement waits one cycle, and ``damaged_fixed_o`` pulses once
        for each.
+   * - bad frame in a fixed burst in a window and an overlapping start
+     - One pulse for the burst, in the order they come.
    * - fixed release meets a full reservation list or a full timed queue
      - The release waits at the timeline, which stalls. A fixed GATE that
        turns late while it waits is dropped by the builder and counted.

@@ -1311,14 +1311,15 @@ arrive as reserved. It pulses in two cases.
 * A burst matched to a reservation entry is damaged. Either the parser
   reports a bad frame while the burst lies in an open discovery window, or
   another burst starts before this one's ``us_burst_end_i`` (an overlap,
-  inside a window or not). The pulse comes in the cycle after the bad frame
-  or the overlapping start, at most once per burst. Staleness is not
-  checked here, because it is judged only at retirement.
+  inside a window or not). The pulse comes two cycles after the bad frame
+  or the overlapping start. A burst gives at most one such pulse, so an
+  overlap after a bad frame of the same burst adds nothing. Staleness is
+  not checked here, because it is judged only at retirement.
 
-When a retirement of the first kind meets a pulse of the second kind in one
-cycle, the retirement waits one cycle, so every pulse counts one event. An
-early fixed burst that also carries a bad frame in a window therefore gives
-two pulses. The overlapping start itself is classified as usual, mostly as a
+A retirement that would pulse waits one cycle while a pulse of the second
+kind is due in the next cycle, so every pulse counts one event. An early
+fixed burst that also carries a bad frame in a window therefore gives two
+pulses. The overlapping start itself is classified as usual, mostly as a
 rogue or a discovery burst.
 
 Stale entries
@@ -1340,7 +1341,8 @@ A discovery entry covers ``[A, A + length)``. It leaves the main list as
 soon as it is read ahead, and the next discovery entry waits there until
 the window has closed. Inside the window, a burst start goes to the
 reservation head when it falls in that head's window, and is otherwise a
-discovery burst. A bad frame in the window, or a discovery burst with no
+discovery burst. The main list's head is not tried there, because the
+timeline places nothing of its own inside a window. A bad frame in the window, or a discovery burst with no
 good frame before its end, is a collision. A reserved burst in the window
 that carries a bad frame is a collision and a damaged fixed burst. At the
 window's close the monitor sends ``{collision, any_burst}`` to

@@ -167,7 +167,6 @@ module mo_burst_monitor
     .us_burst_start_i   (us_burst_start_i),
     .us_burst_end_i     (us_burst_end_i),
     .matched_i          (matched),
-    .matched_fixed_i    (matched_fixed),
     .frame_valid_i      (frame_valid_i),
     .frame_i            (frame_i),
     .open_o             (window_open),
@@ -175,7 +174,7 @@ module mo_burst_monitor
     .retire_o           (window_retire),
     .disc_result_valid_o(disc_result_valid_o),
     .disc_result_o      (disc_result_o),
-    .damage_o           (window_damage)
+    .damaged_fixed_o    (window_damage)
   );
 
   // Slots of each list
@@ -221,8 +220,8 @@ module mo_burst_monitor
 
   // Burst matching
   // When a start falls in the windows of both heads, the head it is on time
-  // for wins, and otherwise the earlier head. Inside a discovery window the
-  // reservation head is always tried first.
+  // for wins, and otherwise the earlier head. Inside a discovery window only
+  // the reservation head is tried, so a match there is always a fixed one.
   logic main_earlier;
   logic take_reservation;
   logic rogue;
@@ -243,17 +242,60 @@ module mo_burst_monitor
   end
 
   assign match[LIST_RESERVATION] = us_burst_start_i && take_reservation;
-  assign match[LIST_MAIN] = us_burst_start_i && candidate[LIST_MAIN] && !take_reservation;
+  assign match[LIST_MAIN] = us_burst_start_i && candidate[LIST_MAIN] && !take_reservation &&
+                           !window_open;
   assign matched = |match;
   assign matched_fixed = match[LIST_RESERVATION];
   assign rogue = us_burst_start_i && !matched && !window_open;
   assign discovery_burst = us_burst_start_i && !matched && window_open;
 
+  // Damaged fixed bursts
+  // The window flags a bad frame in a fixed burst inside it one cycle after
+  // the frame, and we flag a start that overlaps a running fixed burst one
+  // cycle after the start. Both go out one cycle later still, which gives the
+  // retirement below a cycle to step aside. A burst already flagged by the
+  // window is not flagged again for an overlap.
+  logic fixed_running_q;
+  logic fixed_flagged_q;
+  logic started_q;
+  logic window_flags_current;
+  logic overlap;
+  logic overlap_q;
+  logic burst_damage;
+
+  assign window_flags_current = window_damage && !started_q;
+  assign overlap = us_burst_start_i && !us_burst_end_i && fixed_running_q && !fixed_flagged_q &&
+                   !window_flags_current;
+  assign burst_damage = window_damage || overlap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fixed_running_q <= 1'b0;
+      fixed_flagged_q <= 1'b0;
+      started_q <= 1'b0;
+      overlap_q <= 1'b0;
+    end else begin
+      started_q <= us_burst_start_i;
+      overlap_q <= overlap;
+      if (us_burst_start_i) begin
+        fixed_running_q <= matched_fixed;
+        fixed_flagged_q <= 1'b0;
+      end else begin
+        if (us_burst_end_i) begin
+          fixed_running_q <= 1'b0;
+        end
+        if (window_flags_current) begin
+          fixed_flagged_q <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Retirement
   // One entry retires per cycle, the earlier of the two fronts when both are
   // done. Staleness is judged in the cycle an entry retires. A reservation
   // front whose result raises the damaged-fixed event waits while a burst
-  // raises it, so the two never share a pulse.
+  // pulse is on its way, so the two never share a pulse.
   logic [NUM_LISTS-1:0] front_stale;
   logic [NUM_LISTS-1:0] front_damaging;
   logic [NUM_LISTS-1:0] front_ready;
@@ -274,7 +316,7 @@ module mo_burst_monitor
     assign front_damaging[list] = front[list].kind == GRANT_FIXED && !front[list].cancelled &&
                                   front[list].result != BURST_ON_TIME;
     assign front_ready[list] = front_done[list] &&
-                               !(front_damaging[list] && !front_stale[list] && window_damage);
+                               !(front_damaging[list] && !front_stale[list] && burst_damage);
   end
 
   always_comb begin
@@ -381,7 +423,7 @@ module mo_burst_monitor
       missing_burst_q <= counted && !chosen.cancelled && chosen.result == BURST_MISSING;
       early_late_burst_q <= counted && !chosen.cancelled &&
                             chosen.result inside {BURST_EARLY, BURST_LATE};
-      damaged_fixed_q <= window_damage || result_damage;
+      damaged_fixed_q <= burst_damage || result_damage;
     end
   end
 
@@ -415,7 +457,8 @@ module mo_burst_monitor
   `MO_ASSERT(one_result_per_start_a, us_burst_start_i |-> $onehot({matched, rogue, discovery_burst}
                                                                    ))
   `MO_ASSERT(one_match_a, $onehot0(match))
-  `MO_ASSERT(damage_pulses_apart_a, !(window_damage && result_damage))
+  `MO_ASSERT(damage_pulses_apart_a, !(burst_damage && result_damage))
+  `MO_ASSERT(window_match_fixed_a, us_burst_start_i && window_open |-> !match[LIST_MAIN])
   `MO_ASSERT(reservation_fixed_only_a,
              front[LIST_RESERVATION].valid |-> front[LIST_RESERVATION].kind == GRANT_FIXED)
   `MO_ASSERT(main_no_fixed_a, front[LIST_MAIN].valid |-> front[LIST_MAIN].kind != GRANT_FIXED)
@@ -499,5 +542,8 @@ module mo_burst_monitor
   `MO_COVER(retire_waits_for_damage_c,
             front_done[LIST_RESERVATION] && !front_ready[LIST_RESERVATION])
   `MO_COVER(fixed_in_window_c, matched_fixed && window_open)
+  `MO_COVER(overlap_c, overlap)
+  `MO_COVER(overlap_after_bad_frame_c,
+            us_burst_start_i && !us_burst_end_i && fixed_running_q && fixed_flagged_q)
 
 endmodule

@@ -3,9 +3,7 @@
 // opens and closes by port time. Every burst start opens a context that
 // collects the parser's frame results until the next start, or until a few
 // cycles after the burst ends, and a window closes only once the context of a
-// burst that started inside it has been settled. The same context finds the
-// damage to a burst matched to a reservation: a bad frame inside a window, or
-// a new start before the burst has ended.
+// burst that started inside it has been settled.
 module mo_burst_monitor_window
   import mo_pkg::*;
   import mo_burst_monitor_pkg::*;
@@ -25,7 +23,6 @@ module mo_burst_monitor_window
   input  logic              us_burst_start_i,
   input  logic              us_burst_end_i,
   input  logic              matched_i,
-  input  logic              matched_fixed_i,
   input  logic              frame_valid_i,
   input  rx_frame_t         frame_i,
   // window state
@@ -34,7 +31,7 @@ module mo_burst_monitor_window
   output logic              retire_o,
   output logic              disc_result_valid_o,
   output discovery_result_t disc_result_o,
-  output logic              damage_o
+  output logic              damaged_fixed_o
 );
 
   `include "mo_assert.svh"
@@ -60,7 +57,7 @@ module mo_burst_monitor_window
   // Burst context
   logic                      ctx_active_q;
   logic                      ctx_window_q;
-  logic                      ctx_fixed_q;
+  logic                      ctx_matched_q;
   logic                      ctx_good_q;
   logic                      ctx_damaged_q;
   logic                      ctx_ended_q;
@@ -70,7 +67,6 @@ module mo_burst_monitor_window
   logic                      settled;
   logic                      finish;
   logic                      collision;
-  logic                      overlap;
   logic                      damaged;
 
   assign opened = !cycle_before(now_cycle_i, open_q);
@@ -95,9 +91,7 @@ module mo_burst_monitor_window
   assign finish = ctx_active_q && (us_burst_start_i || settled);
   assign collision = ctx_active_q && ctx_window_q &&
                      (frame_bad || (finish && !ctx_good_q && !frame_good));
-  assign overlap = us_burst_start_i && !us_burst_end_i && !ctx_ended_q;
-  assign damaged = ctx_active_q && ctx_fixed_q && !ctx_damaged_q &&
-                   ((ctx_window_q && frame_bad) || overlap);
+  assign damaged = ctx_active_q && ctx_window_q && ctx_matched_q && frame_bad && !ctx_damaged_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,7 +140,7 @@ module mo_burst_monitor_window
     if (!rst_ni) begin
       ctx_active_q <= 1'b0;
       ctx_window_q <= 1'b0;
-      ctx_fixed_q <= 1'b0;
+      ctx_matched_q <= 1'b0;
       ctx_good_q <= 1'b0;
       ctx_damaged_q <= 1'b0;
       ctx_ended_q <= 1'b0;
@@ -154,7 +148,7 @@ module mo_burst_monitor_window
     end else if (us_burst_start_i) begin
       ctx_active_q <= 1'b1;
       ctx_window_q <= open_o;
-      ctx_fixed_q <= matched_fixed_i;
+      ctx_matched_q <= matched_i;
       ctx_good_q <= 1'b0;
       ctx_damaged_q <= 1'b0;
       ctx_ended_q <= 1'b0;
@@ -181,23 +175,26 @@ module mo_burst_monitor_window
   // Results
   logic              disc_result_valid_q;
   discovery_result_t disc_result_q;
+  logic              damaged_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disc_result_valid_q <= 1'b0;
       disc_result_q <= '0;
+      damaged_q <= 1'b0;
     end else begin
       disc_result_valid_q <= retire_o;
       if (retire_o) begin
         disc_result_q.collision <= collision_q && !cancelled_q;
         disc_result_q.any_burst <= any_burst_q && !cancelled_q;
       end
+      damaged_q <= damaged;
     end
   end
 
   assign disc_result_valid_o = disc_result_valid_q;
   assign disc_result_o = disc_result_q;
-  assign damage_o = damaged;
+  assign damaged_fixed_o = damaged_q;
 
   // Fields of the entry a window does not use
   logic unused_entry;
@@ -211,11 +208,9 @@ module mo_burst_monitor_window
   `MO_ASSERT(load_is_discovery_a, load_i |-> entry_i.kind == GRANT_DISCOVERY)
   `MO_ASSERT(strobe_exact_a, strobe_o |-> next_cycle_i == strobe_q)
   `MO_ASSERT(window_context_a, ctx_active_q && ctx_window_q |-> valid_q)
-  `MO_ASSERT(fixed_is_matched_a, matched_fixed_i |-> matched_i && us_burst_start_i)
 
   `MO_COVER(collision_c, retire_o && collision_q && !cancelled_q)
   `MO_COVER(close_waits_c, valid_q && time_up && ctx_active_q && ctx_window_q)
-  `MO_COVER(damaged_c, damaged && !overlap)
-  `MO_COVER(overlap_c, damaged && overlap)
+  `MO_COVER(damaged_c, damaged)
 
 endmodule

@@ -722,7 +722,7 @@ module tb_burst_monitor;
             // A reserved burst inside the window: a bad frame damages it
             collision |= any_bad || !any_good;
             if (any_bad) begin
-              damaged_at[first_bad+1] = 1'b1;
+              damaged_at[first_bad+2] = 1'b1;
               count_damaged++;
             end
           end
@@ -942,7 +942,7 @@ module tb_burst_monitor;
     start_at[second] = 1'b1;
     end_at[finish] = 1'b1;
     rogue_at[second+1] = 1'b1;
-    damaged_at[second+1] = 1'b1;
+    damaged_at[second+2] = 1'b1;
     count_rogue++;
     count_overlaps++;
     busy_until = max2(start + 10, finish) + 6;
