@@ -988,7 +988,7 @@ DBA, timeline and builder
      - The retirement waits one cycle, and ``damaged_fixed_o`` pulses once
        for each.
    * - bad frame in a fixed burst in a window and an overlapping start
-     - One pulse for the burst, in the order they come.
+     - One pulse for the burst, from whichever comes first.
    * - fixed release meets a full reservation list or a full timed queue
      - The release waits at the timeline, which stalls. A fixed GATE that
        turns late while it waits is dropped by the builder and counted.

@@ -95,16 +95,16 @@ module mo_burst_monitor
   // Expected lists
   // Index 0 is the main list and index 1 the reservation list, as bit 8 of
   // an expected-burst index.
-  logic                           offered_fixed;
-  logic       [NUM_LISTS-1:0]     list_push;
-  logic       [NUM_LISTS-1:0]     list_ready;
-  exp_index_t [NUM_LISTS-1:0]     list_index;
-  logic       [NUM_LISTS-1:0]     cancel_listed;
-  logic       [NUM_LISTS-1:0]     landing_valid;
-  logic       [NUM_LISTS-1:0]     landing_ready;
-  landing_t   [NUM_LISTS-1:0]     landing;
-  logic       [NUM_LISTS-1:0]     slot_retire;
-  logic                           window_retire;
+  logic                       offered_fixed;
+  logic       [NUM_LISTS-1:0] list_push;
+  logic       [NUM_LISTS-1:0] list_ready;
+  exp_index_t [NUM_LISTS-1:0] list_index;
+  logic       [NUM_LISTS-1:0] cancel_listed;
+  logic       [NUM_LISTS-1:0] landing_valid;
+  logic       [NUM_LISTS-1:0] landing_ready;
+  landing_t   [NUM_LISTS-1:0] landing;
+  logic       [NUM_LISTS-1:0] slot_retire;
+  logic                       window_retire;
 
   assign offered_fixed = expect_i.kind == GRANT_FIXED;
   assign list_push[LIST_MAIN] = expect_valid_i && !offered_fixed;
@@ -178,17 +178,17 @@ module mo_burst_monitor
   );
 
   // Slots of each list
-  logic          [NUM_LISTS-1:0]            land;
-  logic          [NUM_LISTS-1:0]            candidate;
-  logic          [NUM_LISTS-1:0]            candidate_on_time;
-  cycle_t        [NUM_LISTS-1:0]            candidate_arrival;
-  logic          [NUM_LISTS-1:0]            match;
-  logic          [NUM_LISTS-1:0]            slot_cancel;
-  logic          [NUM_LISTS-1:0]            slot_strobe;
-  slot_t         [NUM_LISTS-1:0]            front;
-  logic          [NUM_LISTS-1:0]            front_done;
-  exp_index_t    [NUM_LISTS-1:0][SLOTS-1:0] slot_index;
-  logic          [NUM_LISTS-1:0][SLOTS-1:0] resolving;
+  logic       [NUM_LISTS-1:0]            land;
+  logic       [NUM_LISTS-1:0]            candidate;
+  logic       [NUM_LISTS-1:0]            candidate_on_time;
+  cycle_t     [NUM_LISTS-1:0]            candidate_arrival;
+  logic       [NUM_LISTS-1:0]            match;
+  logic       [NUM_LISTS-1:0]            slot_cancel;
+  logic       [NUM_LISTS-1:0]            slot_strobe;
+  slot_t      [NUM_LISTS-1:0]            front;
+  logic       [NUM_LISTS-1:0]            front_done;
+  exp_index_t [NUM_LISTS-1:0][SLOTS-1:0] slot_index;
+  logic       [NUM_LISTS-1:0][SLOTS-1:0] resolving;
 
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_slots
     assign land[list] = landing_valid[list] && landing[list].kind != GRANT_DISCOVERY;
@@ -227,8 +227,9 @@ module mo_burst_monitor
   logic rogue;
   logic discovery_burst;
 
-  assign main_earlier = cycle_before(candidate_arrival[LIST_MAIN],
-                                     candidate_arrival[LIST_RESERVATION]);
+  assign main_earlier = cycle_before(
+    candidate_arrival[LIST_MAIN], candidate_arrival[LIST_RESERVATION]
+  );
 
   always_comb begin
     take_reservation = candidate[LIST_RESERVATION];
@@ -296,16 +297,16 @@ module mo_burst_monitor
   // done. Staleness is judged in the cycle an entry retires. A reservation
   // front whose result raises the damaged-fixed event waits while a burst
   // pulse is on its way, so the two never share a pulse.
-  logic [NUM_LISTS-1:0] front_stale;
-  logic [NUM_LISTS-1:0] front_damaging;
-  logic [NUM_LISTS-1:0] front_ready;
-  logic                 retire_reservation;
-  slot_t                chosen;
-  logic                 chosen_stale;
-  logic                 chosen_done;
-  logic                 needs_completion;
-  logic                 completion_push_ready;
-  logic                 retire;
+  logic  [NUM_LISTS-1:0] front_stale;
+  logic  [NUM_LISTS-1:0] front_damaging;
+  logic  [NUM_LISTS-1:0] front_ready;
+  logic                  retire_reservation;
+  slot_t                 chosen;
+  logic                  chosen_stale;
+  logic                  chosen_done;
+  logic                  needs_completion;
+  logic                  completion_push_ready;
+  logic                  retire;
 
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_front
     logic [LLID_INDEX_W-1:0] llid_index;
@@ -471,14 +472,14 @@ module mo_burst_monitor
 `ifndef SYNTHESIS
   // Entry and grant bookkeeping for the checks below
   // open_q marks entries pushed and neither resolved nor retired.
-  logic   [EXP_DEPTH-1:0] open_q;
-  logic   [EXP_DEPTH-1:0] discovery_q;
-  logic   [NUM_LLIDS-1:0] completed_q;
-  epoch_t                 completed_epoch_q[NUM_LLIDS];
-  tag_t                   completed_tag_q  [NUM_LLIDS];
-  logic                   grant_completion;
-  logic                   repeated_tag;
-  logic [LLID_INDEX_W-1:0] chosen_llid_index;
+  logic   [   EXP_DEPTH-1:0] open_q;
+  logic   [   EXP_DEPTH-1:0] discovery_q;
+  logic   [   NUM_LLIDS-1:0] completed_q;
+  epoch_t                    completed_epoch_q [NUM_LLIDS];
+  tag_t                      completed_tag_q   [NUM_LLIDS];
+  logic                      grant_completion;
+  logic                      repeated_tag;
+  logic   [LLID_INDEX_W-1:0] chosen_llid_index;
 
   assign chosen_llid_index = LLID_INDEX_W'(chosen.llid);
   assign grant_completion = retire && needs_completion &&
@@ -535,9 +536,9 @@ module mo_burst_monitor
   `MO_COVER(cancel_refused_c, cancel_refused_o)
   `MO_COVER(completion_blocked_c, chosen_done && needs_completion && !completion_push_ready)
   `MO_COVER(both_heads_c, us_burst_start_i && &candidate)
-  `MO_COVER(both_heads_on_time_pick_c,
-            us_burst_start_i && &candidate && candidate_on_time[LIST_MAIN] !=
-            candidate_on_time[LIST_RESERVATION])
+  `MO_COVER(
+    both_heads_on_time_pick_c,
+    us_burst_start_i && &candidate && candidate_on_time[LIST_MAIN] != candidate_on_time[LIST_RESERVATION])
   `MO_COVER(both_fronts_done_c, &front_ready)
   `MO_COVER(retire_waits_for_damage_c,
             front_done[LIST_RESERVATION] && !front_ready[LIST_RESERVATION])

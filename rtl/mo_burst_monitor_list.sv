@@ -169,31 +169,31 @@ module mo_burst_monitor_list
     exp_index_t  index;
   } fields_t;
 
-  logic                              read_valid_q;
-  list_index_t                       read_index_q;
-  logic                              rebuilt_valid_q;
-  fields_t                           rebuilt_fields_q;
-  tq_t                               rebuilt_tq_q;
-  phase_t                            rebuilt_phase_q;
-  logic       [        DUR_TQ_W-1:0] rebuilt_length_q;
-  logic                              scaled_valid_q;
-  fields_t                           scaled_fields_q;
-  cycle_t                            scaled_tq_q;
-  logic       [        OFFSET_W-1:0] scaled_offset_q;
-  logic       [ LENGTH_CYCLES_W-1:0] scaled_length_q;
-  logic                              port_valid_q;
-  fields_t                           port_fields_q;
-  cycle_t                            port_arrival_q;
-  logic       [ LENGTH_CYCLES_W-1:0] port_length_q;
-  logic                              landing_valid_q;
-  landing_t                          landing_q;
+  logic                               read_valid_q;
+  list_index_t                        read_index_q;
+  logic                               rebuilt_valid_q;
+  fields_t                            rebuilt_fields_q;
+  tq_t                                rebuilt_tq_q;
+  phase_t                             rebuilt_phase_q;
+  logic        [        DUR_TQ_W-1:0] rebuilt_length_q;
+  logic                               scaled_valid_q;
+  fields_t                            scaled_fields_q;
+  cycle_t                             scaled_tq_q;
+  logic        [        OFFSET_W-1:0] scaled_offset_q;
+  logic        [ LENGTH_CYCLES_W-1:0] scaled_length_q;
+  logic                               port_valid_q;
+  fields_t                            port_fields_q;
+  cycle_t                             port_arrival_q;
+  logic        [ LENGTH_CYCLES_W-1:0] port_length_q;
+  logic                               landing_valid_q;
+  landing_t                           landing_q;
 
   // Upper TQ bits rebuilt from now (stage 1)
-  logic       [       STORED_TQ_W:0] low_difference;
-  logic                              wrapped_forward;
-  logic                              wrapped_back;
-  logic       [TQ_W-STORED_TQ_W-1:0] upper_tq;
-  fields_t                           read_fields;
+  logic        [       STORED_TQ_W:0] low_difference;
+  logic                               wrapped_forward;
+  logic                               wrapped_back;
+  logic        [TQ_W-STORED_TQ_W-1:0] upper_tq;
+  fields_t                            read_fields;
 
   always_comb begin
     low_difference = {1'b0, read_word.arrival_tq} - {1'b0, now_i.tq[STORED_TQ_W-1:0]};

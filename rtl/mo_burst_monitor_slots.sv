@@ -9,31 +9,31 @@ module mo_burst_monitor_slots
 #(
   parameter int unsigned SLOTS = 4
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  cycle_t                          now_cycle_i,
-  input  cycle_t                          next_cycle_i,
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  cycle_t                 now_cycle_i,
+  input  cycle_t                 next_cycle_i,
   // entries from the list
-  input  logic                            land_i,
-  input  landing_t                        landing_i,
+  input  logic                   land_i,
+  input  landing_t               landing_i,
   // burst matching
-  output logic                            candidate_o,
-  output logic                            candidate_on_time_o,
-  output cycle_t                          candidate_arrival_o,
-  input  logic                            match_i,
+  output logic                   candidate_o,
+  output logic                   candidate_on_time_o,
+  output cycle_t                 candidate_arrival_o,
+  input  logic                   match_i,
   // cancels from GATE builder
-  input  logic                            cancel_valid_i,
-  input  cancel_t                         cancel_i,
-  output logic                            cancel_taken_o,
+  input  logic                   cancel_valid_i,
+  input  cancel_t                cancel_i,
+  output logic                   cancel_taken_o,
   // receiver strobe
-  output logic                            strobe_o,
+  output logic                   strobe_o,
   // front entry
-  output slot_t                           front_o,
-  output logic                            front_done_o,
-  input  logic                            retire_i,
+  output slot_t                  front_o,
+  output logic                   front_done_o,
+  input  logic                   retire_i,
   // entry bookkeeping for the monitor's checks
-  output exp_index_t [SLOTS-1:0]          slot_index_o,
-  output logic       [SLOTS-1:0]          resolving_o
+  output exp_index_t [SLOTS-1:0] slot_index_o,
+  output logic       [SLOTS-1:0] resolving_o
 );
 
   `include "mo_assert.svh"
@@ -42,7 +42,7 @@ module mo_burst_monitor_slots
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
 
   // Slot state against now
-  slot_t                    slot_q        [SLOTS];
+  slot_t                    slot_q         [SLOTS];
   logic  [SLOT_COUNT_W-1:0] slot_count_q;
   logic  [       SLOTS-1:0] pending;
   logic  [       SLOTS-1:0] expired;
@@ -68,12 +68,12 @@ module mo_burst_monitor_slots
   // The oldest entry that is neither resolved nor past its late window, which
   // skips heads that expire in this same cycle. It is offered once its early
   // window has opened.
-  logic                    target_found;
-  logic [SLOT_INDEX_W-1:0] target;
-  logic                    strobe_found;
-  logic [SLOT_INDEX_W-1:0] strobe_slot;
-  logic                    matched;
-  burst_result_e           target_result;
+  logic                             target_found;
+  logic          [SLOT_INDEX_W-1:0] target;
+  logic                             strobe_found;
+  logic          [SLOT_INDEX_W-1:0] strobe_slot;
+  logic                             matched;
+  burst_result_e                    target_result;
 
   always_comb begin
     target_found = 1'b0;
@@ -126,8 +126,8 @@ module mo_burst_monitor_slots
   assign cancel_taken_o = |slot_cancel;
 
   // Slot updates
-  slot_t                    slot_updated [SLOTS];
-  slot_t                    slot_d       [SLOTS];
+  slot_t                    slot_updated  [SLOTS];
+  slot_t                    slot_d        [SLOTS];
   slot_t                    landed;
   logic  [SLOT_COUNT_W-1:0] land_position;
 

@@ -618,13 +618,13 @@ module mo_registration
   // The new LLID goes to the tables from a flop in the cycle after its
   // allocation, its calendar count comes back one cycle later, and the error
   // is raised in the cycle after that.
-  logic                     lookup_valid_q;
-  llid_t                    lookup_llid_q;
-  logic [              7:0] lookup_pending_q;
-  logic                     compare_valid_q;
-  logic [              7:0] compare_pending_q;
-  logic [GRANT_BOUND_W-1:0] grant_bound;
-  logic                     too_few_grants;
+  logic                      lookup_valid_q;
+  llid_t                     lookup_llid_q;
+  logic  [              7:0] lookup_pending_q;
+  logic                      compare_valid_q;
+  logic  [              7:0] compare_pending_q;
+  logic  [GRANT_BOUND_W-1:0] grant_bound;
+  logic                      too_few_grants;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
