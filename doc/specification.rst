@@ -416,8 +416,8 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
      - activations and deregistrations, highest priority at the DBA.
    * - Burst monitor to DBA
      - valid/ready
-     - Completions in the order of each list. The monitor keeps up to eight waiting.
-       Only control requests, REPORTs and the same-LLID stall can hold a
+     - Completions in the order of each list. The monitor keeps up to eight
+       waiting. Only control requests, REPORTs and the same-LLID stall can hold a
        completion back in the DBA. Each operation ahead of it issues at most
        6 cycles after the one before, and REPORTs and control requests come
        at most one every 16 cycles each, so a completion taken by the DBA
@@ -1091,13 +1091,12 @@ Every cycle the builder checks the head it is about to offer.
      - drop, cancel with ``drop`` set, count ``late_gate_drop``
 
 A grant moves at most once. A late fixed GATE is dropped and not moved,
-because a moved fixed grant would be off its schedule. This is also what
-happens to a fixed GATE that a downstream frame in flight makes late: it is
-dropped, its entry is cancelled with ``drop`` set and ``fixed_gate_drop``
-counts it. A drop cancel that
-the monitor refuses needs no action in the builder, because its entry
-completes with its own result (on time, early, late or missing instead of
-dropped).
+because a moved fixed grant would be off its schedule. A fixed GATE that a
+downstream frame in flight makes late is handled the same way. It is
+dropped, its entry is cancelled with ``drop`` set, and ``fixed_gate_drop``
+counts it. A drop cancel that the monitor refuses needs no action in the
+builder, because its entry completes with its own result (on time, early,
+late or missing instead of dropped).
 
 A late head that must move waits while the move register is busy. It also
 waits while the timeline holds a GATE for a full queue other than its own.
@@ -1342,11 +1341,11 @@ soon as it is read ahead, and the next discovery entry waits there until
 the window has closed. Inside the window, a burst start goes to the
 reservation head when it falls in that head's window, and is otherwise a
 discovery burst. The main list's head is not tried there, because the
-timeline places nothing of its own inside a window. A bad frame in the window, or a discovery burst with no
-good frame before its end, is a collision. A reserved burst in the window
-that carries a bad frame is a collision and a damaged fixed burst. At the
-window's close the monitor sends ``{collision, any_burst}`` to
-registration.
+timeline places nothing of its own inside a window. A bad frame in the
+window, or a discovery burst with no good frame before its end, is a
+collision. A reserved burst in the window that carries a bad frame is a
+collision and a damaged fixed burst. At the window's close the monitor
+sends ``{collision, any_burst}`` to registration.
 
 Receiver reset strobe
 ---------------------

@@ -197,8 +197,8 @@ Unit tests
        seen) and a watchdog expiry at every offset, REGISTER_REQs refused
        without a frame while the builder is stopped and REPORTs keep
        flowing, the protocol models' registration counterexamples, and the
-       pending-grant check below, at and above the bound with the calendar
-       look-up answered only in the cycle the contract gives
+       pending-grant check below, at and above the bound, with the calendar
+       count driven right only in the cycle after the look-up
    * - ``ofdma_allocator`` (planned)
      - block counts, frame opening and closing, member lists, completions
        and cancels per member, moves into later frames
