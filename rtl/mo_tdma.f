@@ -13,14 +13,18 @@ rtl/mo_ranging.sv
 rtl/mo_timeline.sv
 rtl/mo_statistics.sv
 rtl/mo_config_check.sv
+rtl/mo_config_calendar_check.sv
+rtl/mo_config_calendar.sv
 rtl/mo_config_tables.sv
 rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv
+rtl/mo_registers_derive.sv
 rtl/mo_registers.sv
 rtl/mo_gate_builder.sv
 rtl/mo_burst_monitor_pkg.sv
 rtl/mo_burst_monitor_list.sv
 rtl/mo_burst_monitor_window.sv
+rtl/mo_burst_monitor_slots.sv
 rtl/mo_burst_monitor.sv
 rtl/mo_dba_pkg.sv
 rtl/mo_dba_sweep.sv
