@@ -208,8 +208,6 @@ module mo_top
   stat_counter_e                          stat_read_counter;
   logic                                   stat_read_done;
   logic              [STAT_COUNTER_W-1:0] stat_read_data;
-  llid_t                                  cal_lookup_llid;
-  cal_count_t                             cal_lookup_count;
 
   // Calendar
   calendar_bank_t    [               1:0] cal_banks;
@@ -281,12 +279,6 @@ module mo_top
     .stat_valid_o    (stat_valid[SOURCE_PARSER]),
     .stat_o          (stat[SOURCE_PARSER])
   );
-
-  // Calendar look-up until the tables answer it: no entries, so the check
-  // asks for the one dynamic or poll grant only
-  logic unused_cal_lookup_llid;
-  assign cal_lookup_count = '0;
-  assign unused_cal_lookup_llid = ^cal_lookup_llid;
 
   mo_registration #(
     .NUM_LLIDS(NUM_LLIDS)
@@ -560,14 +552,12 @@ module mo_top
     .overflow_o    (statistics_overflow)
   );
 
-  // The timeline and registration sides of the calendar are not in this
-  // build yet, so the release walker follows the active bank as it does while
-  // stopped, and registration never asks.
+  // The timeline side of the calendar is not in this build yet, so the
+  // release walker follows the active bank as it does while stopped.
   assign cal_release_bank = cal_active_bank;
-  assign cal_lookup_llid  = '0;
 
   logic unused_calendar;
-  assign unused_calendar = ^{cal_banks, cal_counts, table_cal_count, cal_lookup_count};
+  assign unused_calendar = ^{cal_banks, cal_counts, table_cal_count};
 
   mo_config_tables #(
     .VARIANT(VARIANT)

@@ -733,12 +733,6 @@ module tb_registers;
     value.ofdma_symbol_tq        = plain[REG_OFDMA_SYMBOL][15:0];
     value.ofdma_block_recip      = plain[REG_OFDMA_BLOCK_RECIP][15:0];
     value.eq_margin_tq           = plain[REG_EQ_MARGIN][15:0];
-    // Values the enable checks will compute, at the reset registers:
-    // 2^32 / 0x0D33 and ceil(16384 TQ / 7812.5 TQ)
-    value.ofdma_frame_symbols    = '0;
-    value.trim_bytes_per_tq      = 32'd1271076;
-    value.release_periods        = 9'd3;
-    value.ofdma_block_bytes      = '0;
     return value;
   endfunction
 
