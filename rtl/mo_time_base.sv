@@ -3,18 +3,21 @@
 // TQ count only while the scheduler is disabled, and the load also restarts
 // the boundary accumulator. The accumulator works in cycles with 8 fractional
 // bits, so boundary k is pulsed in cycle floor(k x period x 5) after the origin,
-// where the origin is the first cycle after reset or after a load.
+// where the origin is the first cycle after reset or after a load. We also
+// keep the exact time of the last boundary in TQ with 8 fraction bits, from
+// which the calendar walkers compute later boundaries the same way.
 module mo_time_base
   import mo_pkg::*;
   import mo_reg_pkg::*;
 (
-  input  logic  clk_i,
-  input  logic  rst_ni,
-  input  cfg_t  cfg_i,
-  input  logic  time_load_i,
-  input  tq_t   time_load_value_i,
-  output time_t now_o,
-  output logic  cycle_boundary_o
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  cfg_t               cfg_i,
+  input  logic               time_load_i,
+  input  tq_t                time_load_value_i,
+  output time_t              now_o,
+  output logic               cycle_boundary_o,
+  output logic  [TQ_W+8-1:0] last_boundary_o
 );
 
   `include "mo_assert.svh"
@@ -110,6 +113,33 @@ module mo_time_base
 
   assign cycle_boundary_o = boundary_q;
 
+  // Exact time of the last boundary
+  // It steps by the period of two cycles back, which is the one the
+  // accumulator's step holds, so the two agree even across a period change.
+  localparam int unsigned EXACT_W = TQ_W + FRACTION_W;
+
+  logic [ EXACT_W-1:0] last_boundary_q;
+  logic [PERIOD_W-1:0] period_q;
+  logic [PERIOD_W-1:0] period_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_boundary_q <= '0;
+      period_q        <= '0;
+      period_step_q   <= '0;
+    end else begin
+      period_q      <= cfg_i.cycle_period;
+      period_step_q <= period_q;
+      if (load) begin
+        last_boundary_q <= {time_load_value_i, FRACTION_W'(0)};
+      end else if (boundary) begin
+        last_boundary_q <= last_boundary_q + EXACT_W'(period_step_q);
+      end
+    end
+  end
+
+  assign last_boundary_o = last_boundary_q;
+
   // Only the enable and the period are read here
   logic unused_cfg;
 
@@ -124,6 +154,22 @@ module mo_time_base
   `MO_ASSERT(phase_range_a, now_q.phase <= LAST_PHASE)
   `MO_ASSERT(load_applied_a, load |=> now_q.tq == $past(time_load_value_i) && now_q.phase == '0)
   `MO_ASSERT(load_ignored_a, time_load_i && cfg_i.sched_enable |=> now_q.tq == $past(next_tq))
+  // The pulse falls in the cycle of the exact boundary while the period holds
+  logic   [FRACTION_W-1:0] boundary_fraction;
+  phase_t                  boundary_phase;
+  logic                    period_steady;
+
+  assign boundary_fraction = last_boundary_q[FRACTION_W-1:0];
+  assign boundary_phase = phase_t'(boundary_fraction >= 8'd52) +
+                          phase_t'(boundary_fraction >= 8'd103) +
+                          phase_t'(boundary_fraction >= 8'd154) +
+                          phase_t'(boundary_fraction >= 8'd205);
+  assign period_steady  = period_q == period_step_q && period_q == cfg_i.cycle_period &&
+                          period_q >= MIN_PERIOD;
+
+  `MO_ASSERT(
+    boundary_exact_a,
+    boundary && !load && period_steady |=> now_q.tq == last_boundary_q[EXACT_W-1:FRACTION_W] && now_q.phase == boundary_phase)
   `MO_COVER(boundary_c, boundary_q)
 
 endmodule

@@ -1,54 +1,72 @@
-// Upstream timeline: turns grant requests into burst placements.
-// A request is taken at the input by priority, its RTT is looked up while its
-// wire bytes go through a pipelined multiply to TQ, and the placement stage
-// puts it at the tail or at now + RTT + lead, whichever is later. Each stage
+// Upstream timeline: turns grant requests and calendar reservations into
+// burst placements. A request is taken at the input by priority, its RTT is
+// looked up while its wire bytes go through a pipelined multiply to TQ, and the
+// placement stage puts it at the tail or at now + RTT + lead, whichever is
+// later, before the next block of reservations that the placement walker
+// presents. A request that does not fit before the block is trimmed to the
+// room or placed after the block. The release walker feeds reservations in at
+// the top priority, and each is placed at its scheduled arrival. Each stage
 // moves only into an empty stage, so the pipeline carries one request every 2
 // cycles, the rate of the placement recurrence on the tail.
 module mo_timeline
   import mo_pkg::*;
   import mo_reg_pkg::*;
-(
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  time_t             now_i,
-  input  cfg_t              cfg_i,
+#(
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  time_t                             now_i,
+  input  cfg_t                              cfg_i,
+  input  logic              [     TQ_W+7:0] last_boundary_i,
+  input  logic                              cycle_boundary_i,
+  // LLID state
+  input  logic              [NUM_LLIDS-1:0] active_i,
+  input  epoch_t            [NUM_LLIDS-1:0] epoch_i,
+  // fixed-grant calendar
+  input  calendar_bank_t    [          1:0] cal_banks_i,
+  input  cal_count_t        [          1:0] cal_counts_i,
+  input  logic                              cal_active_bank_i,
+  output logic                              cal_release_bank_o,
+  output llid_t                             force_llid_o,
+  input  qmask_t                            force_report_i,
   // requests
-  input  logic              grant_valid_i,
-  output logic              grant_ready_o,
-  input  grant_req_t        grant_i,
-  input  logic              ack_grant_valid_i,
-  output logic              ack_grant_ready_o,
-  input  grant_req_t        ack_grant_i,
-  input  logic              disc_req_valid_i,
-  output logic              disc_req_ready_o,
-  input  discovery_req_t    disc_req_i,
-  input  logic              move_valid_i,
-  output logic              move_ready_o,
-  input  gate_desc_t        move_i,
-  input  logic              move_pending_i,
+  input  logic                              grant_valid_i,
+  output logic                              grant_ready_o,
+  input  grant_req_t                        grant_i,
+  input  logic                              ack_grant_valid_i,
+  output logic                              ack_grant_ready_o,
+  input  grant_req_t                        ack_grant_i,
+  input  logic                              disc_req_valid_i,
+  output logic                              disc_req_ready_o,
+  input  discovery_req_t                    disc_req_i,
+  input  logic                              move_valid_i,
+  output logic                              move_ready_o,
+  input  gate_desc_t                        move_i,
+  input  logic                              move_pending_i,
   // placed discovery window to registration
-  output logic              disc_window_valid_o,
-  output discovery_window_t disc_window_o,
+  output logic                              disc_window_valid_o,
+  output discovery_window_t                 disc_window_o,
   // RTT look-up
-  output logic              rtt_req_valid_o,
-  input  logic              rtt_req_ready_i,
-  output llid_t             rtt_req_llid_o,
-  input  logic              rtt_rsp_valid_i,
-  input  rtt_t              rtt_rsp_i,
+  output logic                              rtt_req_valid_o,
+  input  logic                              rtt_req_ready_i,
+  output llid_t                             rtt_req_llid_o,
+  input  logic                              rtt_rsp_valid_i,
+  input  rtt_t                              rtt_rsp_i,
   // expected bursts to burst monitor
-  output logic              expect_valid_o,
-  input  logic              expect_ready_i,
-  output expect_t           expect_o,
-  input  exp_index_t        expect_index_i,
+  output logic                              expect_valid_o,
+  input  logic                              expect_ready_i,
+  output expect_t                           expect_o,
+  input  exp_index_t                        expect_index_i,
   // GATE descriptors to GATE builder
-  output logic              gate_valid_o,
-  input  logic              gate_ready_i,
-  output gate_desc_t        gate_o,
-  output logic              gate_waiting_o,
+  output logic                              gate_valid_o,
+  input  logic                              gate_ready_i,
+  output gate_desc_t                        gate_o,
+  output logic                              gate_waiting_o,
   // trimmed bytes back to DBA
-  output logic              refund_valid_o,
-  input  logic              refund_ready_i,
-  output refund_t           refund_o
+  output logic                              refund_valid_o,
+  input  logic                              refund_ready_i,
+  output refund_t                           refund_o
 );
 
   `include "mo_assert.svh"
@@ -81,34 +99,74 @@ module mo_timeline
     tq_t   start;
     tq_t   egress;
     time_t tail;
+    time_t trim_tail;
   } candidate_t;
 
   // The ONU start is rounded up to a whole TQ, so the arrival keeps the RTT's
   // phase and lies less than one TQ after the earliest time.
   function automatic candidate_t place_from(time_t earliest, phase_t rtt_phase,
                                             logic [SPAN_W-1:0] span, tq_t start_offset,
-                                            tq_t egress_offset);
+                                            tq_t egress_offset, tq_t trim_span);
     candidate_t result;
     logic       carry;
-    carry                = earliest.phase > rtt_phase;
-    result.arrival.tq    = earliest.tq + TQ_W'(carry);
-    result.arrival.phase = rtt_phase;
-    result.start         = earliest.tq + start_offset + TQ_W'(carry);
-    result.egress        = earliest.tq + egress_offset + TQ_W'(carry);
-    result.tail.tq       = earliest.tq + TQ_W'(span) + TQ_W'(carry);
-    result.tail.phase    = rtt_phase;
+    carry                  = earliest.phase > rtt_phase;
+    result.arrival.tq      = earliest.tq + TQ_W'(carry);
+    result.arrival.phase   = rtt_phase;
+    result.start           = earliest.tq + start_offset + TQ_W'(carry);
+    result.egress          = earliest.tq + egress_offset + TQ_W'(carry);
+    result.tail.tq         = earliest.tq + TQ_W'(span) + TQ_W'(carry);
+    result.tail.phase      = rtt_phase;
+    result.trim_tail.tq    = earliest.tq + trim_span + TQ_W'(carry);
+    result.trim_tail.phase = rtt_phase;
     return result;
+  endfunction
+
+  localparam int unsigned EXACT_W = TQ_W + 8;
+  localparam int unsigned FRACTION_W = EXACT_W - TQ_W;
+  localparam int unsigned PERIOD_NUMBER_W = 16;
+  localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
+  localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
+  localparam phase_t ROUND_UP_PHASE = 3'd3;
+  localparam qmask_t ALL_QUEUES = '1;
+
+  typedef logic [EXACT_W-1:0] exact_t;
+
+  // Cycle of an exact period start, as the time base pulses it. The phase is
+  // floor(5 x fraction / 256), taken from the four thresholds.
+  function automatic time_t cycle_of(exact_t exact);
+    logic [FRACTION_W-1:0] fraction;
+    time_t result;
+    fraction = exact[FRACTION_W-1:0];
+    result.tq = exact[EXACT_W-1:FRACTION_W];
+    result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
+                   phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
+    return result;
+  endfunction
+
+  function automatic logic llid_active(logic [NUM_LLIDS-1:0] active, llid_t llid);
+    if (32'(llid) >= NUM_LLIDS) return 1'b0;
+    return active[LLID_INDEX_W'(llid)];
+  endfunction
+
+  function automatic epoch_t llid_epoch(epoch_t [NUM_LLIDS-1:0] epoch, llid_t llid);
+    if (32'(llid) >= NUM_LLIDS) return '0;
+    return epoch[LLID_INDEX_W'(llid)];
   endfunction
 
   // Configuration terms
   // They are registered in a chain so that each one holds a single add.
-  logic                  accepting_q;
-  tq_t                   egress_margin_q;
-  tq_t                   egress_complement_q;
-  tq_t                   lead_q;
-  tq_t                   lead_move_q;
-  logic [OVERHEAD_W-1:0] overhead;
-  logic [OVERHEAD_W-1:0] overhead_q;
+  logic                   accepting_q;
+  tq_t                    egress_margin_q;
+  tq_t                    egress_complement_q;
+  tq_t                    lead_q;
+  tq_t                    lead_move_q;
+  logic  [OVERHEAD_W-1:0] overhead;
+  logic  [OVERHEAD_W-1:0] overhead_q;
+  time_t                  horizon_q;
+  tq_t                    trim_span_q;
+  logic  [  DUR_TQ_W-1:0] min_length_tq;
+  logic                   min_length_valid;
+  logic                   min_length_tag;
 
   assign overhead = OVERHEAD_W'(cfg_i.laser_on_tq) + OVERHEAD_W'(cfg_i.sync_tq) +
                     OVERHEAD_W'(cfg_i.laser_off_tq);
@@ -121,6 +179,8 @@ module mo_timeline
       lead_q              <= '0;
       lead_move_q         <= '0;
       overhead_q          <= '0;
+      horizon_q           <= '0;
+      trim_span_q         <= '0;
     end else begin
       accepting_q         <= 1'b1;
       egress_margin_q     <= TQ_W'(cfg_i.proc_margin_tq) + PCS_TX_LATENCY_TQ;
@@ -128,13 +188,150 @@ module mo_timeline
       lead_q              <= egress_margin_q + TQ_W'(cfg_i.gate_lead_tq);
       lead_move_q         <= lead_q + MOVE_EXTRA_TQ;
       overhead_q          <= overhead;
+      horizon_q           <= '{tq: now_i.tq + TQ_W'(cfg_i.release_lead_tq), phase: now_i.phase};
+      trim_span_q         <= TQ_W'(min_length_tq) + TQ_W'(cfg_i.guard_tq);
     end
   end
+
+  // Burst length of the minimum grant
+  mo_timeline_length u_min_length (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cfg_i      (cfg_i),
+    .valid_i    (1'b1),
+    .bytes_i    (bytes_t'(cfg_i.min_grant_bytes)),
+    .tag_i      (1'b0),
+    .valid_o    (min_length_valid),
+    .length_tq_o(min_length_tq),
+    .tag_o      (min_length_tag)
+  );
+
+  // Walker start
+  // On enable both walkers start at the first period that begins after
+  // now + release_lead_tq, or after the tail when that is later, so that no
+  // reservation lands under a burst placed before the stop. The search steps
+  // one period a cycle from the time base's last boundary.
+  logic   running;
+  logic   enabled_q;
+  logic   searching_q;
+  exact_t search_q;
+  time_t  search_after_q;
+  logic   walkers_start;
+  logic   search_done;
+  time_t  tail_q;
+  logic   tail_valid_q;
+
+  assign running       = cfg_i.sched_enable;
+  assign search_done   = searching_q && time_before(search_after_q, cycle_of(search_q));
+  assign walkers_start = running && search_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q      <= 1'b0;
+      searching_q    <= 1'b0;
+      search_q       <= '0;
+      search_after_q <= '0;
+    end else begin
+      enabled_q <= running;
+      if (!running) begin
+        searching_q <= 1'b0;
+      end else if (!enabled_q) begin
+        searching_q <= 1'b1;
+        search_q    <= last_boundary_i;
+        if (tail_valid_q && time_before(horizon_q, tail_q)) begin
+          search_after_q <= tail_q;
+        end else begin
+          search_after_q <= horizon_q;
+        end
+      end else if (search_done) begin
+        searching_q <= 1'b0;
+      end else if (searching_q) begin
+        search_q <= search_q + EXACT_W'(cfg_i.cycle_period);
+      end
+    end
+  end
+
+  // Walkers
+  logic                        head_valid;
+  logic                        head_frontier;
+  time_t                       head_start;
+  time_t                       head_end;
+  logic                        frontier_wait_q;
+  logic  [PERIOD_NUMBER_W-1:0] place_period;
+  logic                        switch_valid;
+  logic  [PERIOD_NUMBER_W-1:0] switch_period;
+  logic                        switch_bank;
+  logic                        switch_taken;
+  logic                        release_valid;
+  logic                        release_ready;
+  llid_t                       release_llid;
+  logic  [         QLEN_W-1:0] release_bytes;
+  time_t                       release_arrival;
+
+  mo_timeline_place_walker #(
+    .PERIOD_NUMBER_W(PERIOD_NUMBER_W),
+    .EXACT_W        (EXACT_W)
+  ) u_place_walker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg_i),
+    .now_i            (now_i),
+    .run_i            (running),
+    .start_i          (walkers_start),
+    .start_period_i   (search_q),
+    .cal_banks_i      (cal_banks_i),
+    .cal_counts_i     (cal_counts_i),
+    .cal_active_bank_i(cal_active_bank_i),
+    .tail_i           (tail_q),
+    .tail_valid_i     (tail_valid_q),
+    .horizon_i        (horizon_q),
+    .frontier_wait_i  (frontier_wait_q),
+    .min_length_tq_i  (min_length_tq),
+    .head_valid_o     (head_valid),
+    .head_frontier_o  (head_frontier),
+    .head_start_o     (head_start),
+    .head_end_o       (head_end),
+    .period_o         (place_period),
+    .switch_valid_o   (switch_valid),
+    .switch_period_o  (switch_period),
+    .switch_bank_o    (switch_bank),
+    .switch_taken_i   (switch_taken)
+  );
+
+  mo_timeline_release_walker #(
+    .PERIOD_NUMBER_W(PERIOD_NUMBER_W),
+    .EXACT_W        (EXACT_W)
+  ) u_release_walker (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .run_i             (running),
+    .start_i           (walkers_start),
+    .start_period_i    (search_q),
+    .cal_banks_i       (cal_banks_i),
+    .cal_counts_i      (cal_counts_i),
+    .cal_active_bank_i (cal_active_bank_i),
+    .cal_release_bank_o(cal_release_bank_o),
+    .horizon_i         (horizon_q),
+    .place_period_i    (place_period),
+    .switch_valid_i    (switch_valid),
+    .switch_period_i   (switch_period),
+    .switch_bank_i     (switch_bank),
+    .switch_taken_o    (switch_taken),
+    .release_valid_o   (release_valid),
+    .release_ready_i   (release_ready),
+    .release_llid_o    (release_llid),
+    .release_bytes_o   (release_bytes),
+    .release_arrival_o (release_arrival)
+  );
+
+  assign force_llid_o = release_llid;
 
   // Input arbitration
   logic       s1_valid_q;
   logic       input_free;
   logic       move_first;
+  logic       take_release;
   logic       take_move;
   logic       take_grant;
   logic       take_ack;
@@ -144,26 +341,41 @@ module mo_timeline
   gate_desc_t taken_desc;
 
   // A move still waiting for the burst monitor's answer holds off the other
-  // requests, so the first free input cycle goes to it as if it were valid
-  assign input_free        = accepting_q && !s1_valid_q;
-  assign move_first        = move_valid_i || move_pending_i;
+  // requests, so the first free input cycle goes to it as if it were valid.
+  // Only a due release goes ahead of it.
+  assign input_free = accepting_q && !s1_valid_q;
+  assign move_first = move_valid_i || move_pending_i;
 
-  assign move_ready_o      = input_free;
-  assign grant_ready_o     = input_free && !move_first;
-  assign ack_grant_ready_o = input_free && !move_first && !grant_valid_i;
-  assign disc_req_ready_o  = input_free && !move_first && !grant_valid_i && !ack_grant_valid_i;
+  assign release_ready = input_free;
+  assign move_ready_o = input_free && !release_valid;
+  assign grant_ready_o = input_free && !release_valid && !move_first;
+  assign ack_grant_ready_o = input_free && !release_valid && !move_first && !grant_valid_i;
+  assign disc_req_ready_o  = input_free && !release_valid && !move_first && !grant_valid_i &&
+                             !ack_grant_valid_i;
 
-  assign take_move         = move_valid_i && move_ready_o;
-  assign take_grant        = grant_valid_i && grant_ready_o;
-  assign take_ack          = ack_grant_valid_i && ack_grant_ready_o;
-  assign take_disc         = disc_req_valid_i && disc_req_ready_o;
-  assign take_any          = take_move || take_grant || take_ack || take_disc;
+  assign take_release = release_valid && release_ready;
+  assign take_move = move_valid_i && move_ready_o;
+  assign take_grant = grant_valid_i && grant_ready_o;
+  assign take_ack = ack_grant_valid_i && ack_grant_ready_o;
+  assign take_disc = disc_req_valid_i && disc_req_ready_o;
+  assign take_any = take_release || take_move || take_grant || take_ack || take_disc;
 
-  assign taken_grant       = grant_valid_i ? grant_i : ack_grant_i;
+  assign taken_grant = grant_valid_i ? grant_i : ack_grant_i;
 
+  // A fixed grant carries its scheduled arrival A* in the arrival field until
+  // the placement stage replaces it with the real one
   always_comb begin
     taken_desc = '0;
-    if (move_valid_i) begin
+    if (release_valid) begin
+      taken_desc.kind         = GRANT_FIXED;
+      taken_desc.llid         = release_llid;
+      taken_desc.epoch        = llid_epoch(epoch_i, release_llid);
+      taken_desc.bitmap       = qmask_t'(1);
+      taken_desc.force_report = force_report_i != '0 ? force_report_i : ALL_QUEUES;
+      taken_desc.lengths[0]   = release_bytes;
+      taken_desc.total_bytes  = bytes_t'(release_bytes);
+      taken_desc.arrival      = release_arrival;
+    end else if (move_valid_i) begin
       taken_desc.kind         = move_i.kind;
       taken_desc.llid         = move_i.llid;
       taken_desc.epoch        = move_i.epoch;
@@ -327,10 +539,11 @@ module mo_timeline
   tq_t                           s4_lead;
   logic                          s5_valid_q;
   gate_desc_t                    s5_desc_q;
-  phase_t                        s5_rtt_phase_q;
+  rtt_t                          s5_rtt_q;
   time_t                         s5_lead_q;
   tq_t                           s5_start_offset_q;
   tq_t                           s5_egress_offset_q;
+  time_t                         s5_fixed_delta_q;
   logic                          s5_go;
 
   assign s4_needs_rtt  = s4_desc_q.kind != GRANT_DISCOVERY;
@@ -363,7 +576,7 @@ module mo_timeline
         end
       end
 
-      s5_rtt_phase_q <= s4_rtt.phase;
+      s5_rtt_q <= s4_rtt;
       if (s4_rtt.phase == LAST_PHASE) begin
         s5_lead_q.tq    <= TQ_W'(s4_rtt.tq) + s4_lead + 1;
         s5_lead_q.phase <= '0;
@@ -374,6 +587,7 @@ module mo_timeline
 
       s5_start_offset_q  <= '0 - TQ_W'(s4_rtt.tq);
       s5_egress_offset_q <= ~TQ_W'(s4_rtt.tq) + egress_complement_q;
+      s5_fixed_delta_q   <= time_sub(s4_desc_q.arrival, rtt_to_time(s4_rtt));
     end
   end
 
@@ -381,78 +595,236 @@ module mo_timeline
   // earliest_now_q is now + RTT + lead for the request held here, computed a
   // cycle ahead from the previous now (s5_lead_q carries one extra cycle). A
   // descriptor therefore carries the placement made in the cycle before its push.
+  typedef enum logic [2:0] {
+    DECIDE_WAIT   = 3'd0,
+    DECIDE_PUSH   = 3'd1,
+    DECIDE_SILENT = 3'd2,
+    DECIDE_TRIM   = 3'd3,
+    DECIDE_PASS   = 3'd4
+  } decision_e;
+
   logic                    push;
+  logic                    settle;
+  logic                    place_clear;
   logic                    place_valid_q;
   gate_desc_t              place_desc_q;
-  phase_t                  place_rtt_phase_q;
+  rtt_t                    place_rtt_q;
   time_t                   place_lead_q;
   logic       [SPAN_W-1:0] place_span_q;
   tq_t                     place_start_offset_q;
   tq_t                     place_egress_offset_q;
+  logic                    place_fixed_q;
+  logic                    place_silent_q;
+  logic                    place_blocks_q;
+  logic                    place_trimmable_q;
+  tq_t                     place_fixed_start_q;
+  time_t                   place_fixed_end_q;
   time_t                   earliest_now_q;
-  time_t                   tail_q;
-  logic                    tail_valid_q;
   logic                    use_now;
   candidate_t              from_tail;
   candidate_t              from_now;
   candidate_t              chosen;
+  logic                    fits;
+  logic                    trim_fits;
+  time_t                   fixed_arrival;
+  time_t                   fixed_tail;
+  decision_e               decision;
 
-  assign s5_go = s5_valid_q && (!place_valid_q || push);
+  assign s5_go = s5_valid_q && (!place_valid_q || place_clear);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       place_valid_q <= 1'b0;
     end else if (s5_go) begin
       place_valid_q <= 1'b1;
-    end else if (push) begin
+    end else if (place_clear) begin
       place_valid_q <= 1'b0;
     end
   end
 
+  // S = round_nearest(A* - RTT) for a fixed grant, so it arrives within two
+  // cycles of A*
   always_ff @(posedge clk_i) begin
     if (s5_go) begin
-      place_desc_q          <= s5_desc_q;
-      place_rtt_phase_q     <= s5_rtt_phase_q;
-      place_lead_q          <= s5_lead_q;
-      place_span_q          <= SPAN_W'(s5_desc_q.length_tq) + SPAN_W'(cfg_i.guard_tq);
-      place_start_offset_q  <= s5_start_offset_q;
+      place_desc_q <= s5_desc_q;
+      place_rtt_q <= s5_rtt_q;
+      place_lead_q <= s5_lead_q;
+      place_span_q <= SPAN_W'(s5_desc_q.length_tq) + SPAN_W'(cfg_i.guard_tq);
+      place_start_offset_q <= s5_start_offset_q;
       place_egress_offset_q <= s5_egress_offset_q;
+      place_fixed_q <= s5_desc_q.kind == GRANT_FIXED;
+      place_silent_q <= s5_desc_q.kind == GRANT_FIXED && !llid_active(active_i, s5_desc_q.llid);
+      place_blocks_q <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY;
+      place_trimmable_q     <= s5_desc_q.kind == GRANT_DYNAMIC && !s5_desc_q.moved &&
+                               s5_desc_q.total_bytes > bytes_t'(cfg_i.min_grant_bytes);
+      place_fixed_start_q <= s5_fixed_delta_q.tq + TQ_W'(s5_fixed_delta_q.phase >= ROUND_UP_PHASE);
+      place_fixed_end_q <= time_add(
+        s5_desc_q.arrival,
+        '{tq: TQ_W'(s5_desc_q.length_tq) + TQ_W'(cfg_i.guard_tq), phase: TWO_CYCLES.phase}
+      );
     end
     earliest_now_q <= time_add(now_i, s5_go ? s5_lead_q : place_lead_q);
   end
 
   assign use_now = !tail_valid_q || time_before(tail_q, earliest_now_q);
   assign from_tail = place_from(
-    tail_q, place_rtt_phase_q, place_span_q, place_start_offset_q, place_egress_offset_q
+    tail_q,
+    place_rtt_q.phase,
+    place_span_q,
+    place_start_offset_q,
+    place_egress_offset_q,
+    trim_span_q
   );
   assign from_now = place_from(
-    earliest_now_q, place_rtt_phase_q, place_span_q, place_start_offset_q, place_egress_offset_q
+    earliest_now_q,
+    place_rtt_q.phase,
+    place_span_q,
+    place_start_offset_q,
+    place_egress_offset_q,
+    trim_span_q
   );
   assign chosen = use_now ? from_now : from_tail;
+  assign fits = use_now ? !time_before(
+    head_start, from_now.tail
+  ) : !time_before(
+    head_start, from_tail.tail
+  );
+  assign trim_fits = use_now ? !time_before(
+    head_start, from_now.trim_tail
+  ) : !time_before(
+    head_start, from_tail.trim_tail
+  );
 
-  // Output stage, placed again every cycle until it is pushed
-  logic       out_valid_q;
-  gate_desc_t out_desc_q;
-  time_t      out_tail_q;
-  time_t      out_earliest_q;
+  assign fixed_arrival = time_add(tq_to_time(place_fixed_start_q), rtt_to_time(place_rtt_q));
+  assign fixed_tail = !tail_valid_q || time_before(
+    tail_q, place_fixed_end_q
+  ) ? place_fixed_end_q : tail_q;
 
-  assign push = out_valid_q && expect_ready_i && gate_ready_i;
+  always_comb begin
+    if (place_fixed_q) begin
+      decision = place_silent_q ? DECIDE_SILENT : DECIDE_PUSH;
+    end else if (!place_blocks_q || !running) begin
+      decision = DECIDE_PUSH;
+    end else if (!head_valid) begin
+      decision = DECIDE_WAIT;
+    end else if (fits) begin
+      decision = DECIDE_PUSH;
+    end else if (head_frontier) begin
+      decision = DECIDE_WAIT;
+    end else if (place_trimmable_q && trim_fits) begin
+      decision = DECIDE_TRIM;
+    end else begin
+      decision = DECIDE_PASS;
+    end
+  end
+
+  // The walker steps on only when asked while no block is known
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frontier_wait_q <= 1'b0;
+    end else begin
+      frontier_wait_q <= place_valid_q && decision == DECIDE_WAIT && head_valid && head_frontier;
+    end
+  end
+
+  // Output stage, placed again every cycle until it settles
+  // A trim holds the stage while the trim unit works. If a receiver is not
+  // ready when the trim is done, the request is placed again from scratch.
+  logic                      out_valid_q;
+  gate_desc_t                out_desc_q;
+  time_t                     out_tail_q;
+  time_t                     out_earliest_q;
+  decision_e                 out_decision_q;
+  time_t                     out_head_start_q;
+  logic                      trimming_q;
+  logic                      trim_start;
+  logic                      trim_done;
+  logic                      trim_busy;
+  logic                      freeze;
+  logic                      push_plain;
+  logic                      push_trim;
+  gate_desc_t                final_desc;
+  qlens_t                    trim_lengths;
+  qmask_t                    trim_bitmap;
+  bytes_t                    trim_granted;
+  bytes_t                    trim_refund;
+  logic       [DUR_TQ_W-1:0] trim_length_tq;
+
+  assign trim_start = out_valid_q && out_decision_q == DECIDE_TRIM && !trimming_q;
+  assign freeze = trim_start || (trimming_q && !trim_done);
+  assign push_plain  = out_valid_q && out_decision_q == DECIDE_PUSH && expect_ready_i &&
+                       gate_ready_i;
+  assign push_trim   = out_valid_q && out_decision_q == DECIDE_TRIM && trimming_q && trim_done &&
+                       expect_ready_i && gate_ready_i && refund_ready_i;
+  assign push = push_plain || push_trim;
+  assign settle      = push || (out_valid_q && (out_decision_q == DECIDE_PASS ||
+                                                out_decision_q == DECIDE_SILENT));
+  assign place_clear = settle && out_decision_q != DECIDE_PASS;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      trimming_q  <= 1'b0;
     end else begin
-      out_valid_q <= place_valid_q && !push;
+      if (!freeze) begin
+        out_valid_q <= place_valid_q && !settle && decision != DECIDE_WAIT;
+      end
+      if (trim_start) begin
+        trimming_q <= 1'b1;
+      end else if (trim_done) begin
+        trimming_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    out_desc_q                  <= place_desc_q;
-    out_desc_q.start_tq         <= chosen.start;
-    out_desc_q.arrival          <= chosen.arrival;
-    out_desc_q.latest_egress_tq <= chosen.egress;
-    out_tail_q                  <= chosen.tail;
-    out_earliest_q              <= use_now ? earliest_now_q : tail_q;
+    if (!freeze) begin
+      out_desc_q       <= place_desc_q;
+      out_decision_q   <= decision;
+      out_head_start_q <= head_start;
+      if (place_fixed_q) begin
+        out_desc_q.start_tq         <= place_fixed_start_q;
+        out_desc_q.arrival          <= fixed_arrival;
+        out_desc_q.latest_egress_tq <= place_fixed_start_q - egress_margin_q;
+        out_tail_q                  <= fixed_tail;
+        out_earliest_q              <= place_desc_q.arrival;
+      end else begin
+        out_desc_q.start_tq <= chosen.start;
+        out_desc_q.arrival <= chosen.arrival;
+        out_desc_q.latest_egress_tq <= chosen.egress;
+        out_tail_q <= decision == DECIDE_TRIM || decision == DECIDE_PASS ? head_end : chosen.tail;
+        out_earliest_q <= use_now ? earliest_now_q : tail_q;
+      end
+    end
+  end
+
+  mo_timeline_trim u_trim (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .start_i      (trim_start),
+    .arrival_i    (out_desc_q.arrival),
+    .block_start_i(out_head_start_q),
+    .lengths_i    (out_desc_q.lengths),
+    .bitmap_i     (out_desc_q.bitmap),
+    .total_bytes_i(out_desc_q.total_bytes),
+    .busy_o       (trim_busy),
+    .done_o       (trim_done),
+    .lengths_o    (trim_lengths),
+    .bitmap_o     (trim_bitmap),
+    .granted_o    (trim_granted),
+    .refund_o     (trim_refund),
+    .length_tq_o  (trim_length_tq)
+  );
+
+  always_comb begin
+    final_desc = out_desc_q;
+    if (out_decision_q == DECIDE_TRIM) begin
+      final_desc.lengths     = trim_lengths;
+      final_desc.bitmap      = trim_bitmap;
+      final_desc.total_bytes = trim_granted;
+      final_desc.length_tq   = trim_length_tq;
+    end
   end
 
   // Tail
@@ -470,7 +842,7 @@ module mo_timeline
       next_now_q   <= '0;
     end else begin
       next_now_q <= time_add(now_i, ONE_CYCLE);
-      if (push) begin
+      if (settle) begin
         tail_q       <= out_tail_q;
         tail_valid_q <= 1'b1;
       end else if (time_jump || time_before(tail_q, now_i)) begin
@@ -483,20 +855,26 @@ module mo_timeline
   // Both valids are raised only in the cycle both receivers are ready, so the
   // two pushes always happen together.
   assign expect_valid_o     = push;
-  assign expect_o.kind      = out_desc_q.kind;
-  assign expect_o.llid      = out_desc_q.llid;
-  assign expect_o.epoch     = out_desc_q.epoch;
-  assign expect_o.tag       = out_desc_q.tag;
-  assign expect_o.arrival   = out_desc_q.arrival;
-  assign expect_o.length_tq = out_desc_q.length_tq;
+  assign expect_o.kind      = final_desc.kind;
+  assign expect_o.llid      = final_desc.llid;
+  assign expect_o.epoch     = final_desc.epoch;
+  assign expect_o.tag       = final_desc.tag;
+  assign expect_o.arrival   = final_desc.arrival;
+  assign expect_o.length_tq = final_desc.length_tq;
 
   assign gate_valid_o       = push;
   assign gate_waiting_o     = out_valid_q;
 
   always_comb begin
-    gate_o              = out_desc_q;
+    gate_o              = final_desc;
     gate_o.expect_index = expect_index_i;
   end
+
+  // Trimmed bytes back to the DBA, pushed with the grant
+  assign refund_valid_o = push_trim;
+  assign refund_o.llid  = out_desc_q.llid;
+  assign refund_o.epoch = out_desc_q.epoch;
+  assign refund_o.bytes = trim_refund;
 
   // Discovery window at the receiver
   logic              disc_push;
@@ -523,50 +901,108 @@ module mo_timeline
   assign disc_window_valid_o = disc_window_valid_q;
   assign disc_window_o       = disc_window_q;
 
-  // No trimming in this build
   logic unused_inputs;
 
-  assign refund_valid_o = 1'b0;
-  assign refund_o       = '0;
-  assign unused_inputs  = ^{cfg_i, refund_ready_i, response_ready, response_count, move_i};
+  assign unused_inputs = ^{
+    cfg_i,
+    response_ready,
+    response_count,
+    move_i,
+    trim_busy,
+    chosen.trim_tail,
+    min_length_valid,
+    min_length_tag
+  };
 
   // Assertions
-  tq_t arrival_offset;
-  tq_t start_to_arrival;
-  tq_t egress_to_start;
+  tq_t  arrival_offset;
+  tq_t  start_to_arrival;
+  tq_t  egress_to_start;
+  tq_t  fixed_offset;
+  logic placed_dynamic;
 
   assign arrival_offset   = time_sub(out_desc_q.arrival, out_earliest_q).tq;
   assign start_to_arrival = time_sub(out_desc_q.arrival, tq_to_time(out_desc_q.start_tq)).tq;
   assign egress_to_start  = out_desc_q.start_tq - out_desc_q.latest_egress_tq;
+  assign fixed_offset     = time_sub(time_add(out_desc_q.arrival, TWO_CYCLES), out_earliest_q).tq;
+  assign placed_dynamic   = push && out_desc_q.kind != GRANT_FIXED;
 
   `MO_ASSERT_KNOWN(grant_valid_known_a, grant_valid_i)
   `MO_ASSERT_KNOWN(ack_valid_known_a, ack_grant_valid_i)
   `MO_ASSERT_KNOWN(disc_valid_known_a, disc_req_valid_i)
   `MO_ASSERT_KNOWN(move_valid_known_a, move_valid_i)
-  `MO_ASSERT_KNOWN(ready_known_a, {expect_ready_i, gate_ready_i, rtt_req_ready_i})
+  `MO_ASSERT_KNOWN(ready_known_a, {expect_ready_i, gate_ready_i, rtt_req_ready_i, refund_ready_i})
   `MO_ASSERT_KNOWN(response_known_a, rtt_rsp_i, rtt_rsp_valid_i)
+  `MO_ASSERT_KNOWN(bank_known_a, cal_active_bank_i)
   `MO_ASSERT_HANDSHAKE(grant_handshake_a, grant_valid_i, grant_ready_o, grant_i)
   `MO_ASSERT_HANDSHAKE(ack_handshake_a, ack_grant_valid_i, ack_grant_ready_o, ack_grant_i)
   `MO_ASSERT_HANDSHAKE(disc_handshake_a, disc_req_valid_i, disc_req_ready_o, disc_req_i)
   `MO_ASSERT_HANDSHAKE(move_handshake_a, move_valid_i, move_ready_o, move_i)
   `MO_ASSERT_HANDSHAKE(lookup_handshake_a, rtt_req_valid_o, rtt_req_ready_i, rtt_req_llid_o)
-  `MO_ASSERT(one_input_taken_a, $onehot0({take_move, take_grant, take_ack, take_disc}))
+  `MO_ASSERT(one_input_taken_a, $onehot0({take_release, take_move, take_grant, take_ack, take_disc
+                                           }))
   `MO_ASSERT(ack_kind_a, ack_grant_valid_i |-> ack_grant_i.kind == GRANT_REG_ACK)
-  `MO_ASSERT(grant_kind_a, grant_valid_i |-> grant_i.kind != GRANT_DISCOVERY)
+  `MO_ASSERT(grant_kind_a,
+             grant_valid_i |-> grant_i.kind != GRANT_DISCOVERY && grant_i.kind != GRANT_FIXED)
   `MO_ASSERT(response_room_a, rtt_rsp_valid_i |-> response_ready)
   `MO_ASSERT(response_in_order_a, response_pop |-> response_valid)
   `MO_ASSERT(push_together_a, expect_valid_o == gate_valid_o)
   `MO_ASSERT(push_when_ready_a, push |-> expect_ready_i && gate_ready_i)
-  `MO_ASSERT(tail_forward_a, push && tail_valid_q |-> !time_before(out_tail_q, tail_q))
-  `MO_ASSERT(after_tail_a, push && tail_valid_q |-> !time_before(out_desc_q.arrival, tail_q))
-  `MO_ASSERT(arrival_late_a, push |-> !time_before(out_desc_q.arrival, out_earliest_q))
-  `MO_ASSERT(arrival_within_tq_a, push |-> arrival_offset == '0)
+  `MO_ASSERT(refund_when_ready_a, refund_valid_o |-> refund_ready_i && push)
+  `MO_ASSERT(tail_forward_a, settle && tail_valid_q |-> !time_before(out_tail_q, tail_q))
+  `MO_ASSERT(after_tail_a, placed_dynamic && tail_valid_q |-> !time_before(out_desc_q.arrival,
+                                                                           tail_q))
+  `MO_ASSERT(arrival_late_a, placed_dynamic |-> !time_before(out_desc_q.arrival, out_earliest_q))
+  `MO_ASSERT(arrival_within_tq_a, placed_dynamic |-> arrival_offset == '0)
+  `MO_ASSERT(fixed_within_two_a, push && out_desc_q.kind == GRANT_FIXED |-> fixed_offset <= 4)
   `MO_ASSERT(start_on_arrival_a, push |-> start_to_arrival < tq_t'(1 << RTT_TQ_W))
   // Holds while proc_margin_tq is steady
   `MO_ASSERT(egress_rule_a, push |-> egress_to_start == egress_margin_q)
   `MO_ASSERT(phase_range_a, place_valid_q |-> earliest_now_q.phase <= LAST_PHASE)
+  `MO_ASSERT(
+    before_block_a,
+    push_plain && running && head_valid && out_desc_q.kind != GRANT_FIXED && out_desc_q.kind != GRANT_DISCOVERY |-> !time_before(
+    head_start, out_tail_q) || !time_before(tail_q, head_start))
+  `MO_ASSERT(trim_holds_a, trimming_q |-> out_valid_q && out_decision_q == DECIDE_TRIM)
   `MO_COVER(placed_at_tail_c, push && tail_valid_q && out_earliest_q == tail_q)
   `MO_COVER(placed_at_now_c, push && time_before(tail_q, out_earliest_q))
   `MO_COVER(output_stall_c, out_valid_q && !(expect_ready_i && gate_ready_i))
+  `MO_COVER(release_c, push && out_desc_q.kind == GRANT_FIXED)
+  `MO_COVER(silent_release_c, settle && out_decision_q == DECIDE_SILENT)
+  `MO_COVER(trim_c, push_trim)
+  `MO_COVER(pass_c, settle && out_decision_q == DECIDE_PASS)
+  `MO_COVER(trim_retry_c, trimming_q && trim_done && !push_trim)
+
+`ifndef SYNTHESIS
+  // Period starts of the walkers against the time base's pulses
+  // From the walkers' start, every period start they compute must carry a
+  // boundary pulse, and no pulse may fall between two of them.
+  logic   grid_valid_q;
+  exact_t grid_next_q;
+  time_t  grid_cycle;
+
+  assign grid_cycle = cycle_of(grid_next_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_valid_q <= 1'b0;
+      grid_next_q  <= '0;
+    end else if (!running) begin
+      grid_valid_q <= 1'b0;
+    end else if (walkers_start) begin
+      grid_valid_q <= 1'b1;
+      grid_next_q  <= search_q;
+    end else if (grid_valid_q && now_i == grid_cycle) begin
+      grid_next_q <= grid_next_q + EXACT_W'(cfg_i.cycle_period);
+    end
+  end
+
+  `MO_ASSERT(grid_pulse_a, grid_valid_q && now_i == grid_cycle |-> cycle_boundary_i)
+  `MO_ASSERT(grid_no_extra_a, grid_valid_q && cycle_boundary_i && !time_before(now_i, grid_cycle
+                              ) |-> now_i == grid_cycle)
+`else
+  logic unused_boundary;
+  assign unused_boundary = cycle_boundary_i;
+`endif
 
 endmodule

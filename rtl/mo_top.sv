@@ -88,6 +88,7 @@ module mo_top
   cfg_t                                   cfg;
   time_t                                  now;
   logic                                   cycle_boundary;
+  logic              [        TQ_W+8-1:0] last_boundary;
   logic                                   time_load;
   tq_t                                    time_load_value;
 
@@ -156,6 +157,15 @@ module mo_top
   logic                                   grant_valid;
   logic                                   grant_ready;
   grant_req_t                             grant;
+
+  // Fixed-grant calendar
+  calendar_bank_t    [               1:0] cal_banks;
+  cal_count_t        [               1:0] cal_counts;
+  logic                                   cal_active_bank;
+  logic                                   cal_release_bank;
+  llid_t                                  force_llid;
+  qmask_t                                 force_report;
+  logic                                   unused_calendar;
 
   // Timeline, builder and burst monitor
   logic                                   expect_valid;
@@ -237,7 +247,8 @@ module mo_top
     .time_load_i      (time_load),
     .time_load_value_i(time_load_value),
     .now_o            (now),
-    .cycle_boundary_o (cycle_boundary)
+    .cycle_boundary_o (cycle_boundary),
+    .last_boundary_o  (last_boundary)
   );
 
   mo_us_parser #(
@@ -377,11 +388,30 @@ module mo_top
     .stat_o            (stat[SOURCE_DBA])
   );
 
-  mo_timeline u_timeline (
+  // The tables do not drive the calendar yet, so the walkers see an empty one
+  assign cal_banks       = '0;
+  assign cal_counts      = '0;
+  assign cal_active_bank = 1'b0;
+  assign force_report    = '0;
+  assign unused_calendar = ^{cal_release_bank, force_llid};
+
+  mo_timeline #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_timeline (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .now_i              (now),
     .cfg_i              (cfg),
+    .last_boundary_i    (last_boundary),
+    .cycle_boundary_i   (cycle_boundary),
+    .active_i           (active),
+    .epoch_i            (epoch),
+    .cal_banks_i        (cal_banks),
+    .cal_counts_i       (cal_counts),
+    .cal_active_bank_i  (cal_active_bank),
+    .cal_release_bank_o (cal_release_bank),
+    .force_llid_o       (force_llid),
+    .force_report_i     (force_report),
     .grant_valid_i      (grant_valid),
     .grant_ready_o      (grant_ready),
     .grant_i            (grant),

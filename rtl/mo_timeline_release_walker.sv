@@ -1,0 +1,177 @@
+// Release walker of the fixed-grant calendar. It steps through the
+// reservations in time order and offers each one to the timeline input once
+// now + release_lead_tq reaches its scheduled arrival A*. It starts a period
+// only after the placement walker has, and it takes the new bank at the
+// period the placement walker recorded for it.
+module mo_timeline_release_walker
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+#(
+  parameter int unsigned PERIOD_NUMBER_W = 16,
+  parameter int unsigned EXACT_W         = TQ_W + 8
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  cfg_t                                 cfg_i,
+  // start and stop
+  input  logic                                 run_i,
+  input  logic                                 start_i,
+  input  logic           [        EXACT_W-1:0] start_period_i,
+  // calendar
+  input  calendar_bank_t [                1:0] cal_banks_i,
+  input  cal_count_t     [                1:0] cal_counts_i,
+  input  logic                                 cal_active_bank_i,
+  output logic                                 cal_release_bank_o,
+  // now + release lead
+  input  time_t                                horizon_i,
+  // bank hand-over from the placement walker
+  input  logic           [PERIOD_NUMBER_W-1:0] place_period_i,
+  input  logic                                 switch_valid_i,
+  input  logic           [PERIOD_NUMBER_W-1:0] switch_period_i,
+  input  logic                                 switch_bank_i,
+  output logic                                 switch_taken_o,
+  // releases to the timeline input
+  output logic                                 release_valid_o,
+  input  logic                                 release_ready_i,
+  output llid_t                                release_llid_o,
+  output logic           [         QLEN_W-1:0] release_bytes_o,
+  output time_t                                release_arrival_o
+);
+
+  `include "mo_assert.svh"
+
+  localparam int unsigned FRACTION_W = EXACT_W - TQ_W;
+
+  typedef logic [EXACT_W-1:0] exact_t;
+
+  // Cycle of an exact period start, as the time base pulses it. The phase is
+  // floor(5 x fraction / 256), taken from the four thresholds.
+  function automatic time_t cycle_of(exact_t exact);
+    logic [FRACTION_W-1:0] fraction;
+    time_t result;
+    fraction = exact[FRACTION_W-1:0];
+    result.tq = exact[EXACT_W-1:FRACTION_W];
+    result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
+                   phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
+    return result;
+  endfunction
+
+  // Cursor
+  logic                                  started_q;
+  logic                                  bank_q;
+  logic            [PERIOD_NUMBER_W-1:0] number_q;
+  exact_t                                next_q;
+  time_t                                 period_cycle_q;
+  time_t                                 next_cycle_q;
+  logic            [    CAL_INDEX_W-1:0] index_q;
+  cal_count_t                            count;
+  calendar_entry_t                       entry;
+  time_t                                 arrival;
+  logic                                  held_q;
+  logic                                  settled_q;
+  logic                                  slot_free;
+  logic                                  period_done;
+  logic                                  want_step;
+  logic                                  step;
+  logic                                  due;
+  logic                                  load;
+  logic                                  takes_switch;
+
+  assign count = cal_counts_i[bank_q];
+  assign entry = cal_banks_i[bank_q][index_q];
+  assign arrival = '{tq: period_cycle_q.tq + TQ_W'(entry.phase_tq), phase: period_cycle_q.phase};
+  assign slot_free = !held_q || (release_valid_o && release_ready_i);
+  assign period_done = 32'(index_q) >= 32'(count);
+  assign want_step = run_i && started_q && period_done && !time_before(horizon_i, next_cycle_q);
+  assign step = want_step && place_period_i != number_q;
+  assign due = !time_before(horizon_i, arrival);
+  assign load = run_i && started_q && !period_done && due && slot_free;
+  assign takes_switch = step && switch_valid_i && switch_period_i == number_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q      <= 1'b0;
+      bank_q         <= 1'b0;
+      number_q       <= '0;
+      next_q         <= '0;
+      period_cycle_q <= '0;
+      next_cycle_q   <= '0;
+      index_q        <= '0;
+    end else if (!run_i) begin
+      started_q <= 1'b0;
+      bank_q    <= cal_active_bank_i;
+    end else if (start_i) begin
+      started_q      <= 1'b1;
+      bank_q         <= cal_active_bank_i;
+      number_q       <= '0;
+      next_q         <= start_period_i + EXACT_W'(cfg_i.cycle_period);
+      period_cycle_q <= cycle_of(start_period_i);
+      next_cycle_q   <= cycle_of(start_period_i + EXACT_W'(cfg_i.cycle_period));
+      index_q        <= '0;
+    end else if (step) begin
+      number_q       <= number_q + 1'b1;
+      next_q         <= next_q + EXACT_W'(cfg_i.cycle_period);
+      period_cycle_q <= next_cycle_q;
+      next_cycle_q   <= cycle_of(next_q + EXACT_W'(cfg_i.cycle_period));
+      index_q        <= '0;
+      if (takes_switch) begin
+        bank_q <= switch_bank_i;
+      end
+    end else if (load) begin
+      index_q <= index_q + 1'b1;
+    end
+  end
+
+  assign switch_taken_o     = takes_switch;
+  assign cal_release_bank_o = run_i && started_q ? bank_q : cal_active_bank_i;
+
+  // Release held for the timeline input
+  // It is offered from the cycle after it is loaded, so the LLID entry's
+  // force-report flags looked up on its LLID are ready when it is taken.
+  llid_t              llid_q;
+  logic  [QLEN_W-1:0] bytes_q;
+  time_t              arrival_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q    <= 1'b0;
+      settled_q <= 1'b0;
+    end else if (!run_i) begin
+      held_q    <= 1'b0;
+      settled_q <= 1'b0;
+    end else if (load) begin
+      held_q    <= 1'b1;
+      settled_q <= 1'b0;
+    end else begin
+      if (release_valid_o && release_ready_i) begin
+        held_q <= 1'b0;
+      end
+      settled_q <= held_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      llid_q    <= entry.llid;
+      bytes_q   <= entry.length_bytes;
+      arrival_q <= arrival;
+    end
+  end
+
+  assign release_valid_o   = held_q && settled_q;
+  assign release_llid_o    = llid_q;
+  assign release_bytes_o   = bytes_q;
+  assign release_arrival_o = arrival_q;
+
+  // Only the period is read here
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_i, entry.valid};
+
+  `MO_ASSERT_KNOWN(release_ready_known_a, release_ready_i)
+  `MO_ASSERT(switch_ahead_a, switch_valid_i |-> switch_period_i != number_q || !started_q)
+  `MO_ASSERT(load_order_a, load && held_q |-> release_valid_o && release_ready_i)
+  `MO_COVER(step_held_c, want_step && !step)
+  `MO_COVER(switch_taken_c, takes_switch)
+
+endmodule
