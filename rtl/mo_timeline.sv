@@ -128,6 +128,8 @@ module mo_timeline
   localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
   localparam phase_t ROUND_UP_PHASE = 3'd3;
   localparam qmask_t ALL_QUEUES = '1;
+  localparam int unsigned TRIM_HOLD_CYCLES = 16;
+  localparam int unsigned TRIM_HOLD_W = $clog2(TRIM_HOLD_CYCLES + 1);
 
   typedef logic [EXACT_W-1:0] exact_t;
 
@@ -655,7 +657,7 @@ module mo_timeline
       place_fixed_q <= s5_desc_q.kind == GRANT_FIXED;
       place_silent_q <= s5_desc_q.kind == GRANT_FIXED && !llid_active(active_i, s5_desc_q.llid);
       place_blocks_q <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY;
-      place_trimmable_q     <= s5_desc_q.kind == GRANT_DYNAMIC && !s5_desc_q.moved &&
+      place_trimmable_q     <= s5_desc_q.kind == GRANT_DYNAMIC &&
                                s5_desc_q.total_bytes > bytes_t'(cfg_i.min_grant_bytes);
       place_fixed_start_q <= s5_fixed_delta_q.tq + TQ_W'(s5_fixed_delta_q.phase >= ROUND_UP_PHASE);
       place_fixed_end_q <= time_add(
@@ -728,33 +730,42 @@ module mo_timeline
   end
 
   // Output stage, placed again every cycle until it settles
-  // A trim holds the stage while the trim unit works. If a receiver is not
-  // ready when the trim is done, the request is placed again from scratch.
-  logic                      out_valid_q;
-  gate_desc_t                out_desc_q;
-  time_t                     out_tail_q;
-  time_t                     out_earliest_q;
-  decision_e                 out_decision_q;
-  time_t                     out_head_start_q;
-  logic                      trimming_q;
-  logic                      trim_start;
-  logic                      trim_done;
-  logic                      trim_busy;
-  logic                      freeze;
-  logic                      push_plain;
-  logic                      push_trim;
-  gate_desc_t                final_desc;
-  qlens_t                    trim_lengths;
-  qmask_t                    trim_bitmap;
-  bytes_t                    trim_granted;
-  bytes_t                    trim_refund;
-  logic       [DUR_TQ_W-1:0] trim_length_tq;
+  // A trim holds the stage while the trim unit works, and then up to
+  // TRIM_HOLD_CYCLES for the receivers. After that the request is placed
+  // again from scratch, so a trimmed GATE never waits long on an old
+  // placement.
+  logic                         out_valid_q;
+  gate_desc_t                   out_desc_q;
+  time_t                        out_tail_q;
+  time_t                        out_earliest_q;
+  decision_e                    out_decision_q;
+  time_t                        out_head_start_q;
+  logic                         trimming_q;
+  logic                         trim_result_q;
+  logic       [TRIM_HOLD_W-1:0] trim_hold_q;
+  logic                         trim_result;
+  logic                         trim_abandon;
+  logic                         trim_start;
+  logic                         trim_done;
+  logic                         trim_busy;
+  logic                         freeze;
+  logic                         push_plain;
+  logic                         push_trim;
+  gate_desc_t                   final_desc;
+  qlens_t                       trim_lengths;
+  qmask_t                       trim_bitmap;
+  bytes_t                       trim_granted;
+  bytes_t                       trim_refund;
+  logic       [   DUR_TQ_W-1:0] trim_length_tq;
 
   assign trim_start = out_valid_q && out_decision_q == DECIDE_TRIM && !trimming_q;
-  assign freeze = trim_start || (trimming_q && !trim_done);
+  assign trim_result = trim_done || trim_result_q;
+  assign trim_abandon = trimming_q && trim_result && !push_trim &&
+                        trim_hold_q == TRIM_HOLD_W'(TRIM_HOLD_CYCLES);
+  assign freeze = trim_start || (trimming_q && !push_trim && !trim_abandon);
   assign push_plain  = out_valid_q && out_decision_q == DECIDE_PUSH && expect_ready_i &&
                        gate_ready_i;
-  assign push_trim   = out_valid_q && out_decision_q == DECIDE_TRIM && trimming_q && trim_done &&
+  assign push_trim   = out_valid_q && out_decision_q == DECIDE_TRIM && trimming_q && trim_result &&
                        expect_ready_i && gate_ready_i && refund_ready_i;
   assign push = push_plain || push_trim;
   assign settle      = push || (out_valid_q && (out_decision_q == DECIDE_PASS ||
@@ -763,16 +774,25 @@ module mo_timeline
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      trimming_q  <= 1'b0;
+      out_valid_q   <= 1'b0;
+      trimming_q    <= 1'b0;
+      trim_result_q <= 1'b0;
+      trim_hold_q   <= '0;
     end else begin
       if (!freeze) begin
         out_valid_q <= place_valid_q && !settle && decision != DECIDE_WAIT;
       end
       if (trim_start) begin
         trimming_q <= 1'b1;
-      end else if (trim_done) begin
+      end else if (push_trim || trim_abandon) begin
         trimming_q <= 1'b0;
+      end
+      if (push_trim || trim_abandon) begin
+        trim_result_q <= 1'b0;
+        trim_hold_q   <= '0;
+      end else if (trim_result) begin
+        trim_result_q <= 1'b1;
+        trim_hold_q   <= trim_hold_q + 1'b1;
       end
     end
   end
@@ -971,7 +991,7 @@ module mo_timeline
   `MO_COVER(silent_release_c, settle && out_decision_q == DECIDE_SILENT)
   `MO_COVER(trim_c, push_trim)
   `MO_COVER(pass_c, settle && out_decision_q == DECIDE_PASS)
-  `MO_COVER(trim_retry_c, trimming_q && trim_done && !push_trim)
+  `MO_COVER(trim_retry_c, trim_abandon)
 
 `ifndef SYNTHESIS
   // Period starts of the walkers against the time base's pulses

@@ -47,7 +47,7 @@ module mo_timeline_place_walker
   `include "mo_assert.svh"
 
   localparam int unsigned FRACTION_W = EXACT_W - TQ_W;
-  localparam int unsigned BLOCK_DEPTH = 4;
+  localparam int unsigned BLOCK_DEPTH = 8;
   localparam int unsigned BLOCK_INDEX_W = $clog2(BLOCK_DEPTH);
   localparam int unsigned BLOCK_COUNT_W = BLOCK_INDEX_W + 1;
   localparam int unsigned BLOCK_TARGET = 2;
@@ -123,7 +123,10 @@ module mo_timeline_place_walker
   assign first = cal_banks_i[bank_q][0];
   assign arrival = plus_tq(period_cycle_q, TQ_W'(entry.phase_tq));
   assign next_first = plus_tq(next_cycle_q, TQ_W'(first.phase_tq));
-  assign credit = 32'(block_count_q) + 32'(in_flight_q) + 32'(former_busy) < BLOCK_TARGET;
+  // Every item on its way can close one block, so the queue keeps room for
+  // all of them
+  assign credit = 32'(block_count_q) < BLOCK_TARGET &&
+                  32'(block_count_q) + 32'(in_flight_q) + 32'(former_busy) < BLOCK_DEPTH - 1;
   assign reached_next = !time_before(
     horizon_i, next_cycle_q
   ) || (tail_valid_i && !time_before(
@@ -320,7 +323,7 @@ module mo_timeline_place_walker
     end else begin
       if (item_valid_q && !item_marker_q && !joins) begin
         open_valid_q <= 1'b1;
-      end else if (closes || (open_valid_q && open_behind && !joins)) begin
+      end else if (closes) begin
         open_valid_q <= 1'b0;
       end
       if (push) begin

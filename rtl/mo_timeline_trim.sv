@@ -176,12 +176,21 @@ module mo_timeline_trim
 
   assign unused_length_tag = length_tag;
 
-  assign done_o            = length_valid;
-  assign lengths_o         = lengths_q;
-  assign bitmap_o          = bitmap_q;
-  assign granted_o         = granted_q;
-  assign refund_o          = refund_q;
-  assign length_tq_o       = length_tq;
+  // The length pipeline runs on every cycle, so its result is kept here
+  logic [DUR_TQ_W-1:0] length_held_q;
+
+  always_ff @(posedge clk_i) begin
+    if (length_valid) begin
+      length_held_q <= length_tq;
+    end
+  end
+
+  assign done_o      = length_valid;
+  assign lengths_o   = lengths_q;
+  assign bitmap_o    = bitmap_q;
+  assign granted_o   = granted_q;
+  assign refund_o    = refund_q;
+  assign length_tq_o = length_valid ? length_tq : length_held_q;
 
   `MO_ASSERT_KNOWN(start_known_a, start_i)
   `MO_ASSERT(start_when_idle_a, start_i |-> (step_q == '0) && !length_busy_q)

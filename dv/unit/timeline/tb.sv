@@ -8,7 +8,7 @@ module tb_timeline;
   localparam int unsigned REPORT_BYTES_ON_WIRE = 84;
   localparam int unsigned MOVE_EXTRA_TQ = 480;
   localparam int unsigned LATENCY_BUDGET = 18;
-  localparam int unsigned WATCHDOG_CYCLES = 600_000;
+  localparam int unsigned WATCHDOG_CYCLES = 5_000_000;
   localparam int unsigned STALL_LIMIT = 5_000;
   localparam int unsigned THROUGHPUT_WINDOW = 2_000;
   localparam int unsigned MAX_RTT_CYCLES = 62_500;
@@ -38,7 +38,8 @@ module tb_timeline;
     SOURCE_MOVE,
     SOURCE_GRANT,
     SOURCE_ACK,
-    SOURCE_DISC
+    SOURCE_DISC,
+    SOURCE_RELEASE
   } source_e;
 
   typedef struct {
@@ -84,6 +85,16 @@ module tb_timeline;
   logic              refund_valid;
   logic              refund_ready;
   refund_t           refund;
+  logic [TQ_W+7:0]   last_boundary;
+  logic              cycle_boundary;
+  logic [MAX_LLIDS-1:0] active;
+  epoch_t [MAX_LLIDS-1:0] epoch;
+  calendar_bank_t [1:0] cal_banks;
+  cal_count_t [1:0]  cal_counts;
+  logic              cal_active_bank;
+  logic              cal_release_bank;
+  llid_t             force_llid;
+  qmask_t            force_report;
 
   always #5 clk = ~clk;
 
@@ -92,6 +103,16 @@ module tb_timeline;
     .rst_ni             (rst_n),
     .now_i              (now),
     .cfg_i              (cfg),
+    .last_boundary_i    (last_boundary),
+    .cycle_boundary_i   (cycle_boundary),
+    .active_i           (active),
+    .epoch_i            (epoch),
+    .cal_banks_i        (cal_banks),
+    .cal_counts_i       (cal_counts),
+    .cal_active_bank_i  (cal_active_bank),
+    .cal_release_bank_o (cal_release_bank),
+    .force_llid_o       (force_llid),
+    .force_report_i     (force_report),
     .grant_valid_i      (grant_valid),
     .grant_ready_o      (grant_ready),
     .grant_i            (grant),
@@ -212,7 +233,7 @@ module tb_timeline;
 
   // Results
   int unsigned pushes;
-  int unsigned counts[4];
+  int unsigned counts[5];
   int unsigned at_tail;
   int unsigned at_now;
   int unsigned stalled_cycles;
@@ -223,6 +244,267 @@ module tb_timeline;
   int unsigned latency_max;
   int unsigned latency_samples;
   bit measure_latency;
+
+  // Fixed-grant calendar model
+  // Period p of a run starts at the exact time first_exact + p x period (TQ
+  // with 8 fraction bits), in the cycle floor(5 x that). Reservations are
+  // generated period by period from the calendar bank that period uses.
+  localparam longint unsigned EXACT_MOD = 64'd1 << 40;
+  // A release reaches its push within RELEASE_SLACK cycles of its release
+  // time while every receiver is ready. Under backpressure the timeline
+  // stalls, and the 540 TQ margin of the release lead bounds the delay.
+  localparam int unsigned RELEASE_SLACK = 500;
+  localparam int unsigned RELEASE_SLACK_LOADED = 2_700;
+
+  typedef struct {
+    longint unsigned astar;
+    int unsigned     llid;
+    int unsigned     bytes;
+    longint unsigned length;
+    int unsigned     period;
+    bit              released;
+  } reservation_t;
+
+  typedef struct {
+    longint unsigned start;
+    longint unsigned finish;
+    bit              fixed;
+    bit              window;
+  } interval_t;
+
+  bit cal_model_on;
+  longint unsigned first_exact;
+  int unsigned generated_periods;
+  bit old_bank;
+  bit switch_seen;
+  int unsigned switch_periods[$];
+  bit switch_banks[$];
+  time_t flip_now;
+  time_t trim_now;
+  time_t now_prev;
+  reservation_t reservations[$];
+  interval_t intervals[$];
+  qmask_t force_table[MAX_LLIDS];
+  longint unsigned tb_last_exact;
+  longint unsigned max_gap_tq;
+
+  // Results of the calendar runs
+  int unsigned releases;
+  int unsigned silent_releases;
+  int unsigned trims;
+  int unsigned passes;
+  int unsigned long_served;
+  int unsigned far_ahead;
+  int unsigned windows_over_fixed;
+  int unsigned bank_switches;
+  int unsigned release_late_max;
+  int unsigned release_late_loaded_max;
+  bit backpressure_on;
+  string phase_name;
+  longint signed arrival_error_max;
+
+  function automatic longint unsigned exact_cycle(longint unsigned exact);
+    longint unsigned fraction;
+    fraction = exact % 256;
+    return ((exact / 256) * 5 + (fraction * 5) / 256) % TIME_MOD;
+  endfunction
+
+  // floor(2^32 / coding_mult), saturated to 32 bits
+  function automatic longint unsigned bytes_per_tq();
+    longint unsigned value;
+    value = (64'd1 << 32) / longint'(cfg.coding_mult);
+    return value > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : value;
+  endfunction
+
+  function automatic longint unsigned min_length();
+    return burst_length(bytes_t'(cfg.min_grant_bytes));
+  endfunction
+
+  function automatic bit bank_of(int unsigned period);
+    bit bank;
+    bank = old_bank;
+    foreach (switch_periods[i]) begin
+      if (period >= switch_periods[i]) bank = switch_banks[i];
+    end
+    return bank;
+  endfunction
+
+  function automatic longint unsigned period_start(int unsigned period);
+    return exact_cycle((first_exact + longint'(period) * longint'(cfg.cycle_period)) % EXACT_MOD);
+  endfunction
+
+  // Reservations of every period that starts before the given cycle
+  function automatic void generate_until(longint unsigned limit);
+    while (cycles_before(period_start(generated_periods), limit)) begin
+      bit bank;
+      bank = bank_of(generated_periods);
+      for (int i = 0; i < int'(cal_counts[bank]); i++) begin
+        reservation_t item;
+        item.astar = cycles_add(period_start(generated_periods),
+                                5 * longint'(cal_banks[bank][i].phase_tq));
+        item.llid = int'(cal_banks[bank][i].llid);
+        item.bytes = int'(cal_banks[bank][i].length_bytes);
+        item.length = burst_length(bytes_t'(cal_banks[bank][i].length_bytes));
+        item.period = generated_periods;
+        item.released = 1'b0;
+        reservations.push_back(item);
+      end
+      generated_periods++;
+    end
+  endfunction
+
+  function automatic longint unsigned reservation_finish(reservation_t item);
+    return cycles_add(item.astar, 5 * (item.length + longint'(cfg.guard_tq)) + 2);
+  endfunction
+
+  function automatic longint unsigned reservation_limit(reservation_t item);
+    return cycles_add(item.astar, 5 * (item.length + min_length() + 2 * longint'(cfg.guard_tq) + 2) + 2);
+  endfunction
+
+  // The first block whose end is after the given time. A reservation joins
+  // the block when it starts before the end of the previous one plus a
+  // minimum grant, two guard times and 2 TQ.
+  function automatic bit head_block(longint unsigned after, output longint unsigned start,
+                                    output longint unsigned finish);
+    int unsigned index;
+    longint unsigned limit;
+    generate_until(cycles_add(after, 15 * longint'(cfg.cycle_period) / 256 + 5 * 70_000));
+    index = 0;
+    while (index < reservations.size()) begin
+      start  = cycles_sub(reservations[index].astar, 2);
+      finish = reservation_finish(reservations[index]);
+      limit  = reservation_limit(reservations[index]);
+      index++;
+      while (index < reservations.size() &&
+             cycles_before(cycles_sub(reservations[index].astar, 2), limit)) begin
+        finish = reservation_finish(reservations[index]);
+        limit  = reservation_limit(reservations[index]);
+        index++;
+      end
+      if (cycles_before(after, finish)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Drops reservations that are released and well behind now
+  function automatic void prune_reservations();
+    while (reservations.size() > 0 && reservations[0].released &&
+           cycles_before(reservation_finish(reservations[0]),
+                         cycles_sub(cycles_of(now), 100_000))) begin
+      void'(reservations.pop_front());
+    end
+  endfunction
+
+  // No two bursts closer than the guard at the receiver, except a
+  // reservation inside a discovery window
+  function automatic void check_overlap(interval_t item);
+    foreach (intervals[i]) begin
+      interval_t other;
+      other = intervals[i];
+      if ((item.fixed && other.window) || (item.window && other.fixed)) begin
+        if (cycles_before(item.start, other.finish) && cycles_before(other.start, item.finish)) begin
+          windows_over_fixed++;
+        end
+        continue;
+      end
+      if (cycles_before(item.start, cycles_add(other.finish, 5 * longint'(cfg.guard_tq))) &&
+          cycles_before(other.start, cycles_add(item.finish, 5 * longint'(cfg.guard_tq)))) begin
+        fail($sformatf("bursts overlap: %0d..%0d (fixed %0d) and %0d..%0d (fixed %0d)",
+                       item.start, item.finish, item.fixed, other.start, other.finish,
+                       other.fixed));
+      end
+    end
+    intervals.push_back(item);
+    if (intervals.size() > 400) void'(intervals.pop_front());
+  endfunction
+
+  // Next reservation due for release, in arrival order
+  function automatic int next_release();
+    generate_until(cycles_add(cycles_of(now), 5 * longint'(cfg.release_lead_tq) + 5 * 70_000));
+    foreach (reservations[i]) begin
+      if (!reservations[i].released) return i;
+    end
+    return -1;
+  endfunction
+
+  // A release that settled, pushed or silent: checks and the model's tail
+  task automatic check_release(bit pushed);
+    int index;
+    reservation_t item;
+    longint unsigned horizon;
+    longint unsigned late;
+    longint unsigned rtt;
+    longint unsigned start;
+    longint unsigned arrival;
+    longint unsigned finish;
+    bit active_now;
+    index = next_release();
+    if (index < 0) fail("release with no reservation due");
+    item = reservations[index];
+    reservations[index].released = 1'b1;
+    horizon = cycles_add(cycles_of(now_before), 5 * longint'(cfg.release_lead_tq));
+    if (cycles_before(horizon, item.astar)) fail("reservation released before its release time");
+    late = cycles_sub(horizon, item.astar);
+    if (late > (backpressure_on ? RELEASE_SLACK_LOADED : RELEASE_SLACK)) begin
+      fail($sformatf("reservation released %0d cycles late (%s)", late, phase_name));
+    end
+    if (backpressure_on && late > release_late_loaded_max) release_late_loaded_max = late;
+    if (!backpressure_on && late > release_late_max) release_late_max = late;
+    active_now = active[item.llid];
+    if (!pushed) begin
+      if (active_now) fail("reservation of an active LLID sent nothing");
+      silent_releases++;
+    end else begin
+      gate_desc_t expected;
+      expect_t expected_entry;
+      longint signed error;
+      if (!active_now) fail("reservation of an inactive LLID sent a GATE");
+      rtt = rtt_table[item.llid];
+      start = ((cycles_sub(item.astar, rtt) + 2) / 5) % (64'd1 << 32);
+      arrival = cycles_add(start * 5, rtt);
+      expected = '0;
+      expected.kind = GRANT_FIXED;
+      expected.llid = llid_t'(item.llid);
+      expected.epoch = epoch[item.llid];
+      expected.bitmap = 8'h01;
+      expected.force_report = force_table[item.llid] != '0 ? force_table[item.llid] : 8'hFF;
+      expected.lengths[0] = qlen_t'(item.bytes);
+      expected.total_bytes = bytes_t'(item.bytes);
+      expected.start_tq = tq_t'(start);
+      expected.length_tq = 16'(item.length);
+      expected.arrival = time_of(arrival);
+      expected.latest_egress_tq = tq_t'(start - longint'(cfg.proc_margin_tq) - PCS_TX_LATENCY_TQ);
+      expected.expect_index = index_counter;
+      if (gate !== expected) begin
+        $display("  got      %p", gate);
+        $display("  expected %p", expected);
+        fail($sformatf("fixed GATE wrong (period %0d, rtt %0d)", item.period, rtt));
+      end
+      expected_entry.kind = GRANT_FIXED;
+      expected_entry.llid = expected.llid;
+      expected_entry.epoch = expected.epoch;
+      expected_entry.tag = '0;
+      expected_entry.arrival = expected.arrival;
+      expected_entry.length_tq = expected.length_tq;
+      if (expect_entry !== expected_entry) fail("fixed expected entry wrong");
+      if (refund_valid) fail("refund with a fixed grant");
+      error = longint'(cycles_sub(cycles_add(arrival, 10), item.astar)) - 10;
+      if (error > 2 || error < -2) fail("fixed arrival more than 2 cycles from A*");
+      if (error < 0) error = -error;
+      if (error > arrival_error_max) arrival_error_max = error;
+      check_overlap('{start: arrival, finish: cycles_add(arrival, 5 * item.length), fixed: 1'b1,
+                      window: 1'b0});
+      releases++;
+    end
+    finish = reservation_finish(item);
+    if (!model_tail_valid || cycles_before(model_tail, finish)) begin
+      model_tail = finish;
+      model_prev_end = cycles_sub(finish, 5 * longint'(cfg.guard_tq));
+      model_prev_guard = longint'(cfg.guard_tq);
+    end
+    model_tail_valid = 1'b1;
+    prune_reservations();
+  endtask
 
   function automatic longint unsigned lead_of(request_t request);
     longint unsigned lead;
@@ -245,6 +527,11 @@ module tb_timeline;
     longint unsigned egress;
     longint unsigned gap;
     bit tail_decides;
+    bit trimmed;
+    bit passed;
+    time_t placed_now;
+    longint unsigned trimmed_refund;
+    longint unsigned trim_finish;
 
     if (pending.size() == 0) fail("push with no request in flight");
     request  = pending.pop_front();
@@ -286,12 +573,71 @@ module tb_timeline;
       rtt = request.rtt;
     end
 
-    // Placement
-    earliest_now = cycles_add(cycles_of(now_before), rtt + 5 * lead_of(request));
-    tail_decides = model_tail_valid && !cycles_before(model_tail, earliest_now);
-    earliest = tail_decides ? model_tail : earliest_now;
-    start = ((cycles_sub(earliest, rtt) + 4) / 5) % (64'd1 << 32);
-    arrival = cycles_add(start * 5, rtt);
+    // Placement, before the next block, trimmed to its room, or after it
+    // A trimmed grant was placed when the trim started, and the trim unit
+    // holds it while it works
+    placed_now = refund_valid === 1'b1 ? trim_now : now_before;
+    earliest_now = cycles_add(cycles_of(placed_now), rtt + 5 * lead_of(request));
+    trimmed = 1'b0;
+    passed = 1'b0;
+    forever begin
+      longint unsigned block_start;
+      longint unsigned block_finish;
+      tail_decides = model_tail_valid && !cycles_before(model_tail, earliest_now);
+      earliest = tail_decides ? model_tail : earliest_now;
+      start = ((cycles_sub(earliest, rtt) + 4) / 5) % (64'd1 << 32);
+      arrival = cycles_add(start * 5, rtt);
+      if (!cal_model_on || request.source == SOURCE_DISC) break;
+      if (!head_block(model_tail_valid ? model_tail : cycles_sub(cycles_of(placed_now), 1),
+                      block_start, block_finish)) begin
+        break;
+      end
+      if (!cycles_before(block_start, cycles_add(arrival, 5 * (length + longint'(cfg.guard_tq)))))
+        break;
+      if ((request.source == SOURCE_GRANT || request.source == SOURCE_MOVE) &&
+          expected.kind == GRANT_DYNAMIC &&
+          expected.total_bytes > bytes_t'(cfg.min_grant_bytes) &&
+          !cycles_before(block_start,
+                         cycles_add(arrival, 5 * (min_length() + longint'(cfg.guard_tq))))) begin
+        longint unsigned room;
+        longint unsigned payload;
+        longint unsigned wire_bytes;
+        longint unsigned granted;
+        longint unsigned left;
+        room = cycles_sub(block_start, arrival) / 5;
+        payload = room - longint'(cfg.guard_tq) - longint'(cfg.laser_on_tq) -
+                  longint'(cfg.sync_tq) - longint'(cfg.laser_off_tq);
+        if (payload > 65_535) payload = 65_535;
+        wire_bytes = (payload * bytes_per_tq()) >> 16;
+        granted = wire_bytes < longint'(cfg.min_grant_bytes) + REPORT_BYTES_ON_WIRE ?
+                  longint'(cfg.min_grant_bytes) : wire_bytes - REPORT_BYTES_ON_WIRE;
+        trimmed_refund = longint'(expected.total_bytes) - granted;
+        left = granted;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          longint unsigned keep;
+          keep = longint'(expected.lengths[q]) < left ? longint'(expected.lengths[q]) : left;
+          expected.lengths[q] = qlen_t'(keep);
+          if (keep == 0) expected.bitmap[q] = 1'b0;
+          left -= keep;
+        end
+        if (length > max_gap_tq) long_served++;
+        expected.total_bytes = bytes_t'(granted);
+        length = burst_length(bytes_t'(granted));
+        if (cycles_before(block_start, cycles_add(arrival, 5 * (length + longint'(cfg.guard_tq)))))
+          fail("trimmed grant does not fit its room");
+        trimmed = 1'b1;
+        trim_finish = block_finish;
+        trims++;
+        break;
+      end
+      if (passed) fail("placement passes a second block");
+      passed = 1'b1;
+      passes++;
+      model_tail = block_finish;
+      model_tail_valid = 1'b1;
+      model_prev_end = cycles_sub(block_finish, 5 * longint'(cfg.guard_tq));
+      model_prev_guard = longint'(cfg.guard_tq);
+    end
     egress = (start + (64'd1 << 32) - longint'(cfg.proc_margin_tq) - PCS_TX_LATENCY_TQ) %
              (64'd1 << 32);
     expected.start_tq = tq_t'(start);
@@ -308,8 +654,24 @@ module tb_timeline;
     expected_entry.length_tq = expected.length_tq;
 
     if (gate !== expected) begin
-      $display("  got      %p", gate);
-      $display("  expected %p", expected);
+      $display("  got      kind %0d start %0d len %0d arr %0d total %0d bitmap %h egress %0d moved %0d",
+               gate.kind, gate.start_tq, gate.length_tq, cycles_of(gate.arrival), gate.total_bytes, gate.bitmap,
+               gate.latest_egress_tq, gate.moved);
+      $display("  expected kind %0d start %0d len %0d arr %0d total %0d bitmap %h egress %0d moved %0d",
+               expected.kind, expected.start_tq, expected.length_tq, cycles_of(expected.arrival),
+               expected.total_bytes, expected.bitmap, expected.latest_egress_tq, expected.moved);
+      $display("  tail %0d valid %0d trimmed %0d passed %0d", model_tail, model_tail_valid, trimmed, passed);
+      foreach (reservations[i]) begin
+        if (cycles_before(reservations[i].astar, cycles_add(arrival, 100_000)) &&
+            cycles_before(cycles_sub(arrival, 100_000), reservations[i].astar))
+          $display("  res astar %0d len %0d period %0d released %0d finish %0d", reservations[i].astar,
+                   reservations[i].length, reservations[i].period, reservations[i].released,
+                   reservation_finish(reservations[i]));
+      end
+      $display("  rtl head valid %0d frontier %0d start %0d end %0d blocks %0d open %0d", u_dut.head_valid,
+               u_dut.head_frontier, cycles_of(u_dut.head_start), cycles_of(u_dut.head_end),
+               u_dut.u_place_walker.block_count_q, u_dut.u_place_walker.open_valid_q);
+      $display("  first_exact %0d period %0d cfgperiod %0d gen %0d min_len %0d guard %0d", first_exact, exact_cycle(first_exact), cfg.cycle_period, generated_periods, min_length(), cfg.guard_tq);
       fail($sformatf(
            "GATE descriptor wrong (source %s, rtt %0d cycles, %s)",
            request.source.name(),
@@ -318,11 +680,16 @@ module tb_timeline;
            ));
     end
     if (expect_entry !== expected_entry) fail("expected entry wrong");
+    if (refund_valid !== trimmed) fail(trimmed ? "no refund with a trimmed grant" : "refund without a trim");
+    if (trimmed && refund !== '{llid: expected.llid, epoch: expected.epoch,
+                                bytes: bytes_t'(trimmed_refund)}) begin
+      fail("refund wrong");
+    end
 
     // Invariants, checked apart from the field comparison
     if (cycles_sub(arrival, earliest) >= 5) fail("arrival not within one TQ of E");
     if (model_tail_valid && cycles_before(arrival, model_tail)) fail("arrival before the tail");
-    if (model_tail_valid && tail_decides) begin
+    if (model_tail_valid && tail_decides && !cal_model_on) begin
       gap = cycles_sub(arrival, model_prev_end);
       if (gap < 5 * model_prev_guard || gap >= 5 * model_prev_guard + 5) begin
         fail($sformatf("gap %0d cycles for guard %0d TQ", gap, model_prev_guard));
@@ -340,7 +707,7 @@ module tb_timeline;
       window_expected.close_time = time_of(cycles_add(arrival, 5 * length));
     end
     if (arrival + 5 * length >= TIME_MOD) wraps_inside++;
-    if (measure_latency) begin
+    if (measure_latency && !trimmed && !passed) begin
       int unsigned latency;
       latency = int'(cycle - request.offer_cycle);
       if (latency < latency_min) latency_min = latency;
@@ -352,8 +719,17 @@ module tb_timeline;
     else at_now++;
     counts[request.source]++;
     pushes++;
+    if (cal_model_on) begin
+      check_overlap('{start: arrival, finish: cycles_add(arrival, 5 * length), fixed: 1'b0,
+                      window: request.source == SOURCE_DISC});
+      if (cycles_before(cycles_add(cycles_of(now), 5 * (longint'(cfg.release_lead_tq) +
+                                                        2 * longint'(cfg.cycle_period) / 256)),
+                        arrival)) begin
+        far_ahead++;
+      end
+    end
     model_tail_valid = 1'b1;
-    model_tail = cycles_add(arrival, 5 * (length + longint'(cfg.guard_tq)));
+    model_tail = trimmed ? trim_finish : cycles_add(arrival, 5 * (length + longint'(cfg.guard_tq)));
     model_prev_end = cycles_add(arrival, 5 * length);
     model_prev_guard = longint'(cfg.guard_tq);
   endtask
@@ -417,6 +793,53 @@ module tb_timeline;
           pending.push_back(request);
         end
       end
+      if (u_dut.trim_start) trim_now = now_before;
+      if (u_dut.take_release) begin
+        request_t request;
+        request = '{
+          source: SOURCE_RELEASE,
+          move: '0,
+          grant: '0,
+          disc: '0,
+          rtt_known: 1'b0,
+          rtt: 0,
+          offer_cycle: cycle
+        };
+        request.grant.llid = u_dut.release_llid;
+        if (int'(taken[0]) + int'(taken[1]) + int'(taken[2]) + int'(taken[3]) != 0) begin
+          fail("release taken with another request");
+        end
+        if (!cal_model_on) fail("release while the calendar is off");
+        pending.push_back(request);
+      end
+      if (!cfg.sched_enable && cal_release_bank !== cal_active_bank) begin
+        fail("release bank does not follow the active bank while stopped");
+      end
+
+      // Bank hand-over recorded by the placement walker
+      if (u_dut.u_place_walker.switch_valid_q && !switch_seen) begin
+        int unsigned period;
+        switch_seen = 1'b1;
+        period = int'(u_dut.u_place_walker.switch_period_q);
+        if (u_dut.u_place_walker.switch_bank_q !== cal_active_bank) fail("switch to the wrong bank");
+        if (!cycles_before(cycles_of(flip_now), period_start(period))) begin
+          fail("bank change applied to a period that began before the swap");
+        end
+        foreach (reservations[i]) begin
+          if (reservations[i].period >= period && reservations[i].released) begin
+            fail("a reservation of the new bank's period was released from the old bank");
+          end
+        end
+        while (reservations.size() > 0 && reservations[$].period >= period) begin
+          void'(reservations.pop_back());
+        end
+        if (generated_periods > period) generated_periods = period;
+        switch_periods.push_back(period);
+        switch_banks.push_back(cal_active_bank);
+        bank_switches++;
+      end else if (!u_dut.u_place_walker.switch_valid_q) begin
+        switch_seen = 1'b0;
+      end
 
       // Look-ups are made in request order
       if (lookup_valid && lookup_ready) begin
@@ -447,7 +870,7 @@ module tb_timeline;
       // Placements
       if (expect_valid !== gate_valid) fail("expected entry and descriptor not pushed together");
       if (gate_valid && !(gate_ready && expect_ready)) fail("valid while a receiver is not ready");
-      if (refund_valid) fail("refund in this build");
+      if (refund_valid && !gate_valid) fail("refund without a push");
       if (window_valid) begin
         if (!window_due) fail("discovery window report with no window placed");
         if (window !== window_expected) fail("discovery window report wrong");
@@ -455,9 +878,22 @@ module tb_timeline;
       end else if (window_due) begin
         fail("discovery window not reported in the cycle after its push");
       end
-      if (gate_valid) begin
+      if (gate_valid && pending.size() != 0 && pending[0].source == SOURCE_RELEASE) begin
+        void'(pending.pop_front());
+        if (gate.kind != GRANT_FIXED) fail("release pushed as another kind");
+        check_release(1'b1);
+        counts[SOURCE_RELEASE]++;
+        index_counter   = index_counter + 1'b1;
+        last_push_cycle = cycle;
+      end else if (gate_valid) begin
+        if (gate.kind == GRANT_FIXED) fail("fixed GATE with no release in flight");
         check_push();
         index_counter   = index_counter + 1'b1;
+        last_push_cycle = cycle;
+      end else if (u_dut.settle && u_dut.out_decision_q == 2) begin
+        if (pending.size() == 0 || pending[0].source != SOURCE_RELEASE) fail("silent settle of no release");
+        void'(pending.pop_front());
+        check_release(1'b0);
         last_push_cycle = cycle;
       end else if (pending.size() != 0 && cycle - last_push_cycle > STALL_LIMIT) begin
         fail("no placement for too long");
@@ -465,6 +901,7 @@ module tb_timeline;
       if (pending.size() == 0) last_push_cycle = cycle;
       if (!(expect_ready && gate_ready)) stalled_cycles++;
     end
+    now_prev = now_before;
     now_before = now;
   end
 
@@ -508,8 +945,14 @@ module tb_timeline;
     result.kind = $urandom_range(4) == 0 ? GRANT_REG_ACK : base.kind;
     result.moved = 1'b0;
     result.length_tq = 16'($urandom_range(1, max_window > 3_000 ? 3_000 : max_window));
+    if (cal_model_on) begin
+      if (result.kind != GRANT_DYNAMIC) result.total_bytes = '0;
+      result.length_tq = 16'(burst_length(result.total_bytes));
+    end
     return result;
   endfunction
+
+  llid_t force_seen;
 
   always @(posedge clk) begin
     bit move_taken;
@@ -520,7 +963,9 @@ module tb_timeline;
     grant_taken = grant_valid && grant_ready;
     ack_taken   = ack_valid && ack_ready;
     disc_taken  = disc_valid && disc_ready;
+    force_seen  = force_llid;
     #1;
+    force_report = force_table[force_seen];
     if (!rst_n) begin
       clear_model();
     end else begin
@@ -570,19 +1015,30 @@ module tb_timeline;
       // Receivers
       expect_ready = $urandom_range(99) < expect_ready_rate;
       gate_ready   = $urandom_range(99) < gate_ready_rate;
-      refund_ready = 1'($urandom);
+      refund_ready = $urandom_range(99) < expect_ready_rate;
       expect_index = index_counter;
     end
   end
 
-  // TB time base
+  // TB time base, with boundaries as the time base pulses them
   always @(posedge clk) begin
+    time_t next;
+    next = now;
     if (now.phase == 3'd4) begin
-      now.tq <= now.tq + 1;
-      now.phase <= '0;
+      next.tq = now.tq + 1;
+      next.phase = '0;
     end else begin
-      now.phase <= now.phase + 1'b1;
+      next.phase = now.phase + 1'b1;
     end
+    now <= next;
+    if (cfg.cycle_period != '0 &&
+        exact_cycle((tb_last_exact + longint'(cfg.cycle_period)) % EXACT_MOD) == cycles_of(next)) begin
+      tb_last_exact = (tb_last_exact + longint'(cfg.cycle_period)) % EXACT_MOD;
+      cycle_boundary <= 1'b1;
+    end else begin
+      cycle_boundary <= 1'b0;
+    end
+    last_boundary <= (TQ_W + 8)'(tb_last_exact);
   end
 
   // Test sequence
@@ -610,6 +1066,7 @@ module tb_timeline;
   // A jump of now (a time load) makes the timeline forget its tail
   task automatic jump_now(tq_t distance);
     now.tq = now.tq + distance;
+    tb_last_exact = longint'(now.tq) * 256;
     model_tail_valid = 1'b0;
     run(2);
   endtask
@@ -683,6 +1140,236 @@ module tb_timeline;
     end
   endtask
 
+  // Calendar runs
+
+  // Leads that keep every earliest arrival, moves included, below
+  // now + release_lead_tq for the RTTs in use
+  task automatic calendar_config(bit dense, bit far);
+    cfg.sched_enable = 1'b0;
+    run(4);
+    reset_dut(2);
+    cfg.laser_on_tq = 8'($urandom_range(40));
+    cfg.laser_off_tq = 8'($urandom_range(40));
+    cfg.sync_tq = 8'($urandom_range(60));
+    cfg.guard_tq = 8'($urandom_range(1, 30));
+    cfg.proc_margin_tq = 16'($urandom_range(100, far ? 2500 : 800));
+    cfg.gate_lead_tq = 16'($urandom_range(32, far ? 500 : 200));
+    cfg.coding_mult = $urandom_range(2) == 0 ? 18'($urandom_range(18'h0800, 18'h2000)) : 18'h0_0D33;
+    cfg.min_grant_bytes = 16'($urandom_range(200, 2000));
+    cfg.cycle_period = dense ? 24'($urandom_range(4096 * 256, 5000 * 256)) :
+                               24'($urandom_range(4096 * 256, 9000 * 256));
+    cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
+    for (int llid = 0; llid < MAX_LLIDS; llid++) begin
+      rtt_table[llid] = far ? $urandom_range(5 * 16_383 + 4) : $urandom_range(5 * 1_500);
+    end
+    cfg.release_lead_tq = 20'((far ? 16_384 : 1_501) + int'(cfg.proc_margin_tq) + int'(cfg.gate_lead_tq) + 540 +
+                              MOVE_EXTRA_TQ + $urandom_range(far ? 4000 : 500));
+    tb_last_exact = longint'(now.tq) * 256;
+    run(8);
+  endtask
+
+  // Calendar in one bank: sorted phases, each reservation at least its burst
+  // plus a guard plus 1 TQ from the next (across the period's end too), and
+  // the gap across the end holding a minimum grant
+  task automatic make_calendar(bit bank, int unsigned count, bit dense);
+    longint unsigned period_tq;
+    longint unsigned lengths[CAL_ENTRIES];
+    longint unsigned bytes[CAL_ENTRIES];
+    longint unsigned needed;
+    longint unsigned slack;
+    longint unsigned phase;
+    longint unsigned guard;
+    period_tq = longint'(cfg.cycle_period) / 256;
+    guard = longint'(cfg.guard_tq);
+    forever begin
+      needed = min_length() + 2 * guard + 4;
+      for (int i = 0; i < int'(count); i++) begin
+        bytes[i] = dense ? $urandom_range(64, 1500) : $urandom_range(64, 12_000);
+        lengths[i] = burst_length(bytes_t'(bytes[i]));
+        needed += lengths[i] + guard + 1;
+      end
+      if (needed + 8 < period_tq) break;
+      count = count > 1 ? count - 1 : 1;
+    end
+    slack = period_tq - needed - 4;
+    phase = $urandom_range(0, int'(slack / 8));
+    slack -= phase;
+    cal_banks[bank] = '0;
+    max_gap_tq = 0;
+    for (int i = 0; i < int'(count); i++) begin
+      longint unsigned extra;
+      cal_banks[bank][i].valid = 1'b1;
+      cal_banks[bank][i].llid = llid_t'($urandom);
+      cal_banks[bank][i].phase_tq = 23'(phase);
+      cal_banks[bank][i].length_bytes = 16'(bytes[i]);
+      extra = 0;
+      if (!(dense && $urandom_range(2) != 0) && slack > 0) begin
+        extra = $urandom_range(0, int'(slack / 2));
+      end
+      slack -= extra;
+      if (i + 1 < int'(count) && 1 + extra > max_gap_tq) max_gap_tq = guard + 1 + extra;
+      phase += lengths[i] + guard + 1 + extra;
+    end
+    if (period_tq - phase + guard + 1 > max_gap_tq) max_gap_tq = period_tq - phase + guard + 1;
+    cal_counts[bank] = cal_count_t'(count);
+  endtask
+
+  // LLID state of the reservations: a few inactive, random epochs and flags
+  task automatic calendar_llids();
+    for (int llid = 0; llid < MAX_LLIDS; llid++) begin
+      active[llid] = $urandom_range(7) != 0;
+      epoch[llid] = epoch_t'($urandom);
+      force_table[llid] = $urandom_range(3) == 0 ? '0 : qmask_t'($urandom);
+    end
+  endtask
+
+  // Start the walkers as the timeline does: the first period that begins
+  // after now + release_lead_tq as it stood in the cycle before, or after the
+  // tail when that is later
+  task automatic calendar_start();
+    longint unsigned after;
+    longint unsigned exact;
+    drain();
+    old_bank = cal_active_bank;
+    switch_periods.delete();
+    switch_banks.delete();
+    reservations.delete();
+    intervals.delete();
+    generated_periods = 0;
+    #1;
+    cfg.sched_enable = 1'b1;
+    after = cycles_add(cycles_sub(cycles_of(now), 1), 5 * longint'(cfg.release_lead_tq));
+    if (model_tail_valid && cycles_before(after, model_tail)) after = model_tail;
+    exact = tb_last_exact;
+    while (!cycles_before(after, exact_cycle(exact))) begin
+      exact = (exact + longint'(cfg.cycle_period)) % EXACT_MOD;
+    end
+    first_exact = exact;
+    cal_model_on = 1'b1;
+    run(1);
+  endtask
+
+  task automatic calendar_stop();
+    drain();
+    backpressure_on = 1'b0;
+    #1;
+    cfg.sched_enable = 1'b0;
+    run(20);
+    drain();
+    cal_model_on = 1'b0;
+  endtask
+
+  task automatic calendar_traffic(int unsigned cycles, int unsigned grants, int unsigned others,
+                                  int unsigned windows, int unsigned bytes, bit backpressure);
+    sources_on = 1'b1;
+    backpressure_on = backpressure;
+    for (int unsigned done = 0; done < cycles; done += 500) begin
+      grant_rate = $urandom_range(grants);
+      move_rate = $urandom_range(others / 4);
+      ack_rate = $urandom_range(others);
+      disc_rate = $urandom_range(windows);
+      max_bytes = $urandom_range(1) ? bytes : 4_000;
+      max_window = 20_000;
+      expect_ready_rate = !backpressure || $urandom_range(3) == 0 ? 100 : $urandom_range(50, 100);
+      gate_ready_rate = !backpressure || $urandom_range(3) == 0 ? 100 : $urandom_range(50, 100);
+      lookup_ready_rate = !backpressure || $urandom_range(3) == 0 ? 100 : $urandom_range(50, 100);
+      response_extra = backpressure && $urandom_range(3) == 0 ? $urandom_range(12) : 0;
+      run(500);
+    end
+    sources_on = 1'b0;
+  endtask
+
+  // A swap at a service-cycle boundary, once the release walker has left the
+  // old bank; the shadow bank gets a new calendar first
+  task automatic flip_bank(int unsigned count, bit dense);
+    int unsigned waited;
+    while (cal_release_bank !== cal_active_bank) begin
+      run(1);
+      if (++waited > 1_500_000) fail("release walker never reached the new bank");
+    end
+    void'(next_release());
+    make_calendar(!cal_active_bank, count, dense);
+    run($urandom_range(100, 2000));
+    @(posedge clk);
+    while (cycle_boundary !== 1'b1) @(posedge clk);
+    #1;
+    cal_active_bank = !cal_active_bank;
+    flip_now = now;
+    run(1);
+  endtask
+
+  task automatic calendar_runs();
+
+    // Idle latency with a sparse calendar running
+    calendar_config(1'b0, 1'b0);
+    calendar_llids();
+    make_calendar(cal_active_bank, 2, 1'b0);
+    calendar_start();
+    latency_max = 0;
+    latency_samples = 0;
+    measure_latency = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      grant_valid = 1'b1;
+      grant = random_grant(1'b1);
+      grant.total_bytes = bytes_t'($urandom_range(200));
+      grant_since = cycle + 1;
+      run(60);
+    end
+    measure_latency = 1'b0;
+    $display("timeline: idle latency with the calendar running %0d cycles over %0d placements",
+             latency_max, latency_samples);
+    if (latency_samples < 8 || latency_max > LATENCY_BUDGET) fail("latency with the calendar on");
+    calendar_stop();
+
+    // Random calendars, random RTTs and load, with and without backpressure
+    phase_name = "random calendars";
+    for (int round = 0; round < 8; round++) begin
+      calendar_config(round % 2 == 1, round == 0);
+      calendar_llids();
+      make_calendar(cal_active_bank, $urandom_range(1, round % 2 == 1 ? 32 : 8), round % 2 == 1);
+      calendar_start();
+      calendar_traffic(round == 0 ? 250_000 : 80_000, round % 3 == 0 ? 3_000 : 800, 400, 0, 65_000, round % 2 == 0);
+      calendar_stop();
+    end
+
+    // Tail far ahead of now: big grants at full rate
+    phase_name = "tail far ahead";
+    for (int round = 0; round < 2; round++) begin
+      calendar_config(1'b1, 1'b0);
+      calendar_llids();
+      make_calendar(cal_active_bank, $urandom_range(4, 16), 1'b1);
+      calendar_start();
+      calendar_traffic(6_000, 10_000, 0, 0, 65_000, 1'b0);
+      calendar_stop();
+    end
+
+    // Discovery windows over reservations
+    phase_name = "discovery windows";
+    for (int round = 0; round < 3; round++) begin
+      calendar_config(round == 1, 1'b0);
+      calendar_llids();
+      make_calendar(cal_active_bank, $urandom_range(4, 20), round == 1);
+      calendar_start();
+      calendar_traffic(60_000, 1_500, 200, 400, 20_000, round == 2);
+      calendar_stop();
+    end
+
+    // Bank changes while the walkers run
+    phase_name = "bank changes";
+    calendar_config(1'b0, 1'b0);
+    calendar_llids();
+    make_calendar(cal_active_bank, 6, 1'b0);
+    calendar_start();
+    for (int flip = 0; flip < 6; flip++) begin
+      fork
+        calendar_traffic(3_000, 400, 200, 0, 4_000, 1'b1);
+        flip_bank($urandom_range(1, 12), flip % 2 == 1);
+      join
+    end
+    calendar_traffic(20_000, 400, 200, 0, 4_000, 1'b1);
+    calendar_stop();
+  endtask
+
   initial begin
     int unsigned mark;
     fork
@@ -694,7 +1381,17 @@ module tb_timeline;
 
     if (!$value$plusargs("test_name=%s", name)) name = "timeline";
     cfg = '0;
-    cfg.sched_enable = 1'b1;
+    cfg.sched_enable = 1'b0;
+    cal_banks = '0;
+    cal_counts = '0;
+    cal_active_bank = 1'b0;
+    active = '1;
+    epoch = '0;
+    force_report = '0;
+    cycle_boundary = 1'b0;
+    last_boundary = '0;
+    tb_last_exact = 0;
+    foreach (force_table[i]) force_table[i] = '0;
     now = '{tq: 32'h0001_0000, phase: 3'd2};
     sources_on = 1'b0;
     expect_ready_rate = 100;
@@ -814,6 +1511,9 @@ module tb_timeline;
     end
     if (wraps_inside == 0) fail("no burst spans the TQ wrap");
 
+    // Fixed-grant calendar runs
+    calendar_runs();
+
     $display("timeline: %0d placements (%0d moves, %0d grants, %0d ack grants, %0d windows)",
              pushes, counts[SOURCE_MOVE], counts[SOURCE_GRANT], counts[SOURCE_ACK],
              counts[SOURCE_DISC]);
@@ -821,9 +1521,21 @@ module tb_timeline;
              at_tail, at_now, saturated, wraps_inside);
     $display("timeline: %0d stalled cycles, %0d resets in traffic, latency %0d to %0d cycles",
              stalled_cycles, resets_in_traffic, latency_min, latency_max);
+    $display("timeline: %0d releases (%0d silent), arrival within %0d cycles of A*",
+             releases, silent_releases, arrival_error_max);
+    $display("timeline: pushed up to %0d cycles after the release time, %0d under backpressure",
+             release_late_max, release_late_loaded_max);
+    $display("timeline: %0d trims, %0d longer than every gap, %0d passes, %0d placed beyond now + lead + 2 periods",
+             trims, long_served, passes, far_ahead);
+    $display("timeline: %0d bank changes, %0d reservations inside discovery windows",
+             bank_switches, windows_over_fixed);
     if (at_tail < 1000 || at_now < 300 || counts[SOURCE_MOVE] < 100 || counts[SOURCE_ACK] < 100 ||
         counts[SOURCE_DISC] < 50 || saturated == 0) begin
       fail("coverage goals not met");
+    end
+    if (releases < 400 || silent_releases < 20 || trims < 100 || long_served < 20 || passes < 100 ||
+        far_ahead < 100 || bank_switches < 4 || windows_over_fixed == 0) begin
+      fail("calendar coverage goals not met");
     end
     $display("PASS %s", name);
     $finish;
