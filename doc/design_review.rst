@@ -29,8 +29,13 @@ written yet. Which tests run and pass is stated in the README's results.
      - The old bank is neither refreshed nor open to software until the
        release walker has started a period on the new bank. Both walkers
        use one bank for one period, and the change applies from the first
-       period not yet scheduled.
-     - ``calendar_swap_mid_period`` (planned)
+       period not yet scheduled. The placement walker takes the active bank
+       at each period it starts and records the period of a change, the
+       release walker takes the new bank at that period, and the release
+       walker never starts a period before the placement walker.
+     - ``timeline`` unit test (bank changes at boundaries while the walkers
+       run, each checked against the recorded period),
+       ``calendar_swap_mid_period`` (planned)
    * - DR-2
      - A GATE made late by a jumbo frame is moved. The cancelled entry
        completes and frees the grant, a pending REPORT is granted, and the
@@ -72,8 +77,11 @@ written yet. Which tests run and pass is stated in the README's results.
      - A discovery window spans reservations, which keep their slots. The
        burst monitor matches in-window bursts to reservations first. A
        REGISTER_REQ that lands on a reserved burst is a collision and
-       counts a damaged fixed burst.
-     - ``discovery_fixed_collision`` (planned)
+       counts a damaged fixed burst. The timeline places a window without
+       looking at the blocks, and the next dynamic request passes a block
+       that straddles the window's close.
+     - ``timeline`` unit test (windows over reservations, no dynamic burst
+       inside a window), ``discovery_fixed_collision`` (planned)
    * - DR-6
      - Timed GATEs released by ONU start time leave queue order. A near
        ONU's GATE ahead of a far ONU's is released later than the far one
@@ -81,8 +89,11 @@ written yet. Which tests run and pass is stated in the README's results.
      - critical
      - A fixed GATE is released at ``A - release_lead_tq``, keyed on the
        arrival time, so the queue stays in order. The release lead has a
-       minimum that the enable check enforces.
-     - ``fixed_near_far`` (planned)
+       minimum that the enable check enforces. The release walker steps
+       through reservations by A*, and the timeline's pipeline keeps that
+       order to the builder.
+     - ``timeline`` unit test (releases in arrival order with RTTs from 0
+       to 20 km), ``fixed_near_far`` (planned)
    * - DR-7
      - With 20 evenly spread fixed entries every gap is under 391 TQ, and
        a full window of 480 TQ or more fits none. Placement passes one
@@ -92,8 +103,10 @@ written yet. Which tests run and pass is stated in the README's results.
        priority queues first, with a refund. Reservations too close for a
        minimum grant are merged into one block, so a placement passes at
        most one. A calendar with overlapping entries or no gap for a
-       minimum grant is refused at swap.
-     - ``dense_calendar`` (planned)
+       minimum grant is refused at swap. A moved dynamic grant is trimmed
+       like a new one, because it could otherwise pass blocks forever.
+     - ``timeline`` unit test (grants longer than every gap trimmed and
+       served, one pass at most), ``dense_calendar`` (planned)
    * - DR-8
      - A fixed reservation at 20 km is released over 13,000 TQ before its
        arrival, more than a 125 us period, so an ONU that declared one
@@ -122,7 +135,8 @@ written yet. Which tests run and pass is stated in the README's results.
        releases each reservation at its release time, so the timed queue
        and the reservation list hold only what lies within the release
        lead, and the swap check keeps that within the list.
-     - ``fixed_grants_loaded`` (planned)
+     - ``timeline`` unit test (tail many periods ahead of ``now``),
+       ``fixed_grants_loaded`` (planned)
    * - R2-2
      - A 10 Mb/s assured LLID with an empty bucket is granted 312 bytes per
        REPORT, too little for a frame, spends them, and never sends data.

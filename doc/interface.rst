@@ -960,7 +960,30 @@ DBA, timeline and builder
      - The move waits at the timeline. The builder's queue slot is already
        free, so nothing waits on it.
    * - fixed release meets a placement
-     - Serialized in the timeline, the release first.
+     - Serialized in the timeline, the release first at the input. A
+       placement that reaches the stage later sees the tail past the
+       reservation, and one already there sees the reservation's block.
+   * - fixed release meets a move waiting for the monitor's answer
+     - The release is taken first. The move then takes the next free input
+       cycle, and its freed builder slot is in another queue than the
+       release's.
+   * - release of an LLID that is not active
+     - The tail moves past the reservation and nothing is pushed. A GATE
+       already released for an LLID that is then deregistered is dropped by
+       the builder's epoch check.
+   * - trimmed grant meets a receiver or the DBA not ready
+     - The trimmed GATE, entry and refund wait together for up to 16
+       cycles. After that the request is placed again from scratch, which
+       may trim it again or pass the block.
+   * - calendar swap meets the walkers in mid-period
+     - The placement walker takes the new bank at the next period it
+       starts and records its number. The release walker reads the old bank
+       until it reaches that period, and ``cal_release_bank_o`` shows the
+       bank it reads.
+   * - discovery window meets reservations
+     - The window is placed over them. Their releases keep their slots, and
+       the next dynamic request passes a block that runs past the window's
+       close.
    * - GATE selected in the cycle its LLID is deregistered
      - The builder checks ``epoch_i`` in the selection cycle. If the change
        is already visible the GATE is dropped, otherwise it is sent and a

@@ -814,31 +814,57 @@ reservation is one entry in one period. Period k starts at service-cycle
 boundary k (in cycles, as the time base computes it), and the reservation's
 scheduled arrival is ``A* = boundary k + 5 x phase`` cycles.
 
+The walkers keep each period start as an exact time in TQ with 8 fraction
+bits and add ``REG_CYCLE_PERIOD`` to step to the next period. The cycle of a
+start is its whole TQ and the phase ``floor(5 x fraction / 256)``, which is
+exactly the cycle in which the time base pulses that boundary. The time base
+gives the exact time of its last boundary (``last_boundary_o``), from which
+the walkers start, and an assertion in the timeline checks every period
+start of a run against the pulses.
+
 A fixed grant gives all its bytes to queue 0 (bitmap 0x01) and takes the
-force-report flags of the LLID entry. Its burst length is computed like any
-other grant's, including the REPORT.
+force-report flags of the LLID entry, or 0xFF when they are zero. The
+timeline looks them up on ``force_llid_o`` and reads ``force_report_i`` one
+cycle later. Its burst length is computed like any other grant's, including
+the REPORT.
 
 The timeline runs two walkers over the calendar. Both step through
-reservations in time order and compute period starts by the same
-accumulation as the time base.
+reservations in time order.
 
 Placement walker
    presents the next block of reservations that has been neither released
    nor passed by the tail, however far ahead of ``now`` the tail is. It
-   never looks a fixed number of periods ahead. After a discovery window it
-   steps forward one period per cycle until it reaches the window's end.
+   reads one reservation a cycle, computes its burst length and merges it
+   into blocks, and keeps up to two closed blocks ready ahead of the tail.
+   A period that lies wholly behind the tail is skipped in one cycle, so
+   after a discovery window the walker steps forward one period per cycle
+   until it reaches the window's end. While no block is ready it presents
+   its frontier, the time before which it has read every reservation, and
+   a placement that does not fit before the frontier waits for the walker.
+   With an empty bank the walker steps one period at a time to stay ahead
+   of both the tail and ``now + release_lead_tq``.
 
 Release walker
    releases each reservation when ``now + release_lead_tq`` reaches its
-   scheduled arrival. It looks up the LLID's RTT, sets
-   ``S = round_nearest(A* - RTT)`` and the arrival ``A = (S, 0) + RTT``,
-   writes the expected entry and sends a timed GATE descriptor, and moves
-   the tail past the reservation if it is not already past. A reservation
-   whose LLID is not active at release keeps its slot but sends nothing.
+   scheduled arrival. The release goes into the timeline input ahead of
+   every other request, so it shares the RTT look-up and the multiply. The
+   placement stage sets ``S = round_nearest(A* - RTT)`` and the arrival
+   ``A = (S, 0) + RTT``, writes the expected entry (``GRANT_FIXED``, to the
+   reservation list) and sends a timed GATE descriptor with
+   ``latest_egress_tq = S - proc_margin_tq - PCS_TX_LATENCY_TQ``. The tail
+   becomes ``A* + 5 x (L + guard_tq) + 2`` cycles if it is not already past
+   that. A reservation whose LLID is not active when it reaches the
+   placement stage keeps its slot (the tail moves past it) but sends
+   nothing. The release walker starts a period only after the placement
+   walker has started it.
 
 Because every reservation is released at its release time and not when a
 placement passes it, the timed GATE queue and the reservation list only hold
-what lies between ``now`` and ``now + release_lead_tq``.
+what lies between ``now`` and ``now + release_lead_tq``. A release enters the
+pipeline at its release time but can wait there behind the requests already
+in it (up to five, each possibly trimmed or passing a block) and behind
+receivers that are not ready. The unit test measures that wait, and the
+540 TQ margin of the release lead covers it.
 
 A fixed burst arrives within two cycles of A* because of the rounding, A*
 is within one cycle of the exact schedule, and the RTT is exact to one
@@ -846,10 +872,19 @@ cycle, so the burst starts within four cycles, less than 1 TQ, of its
 schedule.
 
 Reservations whose gap is too small to hold a minimum grant are merged into
-one block, so two fixed LLIDs can have adjacent phases. A gap holds a
-minimum grant when it is at least the burst length of ``min_grant_bytes``
-plus two guard times plus 2 TQ of rounding. A placement passes at most one
-block.
+one block, so two fixed LLIDs can have adjacent phases. A reservation joins
+the block of the one before it when it starts (``A* - 2`` cycles) before
+that one's end (``A* + 5 x L + 2`` cycles) plus ``5 x (Lmin + 2 x guard_tq +
+2)`` cycles, where Lmin is the burst length of ``min_grant_bytes``. A block
+runs from its first reservation's start to its last reservation's end plus
+the guard time. The block a reservation belongs to does not change when the
+tail passes part of it, and a block is dropped only once the tail is at or
+past its end. A placement passes at most one block.
+
+For example, with a guard of 8 TQ and Lmin of 120 TQ the join distance is
+138 TQ. Reservations of 100 TQ at phases 1,000 and 1,200 are merged, because
+the second starts 100 TQ after the first ends. A third at phase 1,500 starts
+200 TQ after the second ends, so it begins a new block.
 
 Calendar bank hand-over
 -----------------------
@@ -859,11 +894,15 @@ tables, and software writes the shadow bank. At a swap the banks trade
 roles, but the walkers keep reading the old bank to the end of the period
 they are in.
 
-* The placement walker takes the new bank when it starts its next period.
-  The change therefore applies from the first period that was not yet
-  scheduled at the swap, and the timeline records that period's number.
-* The release walker takes the new bank when it reaches that same period,
-  so both walkers always use one bank for one period.
+* The placement walker takes the active bank whenever it starts a period.
+  The change therefore applies from the first period the placement walker
+  had not started at the swap, and the timeline records that period's
+  number. Because the walker reads ahead to close the blocks in front of
+  the tail, that period can lie several periods after the swap when the
+  tail is far ahead.
+* The release walker takes the new bank when it reaches the recorded
+  period, so both walkers always use one bank for one period. It drives
+  the bank it reads on ``cal_release_bank_o``.
 * Until the release walker has started a period on the new bank, the old
   bank is neither refreshed nor open to software writes. Then it is
   refreshed from the new active bank.
@@ -875,9 +914,13 @@ they are in.
 Without the last rule, a second swap could make the old calendar active
 again before the walkers had ever used the new one.
 
-While the scheduler is stopped the walkers do not run, and a swap completes
+While the scheduler is stopped the walkers do not run,
+``cal_release_bank_o`` follows ``cal_active_bank_i``, and a swap completes
 at the next boundary followed by its refresh. On enable both walkers start
-at the first period that begins after ``now + release_lead_tq``.
+at the first period that begins after ``now + release_lead_tq``, or after the
+tail if the tail is later, so that no reservation lands under a burst placed
+before a stop. The start steps one period per cycle from the time base's
+last boundary, and placements wait until it is done.
 
 Timeline
 ========
@@ -897,10 +940,11 @@ The burst length of a TDMA grant in whole TQ is::
 
 ``coding_mult`` is TQ per byte in 2.16 fixed point, including line coding
 and FEC (for example 0x0D33 for about 19.4 bytes per TQ with 64b/66b and
-RS(255,223)). A poll or REGISTER_ACK grant has ``total_bytes`` of zero. For
-trimming, the timeline needs the inverse, bytes per TQ, which it computes
-once at enable as ``floor(2^32 / coding_mult)`` by shift and subtract. The
-floor guarantees that a trimmed grant always fits its room.
+RS(255,223)). A poll or REGISTER_ACK grant has ``total_bytes`` of zero. A
+length above 65,535 TQ is held at 65,535. For trimming, the timeline needs
+the inverse, bytes per TQ, which the registers compute once at enable as
+``cfg.trim_bytes_per_tq = floor(2^32 / coding_mult)`` (16.16 bytes per TQ).
+The floor guarantees that a trimmed grant always fits its room.
 
 Placement
 ---------
@@ -928,36 +972,86 @@ selected with one compare.
 For placement a reservation with scheduled arrival A* and length L occupies
 the receiver from ``A* - 2`` cycles to ``A* + L + 2`` cycles, and it needs
 the guard time before and after it. A dynamic burst placed before a block
-must end, guard time included, by the block's start.
+must end, guard time included, by the block's start. While the scheduler
+runs, the placement stage compares every dynamic, poll, REGISTER_ACK and
+moved request with the block the placement walker presents and decides one
+of four outcomes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - When
+   * - placed
+     - ``tail'`` is at or before the block's start
+   * - trimmed
+     - it does not fit, and the room holds a trimmed grant (below)
+   * - passed
+     - it does not fit and cannot be trimmed. The tail moves to the
+       block's end, the walker drops the block, and the request is placed
+       again against the next block.
+   * - waiting
+     - the walker has no block ready, or only a frontier the request does
+       not fit before
+
+A stopped scheduler places every request at the tail, as the walkers do not
+run then.
 
 Trimming and refunds
 --------------------
 
-If a request's burst would reach the next block, the timeline compares the
-request with the room left before the block.
+A dynamic grant (new or moved) with ``total_bytes`` above
+``min_grant_bytes`` is trimmed when it does not fit before the block and the
+room holds a minimum grant, that is ``A + 5 x (Lmin + guard_tq)`` cycles is
+at or before the block's start. Any other request that does not fit passes
+the block. A request of at most ``min_grant_bytes`` fits in any gap after a
+block, so it never needs trimming.
 
-* If the whole request fits, it is placed.
-* If the room holds at least ``min(total_bytes, min_grant_bytes)``, the
-  request is trimmed to the room. Bytes come off the lowest-priority queues
-  first (queue 7 first), and the trimmed bytes go back to the DBA as a
-  refund with the LLID and epoch.
-* Otherwise the request is placed after the block, which passes it. The
-  tail moves past the block, and the placement walker moves to the next
-  block.
+The trim unit computes, over about eight cycles while the output stage
+holds the request:
+
+1. The room ``floor((block start - A) / 5) - guard_tq`` in whole TQ, less the
+   laser and sync overheads, held at 65,535 TQ.
+2. The wire bytes that surely fit, ``floor(room x trim_bytes_per_tq /
+   2^16)``, from two 16 x 16 products.
+3. The grant G, the wire bytes less the REPORT's 84, or ``min_grant_bytes``
+   if that is more (the minimum grant fits because the room holds Lmin).
+4. The queue lengths. Queue n keeps ``min(q_n, G - (q_0 + ... + q_(n-1)))``,
+   so bytes come off queue 7 first, and a queue left with nothing loses
+   its bitmap bit.
+5. The burst length of G, through the same multiply as every other burst.
+
+The GATE and the expected entry carry G and its length, and ``refund_o``
+carries ``total_bytes - G`` with the LLID and epoch. The three are pushed in
+one cycle, so the push waits for ``refund_ready_i`` as well. The tail moves
+to the block's end, because the leftover room is under a TQ or two. If the
+receivers are not ready within 16 cycles of the trim's result, the request
+is placed again from scratch so that its GATE never leaves on an old
+placement.
+
+For example, with 0x0D33 as the multiplier (``trim_bytes_per_tq`` =
+1,271,076, 19.4 bytes per TQ), no overheads and a guard of 8 TQ, a grant of
+20,000 bytes that arrives 608 TQ before a block gets a room of 600 TQ, 11,637
+wire bytes and G = 11,553, whose burst is exactly 600 TQ. The refund is 8,447
+bytes.
 
 A gap that holds a minimum grant always follows a block, so a placement
 passes at most one block and a trimmed grant is never below the minimum
-grant unless the request itself was smaller.
+grant unless the request itself was smaller. A grant longer than every gap
+is therefore still served, trimmed into the first gap that follows its
+earliest arrival.
 
 Reservations and the tail
 -------------------------
 
 Two invariants hold at every cycle. Every reservation whose scheduled
-arrival is before ``now + release_lead_tq`` has been released, and every
-reservation that has been neither released nor passed lies at or after the
-tail. The minimum release lead (see the enable checks) keeps ``t0`` below
-``now + release_lead_tq`` for every LLID, moves included, so a placement
-never lands before an unreleased reservation it has not seen.
+arrival is before ``now + release_lead_tq`` has been released into the
+pipeline, and every reservation that has been neither released nor passed
+lies at or after the tail. The minimum release lead (see the enable checks)
+keeps ``t0`` below ``now + release_lead_tq`` for every LLID, moves included,
+so a placement never lands before an unreleased reservation it has not
+seen.
 
 When the upstream is idle, releasing a reservation moves the tail past it,
 and the idle time before it is not used by later placements. This costs
@@ -972,15 +1066,17 @@ saturated at 65,535 TQ. The window at the receiver runs from A = (S, 0) for
 L TQ, and the tail becomes ``A + L + guard``. The timeline reports the
 window's open and close times to registration.
 
-A window spans reservations instead of avoiding them. The reservations
-inside it are released as usual and keep their exact slots, the burst
-monitor matches in-window bursts to them first, and no dynamic grant is
-placed inside the window. If a reservation starts before the window's close
-plus the guard and ends after it, the tail becomes the end of that
-reservation plus the guard. After placing a window the placement walker
-steps forward one calendar period per cycle until it is past the window. A
-window of at most 65,535 TQ spans at most 17 periods of the smallest legal
-period (4,096 TQ), which bounds the time a REPORT can wait behind it.
+A window spans reservations instead of avoiding them, so its placement
+ignores the blocks. The reservations inside it are released as usual and
+keep their exact slots, the burst monitor matches in-window bursts to them
+first, and no dynamic grant is placed inside the window. A block that starts
+before the window's close plus the guard and ends after it stays in front of
+the walker, and the next request that reaches it passes it, which moves the
+tail to the block's end. After placing a window the placement walker skips
+one calendar period per cycle until it is past the window. A window of at
+most 65,535 TQ spans at most 17 periods of the smallest legal period
+(4,096 TQ), and the walker then reads up to 32 reservations of the last
+period one a cycle, which bounds the time a REPORT can wait behind it.
 
 Other requests
 --------------
@@ -990,12 +1086,14 @@ uses the current RTT, which at that point equals the reference RTT that
 registration set for the new LLID.
 
 A move from the GATE builder is placed again with the GATE lead extended by
-``MAX_FRAME_CYCLES`` (480 TQ). It keeps its size, tag and epoch, has
-``moved`` set and gets a new expected entry. Moves are served first, and a
-move waiting for the monitor's answer already holds the timeline input, so
-the builder's freed queue slot is always usable. A move reaches the
-timeline three cycles after the builder finds its GATE late, because it
-waits for that answer.
+``MAX_FRAME_CYCLES`` (480 TQ). It keeps its tag and epoch, has ``moved``
+set and gets a new expected entry. It keeps its size unless a block forces a
+trim, which a moved dynamic grant gets like a new one. Moves are served
+first after releases, and a move waiting for the monitor's answer already
+holds the timeline input against every request but a release, so the
+builder's freed queue slot is always usable. A move reaches the timeline
+three cycles after the builder finds its GATE late, because it waits for
+that answer.
 
 The timeline stalls while the burst monitor or the GATE builder is not
 ready, and grants then wait in the DBA as the flow-control section

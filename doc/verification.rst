@@ -118,12 +118,23 @@ Unit tests
    * - ``time_base``
      - TQ and phase counting, time load only while stopped, boundaries
        within one cycle of k periods over a long run at 125 us, wrap of the
-       clock
+       clock, the exact last boundary (origin plus k periods in TQ with 8
+       fraction bits) and its pulse in the cycle that time falls in
    * - ``timeline``
      - the placement formulas against an independent calculation, gaps of
-       guard to guard plus 1 TQ, rounding, trimming with refunds, passing a
-       block, releases, discovery windows over reservations, moves, stalls
-       and the input priority
+       guard to guard plus 1 TQ, rounding, moves, stalls and the input
+       priority with the calendar off. With random calendars, RTTs, LLID
+       states and load: each reservation released once and in arrival
+       order, its GATE and entry field by field, A within 2 cycles of A*
+       with S rounded to nearest, pushed at most 500 cycles after its
+       release time (2,700 under backpressure), nothing sent for an
+       inactive LLID, no two bursts at the receiver closer than the guard
+       (a reservation inside a discovery window excepted), every dynamic
+       placement, trim and refund against a block model written from the
+       specification, at most one pass per placement, grants longer than
+       every gap served, placements far beyond ``now + release_lead_tq``,
+       bank changes taken from one recorded period by both walkers, and
+       idle latency with the calendar running
    * - ``ranging``
      - RTT in cycles, reference and current RTT, drift at and below the
        threshold, one alarm per registration, look-up latency and priority
@@ -455,9 +466,11 @@ the coverage target reports every one that is never hit.
        waiting request, a restart poll
    * - timeline
      - placement at the tail and at ``t0``, every value of the rounding
-       delta, a trim, a passed block, a release moving the tail, a
-       discovery window spanning reservations, a move, a stall on each
-       output, a grant whose burst spans the clock wrap
+       delta, a trim, a trim given up after its hold, a passed block, a
+       release moving the tail, a silent release, a merged block, a period
+       skipped behind the tail, a bank change, a discovery window spanning
+       reservations, a move, a stall on each output, a grant whose burst
+       spans the clock wrap
    * - GATE builder
      - each queue offered, an urgent head jumping the order, each late
        action, a move refused by the monitor, a stale drop, every queue

@@ -74,11 +74,28 @@ module mo_timeline_overlap
   logic              refund_valid;
   refund_t           refund_data;
 
-  mo_timeline u_timeline (
+  // The calendar stays empty and the scheduler stopped here, so the walkers
+  // do not run and every request is placed at the tail
+  logic  cal_release_bank;
+  llid_t force_llid;
+
+  mo_timeline #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_timeline (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .now_i              (now_q),
     .cfg_i              (cfg_i),
+    .last_boundary_i    ('0),
+    .cycle_boundary_i   (1'b0),
+    .active_i           ('1),
+    .epoch_i            ('0),
+    .cal_banks_i        ('0),
+    .cal_counts_i       ('0),
+    .cal_active_bank_i  (1'b0),
+    .cal_release_bank_o (cal_release_bank),
+    .force_llid_o       (force_llid),
+    .force_report_i     ('0),
     .grant_valid_i      (grant_valid_i),
     .grant_ready_o      (grant_ready_o),
     .grant_i            (grant_i),
@@ -195,7 +212,7 @@ module mo_timeline_overlap
   assign ack_legal = ack_grant_i.kind == GRANT_REG_ACK && 32'(ack_grant_i.llid) < NUM_LLIDS;
   assign move_legal = move_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_REG_ACK} &&
       32'(move_i.llid) < NUM_LLIDS;
-  assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0;
+  assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0 && !cfg_i.sched_enable;
 
   // Settled configuration terms of the unit, for the induction
   localparam int unsigned LEAD_LIMIT_TQ = 1 << 18;
@@ -255,7 +272,7 @@ module mo_timeline_overlap
 
   logic unused_outputs;
   assign unused_outputs = ^{gate_data, gate_waiting, disc_window_valid, disc_window, refund_valid,
-                            refund_data, rtt_req_llid, gate_valid};
+                            refund_data, rtt_req_llid, gate_valid, cal_release_bank, force_llid};
 
 `ifdef FORMAL
   logic initial_q = 1'b0;

@@ -16,6 +16,7 @@ module tb_time_base;
   tq_t   time_load_value;
   time_t now;
   logic  cycle_boundary;
+  logic [TQ_W+7:0] last_boundary;
 
   always #5 clk = ~clk;
 
@@ -26,7 +27,8 @@ module tb_time_base;
     .time_load_i      (time_load),
     .time_load_value_i(time_load_value),
     .now_o            (now),
-    .cycle_boundary_o (cycle_boundary)
+    .cycle_boundary_o (cycle_boundary),
+    .last_boundary_o  (last_boundary)
   );
 
   string name;
@@ -51,6 +53,8 @@ module tb_time_base;
   longint unsigned total_boundaries;
   longint unsigned checked_boundaries;
   longint signed worst_error;
+  longint unsigned origin_exact;
+  longint unsigned exact_checked;
 
   function automatic time_t step(time_t value);
     time_t result;
@@ -76,6 +80,7 @@ module tb_time_base;
       longint signed   error;
       if (origin_next) begin
         origin_cycle = cycles;
+        origin_exact = longint'(model_now.tq) * 256;
         boundaries   = 0;
         period_fixed = 64'(cfg.cycle_period) * 5;
         origin_next  = 1'b0;
@@ -98,6 +103,19 @@ module tb_time_base;
         if (error < 0) error = -error;
         if (error > worst_error) worst_error = error;
         checked_boundaries++;
+
+        // Exact time of the boundary, origin + k x period in TQ with 8
+        // fraction bits, and the pulse in its cycle
+        if (longint'(last_boundary) !=
+            (origin_exact + boundaries * longint'(cfg.cycle_period)) % (64'd1 << 40)) begin
+          fail($sformatf("last boundary %0h, expected origin %0h + %0d periods", last_boundary,
+                         origin_exact, boundaries));
+        end
+        if (now.tq != last_boundary[TQ_W+7:8] ||
+            longint'(now.phase) != (longint'(last_boundary[7:0]) * 5) / 256) begin
+          fail("boundary pulse not in the cycle of its exact time");
+        end
+        exact_checked++;
       end else if (n * 256 >= (boundaries + 1) * period_fixed + 256) begin
         fail($sformatf("boundary %0d missing at cycle %0d", boundaries + 1, n));
       end
@@ -200,9 +218,10 @@ module tb_time_base;
     run(3 * 39063);
 
     if (loads_taken < 10 || loads_ignored < 50) fail("too few loads exercised");
+    if (exact_checked == 0) fail("no exact boundary time checked");
     $display(
-      "time_base: %0d boundaries checked, worst error %0d/256 cycle, %0d loads taken, %0d ignored",
-      checked_boundaries, worst_error, loads_taken, loads_ignored);
+      "time_base: %0d boundaries checked, worst error %0d/256 cycle, %0d exact times, %0d loads taken, %0d ignored",
+      checked_boundaries, worst_error, exact_checked, loads_taken, loads_ignored);
     $display("PASS %s", name);
     $finish;
   end
