@@ -355,10 +355,10 @@ module mo_timeline_overlap
   ));
   s5_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_timeline.s5_valid_q || u_timeline.s5_rtt_phase_q <= LAST_PHASE);
+      !u_timeline.s5_valid_q || u_timeline.s5_rtt_q.phase <= LAST_PHASE);
   place_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_timeline.place_valid_q || u_timeline.place_rtt_phase_q <= LAST_PHASE);
+      !u_timeline.place_valid_q || u_timeline.place_rtt_q.phase <= LAST_PHASE);
   place_span_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !u_timeline.place_valid_q || span_matches);
   responses_shape_a :
@@ -411,8 +411,8 @@ module mo_timeline_overlap
   `MO_ASSERT(s5_lead_a, u_timeline.s5_valid_q |-> lead_legal(u_timeline.s5_lead_q))
   `MO_ASSERT(place_lead_a, u_timeline.place_valid_q |-> lead_legal(u_timeline.place_lead_q))
   `MO_ASSERT(place_span_a, u_timeline.place_valid_q |-> span_matches)
-  `MO_ASSERT(s5_phase_a, u_timeline.s5_valid_q |-> u_timeline.s5_rtt_phase_q <= LAST_PHASE)
-  `MO_ASSERT(place_phase_a, u_timeline.place_valid_q |-> u_timeline.place_rtt_phase_q <= LAST_PHASE)
+  `MO_ASSERT(s5_phase_a, u_timeline.s5_valid_q |-> u_timeline.s5_rtt_q.phase <= LAST_PHASE)
+  `MO_ASSERT(place_phase_a, u_timeline.place_valid_q |-> u_timeline.place_rtt_q.phase <= LAST_PHASE)
   `MO_ASSERT(responses_shape_a, responses_shape)
   `MO_ASSERT(responses_phase_a, responses_phase)
   `MO_ASSERT(earliest_a,
