@@ -214,6 +214,20 @@ module mo_timeline_overlap
       32'(move_i.llid) < NUM_LLIDS;
   assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0 && !cfg_i.sched_enable;
 
+  // With the scheduler stopped no release enters, nothing is trimmed or
+  // passed, and every settle is a push
+  logic calendar_idle;
+
+  assign calendar_idle = !u_timeline.u_release_walker.held_q && !u_timeline.searching_q &&
+      !u_timeline.trimming_q && !u_timeline.trim_result_q &&
+      (!u_timeline.out_valid_q || u_timeline.out_decision_q == 3'd1) &&
+      (!u_timeline.place_valid_q || !u_timeline.place_fixed_q) &&
+      (!u_timeline.s1_valid_q || u_timeline.s1_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s2_valid_q || u_timeline.s2_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s3_valid_q || u_timeline.s3_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FIXED);
+
   // Settled configuration terms of the unit, for the induction
   localparam int unsigned LEAD_LIMIT_TQ = 1 << 18;
   localparam int unsigned SETTLE_CYCLES = 3;
@@ -368,6 +382,8 @@ module mo_timeline_overlap
   earliest_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(started_q && u_timeline.place_valid_q) || u_timeline.earliest_now_q == earliest_now);
+  calendar_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) calendar_idle);
 `else
   // Environment
   start_phase_m :
@@ -417,6 +433,7 @@ module mo_timeline_overlap
   `MO_ASSERT(responses_phase_a, responses_phase)
   `MO_ASSERT(earliest_a,
              started_q && u_timeline.place_valid_q |-> u_timeline.earliest_now_q == earliest_now)
+  `MO_ASSERT(calendar_idle_a, calendar_idle)
   `MO_COVER(after_last_c, expect_valid && last_valid_q)
   `MO_COVER(after_lapse_c, expect_valid && !last_valid_q && placed_q)
   `MO_COVER(discovery_placed_c, expect_valid && expect_data.kind == GRANT_DISCOVERY)
