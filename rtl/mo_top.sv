@@ -88,6 +88,7 @@ module mo_top
   cfg_t                                   cfg;
   time_t                                  now;
   logic                                   cycle_boundary;
+  logic              [        TQ_W+8-1:0] last_boundary;
   logic                                   time_load;
   tq_t                                    time_load_value;
 
@@ -247,7 +248,8 @@ module mo_top
     .time_load_i      (time_load),
     .time_load_value_i(time_load_value),
     .now_o            (now),
-    .cycle_boundary_o (cycle_boundary)
+    .cycle_boundary_o (cycle_boundary),
+    .last_boundary_o  (last_boundary)
   );
 
   mo_us_parser #(
@@ -389,11 +391,21 @@ module mo_top
     .stat_o            (stat[SOURCE_DBA])
   );
 
-  mo_timeline u_timeline (
+  mo_timeline #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_timeline (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .now_i              (now),
     .cfg_i              (cfg),
+    .last_boundary_i    (last_boundary),
+    .cycle_boundary_i   (cycle_boundary),
+    .active_i           (active),
+    .epoch_i            (epoch),
+    .cal_banks_i        (cal_banks),
+    .cal_counts_i       (cal_counts),
+    .cal_active_bank_i  (cal_active_bank),
+    .cal_release_bank_o (cal_release_bank),
     .grant_valid_i      (grant_valid),
     .grant_ready_o      (grant_ready),
     .grant_i            (grant),
@@ -552,12 +564,9 @@ module mo_top
     .overflow_o    (statistics_overflow)
   );
 
-  // The timeline side of the calendar is not in this build yet, so the
-  // release walker follows the active bank as it does while stopped.
-  assign cal_release_bank = cal_active_bank;
-
+  // The DBA reads the calendar count once its fixed class is in
   logic unused_calendar;
-  assign unused_calendar = ^{cal_banks, cal_counts, table_cal_count};
+  assign unused_calendar = ^table_cal_count;
 
   mo_config_tables #(
     .VARIANT(VARIANT)
