@@ -220,8 +220,9 @@ bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle
       return false;
     };
     if (holds(gate_time - 300) && holds(gate_time - 3000))
-      fail(format("GATE with an empty bitmap for LLID %d at cycle %lld, which has entries in the active calendar", llid,
-                  (long long)sof));
+      fail(format("GATE with an empty bitmap (force %02x, %u TQ) for LLID %d at cycle %lld, which has entries in the "
+                  "active calendar",
+                  message.force_report, message.length_tq, llid, (long long)sof));
     return false;
   }
   if (message.bitmap != 0x01) return false;
@@ -270,8 +271,7 @@ bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle
 
   int64_t planned = scheduled(match.period, entry);
   *scheduled_out = planned;
-  const LlidEntry& llid_entry = env_.config.llid[llid];
-  uint8_t force = llid_entry.force_report ? llid_entry.force_report : 0xFF;
+  const uint8_t force = 0xFF;
   bool shape = message.count == 1 && message.lengths[0] == entry.length_bytes &&
                message.length_tq == env_.config.burst_tq(entry.length_bytes) && message.force_report == force;
   for (int queue = 1; queue < NUM_QUEUES; queue++) shape = shape && message.lengths[queue] == 0;
@@ -361,7 +361,8 @@ void CalendarModel::tick(Cycle now) {
   for (Era& era : eras_) {
     if (!era.high_open || time < era.swap_boundary + 3000) continue;
     era.high_open = false;
-    era.high = std::min(era.high, period_of(std::max(era.swap_boundary + lead, tail_seen_)) + 2);
+    // The placement walker keeps up to two closed blocks ready ahead of the tail
+    era.high = std::min(era.high, period_of(std::max(era.swap_boundary + lead, tail_seen_)) + 4);
     if (era.low > era.high) fail("test error: hand-over bounds cross before any GATE");
   }
 

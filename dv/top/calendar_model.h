@@ -85,6 +85,7 @@ class CalendarModel {
   int64_t lowest_first_period(int era) const { return eras_[era].low; }
   int eras() const { return static_cast<int>(eras_.size()); }
   int64_t switch_boundary(int era) const { return eras_[era].swap_boundary; }
+  const CalendarBank& bank(int era) const { return eras_[era].bank; }
 
  private:
   struct Era {

@@ -349,33 +349,36 @@ bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next,
   if (!calendar.shadow_reads(next, "in the refreshed shadow bank after " + label)) return false;
 
   // Run until the GATEs have shown the first period on the new bank
-  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
   env.run_until([&] { return calendar.first_period(era) >= 0; }, 16 * 125 * MICROSECOND,
                 format("the first period on the calendar of %s", label.c_str()));
   if (env.stopped()) return false;
+  // The release walker reaches the new bank's first period once it has released the old bank's last reservation
+  // before it, and must have reached it by the release of that period's first reservation
   int64_t period = calendar.first_period(era);
-  int64_t walker = calendar.boundary(period) - lead;
+  int64_t earliest = calendar.release(period - 1, calendar.bank(era - 1).back());
+  int64_t latest = calendar.release(period, calendar.bank(era).front());
   status().figure(format("%s: swap at boundary %lld, new calendar from period %lld (earliest %lld), "
-                         "SWAP_PENDING seen clear %lld cycles after the release walker could reach it",
+                         "SWAP_PENDING seen clear %lld cycles after the last old release and %lld before the first "
+                         "new one",
                          label.c_str(), (long long)calendar.period_of(calendar.switch_boundary(era)),
                          (long long)period, (long long)calendar.lowest_first_period(era),
-                         (long long)(cleared - walker)));
-  if (cleared < walker - 200)
-    fail(format("%s: STATUS.SWAP_PENDING cleared %lld cycles before the release walker could start period %lld on "
-                "the new bank",
-                label.c_str(), (long long)(walker - cleared), (long long)period));
-  if (cleared > walker + 125 * MICROSECOND)
-    fail(format("%s: STATUS.SWAP_PENDING still set %lld cycles after the release walker reached the new bank",
-                label.c_str(), (long long)(cleared - walker)));
+                         (long long)(cleared - earliest), (long long)(latest - cleared)));
+  if (cleared < earliest)
+    fail(format("%s: STATUS.SWAP_PENDING cleared %lld cycles before the release walker could leave the old bank",
+                label.c_str(), (long long)(earliest - cleared)));
+  if (cleared > latest + 2000)
+    fail(format("%s: STATUS.SWAP_PENDING still set %lld cycles after the release of period %lld's first reservation "
+                "on the new bank",
+                label.c_str(), (long long)(cleared - latest), (long long)period));
   if (second_command) {
     uint32_t expected[MO_TABLE_DATA_WORDS];
     pack_calendar(next.empty() ? nullptr : &next[0], expected);
     if (first[0] != expected[0] || (first[1] & 0xFFFF) != expected[1])
       fail(format("%s: calendar read during the swap returned %04x_%08x, expected the new shadow %04x_%08x",
                   label.c_str(), first[1] & 0xFFFF, first[0], expected[1], expected[0]));
-    if (read_done < walker - 200)
+    if (read_done < earliest)
       fail(format("%s: a calendar read during the swap ended %lld cycles before the old bank was free",
-                  label.c_str(), (long long)(walker - read_done)));
+                  label.c_str(), (long long)(earliest - read_done)));
   }
   return !env.stopped();
 }
