@@ -142,8 +142,6 @@ void CalendarModel::swap(const CalendarBank& bank, Cycle commanded) {
   eras_.push_back({bank, low, NO_PERIOD, next, true});
 }
 
-void CalendarModel::stop(Cycle now) { stopped_at_ = olt(now); }
-
 int64_t CalendarModel::sent(int llid) const {
   auto found = sent_.find(llid);
   return found == sent_.end() ? 0 : found->second;
@@ -245,9 +243,13 @@ bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle
           matches.push_back({period, era, index});
     }
   if (matches.empty()) {
-    fail(format("fixed GATE for LLID %d at cycle %lld starts at TQ %lld (arrival %lld), which no reservation of an "
-                "applicable calendar gives",
-                llid, (long long)sof, (long long)(start / CYCLES_PER_TQ), (long long)arrival));
+    std::string bounds;
+    for (int era = 1; era < static_cast<int>(eras_.size()); era++)
+      bounds += format(" %lld-%lld", (long long)eras_[era].low, (long long)eras_[era].high);
+    fail(format("fixed GATE for LLID %d at cycle %lld starts at TQ %lld (arrival %lld, period %lld), which no "
+                "reservation of an applicable calendar gives (first periods of the calendars:%s)",
+                llid, (long long)sof, (long long)(start / CYCLES_PER_TQ), (long long)arrival, (long long)center,
+                bounds.c_str()));
     return true;
   }
 
@@ -261,6 +263,7 @@ bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle
   const CalendarEntry& entry = eras_[match.era].bank[match.entry];
   Key key{match.period, match.era, match.entry};
   gates_++;
+  gates_by_llid_[llid]++;
   if (matched_.count(key))
     fail(format("second fixed GATE for LLID %d, period %lld entry %d (cycle %lld, the first at %lld)", llid,
                 (long long)match.period, match.entry, (long long)sof, (long long)matched_[key]));
@@ -288,8 +291,7 @@ bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle
     fail(format("fixed GATE for LLID %d at cycle %lld serves a reservation released at %lld, before the LLID was "
                 "active (from about %lld)",
                 llid, (long long)sof, (long long)released, (long long)active_since_[llid]));
-  if (stopped_at_ >= 0 && released > stopped_at_ + ACTIVE_MARGIN)
-    fail(format("fixed GATE for LLID %d released at %lld, after the scheduler was stopped", llid, (long long)released));
+  max_wait_ = std::max(max_wait_, gate_time - released);
   return true;
 }
 
@@ -376,8 +378,6 @@ void CalendarModel::tick(Cycle now) {
 }
 
 void CalendarModel::check_period(int64_t period) {
-  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
-  if (stopped_at_ >= 0 && boundary(period + 1) - lead > stopped_at_ - ACTIVE_MARGIN) return;
 
   auto owed = [&](int era, int index) {
     const CalendarEntry& entry = eras_[era].bank[index];

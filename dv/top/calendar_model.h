@@ -44,8 +44,6 @@ class CalendarModel {
   void start(const CalendarBank& bank, Cycle loaded, Cycle enable_from, Cycle enable_to);
   // A swap commanded at this cycle, at least 2,000 cycles before the next boundary
   void swap(const CalendarBank& bank, Cycle commanded);
-  // A second command merged with the pending one changes nothing
-  void stop(Cycle now);
 
   // A receiver interval that no reservation of an applicable calendar holds, guard times included
   bool clear_of_reservations(int64_t from, int64_t length) const;
@@ -72,6 +70,7 @@ class CalendarModel {
 
   // Figures
   int gates() const { return gates_; }
+  int gates(int llid) const { return gates_by_llid_[llid]; }
   int bursts() const { return bursts_; }
   int64_t max_deviation() const { return max_deviation_; }
   int required() const { return required_; }
@@ -79,6 +78,8 @@ class CalendarModel {
   int trims() const { return trims_; }
   int64_t refunded() const { return refunded_; }
   int64_t max_leftover() const { return max_leftover_; }
+  // Longest time from a reservation's release to its GATE at ds_out, in cycles
+  int64_t max_wait() const { return max_wait_; }
   int64_t sent(int llid) const;
   // First period of a hand-over as the GATEs show it, or -1 while no GATE has told
   int64_t first_period(int era) const;
@@ -115,12 +116,12 @@ class CalendarModel {
   std::map<int, int64_t> sent_;
   std::map<int64_t, int64_t> slots_;  // every burst the GATEs placed, by arrival
   int64_t checked_period_ = -1;
-  int64_t stopped_at_ = -1;
   int64_t tail_seen_ = 0;
   Cycle gate_slack_ = 3000;
   int64_t anchor_ = 0;
 
   int gates_ = 0;
+  std::vector<int> gates_by_llid_ = std::vector<int>(NUM_LLIDS, 0);
   int bursts_ = 0;
   int64_t max_deviation_ = 0;
   int required_ = 0;
@@ -128,6 +129,7 @@ class CalendarModel {
   int trims_ = 0;
   int64_t refunded_ = 0;
   int64_t max_leftover_ = 0;
+  int64_t max_wait_ = 0;
 };
 
 }  // namespace tb

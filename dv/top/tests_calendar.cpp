@@ -112,18 +112,23 @@ std::vector<int> range(int from, int to) {
 
 void calendar_figures(Env& env, CalendarModel& calendar) {
   status().figure(format("fixed GATEs %d, fixed bursts checked %d, largest deviation from the calendar %lld cycles, "
-                         "reservations owed %d, not sent for an inactive LLID %d",
-                         calendar.gates(), calendar.bursts(), (long long)calendar.max_deviation(), calendar.required(),
-                         calendar.unsent()));
+                         "longest wait from release to GATE %lld cycles, reservations owed %d, not sent for an "
+                         "inactive LLID %d",
+                         calendar.gates(), calendar.bursts(), (long long)calendar.max_deviation(),
+                         (long long)calendar.max_wait(), calendar.required(), calendar.unsent()));
   const auto& samples = env.model.latencies();
   if (!samples.empty())
     status().figure(format("REPORT-to-GATE latency max %lld cycles over %zu REPORTs",
                            (long long)*std::max_element(samples.begin(), samples.end()), samples.size()));
 }
 
-// A finish that stops the calendar checks first, since quiescing stops the walkers
+bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next, bool second_command,
+                    const std::string& label);
+
+// An empty calendar ends the fixed grants, so that the OLT can go quiet for the counter checks
 void calendar_finish(Env& env, CalendarModel& calendar) {
-  calendar.stop(env.now());
+  if (env.stopped() || !swap_and_check(env, calendar, CalendarBank(), false, "the swap to an empty calendar")) return;
+  env.run(CYCLES_PER_TQ * static_cast<Cycle>(env.config.release_lead_tq) + 2000);
   env.finish();
   calendar.finish();
 }
@@ -347,6 +352,7 @@ bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next,
   int64_t cleared = wait_swap(env, calendar, 8 * 125 * MICROSECOND);
   if (cleared < 0) return false;
   if (!calendar.shadow_reads(next, "in the refreshed shadow bank after " + label)) return false;
+  if (next.empty()) return true;
 
   // Run until the GATEs have shown the first period on the new bank
   env.run_until([&] { return calendar.first_period(era) >= 0; }, 16 * 125 * MICROSECOND,
@@ -532,7 +538,7 @@ void deregistration_fixed(Env& env) {
   env.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
   env.model.deregister_software(llid, env.now());
   Cycle deregistered = env.now();
-  int fixed_before = calendar.gates();
+  int fixed_before = calendar.gates(llid);
   int unsent_before = calendar.unsent();
 
   // Its slots stay reserved and unsent until the ONU registers again
@@ -546,7 +552,7 @@ void deregistration_fixed(Env& env) {
   env.enable(false);
   if (env.stopped()) return;
   int again = onu.llid();
-  int fixed_between = calendar.gates();
+  int fixed_between = calendar.gates(again);
   env.run(1000 * MICROSECOND);
   if (env.stopped()) return;
 
@@ -556,13 +562,15 @@ void deregistration_fixed(Env& env) {
                          llid, old_epoch, (long long)deregistered, out, again, env.model.epoch(again)));
   status().figure(format("reservations kept unsent %d, fixed GATEs while deregistered %d, after the return %d, stale "
                          "bursts %llu",
-                         unsent, fixed_between - fixed_before, calendar.gates() - fixed_between,
+                         unsent, fixed_between - fixed_before, calendar.gates(again) - fixed_between,
                          (unsigned long long)counts.global[MO_COUNT_STALE_BURSTS]));
   if (out < 1) fail("no fixed GATE was out at the deregistration");
   if (unsent < 2) fail(format("only %d reservations of the deregistered LLID passed unsent", unsent));
-  if (again == llid && calendar.gates() - fixed_between < 8)
+  if (again == llid && fixed_between != fixed_before)
+    fail(format("%d fixed GATEs for LLID %d while it was deregistered", fixed_between - fixed_before, llid));
+  if (again == llid && calendar.gates(again) - fixed_between < 8)
     fail(format("LLID %d got only %d fixed GATEs in 1 ms after it registered again", llid,
-                calendar.gates() - fixed_between));
+                calendar.gates(again) - fixed_between));
   calendar_finish(env, calendar);
   calendar_figures(env, calendar);
 }
