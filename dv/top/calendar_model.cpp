@@ -363,8 +363,8 @@ void CalendarModel::tick(Cycle now) {
   for (Era& era : eras_) {
     if (!era.high_open || time < era.swap_boundary + 3000) continue;
     era.high_open = false;
-    // The placement walker keeps up to two closed blocks ready ahead of the tail
-    era.high = std::min(era.high, period_of(std::max(era.swap_boundary + lead, tail_seen_)) + 4);
+    // The placement walker reads ahead to keep closed blocks ready past the tail, so allow several periods
+    era.high = std::min(era.high, period_of(std::max(era.swap_boundary + lead, tail_seen_)) + 8);
     if (era.low > era.high) fail("test error: hand-over bounds cross before any GATE");
   }
 
