@@ -1,7 +1,8 @@
-# Top-level testbench: one Verilator model of mo_top, one process per named test
+# Top-level testbench: one Verilator model of mo_top per build, one process per named test
 #
 #   make build          model from rtl/mo_tdma.f into build/top/
-#   make test           build, then every test with its fixed seed
+#   make build-ofdma    model from rtl/mo_ofdma.f with VARIANT = OFDMA into build/top/ofdma/
+#   make test           both builds, then every test of each with its fixed seed
 
 ROOT := $(abspath ../..)
 OUT := $(ROOT)/build/top
@@ -35,6 +36,14 @@ TESTS := \
   token_conformance:125 \
   excess_redistribution:126
 
+OFDMA_TESTS := \
+  ofdma_three_onu:201 \
+  ofdma_equal_rtt:202 \
+  ofdma_shared_frame_move:203 \
+  ofdma_saturated:204 \
+  ofdma_fast_grant_256:205 \
+  ofdma_registration:206
+
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h
 
@@ -44,6 +53,15 @@ LOG := $(OUT)/log
 BIN := $(MDIR)/tb_top
 SHOWN_LOG := $(patsubst $(ROOT)/%,%,$(LOG))
 RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv) $(ROOT)/rtl/mo_tdma.f
+
+# The OFDMA list selects the variant itself or gets it here
+OFDMA_FILELIST := $(ROOT)/rtl/mo_ofdma.f
+OFDMA_OUT := $(OUT)/ofdma
+OFDMA_MDIR := $(OFDMA_OUT)/obj
+OFDMA_LOG := $(OFDMA_OUT)/log
+OFDMA_BIN := $(OFDMA_MDIR)/tb_top
+SHOWN_OFDMA_LOG := $(patsubst $(ROOT)/%,%,$(OFDMA_LOG))
+OFDMA_VARIANT := $(if $(shell grep -s -e 'GVARIANT' $(OFDMA_FILELIST)),,-GVARIANT=1)
 
 # Coverage builds write one data file per test beside its log
 COVERAGE ?=
@@ -59,14 +77,23 @@ VERILATOR_FLAGS := --cc --exe --build --assert -O3 \
   --top-module mo_top -Mdir $(MDIR) -o tb_top -j $(JOBS) \
   -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/top -I$(ROOT)/sw"
 
-.PHONY: build test clean
+.PHONY: build build-ofdma test clean
 
 build: $(BIN)
+
+build-ofdma: $(OFDMA_BIN)
 
 $(BIN): $(SOURCES) $(HEADERS) $(RTL) $(COVERAGE_SOURCES)
 	@mkdir -p $(OUT)
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) -f $(FILELIST) rtl/lint/verilator.vlt \
 	  $(COVERAGE_SOURCES) $(SOURCES)
+
+$(OFDMA_BIN): $(SOURCES) $(HEADERS) $(RTL) $(wildcard $(OFDMA_FILELIST)) $(COVERAGE_SOURCES)
+	@mkdir -p $(OFDMA_OUT)
+	@if [ ! -f $(OFDMA_FILELIST) ]; then \
+	  echo "error: rtl/mo_ofdma.f does not exist, so there is no OFDMA build of mo_top to simulate"; exit 1; fi
+	cd $(ROOT) && verilator $(subst $(MDIR),$(OFDMA_MDIR),$(VERILATOR_FLAGS)) $(COVERAGE_FLAGS) \
+	  -f $(OFDMA_FILELIST) $(OFDMA_VARIANT) rtl/lint/verilator.vlt $(COVERAGE_SOURCES) $(SOURCES)
 
 test:
 	@mkdir -p $(LOG)
@@ -85,6 +112,28 @@ test:
 	  line=$$(grep -m1 "^\(PASS\|FAIL\) $$name" $$out); \
 	  case "$$line" in \
 	    "") line="FAIL $$name: simulation stopped without a result (see $(SHOWN_LOG)/$$name.out)" ;; \
+	    *"RTL assertion"*) line="$$line, last: $$(grep -o 'Assertion failed in [^:]*' $$out | tail -1 | sed 's/.* TOP\.//')" ;; \
+	  esac; \
+	  echo "$$line"; \
+	done
+	@mkdir -p $(OFDMA_LOG)
+	@if $(MAKE) --no-print-directory build-ofdma > $(OFDMA_LOG)/build.log 2>&1; then rm -f $(OFDMA_LOG)/build.failed; \
+	  else touch $(OFDMA_LOG)/build.failed; fi
+	@if [ ! -f $(OFDMA_FILELIST) ]; then reason="rtl/mo_ofdma.f does not exist yet, so the OFDMA model was not built"; \
+	  else reason="OFDMA model of mo_top did not build (see $(SHOWN_OFDMA_LOG)/build.log)"; fi; \
+	echo $(OFDMA_TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c '\
+	  name=$${1%%:*}; seed=$${1##*:}; out=$(OFDMA_LOG)/$$name; \
+	  if [ -f $(OFDMA_LOG)/build.failed ] || [ ! -x $(OFDMA_BIN) ]; then \
+	    echo "FAIL $$name: $$2" > $$out.out; \
+	  else \
+	    $(OFDMA_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 $(COVERAGE_RUN) > $$out.out 2> $$out.err; \
+	  fi; exit 0' sh {} "$$reason"
+	@for entry in $(OFDMA_TESTS); do \
+	  name=$${entry%%:*}; out=$(OFDMA_LOG)/$$name.out; \
+	  grep "^$$name: " $$out; \
+	  line=$$(grep -m1 "^\(PASS\|FAIL\) $$name" $$out); \
+	  case "$$line" in \
+	    "") line="FAIL $$name: simulation stopped without a result (see $(SHOWN_OFDMA_LOG)/$$name.out)" ;; \
 	    *"RTL assertion"*) line="$$line, last: $$(grep -o 'Assertion failed in [^:]*' $$out | tail -1 | sed 's/.* TOP\.//')" ;; \
 	  esac; \
 	  echo "$$line"; \

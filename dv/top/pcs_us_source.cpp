@@ -138,7 +138,9 @@ void PcsUpstreamSource::drive(Vmo_top* top, Cycle now) {
 void PcsUpstreamSource::sample(Vmo_top* top, Cycle now) {
   if (top->brx_reset_o) {
     auto match = strobes_.find(now);
-    if (match == strobes_.end()) {
+    if (match == strobes_.end() && strays_allowed_) {
+      strays_++;
+    } else if (match == strobes_.end()) {
       Cycle nearest = -1;
       auto after = strobes_.lower_bound(now);
       if (after != strobes_.end()) nearest = *after;

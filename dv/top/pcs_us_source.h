@@ -39,6 +39,9 @@ class PcsUpstreamSource {
 
   void add_burst(const UpstreamBurst& burst, Cycle now);
   void expect_strobe(Cycle cycle) { strobes_.insert(cycle); }
+  // Count strobes for bursts the testbench cannot predict instead of failing on them
+  void allow_stray_strobes(bool allow) { strays_allowed_ = allow; }
+  int stray_strobes() const { return strays_; }
   void on_burst_start(std::function<void(const UpstreamBurst&, Cycle)> callback) { start_callback_ = std::move(callback); }
 
   void drive(Vmo_top* top, Cycle now);
@@ -65,6 +68,8 @@ class PcsUpstreamSource {
   const Active* owner_ = nullptr;
   size_t owner_frame_ = 0;
   int strobes_seen_ = 0;
+  bool strays_allowed_ = false;
+  int strays_ = 0;
 };
 
 }  // namespace tb

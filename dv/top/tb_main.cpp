@@ -6,6 +6,7 @@
 #include "crc32.h"
 #include "env.h"
 #include "tests.h"
+#include "tests_ofdma.h"
 #include "verilated.h"
 
 namespace tb {
@@ -30,7 +31,8 @@ int main(int argc, char** argv) {
   const tb::TestCase* test = nullptr;
   for (const auto& candidate : tb::test_cases())
     if (candidate.name == name) test = &candidate;
-  if (!test) {
+  const tb::OfdmaTestCase* ofdma_test = test ? nullptr : tb::find_ofdma_test(name);
+  if (!test && !ofdma_test) {
     printf("FAIL %s: no such test\n", name.c_str());
     return 1;
   }
@@ -46,7 +48,9 @@ int main(int argc, char** argv) {
   context->randReset(2);
   context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
 
-  {
+  if (ofdma_test) {
+    tb::run_ofdma_test(*ofdma_test, context.get(), seed);
+  } else {
     tb::Env env(context.get(), seed, test->watchdog);
     test->run(env);
     fprintf(stderr, "%s: %lld cycles, %d data and %d control frames downstream, %d payload frames upstream\n",

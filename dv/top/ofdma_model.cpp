@@ -1,0 +1,618 @@
+#include "ofdma_model.h"
+
+#include <algorithm>
+
+namespace tb {
+
+namespace {
+
+// Our copy of the last grant time is taken at the GATE, which a data frame can hold back
+constexpr Cycle POLL_SLACK = MAX_FRAME_CYCLES + 600;
+
+// A poll that the sweep issued just ahead of a REPORT goes out first, and the REPORT waits as the pending request
+constexpr Cycle POLL_RACE = 300;
+
+}  // namespace
+
+void OfdmaModel::reset() {
+  for (auto& llid : llids_) llid = Llid();
+  frames_.clear();
+  frame_gates_.clear();
+  tail_ = INT64_MIN;
+  windows_.clear();
+  exponent_ = 0;
+  registers_.clear();
+  counts_ = ModelCounts();
+  tokens_.reset();
+  offset_ = 0;
+}
+
+int OfdmaModel::active_llids() const {
+  int count = 0;
+  for (const auto& llid : llids_)
+    if (llid.state == Llid::State::ACTIVE) count++;
+  return count;
+}
+
+bool OfdmaModel::quiet() const {
+  for (const auto& llid : llids_)
+    if (llid.expected || !llid.outstanding.empty() || llid.has_pending) return false;
+  for (const auto& entry : frames_)
+    if (!entry.second.started) return false;
+  return registers_.empty();
+}
+
+// Downstream control frames
+
+void OfdmaModel::on_downstream(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  if (message.source != config_.olt_mac)
+    fail(format("control frame at cycle %lld has source MAC %012llx", (long long)frame.sof_cycle,
+                (unsigned long long)message.source));
+  if (message.opcode == OPCODE_GATE && message.discovery())
+    on_discovery_gate(frame, message, now);
+  else if (message.opcode == OPCODE_GATE)
+    on_gate(frame, message, now);
+  else if (message.opcode == OPCODE_REGISTER)
+    on_register(frame, message, now);
+  else
+    fail(format("control frame with opcode 0x%04x at ds_out, cycle %lld", message.opcode, (long long)frame.sof_cycle));
+}
+
+void OfdmaModel::on_discovery_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  int64_t timestamp = unwrap_tq(message.timestamp, olt(now) / CYCLES_PER_TQ);
+  int64_t start = unwrap_tq(message.start, timestamp);
+  close_windows(start * CYCLES_PER_TQ);
+  if (frame.llid != LLID_BROADCAST || message.destination != MAC_CONTROL_DA)
+    fail(format("discovery GATE at cycle %lld with LLID %04x and DA %012llx", (long long)frame.sof_cycle, frame.llid,
+                (unsigned long long)message.destination));
+  if (message.random_range != config_.random_range_tq(exponent_) || message.length_tq != config_.window_tq(exponent_))
+    fail(format("discovery GATE at cycle %lld: random range %d and window %d TQ, expected %d and %d (exponent %d)",
+                (long long)frame.sof_cycle, message.random_range, message.length_tq,
+                config_.random_range_tq(exponent_), config_.window_tq(exponent_), exponent_));
+  if (start - timestamp < config_.proc_margin_tq)
+    fail(format("discovery GATE at cycle %lld leaves %lld TQ before its window, below the processing margin",
+                (long long)frame.sof_cycle, (long long)(start - timestamp)));
+
+  Window window;
+  window.open = start * CYCLES_PER_TQ;
+  window.close = window.open + CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq);
+  if (tail_ != INT64_MIN && window.open < tail_)
+    fail(format("discovery window at %lld opens %lld cycles before the end of the frame or window ahead of it",
+                (long long)window.open, (long long)(tail_ - window.open)));
+  tail_ = std::max(tail_, window.close + CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq));
+  windows_.push_back(window);
+  windows_seen_++;
+  if (expect_strobe) expect_strobe(window.open - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
+}
+
+void OfdmaModel::on_register(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  (void)now;
+  if (frame.llid != LLID_BROADCAST)
+    fail(format("REGISTER at cycle %lld with sideband LLID %04x", (long long)frame.sof_cycle, frame.llid));
+  if (registers_.empty()) {
+    fail(format("REGISTER for LLID %d at cycle %lld that no request explains", message.llid, (long long)frame.sof_cycle));
+    return;
+  }
+  ExpectedRegister expected = registers_.front();
+  registers_.pop_front();
+  if (message.destination != expected.mac || message.llid != expected.llid || message.register_flag != expected.flag ||
+      message.epoch != expected.epoch || message.pending_grants != expected.pending ||
+      message.sync_time != config_.sync_tq)
+    fail(format("REGISTER at cycle %lld: DA %012llx LLID %d flag %d epoch %d pending %d, expected %012llx %d %d %d %d",
+                (long long)frame.sof_cycle, (unsigned long long)message.destination, message.llid,
+                message.register_flag, message.epoch, message.pending_grants, (unsigned long long)expected.mac,
+                expected.llid, expected.flag, expected.epoch, expected.pending));
+  if (expected.llid < NUM_LLIDS) llids_[expected.llid].register_sent = frame.eof_cycle;
+}
+
+OfdmaModel::Frame* OfdmaModel::frame_near(int64_t arrival) {
+  int64_t reach = config_.frame_cycles() / 2;
+  auto after = frames_.lower_bound(arrival - reach);
+  if (after != frames_.end() && std::llabs(after->first - arrival) < reach) return &after->second;
+  return nullptr;
+}
+
+OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival, Cycle sof) {
+  int64_t length = config_.frame_cycles();
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  int64_t spacing = length + guard + CYCLES_PER_TQ;
+
+  // Neighbours on the timeline, which the GATEs may show out of order
+  auto after = frames_.lower_bound(arrival);
+  int64_t previous_end = INT64_MIN;
+  if (after != frames_.begin()) previous_end = std::prev(after)->first + spacing;
+  for (const auto& window : windows_)
+    if (window.open < arrival) previous_end = std::max(previous_end, window.close + guard);
+  if (previous_end != INT64_MIN && arrival < previous_end)
+    fail(format("frame at %lld starts %lld cycles before the end of the frame or window ahead of it, guard included",
+                (long long)arrival, (long long)(previous_end - arrival)));
+  if (after != frames_.end() && after->first < arrival + spacing)
+    fail(format("frame at %lld overlaps the frame at %lld, guard included", (long long)arrival, (long long)after->first));
+
+  // Placed at max(tail, now + frame lead), and requested no later than its first GATE left
+  int64_t move_lead = moves_allowed_ ? CYCLES_PER_TQ * static_cast<int64_t>(MOVE_LEAD_TQ) : 0;
+  int64_t latest = olt(sof) + lead_cycles() + move_lead + CYCLES_PER_TQ;
+  if (previous_end != INT64_MIN) latest = std::max(latest, previous_end);
+  if (arrival > latest) {
+    if (moves_allowed_)
+      figures_.late_placed++;
+    else
+      fail(format("frame at %lld (first GATE at cycle %lld) placed %lld cycles later than the placement rule gives",
+                  (long long)arrival, (long long)sof, (long long)(arrival - latest)));
+  }
+  if (previous_end != INT64_MIN && after == frames_.end()) {
+    int64_t gap = arrival - previous_end;
+    figures_.frame_gap_low = std::min(figures_.frame_gap_low, gap);
+    figures_.frame_gap_high = std::max(figures_.frame_gap_high, gap);
+    if (gap == 0) figures_.tail_bound_frames++;
+  }
+  tail_ = std::max(tail_, arrival + spacing);
+
+  Frame& frame = frames_[arrival];
+  frame.arrival = arrival;
+  figures_.frames++;
+  if (expect_strobe) expect_strobe(arrival - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
+  return frame;
+}
+
+void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
+  int index = frame.llid;
+  if (index >= NUM_LLIDS || message.destination != MAC_CONTROL_DA) {
+    fail(format("GATE at cycle %lld with sideband LLID %04x and DA %012llx", (long long)frame.sof_cycle, frame.llid,
+                (unsigned long long)message.destination));
+    return;
+  }
+  Llid& llid = llids_[index];
+  if (llid.state == Llid::State::FREE || message.epoch != llid.epoch) {
+    fail(format("GATE at cycle %lld for LLID %d epoch %d, which is %s with epoch %d", (long long)frame.sof_cycle, index,
+                message.epoch, llid.state == Llid::State::FREE ? "free" : "registered", llid.epoch));
+    return;
+  }
+
+  int64_t timestamp = unwrap_tq(message.timestamp, olt(now) / CYCLES_PER_TQ);
+  int64_t wait = static_cast<int32_t>(message.start);
+  int64_t target = timestamp + wait;
+  int block_first = frame.bytes[48], block_last = frame.bytes[49];
+  int64_t total = 0;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
+  bool pad = true;
+  for (int offset = 50; offset < OFS_FCS; offset++) pad = pad && frame.bytes[offset] == 0;
+
+  if (wait < config_.wait_minimum_tq())
+    fail(format("GATE for LLID %d at cycle %lld waits %lld TQ, below proc_margin_tq + eq_margin_tq = %d TQ", index,
+                (long long)frame.sof_cycle, (long long)wait, config_.wait_minimum_tq()));
+  if (message.length_tq != config_.frame_tq())
+    fail(format("GATE for LLID %d at cycle %lld grants %d TQ, the frame is %d TQ", index, (long long)frame.sof_cycle,
+                message.length_tq, config_.frame_tq()));
+  if (message.flags != 0 || message.count != popcount8(message.bitmap) || !pad)
+    fail(format("GATE for LLID %d at cycle %lld: flags %02x, count %d for bitmap %02x, pad %s", index,
+                (long long)frame.sof_cycle, message.flags, message.count, message.bitmap, pad ? "zero" : "not zero"));
+  if (block_first > block_last || block_last >= OFDMA_BLOCKS ||
+      block_last - block_first + 1 != config_.blocks_for(total))
+    fail(format("GATE for LLID %d at cycle %lld: SC-INI %d, SC-FIN %d for %lld bytes, which need %d blocks", index,
+                (long long)frame.sof_cycle, block_first, block_last, (long long)total, config_.blocks_for(total)));
+
+  // Which grant this is
+  Kind kind;
+  Cycle trigger = -1;
+  bool poll_shape = message.bitmap == 0 && message.force_report == 0xFF && total == 0;
+  if (llid.state == Llid::State::REGISTERING) {
+    kind = Kind::REG_ACK;
+    if (llid.ack_grant_seen)
+      fail(format("second GATE for LLID %d before its REGISTER_ACK (cycle %lld)", index, (long long)frame.sof_cycle));
+    llid.ack_grant_seen = true;
+    if (message.bitmap != 0 || total != 0)
+      fail(format("REGISTER_ACK GATE for LLID %d: bitmap %02x and %lld bytes, expected an empty grant", index,
+                  message.bitmap, (long long)total));
+    trigger = llid.register_sent;
+  } else if (llid.expected && poll_shape && llid.expected->from_report && now - llid.expected->issued < POLL_RACE) {
+    kind = Kind::POLL;
+    tokens_.cancel(llid.expected->pool_handle);
+    if (!llid.has_pending) llid.pending = llid.expected->report;
+    llid.has_pending = true;
+    llid.last_grant = llid.expected->previous_grant;
+    llid.expected.reset();
+    figures_.grants_from_reports--;
+    figures_.polls++;
+  } else if (llid.expected) {
+    kind = Kind::DYNAMIC;
+    trigger = llid.expected->trigger;
+    tokens_.first_gate(index, olt(frame.sof_cycle));
+    if (!moves_allowed_ || llid.expected->from_report) {
+      Cycle latency = frame.sof_cycle - llid.expected->trigger;
+      Cycle limit = latency_limit_;
+      if (latency_adds_data_ && data_blocking) limit += data_blocking(llid.expected->trigger, frame.sof_cycle);
+      if (llid.expected->from_report) latencies_.push_back(latency);
+      if (llid.expected->from_report && latency > limit) {
+        if (moves_allowed_)
+          figures_.late_placed++;
+        else
+          fail(format("REPORT-to-GATE latency %lld cycles for LLID %d (REPORT end at %lld), limit %lld",
+                      (long long)latency, index, (long long)llid.expected->trigger, (long long)limit));
+      }
+    }
+    check_size(index, message, frame, total);
+    llid.expected.reset();
+  } else {
+    kind = Kind::POLL;
+    figures_.polls++;
+    tokens_.first_gate(index, olt(frame.sof_cycle));
+    Cycle interval = static_cast<Cycle>(config_.llid[index].poll_interval) * 64 * CYCLES_PER_TQ;
+    if (!poll_shape)
+      fail(format("unexpected GATE for LLID %d at cycle %lld: bitmap %02x force %02x, %lld bytes, with no REPORT to "
+                  "explain it, and not a poll",
+                  index, (long long)frame.sof_cycle, message.bitmap, message.force_report, (long long)total));
+    else if (in_service(llid) || llid.has_pending)
+      fail(format("poll GATE for LLID %d at cycle %lld while a grant is %s", index, (long long)frame.sof_cycle,
+                  in_service(llid) ? "in service" : "pending"));
+    else if (!llid.poll_due && now - llid.last_grant < interval - POLL_SLACK)
+      fail(format("poll GATE for LLID %d at cycle %lld only %lld cycles after its last grant, poll interval %lld", index,
+                  (long long)frame.sof_cycle, (long long)(now - llid.last_grant), (long long)interval));
+    llid.poll_due = false;
+    llid.last_grant = now;
+  }
+  counts_.llid[index][MO_STAT_TX_GATES]++;
+
+  // The frame this member belongs to, from its target and the RTT ranging measured
+  int64_t arrival = CYCLES_PER_TQ * implied_arrival_tq(target, llid.rtt);
+  Frame* shared = frame_near(arrival);
+  if (shared && shared->arrival != arrival) {
+    int64_t expected_wait = wait_target_tq(shared->arrival / CYCLES_PER_TQ, llid.rtt) - timestamp;
+    fail(format("GATE for LLID %d at cycle %lld waits %lld TQ, the model expects %lld TQ for the frame at %lld with an "
+                "RTT of %lld cycles",
+                index, (long long)frame.sof_cycle, (long long)wait, (long long)expected_wait,
+                (long long)shared->arrival, (long long)llid.rtt));
+    arrival = shared->arrival;
+  }
+  Frame& member_frame = shared ? *shared : place_frame(arrival, frame.sof_cycle);
+
+  // A member joined before its frame closed at A - frame lead, and the one that opened it asked at or after its
+  // trigger. A move reaches a frame at least the move lead before its close.
+  if (trigger >= 0) {
+    int64_t close = member_frame.arrival - lead_cycles();
+    if (block_first == 0 && close < olt(trigger) - 1)
+      fail(format("frame at %lld opened for LLID %d closes at %lld, before the grant's trigger at %lld, so its lead is "
+                  "short",
+                  (long long)member_frame.arrival, index, (long long)close, (long long)olt(trigger)));
+    if (block_first > 0 && olt(trigger) > close + 1)
+      fail(format("LLID %d joined the frame at %lld after its close at %lld (trigger at %lld)", index,
+                  (long long)member_frame.arrival, (long long)close, (long long)olt(trigger)));
+  }
+  for (const auto& other : member_frame.members)
+    if (!(block_last < other.block_first || other.block_last < block_first))
+      fail(format("LLID %d gets blocks %d to %d in the frame at %lld, LLID %d already has %d to %d", index, block_first,
+                  block_last, (long long)member_frame.arrival, other.llid, other.block_first, other.block_last));
+  member_frame.members.push_back({kind, index, block_first, block_last, frame.sof_cycle});
+  frame_gates_[member_frame.arrival].push_back({index, timestamp, wait, frame.sof_cycle});
+  int members = static_cast<int>(member_frame.members.size());
+  if (members == 2) figures_.shared_frames++;
+  figures_.most_members = std::max(figures_.most_members, members);
+  figures_.blocks_used += block_last - block_first + 1;
+  figures_.members_checked++;
+  WaitRange& range = waits_[index];
+  range.low = std::min(range.low, wait);
+  range.high = std::max(range.high, wait);
+  range.count++;
+
+  llid.outstanding.push_back(member_frame.arrival);
+  llid.last_gate = now;
+  if (kind != Kind::REG_ACK && llid.outstanding.size() > 1)
+    fail(format("LLID %d holds %zu grants at cycle %lld", index, llid.outstanding.size(), (long long)now));
+}
+
+bool OfdmaModel::check_size(int index, const DownstreamMpcp& message, const DownstreamFrame& frame, int64_t total) {
+  Llid& llid = llids_[index];
+  Grant& grant = *llid.expected;
+  int64_t gate_time = olt(frame.sof_cycle);
+  TokenBounds bounds = tokens_.bounds(index, grant.pool_handle, grant.sla, grant.report, gate_time);
+
+  // A grant beyond 64 blocks arrives cut to what 64 blocks hold, and the DBA counted its full size
+  int64_t limit = config_.trim_limit();
+  int64_t sized = total;
+  bool trimmed = false;
+  if (total == limit && bounds.grant_high > limit) {
+    sized = std::max(limit + 1, bounds.exact() ? bounds.grant_low : bounds.grant_high);
+    trimmed = true;
+  }
+  bool fine = true;
+  if (!bounds.allows(sized)) {
+    fail(format("GATE for LLID %d at cycle %lld grants %lld bytes (%lld before the trim), beyond its tokens (%s)", index,
+                (long long)frame.sof_cycle, (long long)total, (long long)sized, bounds.describe().c_str()));
+    fine = false;
+  }
+  GrantSplit split = split_grant(grant.report, total);
+  uint8_t force = config_.llid[index].force_report ? config_.llid[index].force_report : 0xFF;
+  bool same = message.bitmap == split.bitmap && message.force_report == force;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == split.lengths[queue];
+  if (fine && !same) {
+    std::string seen, wanted;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) {
+      seen += format(" %d", message.lengths[queue]);
+      wanted += format(" %d", split.lengths[queue]);
+    }
+    fail(format("GATE for LLID %d at cycle %lld: bitmap %02x force %02x queues%s, expected bitmap %02x force %02x "
+                "queues%s",
+                index, (long long)frame.sof_cycle, message.bitmap, message.force_report, seen.c_str(), split.bitmap,
+                force, wanted.c_str()));
+    fine = false;
+  }
+  tokens_.commit(index, grant.pool_handle, grant.sla, bounds, sized, gate_time);
+  if (trimmed) {
+    figures_.trims++;
+    figures_.refunded += sized - total;
+    tokens_.refund(index, grant.sla, sized - total, olt(grant.issued), gate_time);
+  }
+  counts_.llid[index][MO_STAT_GRANT_BYTES] += std::min<int64_t>(sized, 0xFFFF);
+  return fine;
+}
+
+// Upstream frames
+
+void OfdmaModel::on_upstream_frame(const UpstreamFrame& frame, Cycle now) {
+  bool unicast = frame.llid < NUM_LLIDS;
+  const UpstreamClass& type = frame.type;
+  if (!type.mpcpdu) {
+    if (unicast && type.good) {
+      counts_.llid[frame.llid][MO_STAT_RX_FRAMES]++;
+      counts_.llid[frame.llid][MO_STAT_RX_BYTES] += frame.bytes.size();
+    } else if (unicast) {
+      counts_.llid[frame.llid][MO_STAT_ERRORS]++;
+    }
+    return;
+  }
+  if (type.drop != Drop::NONE) {
+    counts_.global[static_cast<int>(type.drop)]++;
+    if (unicast) counts_.llid[frame.llid][MO_STAT_ERRORS]++;
+    return;
+  }
+  if (unicast) counts_.llid[frame.llid][MO_STAT_RX_MPCPDUS]++;
+  if (type.opcode == OPCODE_REPORT)
+    on_report(frame, now);
+  else if (type.opcode == OPCODE_REGISTER_REQ)
+    on_request(frame, now);
+  else if (type.opcode == OPCODE_REGISTER_ACK)
+    on_ack(frame, now);
+}
+
+void OfdmaModel::ranging(int index, const UpstreamFrame& frame) {
+  Llid& llid = llids_[index];
+  int64_t arrival = olt(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES;
+  int64_t stamp = unwrap_tq(get32(frame.bytes, OFS_TIMESTAMP), arrival / CYCLES_PER_TQ);
+  llid.rtt = arrival - stamp * CYCLES_PER_TQ;
+  if (std::llabs(llid.rtt - llid.reference_rtt) >= config_.drift_threshold_cycles) {
+    counts_.global[MO_COUNT_DRIFT_ALARMS]++;
+    fail(format("LLID %d measures an RTT of %lld cycles against its reference of %lld, a drift the ONUs never make",
+                index, (long long)llid.rtt, (long long)llid.reference_rtt));
+  }
+}
+
+void OfdmaModel::on_request(const UpstreamFrame& frame, Cycle now) {
+  if (frame.bytes[REQ_OFS_FLAGS] != REQ_FLAG_REGISTER) {
+    fail(format("deregistering REGISTER_REQ at cycle %lld, which no OFDMA test sends", (long long)frame.sof_cycle));
+    return;
+  }
+  int64_t arrival = olt(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES;
+  bool inside = false;
+  size_t first = windows_.size() > 2 ? windows_.size() - 2 : 0;
+  for (size_t index = first; index < windows_.size(); index++)
+    if (windows_[index].open <= arrival && arrival < windows_[index].close) inside = true;
+  if (!inside) {
+    counts_.global[MO_COUNT_REQ_OUTSIDE_WINDOW]++;
+    return;
+  }
+  uint64_t mac = get48(frame.bytes, OFS_SA);
+  int free_llid = -1;
+  for (int index = 0; index < NUM_LLIDS && free_llid < 0; index++)
+    if (llids_[index].state == Llid::State::FREE && llids_[index].epoch == 0) free_llid = index;
+  if (free_llid < 0) {
+    counts_.global[MO_COUNT_REGISTER_REFUSALS]++;
+    registers_.push_back({mac, LLID_BROADCAST, 0, REG_FLAG_REFUSE, 0, now + 4000});
+    return;
+  }
+  Llid& llid = llids_[free_llid];
+  int64_t stamp = unwrap_tq(get32(frame.bytes, OFS_TIMESTAMP), arrival / CYCLES_PER_TQ);
+  llid = Llid();
+  llid.state = Llid::State::REGISTERING;
+  llid.epoch = 1;
+  llid.mac = mac;
+  llid.rtt = arrival - stamp * CYCLES_PER_TQ;
+  llid.reference_rtt = llid.rtt;
+  if (rtt_of_mac && rtt_of_mac(mac) != llid.rtt)
+    fail(format("REGISTER_REQ of %012llx measures an RTT of %lld cycles, its ONU has %lld", (unsigned long long)mac,
+                (long long)llid.rtt, (long long)rtt_of_mac(mac)));
+  registers_.push_back({mac, free_llid, llid.epoch, REG_FLAG_ACCEPT, frame.bytes[REQ_OFS_PENDING_GRANTS], now + 4000});
+}
+
+void OfdmaModel::on_ack(const UpstreamFrame& frame, Cycle now) {
+  int index = frame.llid;
+  Llid& llid = llids_[index];
+  if (llid.state != Llid::State::REGISTERING) {
+    counts_.global[MO_COUNT_UNREGISTERED]++;
+    return;
+  }
+  if (frame.bytes[ACK_OFS_EPOCH] != llid.epoch) {
+    counts_.global[MO_COUNT_STALE_MPCPDUS]++;
+    return;
+  }
+  llid.state = Llid::State::ACTIVE;
+  const SlaEntry& sla = config_.sla[config_.llid[index].sla_index % config_.sla.size()];
+  tokens_.activate(index, sla, olt(frame.end_cycle));
+  llid.poll_due = true;
+  llid.last_gate = now;
+  counts_.global[MO_COUNT_REGISTRATIONS]++;
+  ranging(index, frame);
+}
+
+void OfdmaModel::on_report(const UpstreamFrame& frame, Cycle now) {
+  int index = frame.llid;
+  Llid& llid = llids_[index];
+  if (llid.state != Llid::State::ACTIVE) {
+    counts_.global[MO_COUNT_UNREGISTERED]++;
+    return;
+  }
+  if (frame.bytes[REPORT_OFS_EPOCH] != llid.epoch) {
+    counts_.global[MO_COUNT_STALE_MPCPDUS]++;
+    return;
+  }
+  ReportFields report;
+  report.bitmap = frame.bytes[REPORT_OFS_BITMAP];
+  report.count = frame.bytes[REPORT_OFS_QUEUE_COUNT];
+  report.epoch = frame.bytes[REPORT_OFS_EPOCH];
+  for (int queue = 0; queue < NUM_QUEUES; queue++)
+    report.lengths[queue] = get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue);
+  ranging(index, frame);
+  if (in_service(llid)) {
+    llid.pending = report;
+    llid.has_pending = true;
+    return;
+  }
+  if (issue(index, report, now, true, frame.end_cycle)) figures_.grants_from_reports++;
+}
+
+bool OfdmaModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle trigger) {
+  Llid& llid = llids_[index];
+  const LlidEntry& entry = config_.llid[index];
+  const SlaEntry& sla = config_.sla[entry.sla_index % config_.sla.size()];
+  bool sized_class = sla.sla_class == MO_CLASS_ASSURED || sla.sla_class == MO_CLASS_BEST_EFFORT;
+  if (!entry.enable || !sized_class) return false;
+  int64_t requested = requested_bytes(report);
+  if (requested == 0) {
+    // Whether a REPORT of zero bytes adds W to the pool is not settled, so the pool may or may not have it
+    tokens_.start_sizing(index, olt(trigger), 0, sla.max_window, 0, olt(trigger) + 3000);
+    return false;
+  }
+  int64_t give = std::max<int64_t>(0, sla.max_window - requested);
+  int64_t draw = sla.sla_class == MO_CLASS_BEST_EFFORT ? std::min<int64_t>(sla.excess_cap, sla.max_window) : 0;
+  Grant grant;
+  grant.report = report;
+  grant.sla = sla;
+  grant.issued = now;
+  grant.trigger = trigger;
+  grant.from_report = from_report;
+  grant.pool_handle = tokens_.start_sizing(index, olt(trigger), give, give, draw);
+  grant.previous_grant = llid.last_grant;
+  llid.expected = grant;
+  llid.last_grant = now;
+  return true;
+}
+
+// Frames at the receiver
+
+void OfdmaModel::on_received_frame(const ReceivedFrame& frame) {
+  for (const auto& member : frame.members) {
+    int64_t arrival = olt(member.arrival);
+    Frame* known = frame_near(arrival);
+    if (!known) {
+      fail(format("LLID %d sends symbols arriving at %lld, in no frame the GATEs placed", member.llid,
+                  (long long)arrival));
+      continue;
+    }
+    int error = static_cast<int>(arrival - known->arrival);
+    figures_.arrival_error_low = std::min(figures_.arrival_error_low, error);
+    figures_.arrival_error_high = std::max(figures_.arrival_error_high, error);
+    if (std::abs(error) > 2)
+      fail(format("LLID %d symbols arrive %d cycles from the frame time %lld, outside the two cycles of rounding",
+                  member.llid, error, (long long)known->arrival));
+    bool listed = false;
+    for (const auto& entry : known->members)
+      listed = listed || (entry.llid == member.llid && entry.block_first == member.block_first &&
+                          entry.block_last == member.block_last);
+    if (!listed)
+      fail(format("LLID %d sends on blocks %d to %d in the frame at %lld, which its GATE did not give", member.llid,
+                  member.block_first, member.block_last, (long long)known->arrival));
+  }
+}
+
+void OfdmaModel::on_frame_start(Cycle now) {
+  int64_t arrival = olt(now) - PCS_RX_LATENCY_CYCLES;
+  Frame* frame = frame_near(arrival);
+  if (!frame || std::llabs(frame->arrival - arrival) > config_.on_time_tol_cycles) {
+    fail(format("frame burst starts at %lld, on time for no frame the model placed", (long long)arrival));
+    return;
+  }
+  if (frame->started) {
+    fail(format("second burst start for the frame at %lld", (long long)frame->arrival));
+    return;
+  }
+  complete(*frame, now, false);
+}
+
+void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
+  frame.started = true;
+  if (missing) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  for (const auto& member : frame.members) {
+    Llid& llid = llids_[member.llid];
+    auto position = std::find(llid.outstanding.begin(), llid.outstanding.end(), frame.arrival);
+    if (position == llid.outstanding.end()) continue;
+    llid.outstanding.erase(position);
+    if (member.kind == Kind::REG_ACK || llid.state != Llid::State::ACTIVE) continue;
+    if (!in_service(llid) && llid.has_pending) {
+      llid.has_pending = false;
+      if (issue(member.llid, llid.pending, now, false, now)) figures_.grants_from_pending++;
+    }
+  }
+}
+
+void OfdmaModel::on_receiver_burst(const ReceiverBurst& burst) {
+  int64_t arrival = olt(burst.start_cycle) - PCS_RX_LATENCY_CYCLES;
+  for (auto& window : windows_)
+    if (window.open <= arrival && arrival < window.close && (burst.bad_frames > 0 || burst.good_frames == 0))
+      window.collision = true;
+}
+
+void OfdmaModel::close_windows(int64_t before) {
+  while (!windows_.empty() && windows_.front().close <= before) {
+    if (windows_.front().collision) {
+      counts_.global[MO_COUNT_COLLISIONS]++;
+      exponent_ = std::min<int>(exponent_ + 1, config_.disc_max_exponent);
+    } else {
+      exponent_ = std::max(exponent_ - 1, 0);
+    }
+    windows_.pop_front();
+  }
+}
+
+void OfdmaModel::tick(Cycle now) {
+  if ((now & 63) != 0) return;
+  int64_t olt_now = olt(now);
+  while (!windows_.empty() && windows_.front().close + 400 < olt_now) close_windows(windows_.front().close);
+
+  for (auto& entry : frames_) {
+    Frame& frame = entry.second;
+    if (frame.started || frame.arrival + config_.late_window_cycles + 200 >= olt_now - PCS_RX_LATENCY_CYCLES) continue;
+    fail(format("no burst start for the frame at %lld", (long long)frame.arrival));
+    complete(frame, now, true);
+  }
+  while (frames_.size() > 64 && frames_.begin()->second.started) frames_.erase(frames_.begin());
+  while (frame_gates_.size() > 4096) frame_gates_.erase(frame_gates_.begin());
+
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    Llid& llid = llids_[index];
+    if (llid.expected && now - llid.expected->issued > gate_timeout_ + (latency_adds_data_ ? MAX_FRAME_CYCLES + 100 : 0)) {
+      fail(format("no GATE for LLID %d within %d cycles of its grant (sized at cycle %lld)", index, gate_timeout_,
+                  (long long)llid.expected->issued));
+      llid.expected.reset();
+    }
+  }
+
+  if (!registers_.empty() && now > registers_.front().due) {
+    fail(format("no REGISTER for LLID %d by cycle %lld", registers_.front().llid, (long long)now));
+    registers_.pop_front();
+  }
+
+  if (service_check_ && now >= next_service_check_) {
+    next_service_check_ = now + 1024;
+    for (int index = 0; index < NUM_LLIDS; index++) {
+      const Llid& llid = llids_[index];
+      if (llid.state != Llid::State::ACTIVE) continue;
+      Cycle interval = static_cast<Cycle>(config_.llid[index].service_interval) * 64 * CYCLES_PER_TQ;
+      if (now - llid.last_gate > interval)
+        fail(format("LLID %d not granted for %lld cycles, service interval %lld", index,
+                    (long long)(now - llid.last_gate), (long long)interval));
+    }
+  }
+}
+
+void OfdmaModel::finish(Cycle now) { close_windows(olt(now)); }
+
+}  // namespace tb

@@ -1,0 +1,183 @@
+// Reference of the OFDMA scheduler: registration, grant sizing, frames, block ranges and wait-time targets
+#pragma once
+
+#include <deque>
+#include <functional>
+#include <map>
+#include <optional>
+#include <vector>
+
+#include "mac_us_sink.h"
+#include "mo_regs.h"
+#include "mpcp_codec.h"
+#include "ofdma_config.h"
+#include "ofdma_onu.h"
+#include "pcs_ds_sink.h"
+#include "sched_model.h"
+#include "tb_common.h"
+#include "token_model.h"
+
+namespace tb {
+
+class OfdmaModel {
+ public:
+  explicit OfdmaModel(const OfdmaConfig& config) : config_(config), tokens_(config) {}
+
+  std::function<Cycle(Cycle from, Cycle to)> data_blocking;
+  std::function<void(Cycle strobe)> expect_strobe;
+  std::function<int64_t(uint64_t mac)> rtt_of_mac;
+
+  void set_time_offset(int64_t offset) { offset_ = offset; }
+  void reset();
+
+  void on_downstream(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_upstream_frame(const UpstreamFrame& frame, Cycle now);
+  void on_receiver_burst(const ReceiverBurst& burst);
+  void on_frame_start(Cycle now);
+  void on_received_frame(const ReceivedFrame& frame);
+  void tick(Cycle now);
+  void finish(Cycle now);
+
+  // Test settings
+  void set_latency_limit(int cycles, bool add_data_in_flight) {
+    latency_limit_ = cycles;
+    latency_adds_data_ = add_data_in_flight;
+  }
+  void set_gate_timeout(int cycles) { gate_timeout_ = cycles; }
+  void set_service_check(bool enable) { service_check_ = enable; }
+  // Late member GATEs may be moved: the latency bound then does not apply, and frames may be placed with the longer lead
+  void allow_moves(bool allow) { moves_allowed_ = allow; }
+
+  struct Figures {
+    int frames = 0;
+    int shared_frames = 0;
+    int most_members = 0;
+    int blocks_used = 0;
+    int members_checked = 0;
+    int tail_bound_frames = 0;
+    int arrival_error_low = INT32_MAX, arrival_error_high = INT32_MIN;
+    int64_t frame_gap_low = INT64_MAX, frame_gap_high = INT64_MIN;  // cycles after the previous frame's tail
+    int trims = 0;
+    int64_t refunded = 0;
+    int polls = 0;
+    int grants_from_reports = 0;
+    int grants_from_pending = 0;
+    int late_placed = 0;
+  };
+  struct WaitRange {
+    int64_t low = INT64_MAX, high = INT64_MIN;
+    int count = 0;
+  };
+
+  const ModelCounts& counts() const { return counts_; }
+  TokenModel& tokens() { return tokens_; }
+  const Figures& figures() const { return figures_; }
+  const std::vector<Cycle>& latencies() const { return latencies_; }
+  const WaitRange& waits(int llid) const { return waits_[llid]; }
+  int active_llids() const;
+  int discovery_windows() const { return windows_seen_; }
+  int64_t rtt(int llid) const { return llids_[llid].rtt; }
+  bool quiet() const;
+  // Wait times of the member GATEs of every frame, by frame arrival and LLID, with each GATE's timestamp
+  struct MemberGate {
+    int llid;
+    int64_t timestamp_tq;
+    int64_t wait_tq;
+    Cycle sof;
+  };
+  const std::map<int64_t, std::vector<MemberGate>>& frame_gates() const { return frame_gates_; }
+
+ private:
+  enum class Kind { DYNAMIC, POLL, REG_ACK };
+
+  struct Grant {
+    ReportFields report;
+    SlaEntry sla;
+    Cycle issued = 0;
+    Cycle trigger = 0;
+    bool from_report = false;
+    int pool_handle = -1;
+    Cycle previous_grant = 0;
+  };
+  struct Member {
+    Kind kind;
+    int llid;
+    int block_first, block_last;
+    Cycle gate_cycle;
+  };
+  struct Frame {
+    int64_t arrival;  // OLT cycles, on a TQ edge
+    std::vector<Member> members;
+    bool started = false;
+  };
+  struct Llid {
+    enum class State { FREE, REGISTERING, ACTIVE } state = State::FREE;
+    uint8_t epoch = 0;
+    uint64_t mac = 0;
+    int64_t rtt = 0;
+    int64_t reference_rtt = 0;
+    bool ack_grant_seen = false;
+    Cycle register_sent = 0;
+    bool has_pending = false;
+    ReportFields pending;
+    std::optional<Grant> expected;
+    std::deque<int64_t> outstanding;  // frame arrivals of members in service
+    bool poll_due = false;
+    Cycle last_grant = 0;
+    Cycle last_gate = 0;
+  };
+  struct Window {
+    int64_t open, close;
+    bool collision = false;
+  };
+  struct ExpectedRegister {
+    uint64_t mac;
+    int llid;
+    uint8_t epoch;
+    uint8_t flag;
+    uint8_t pending;
+    Cycle due;
+  };
+
+  int64_t olt(Cycle cycle) const { return cycle + offset_; }
+  int64_t lead_cycles() const { return static_cast<int64_t>(CYCLES_PER_TQ) * config_.frame_lead_tq(); }
+  bool in_service(const Llid& llid) const { return llid.expected.has_value() || !llid.outstanding.empty(); }
+  void on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_discovery_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_register(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
+  void on_report(const UpstreamFrame& frame, Cycle now);
+  void on_request(const UpstreamFrame& frame, Cycle now);
+  void on_ack(const UpstreamFrame& frame, Cycle now);
+  void ranging(int llid, const UpstreamFrame& frame);
+  bool issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle trigger);
+  bool check_size(int llid, const DownstreamMpcp& message, const DownstreamFrame& frame, int64_t total);
+  Frame* frame_near(int64_t arrival);
+  Frame& place_frame(int64_t arrival, Cycle sof);
+  void complete(Frame& frame, Cycle now, bool missing);
+  void close_windows(int64_t before);
+
+  const OfdmaConfig& config_;
+  int64_t offset_ = 0;
+  Llid llids_[NUM_LLIDS];
+  std::map<int64_t, Frame> frames_;
+  std::map<int64_t, std::vector<MemberGate>> frame_gates_;
+  int64_t tail_ = INT64_MIN;  // OLT cycles
+  std::deque<Window> windows_;
+  int windows_seen_ = 0;
+  int exponent_ = 0;
+  std::deque<ExpectedRegister> registers_;
+  ModelCounts counts_;
+  TokenModel tokens_;
+  Figures figures_;
+  WaitRange waits_[NUM_LLIDS];
+  std::vector<Cycle> latencies_;
+
+  int latency_limit_ = 300;
+  bool latency_adds_data_ = false;
+  int gate_timeout_ = 3000;
+  bool service_check_ = true;
+  bool moves_allowed_ = false;
+  Cycle next_service_check_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,432 @@
+#include "ofdma_onu.h"
+
+#include <algorithm>
+
+#include "crc32.h"
+
+namespace tb {
+
+namespace {
+
+constexpr double BATCH_FRAMES = 3.0;
+constexpr double MEAN_WIRE_BYTES = 534.0;
+// Arrivals of two members of one frame differ by at most four cycles when both are within two of the frame
+constexpr Cycle MEMBER_SPREAD = 10;
+// Room left at the end of a member's share, for a neighbour that arrives up to four cycles earlier
+constexpr Cycle WINDOW_SLACK = 5;
+
+int round_up4(int value) { return (value + 3) & ~3; }
+
+int frame_length(Rng& rng) {
+  double pick = rng.uniform();
+  if (pick < 0.5) return 64;
+  if (pick < 0.8) return 594;
+  return 1518;
+}
+
+}  // namespace
+
+// Receiver
+
+void OfdmaUpstream::add_member(const MemberSymbols& member, Cycle now) {
+  if (member.arrival + PCS_RX_LATENCY_CYCLES <= now + 3) {
+    fail(format("ONU %d sent its symbols too late for the receiver (arrival %lld, now %lld)", member.onu,
+                (long long)member.arrival, (long long)now));
+    return;
+  }
+  for (auto& frame : frames_)
+    if (std::llabs(frame.members.front().arrival - member.arrival) <= MEMBER_SPREAD) {
+      frame.members.push_back(member);
+      return;
+    }
+  ReceivedFrame frame;
+  frame.members.push_back(member);
+  auto position = std::upper_bound(frames_.begin(), frames_.end(), frame, [](const ReceivedFrame& a, const ReceivedFrame& b) {
+    return a.members.front().arrival < b.members.front().arrival;
+  });
+  frames_.insert(position, frame);
+}
+
+void OfdmaUpstream::tick(Cycle now) {
+  while (!frames_.empty()) {
+    Cycle first = INT64_MAX;
+    for (const auto& member : frames_.front().members) first = std::min(first, member.arrival);
+    if (first + PCS_RX_LATENCY_CYCLES - now > 3) break;
+    ReceivedFrame frame = frames_.front();
+    frames_.pop_front();
+    frame.port_start = first + PCS_RX_LATENCY_CYCLES;
+    deliver(frame, now);
+  }
+}
+
+void OfdmaUpstream::deliver(ReceivedFrame& frame, Cycle now) {
+  std::sort(frame.members.begin(), frame.members.end(),
+            [](const MemberSymbols& a, const MemberSymbols& b) { return a.block_first < b.block_first; });
+
+  // Block ranges of the members that sent
+  int next_block = 0;
+  bool hole = false;
+  for (const auto& member : frame.members) {
+    if (member.block_first < next_block)
+      fail(format("frame at port cycle %lld: ONU %d sends on blocks %d to %d, which another member already uses",
+                  (long long)frame.port_start, member.onu, member.block_first, member.block_last));
+    if (member.block_first > next_block) hole = true;
+    next_block = member.block_last + 1;
+  }
+  if (hole) holes_++;
+
+  UpstreamBurst burst;
+  burst.onu = FRAME_BURST;
+  burst.start = frame.port_start;
+  burst.laser_end = frame.port_start;
+  for (const auto& member : frame.members) {
+    burst.laser_end = std::max(burst.laser_end, member.window_end);
+    for (const auto& item : member.frames) burst.frames.push_back(item);
+  }
+  std::sort(burst.frames.begin(), burst.frames.end(), [](const PortFrame& a, const PortFrame& b) { return a.sof < b.sof; });
+  Cycle end = frame.port_start;
+  for (const auto& item : burst.frames) {
+    if (item.sof < end)
+      fail(format("frame at port cycle %lld: two members' frames meet at us_in at cycle %lld", (long long)frame.port_start,
+                  (long long)item.sof));
+    end = item.sof + item.delivered();
+  }
+  burst.end = std::max(end, frame.port_start + 1);
+  burst.laser_end = std::max(burst.laser_end, burst.end);
+  delivered_++;
+  if (on_frame) on_frame(frame);
+  pcs_.add_burst(burst, now);
+}
+
+// ONU
+
+OfdmaOnu::OfdmaOnu(int index, const OfdmaOnuSettings& settings, const OfdmaConfig& config, Rng& rng,
+                   OfdmaUpstream& upstream)
+    : index_(index), settings_(settings), config_(config), rng_(rng), upstream_(upstream) {
+  mac_ = 0x02005F000000ull | static_cast<uint64_t>(index + 1);
+  down_cycles_ = settings.rtt_cycles / 2;
+  up_cycles_ = settings.rtt_cycles - down_cycles_;
+}
+
+void OfdmaOnu::reset() {
+  state_ = State::UNREGISTERED;
+  clock_valid_ = false;
+  llid_ = -1;
+  failures_ = 0;
+  windows_to_skip_ = 0;
+  request_pending_ = false;
+  received_.clear();
+  grants_.clear();
+  flush_queues();
+  for (auto& next : next_arrival_) next = 0;
+}
+
+void OfdmaOnu::flush_queues() {
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    queues_[queue].clear();
+    queue_bytes_[queue] = 0;
+  }
+}
+
+void OfdmaOnu::set_load(double bytes_per_cycle, Cycle now) {
+  settings_.load_bytes_per_cycle = bytes_per_cycle;
+  for (auto& next : next_arrival_) next = 0;
+  arrivals(now);
+}
+
+void OfdmaOnu::arrivals(Cycle now) {
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    if (settings_.load_bytes_per_cycle <= 0) {
+      next_arrival_[queue] = 0;
+      continue;
+    }
+    double mean_gap = BATCH_FRAMES * MEAN_WIRE_BYTES / (settings_.load_bytes_per_cycle / NUM_QUEUES);
+    if (next_arrival_[queue] == 0) next_arrival_[queue] = now + static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
+    while (next_arrival_[queue] <= now) {
+      int frames = 1;
+      while (rng_.chance(1.0 - 1.0 / BATCH_FRAMES)) frames++;
+      for (int count = 0; count < frames; count++) {
+        int length = frame_length(rng_);
+        if (queue_bytes_[queue] + length + FRAME_GAP_BYTES > settings_.queue_limit_bytes) break;
+        queues_[queue].push_back(length);
+        queue_bytes_[queue] += length + FRAME_GAP_BYTES;
+      }
+      next_arrival_[queue] += static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
+    }
+  }
+}
+
+void OfdmaOnu::deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq) {
+  Received received;
+  received.arrive_sof = frame.sof_cycle + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ + down_cycles_;
+  int low = CYCLES_PER_TQ * std::max(4, settings_.processing_tq - settings_.jitter_tq);
+  int high = CYCLES_PER_TQ * (settings_.processing_tq + settings_.jitter_tq);
+  received.process_at = received.arrive_sof + rng_.range(low, high);
+  if (!received_.empty()) received.process_at = std::max(received.process_at, received_.back().process_at);
+  received.frame = frame;
+  received.message = message;
+  received.reference_tq = reference_tq;
+  received_.push_back(received);
+}
+
+void OfdmaOnu::tick(Cycle now) {
+  while (!received_.empty() && received_.front().process_at <= now) {
+    Received received = received_.front();
+    received_.pop_front();
+    process(received, now);
+  }
+
+  while (!grants_.empty() && grants_.front().transmit_at <= now) {
+    Grant grant = grants_.front();
+    grants_.erase(grants_.begin());
+    if (grant.transmit_at < now) {
+      fail(format("ONU %d missed its start time at cycle %lld", index_, (long long)grant.transmit_at));
+      continue;
+    }
+    transmit(grant, now);
+  }
+
+  if (request_pending_ && request_tq_ * CYCLES_PER_TQ - offset_ <= now) {
+    request_pending_ = false;
+    transmit_request(now);
+  }
+
+  // No REGISTER for our request: back off for a few windows
+  if (state_ == State::REQUESTED && !request_pending_ &&
+      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ) {
+    failures_++;
+    windows_to_skip_ = static_cast<int>(rng_.range(0, (1 << std::min(failures_, 3)) - 1));
+    state_ = State::UNREGISTERED;
+  }
+}
+
+void OfdmaOnu::process(const Received& received, Cycle now) {
+  const DownstreamMpcp& message = received.message;
+  int64_t reference = clock_valid_ ? (received.arrive_sof + offset_) / CYCLES_PER_TQ : received.reference_tq;
+  int64_t timestamp = unwrap_tq(message.timestamp, reference);
+  int64_t offset = timestamp * CYCLES_PER_TQ - received.arrive_sof;
+  if (clock_valid_ && offset != offset_)
+    fail(format("ONU %d: timestamp of the frame sent at cycle %lld moves its clock by %lld cycles", index_,
+                (long long)received.frame.sof_cycle, (long long)(offset - offset_)));
+  offset_ = offset;
+  clock_valid_ = true;
+
+  if (message.opcode == OPCODE_GATE && message.discovery()) {
+    on_discovery_gate(message, now);
+  } else if (message.opcode == OPCODE_GATE) {
+    if (received.frame.llid != llid_ || message.epoch != epoch_ ||
+        (state_ != State::REGISTERED && state_ != State::ACTIVE))
+      return;
+    on_gate(received, now);
+  } else if (message.opcode == OPCODE_REGISTER) {
+    on_register(message, now);
+  }
+}
+
+void OfdmaOnu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
+  if (state_ != State::UNREGISTERED || !discovery_enabled_) return;
+  if (windows_to_skip_ > 0) {
+    windows_to_skip_--;
+    return;
+  }
+  int64_t local_tq = (now + offset_) / CYCLES_PER_TQ;
+  int64_t start = unwrap_tq(message.start, local_tq);
+  int spread = std::max(0, static_cast<int>(message.random_range) - config_.burst_tq(0));
+  request_tq_ = start + rng_.range(0, spread);
+
+  // The discovery GATE gives the processing margin only, so a slow ONU answers later in its range or not at all
+  int64_t ready_tq = local_tq + 1;
+  if (request_tq_ < ready_tq) {
+    if (ready_tq > start + spread) {
+      windows_missed_++;
+      return;
+    }
+    request_tq_ = rng_.range(ready_tq, start + spread);
+  }
+  request_pending_ = true;
+  state_ = State::REQUESTED;
+  attempts_++;
+}
+
+void OfdmaOnu::transmit_request(Cycle now) {
+  UpstreamBurst burst;
+  burst.onu = index_;
+  burst.discovery = true;
+  burst.llid = LLID_BROADCAST;
+  burst.start = now + up_cycles_ + PCS_RX_LATENCY_CYCLES;
+  burst.rtt = rtt_cycles();
+  PortFrame frame;
+  frame.sof = burst.start + CYCLES_PER_TQ * (config_.laser_on_tq + config_.sync_tq);
+  frame.llid = LLID_BROADCAST;
+  uint32_t timestamp = static_cast<uint32_t>(request_tq_ + config_.laser_on_tq + config_.sync_tq);
+  frame.bytes = encode_register_req(mac_, timestamp, REQ_FLAG_REGISTER, static_cast<uint8_t>(settings_.pending_depth));
+  burst.frames.push_back(frame);
+  burst.end = frame.sof + MPCPDU_BEATS;
+  burst.laser_end = burst.start + CYCLES_PER_TQ * config_.burst_tq(0);
+  request_port_cycle_ = burst.start;
+  upstream_.add_burst(burst, now);
+}
+
+void OfdmaOnu::on_register(const DownstreamMpcp& message, Cycle now) {
+  if (message.destination != mac_) return;
+  if (message.register_flag == REG_FLAG_ACCEPT && state_ == State::REQUESTED) {
+    llid_ = message.llid;
+    epoch_ = message.epoch;
+    sync_time_ = message.sync_time;
+    state_ = State::REGISTERED;
+    failures_ = 0;
+    arrivals(now);
+  } else if (message.register_flag == REG_FLAG_DEREGISTER && message.llid == llid_) {
+    state_ = State::UNREGISTERED;
+    llid_ = -1;
+    grants_.clear();
+  } else if (message.register_flag == REG_FLAG_REFUSE && state_ == State::REQUESTED) {
+    state_ = State::UNREGISTERED;
+    failures_++;
+  }
+}
+
+void OfdmaOnu::on_gate(const Received& received, Cycle now) {
+  const DownstreamMpcp& message = received.message;
+  int64_t timestamp = unwrap_tq(message.timestamp, (received.arrive_sof + offset_) / CYCLES_PER_TQ);
+  int64_t wait = static_cast<int32_t>(message.start);
+  if (wait < config_.wait_minimum_tq())
+    fail(format("ONU %d: GATE for LLID %d waits %lld TQ, below the processing margin plus equalization margin of %d TQ",
+                index_, llid_, (long long)wait, config_.wait_minimum_tq()));
+
+  Grant grant;
+  grant.start_tq = timestamp + wait;
+  grant.block_first = received.frame.bytes[48];
+  grant.block_last = received.frame.bytes[49];
+  grant.force_report = message.force_report;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) grant.lengths[queue] = message.lengths[queue];
+  grant.ack_grant = state_ == State::REGISTERED;
+  grant.transmit_at = grant.start_tq * CYCLES_PER_TQ - offset_;
+
+  Cycle slack = grant.transmit_at - now;
+  shortest_slack_ = std::min(shortest_slack_, slack);
+  if (slack <= 0) {
+    fail(format("ONU %d: GATE for LLID %d processed %lld cycles after its start time (wait %lld TQ)", index_, llid_,
+                (long long)-slack, (long long)wait));
+    return;
+  }
+  if (grant.block_last < grant.block_first || grant.block_last >= OFDMA_BLOCKS) {
+    fail(format("ONU %d: GATE for LLID %d gives blocks %d to %d", index_, llid_, grant.block_first, grant.block_last));
+    return;
+  }
+  if (static_cast<int>(grants_.size()) >= settings_.pending_depth)
+    fail(format("ONU %d: GATE received with %zu grants pending, more than the %d declared", index_, grants_.size(),
+                settings_.pending_depth));
+  if (grant.ack_grant) state_ = State::ACTIVE;
+  auto position = std::upper_bound(grants_.begin(), grants_.end(), grant,
+                                   [](const Grant& a, const Grant& b) { return a.transmit_at < b.transmit_at; });
+  grants_.insert(position, grant);
+}
+
+void OfdmaOnu::transmit(const Grant& grant, Cycle now) {
+  MemberSymbols member;
+  member.onu = index_;
+  member.llid = static_cast<uint16_t>(llid_);
+  member.start_tq = grant.start_tq;
+  member.arrival = now + up_cycles_;
+  member.block_first = grant.block_first;
+  member.block_last = grant.block_last;
+  int blocks = grant.block_last - grant.block_first + 1;
+  Cycle share = static_cast<Cycle>(CYCLES_PER_TQ) * config_.block_tq();
+  Cycle window_start = member.arrival + PCS_RX_LATENCY_CYCLES + grant.block_first * share;
+  member.window_end = window_start + blocks * share;
+  uint32_t first_tq = static_cast<uint32_t>(grant.start_tq + grant.block_first * config_.block_tq());
+  uint16_t sideband = static_cast<uint16_t>(llid_);
+  frames_sent_++;
+
+  PortFrame first;
+  first.sof = window_start;
+  first.llid = sideband;
+  if (grant.ack_grant) {
+    first.bytes = encode_register_ack(mac_, first_tq, ACK_FLAG_ACK, epoch_, sideband, sync_time_);
+    member.frames.push_back(first);
+    upstream_.add_member(member, now);
+    return;
+  }
+
+  // Whole frames from each granted queue, within the member's bytes and its share of the port
+  arrivals(now);
+  int64_t room = static_cast<int64_t>(blocks) * config_.block_bytes() - REPORT_WIRE_BYTES;
+  Cycle cursor = window_start + REPORT_WIRE_BYTES / 4;
+  std::vector<std::pair<int, Cycle>> sending;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    int budget = grant.lengths[queue];
+    while (!queues_[queue].empty()) {
+      int length = queues_[queue].front();
+      int wire = round_up4(length + FRAME_GAP_BYTES);
+      if (wire > budget || wire > room || cursor + beats_of(length) > member.window_end - WINDOW_SLACK) break;
+      budget -= wire;
+      room -= wire;
+      queues_[queue].pop_front();
+      queue_bytes_[queue] -= length + FRAME_GAP_BYTES;
+      sending.push_back({length, cursor});
+      cursor += wire / 4;
+    }
+  }
+
+  ReportFields report;
+  report.epoch = epoch_;
+  report.bitmap = grant.force_report;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+    int64_t bytes = std::min<int64_t>(queue_bytes_[queue], 0xFFFF);
+    if (bytes > 0) report.bitmap |= static_cast<uint8_t>(1u << queue);
+    report.lengths[queue] = static_cast<uint16_t>(bytes);
+  }
+  report.count = static_cast<uint8_t>(popcount8(report.bitmap));
+  first.bytes = encode_report(mac_, first_tq, report);
+  member.frames.push_back(first);
+  reports_sent_++;
+
+  for (const auto& item : sending) {
+    PortFrame frame;
+    frame.sof = item.second;
+    frame.llid = sideband;
+    frame.bytes = make_payload(rng_, item.first, 0x020000000001ull, mac_, 0x0800);
+    member.frames.push_back(frame);
+  }
+  upstream_.add_member(member, now);
+}
+
+// Population
+
+OfdmaOnu& OfdmaOnuPopulation::add(const OfdmaOnuSettings& settings) {
+  onus_.push_back(std::make_unique<OfdmaOnu>(static_cast<int>(onus_.size()), settings, config_, rng_, upstream_));
+  return *onus_.back();
+}
+
+void OfdmaOnuPopulation::deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq) {
+  for (auto& onu : onus_) onu->deliver(frame, message, reference_tq);
+}
+
+void OfdmaOnuPopulation::tick(Cycle now) {
+  for (auto& onu : onus_) onu->tick(now);
+}
+
+void OfdmaOnuPopulation::reset() {
+  for (auto& onu : onus_) onu->reset();
+}
+
+OfdmaOnu* OfdmaOnuPopulation::by_mac(uint64_t mac) {
+  for (auto& onu : onus_)
+    if (onu->mac() == mac) return onu.get();
+  return nullptr;
+}
+
+OfdmaOnu* OfdmaOnuPopulation::by_llid(int llid) {
+  for (auto& onu : onus_)
+    if (onu->llid() == llid && onu->state() != OfdmaOnu::State::UNREGISTERED) return onu.get();
+  return nullptr;
+}
+
+bool OfdmaOnuPopulation::all_active() const {
+  for (const auto& onu : onus_)
+    if (onu->state() != OfdmaOnu::State::ACTIVE) return false;
+  return true;
+}
+
+}  // namespace tb

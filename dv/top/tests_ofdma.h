@@ -1,0 +1,20 @@
+// Top-level tests of the OFDMA build
+#pragma once
+
+#include <string>
+
+#include "ofdma_env.h"
+#include "verilated.h"
+
+namespace tb {
+
+struct OfdmaTestCase {
+  std::string name;
+  Cycle watchdog;
+  void (*run)(OfdmaEnv& env);
+};
+
+const OfdmaTestCase* find_ofdma_test(const std::string& name);
+void run_ofdma_test(const OfdmaTestCase& test, VerilatedContext* context, uint64_t seed);
+
+}  // namespace tb
