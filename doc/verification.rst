@@ -311,14 +311,24 @@ the requirements, and DR and R2 are the findings of the design review.
      - ONUs at random sub-TQ distances. Gaps, fixed grants and strobes as
        in the every-test checks, over many RTT phases.
      - DR-4
-   * - ``ofdma_three_onu`` (planned)
-     - The reference method's three-ONU example. Wait times equal the
-       model's (2,858, 5,978 and 9,098 TQ in the specification's setting),
-       and every member arrives within two cycles of the frame time.
+   * - ``ofdma_three_onu``
+     - The reference method's three ONUs at RTTs of 6,250, 9,375 and
+       12,500 TQ, with the specification's settings and a processing time
+       drawn from 35 us +/- 10 us for every GATE, loaded for 3 ms. The model
+       first reproduces the worked example (2,858, 5,978 and 9,098 TQ). Every
+       wait time equals the model's ``round_nearest(A - RTT) - T`` for its
+       frame, every member's symbols arrive within two cycles of the frame
+       time, and at least five frames hold all three ONUs. The receiver
+       model gives a frame one burst start and delivers its blocks in block
+       order, each in 1/64 of the frame time, and each ONU stamps its
+       MPCPDUs with the TQ at which its first block's share starts. The
+       OFDMA build does not exist yet, so the test fails.
      - UC5
-   * - ``ofdma_equal_rtt`` (planned)
-     - Two ONUs with equal RTTs in one frame. Their wait times differ by
-       exactly their GATE spacing.
+   * - ``ofdma_equal_rtt``
+     - Two ONUs with equal RTTs of 9,375 TQ and 3 cycles beside a near one.
+       In every frame they share, both targets are equal and the wait times
+       differ by exactly the spacing of their GATEs, over at least ten
+       frames. Fails until the OFDMA build exists.
      - UC5
    * - ``live_reconfiguration``
      - 32 loaded LLIDs. The shadow service-level and LLID tables are
@@ -423,9 +433,12 @@ the requirements, and DR and R2 are the findings of the design review.
        four loops, because the pool is empty until the first contribution
        of each service cycle.
      - R2-2
-   * - ``ofdma_shared_frame_move`` (planned)
-     - Two members in one OFDMA frame, one GATE made late. The other member
-       completes normally and the moved one lands in a later frame.
+   * - ``ofdma_shared_frame_move``
+     - Three loaded ONUs at 400, 6,250 and 12,450 TQ share frames while
+       9,600-byte frames hold the downstream, until GATEs of the far ONU
+       turn late and move. Every frame the model knows still starts and
+       completes its other members, and every moved grant is served once in
+       a later frame. Fails until the OFDMA build exists.
      - R2-4
    * - ``release_lead_minimum`` (planned)
      - Enable refused one TQ below the minimum release lead. At the minimum,
@@ -483,6 +496,23 @@ the requirements, and DR and R2 are the findings of the design review.
      - Early, late and missing bursts with their counters, causes and
        completions.
      - burst monitor
+   * - ``ofdma_saturated``
+     - 16 backlogged ONUs from 0 to 20 km, half with a window beyond what
+       64 blocks hold. Over 1 ms at least 90% of the frames are placed on
+       the tail, frames carry at least 48 blocks on average, oversized
+       grants are trimmed with a refund, and REPORT-to-GATE latency stays
+       within 300 cycles. Fails until the OFDMA build exists.
+     - UC2, UC5
+   * - ``ofdma_fast_grant_256``
+     - 256 ONUs register and are polled, 32 of them loaded. Every
+       REPORT-to-GATE latency is at most 300 cycles over at least 100
+       REPORTs. Fails until the OFDMA build exists.
+     - UC1, UC5
+   * - ``ofdma_registration``
+     - 16 ONUs in four groups of equal RTT from 0 to 20 km register
+       through colliding windows, with the backoff rising and falling, and
+       then send in OFDMA frames. Fails until the OFDMA build exists.
+     - UC4, UC5
    * - ``ofdma_regression`` (planned)
      - The top-level tests that apply to both builds, run on the OFDMA
        build.

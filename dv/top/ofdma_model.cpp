@@ -18,6 +18,7 @@ void OfdmaModel::reset() {
   for (auto& llid : llids_) llid = Llid();
   frames_.clear();
   frame_gates_.clear();
+  window_spans_.clear();
   tail_ = INT64_MIN;
   windows_.clear();
   exponent_ = 0;
@@ -81,6 +82,8 @@ void OfdmaModel::on_discovery_gate(const DownstreamFrame& frame, const Downstrea
                 (long long)window.open, (long long)(tail_ - window.open)));
   tail_ = std::max(tail_, window.close + CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq));
   windows_.push_back(window);
+  window_spans_.push_back({window.open, window.close + CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq)});
+  while (window_spans_.size() > 16) window_spans_.pop_front();
   windows_seen_++;
   if (expect_strobe) expect_strobe(window.open - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
 }
@@ -112,40 +115,19 @@ OfdmaModel::Frame* OfdmaModel::frame_near(int64_t arrival) {
   return nullptr;
 }
 
-OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival, Cycle sof) {
-  int64_t length = config_.frame_cycles();
+OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival) {
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
-  int64_t spacing = length + guard + CYCLES_PER_TQ;
-
-  // Neighbours on the timeline, which the GATEs may show out of order
+  int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
   auto after = frames_.lower_bound(arrival);
-  int64_t previous_end = INT64_MIN;
-  if (after != frames_.begin()) previous_end = std::prev(after)->first + spacing;
-  for (const auto& window : windows_)
-    if (window.open < arrival) previous_end = std::max(previous_end, window.close + guard);
-  if (previous_end != INT64_MIN && arrival < previous_end)
-    fail(format("frame at %lld starts %lld cycles before the end of the frame or window ahead of it, guard included",
-                (long long)arrival, (long long)(previous_end - arrival)));
+  if (after != frames_.begin() && arrival < std::prev(after)->first + spacing)
+    fail(format("frame at %lld starts %lld cycles before the end of the frame ahead of it, guard included",
+                (long long)arrival, (long long)(std::prev(after)->first + spacing - arrival)));
   if (after != frames_.end() && after->first < arrival + spacing)
     fail(format("frame at %lld overlaps the frame at %lld, guard included", (long long)arrival, (long long)after->first));
-
-  // Placed at max(tail, now + frame lead), and requested no later than its first GATE left
-  int64_t move_lead = moves_allowed_ ? CYCLES_PER_TQ * static_cast<int64_t>(MOVE_LEAD_TQ) : 0;
-  int64_t latest = olt(sof) + lead_cycles() + move_lead + CYCLES_PER_TQ;
-  if (previous_end != INT64_MIN) latest = std::max(latest, previous_end);
-  if (arrival > latest) {
-    if (moves_allowed_)
-      figures_.late_placed++;
-    else
-      fail(format("frame at %lld (first GATE at cycle %lld) placed %lld cycles later than the placement rule gives",
-                  (long long)arrival, (long long)sof, (long long)(arrival - latest)));
-  }
-  if (previous_end != INT64_MIN && after == frames_.end()) {
-    int64_t gap = arrival - previous_end;
-    figures_.frame_gap_low = std::min(figures_.frame_gap_low, gap);
-    figures_.frame_gap_high = std::max(figures_.frame_gap_high, gap);
-    if (gap == 0) figures_.tail_bound_frames++;
-  }
+  for (const auto& span : window_spans_)
+    if (arrival < span.second && span.first < arrival + spacing)
+      fail(format("frame at %lld overlaps the discovery window at %lld, guard included", (long long)arrival,
+                  (long long)span.first));
   tail_ = std::max(tail_, arrival + spacing);
 
   Frame& frame = frames_[arrival];
@@ -153,6 +135,38 @@ OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival, Cycle sof) {
   figures_.frames++;
   if (expect_strobe) expect_strobe(arrival - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
   return frame;
+}
+
+// Placed at max(tail, now + frame lead), and asked for no later than its first GATE left. This is judged at the
+// frame's start, when the GATEs of every frame ahead of it have been seen.
+void OfdmaModel::check_placement(const Frame& frame) {
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
+  int64_t previous_end = INT64_MIN;
+  auto position = frames_.find(frame.arrival);
+  if (position != frames_.begin() && position != frames_.end()) previous_end = std::prev(position)->first + spacing;
+  for (const auto& span : window_spans_)
+    if (span.first < frame.arrival) previous_end = std::max(previous_end, span.second);
+
+  int64_t move_lead = moves_allowed_ ? CYCLES_PER_TQ * static_cast<int64_t>(MOVE_LEAD_TQ) : 0;
+  int64_t latest = olt(frame.first_gate) + lead_cycles() + move_lead + CYCLES_PER_TQ;
+  if (previous_end != INT64_MIN) latest = std::max(latest, previous_end);
+  if (frame.arrival > latest) {
+    if (moves_allowed_)
+      figures_.late_placed++;
+    else
+      fail(format("frame at %lld (first GATE at cycle %lld) placed %lld cycles later than the placement rule gives",
+                  (long long)frame.arrival, (long long)frame.first_gate, (long long)(frame.arrival - latest)));
+  } else if (moves_allowed_ && frame.arrival > olt(frame.first_gate) + lead_cycles() + CYCLES_PER_TQ &&
+             frame.arrival > previous_end) {
+    figures_.late_placed++;
+  }
+  if (previous_end != INT64_MIN) {
+    int64_t gap = frame.arrival - previous_end;
+    figures_.frame_gap_low = std::min(figures_.frame_gap_low, gap);
+    figures_.frame_gap_high = std::max(figures_.frame_gap_high, gap);
+    if (gap == 0) figures_.tail_bound_frames++;
+  }
 }
 
 void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
@@ -225,7 +239,7 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
       if (llid.expected->from_report) latencies_.push_back(latency);
       if (llid.expected->from_report && latency > limit) {
         if (moves_allowed_)
-          figures_.late_placed++;
+          figures_.slow_gates++;
         else
           fail(format("REPORT-to-GATE latency %lld cycles for LLID %d (REPORT end at %lld), limit %lld",
                       (long long)latency, index, (long long)llid.expected->trigger, (long long)limit));
@@ -264,7 +278,8 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
                 (long long)shared->arrival, (long long)llid.rtt));
     arrival = shared->arrival;
   }
-  Frame& member_frame = shared ? *shared : place_frame(arrival, frame.sof_cycle);
+  Frame& member_frame = shared ? *shared : place_frame(arrival);
+  member_frame.first_gate = std::min(member_frame.first_gate, frame.sof_cycle);
 
   // A member joined before its frame closed at A - frame lead, and the one that opened it asked at or after its
   // trigger. A move reaches a frame at least the move lead before its close.
@@ -539,6 +554,7 @@ void OfdmaModel::on_frame_start(Cycle now) {
 
 void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
   frame.started = true;
+  check_placement(frame);
   if (missing) counts_.global[MO_COUNT_MISSING_BURSTS]++;
   for (const auto& member : frame.members) {
     Llid& llid = llids_[member.llid];
@@ -589,6 +605,16 @@ void OfdmaModel::tick(Cycle now) {
   for (int index = 0; index < NUM_LLIDS; index++) {
     Llid& llid = llids_[index];
     if (llid.expected && now - llid.expected->issued > gate_timeout_ + (latency_adds_data_ ? MAX_FRAME_CYCLES + 100 : 0)) {
+      // A moved GATE found late again is dropped, and its completion serves the pending request
+      if (moves_allowed_) {
+        figures_.dropped++;
+        llid.expected.reset();
+        if (llid.has_pending && llid.outstanding.empty()) {
+          llid.has_pending = false;
+          if (issue(index, llid.pending, now, false, now)) figures_.grants_from_pending++;
+        }
+        continue;
+      }
       fail(format("no GATE for LLID %d within %d cycles of its grant (sized at cycle %lld)", index, gate_timeout_,
                   (long long)llid.expected->issued));
       llid.expected.reset();

@@ -63,6 +63,8 @@ class OfdmaModel {
     int grants_from_reports = 0;
     int grants_from_pending = 0;
     int late_placed = 0;
+    int slow_gates = 0;
+    int dropped = 0;  // grants whose GATE never came, allowed only with moves  // REPORT-driven GATEs beyond the latency bound, allowed only with moves
   };
   struct WaitRange {
     int64_t low = INT64_MAX, high = INT64_MIN;
@@ -108,6 +110,7 @@ class OfdmaModel {
   struct Frame {
     int64_t arrival;  // OLT cycles, on a TQ edge
     std::vector<Member> members;
+    Cycle first_gate = INT64_MAX;
     bool started = false;
   };
   struct Llid {
@@ -152,7 +155,8 @@ class OfdmaModel {
   bool issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle trigger);
   bool check_size(int llid, const DownstreamMpcp& message, const DownstreamFrame& frame, int64_t total);
   Frame* frame_near(int64_t arrival);
-  Frame& place_frame(int64_t arrival, Cycle sof);
+  Frame& place_frame(int64_t arrival);
+  void check_placement(const Frame& frame);
   void complete(Frame& frame, Cycle now, bool missing);
   void close_windows(int64_t before);
 
@@ -163,6 +167,7 @@ class OfdmaModel {
   std::map<int64_t, std::vector<MemberGate>> frame_gates_;
   int64_t tail_ = INT64_MIN;  // OLT cycles
   std::deque<Window> windows_;
+  std::deque<std::pair<int64_t, int64_t>> window_spans_;  // open, and close plus guard
   int windows_seen_ = 0;
   int exponent_ = 0;
   std::deque<ExpectedRegister> registers_;

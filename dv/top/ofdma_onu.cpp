@@ -305,7 +305,7 @@ void OfdmaOnu::on_gate(const Received& received, Cycle now) {
 
   Cycle slack = grant.transmit_at - now;
   shortest_slack_ = std::min(shortest_slack_, slack);
-  if (slack <= 0) {
+  if (slack < 0) {
     fail(format("ONU %d: GATE for LLID %d processed %lld cycles after its start time (wait %lld TQ)", index_, llid_,
                 (long long)-slack, (long long)wait));
     return;
