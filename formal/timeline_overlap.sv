@@ -74,11 +74,25 @@ module mo_timeline_overlap
   logic              refund_valid;
   refund_t           refund_data;
 
-  mo_timeline u_timeline (
+  // The calendar stays empty and the scheduler stopped here, so the walkers
+  // do not run and every request is placed at the tail
+  logic  cal_release_bank;
+
+  mo_timeline #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_timeline (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .now_i              (now_q),
     .cfg_i              (cfg_i),
+    .last_boundary_i    ('0),
+    .cycle_boundary_i   (1'b0),
+    .active_i           ('1),
+    .epoch_i            ('0),
+    .cal_banks_i        ('0),
+    .cal_counts_i       ('0),
+    .cal_active_bank_i  (1'b0),
+    .cal_release_bank_o (cal_release_bank),
     .grant_valid_i      (grant_valid_i),
     .grant_ready_o      (grant_ready_o),
     .grant_i            (grant_i),
@@ -195,7 +209,21 @@ module mo_timeline_overlap
   assign ack_legal = ack_grant_i.kind == GRANT_REG_ACK && 32'(ack_grant_i.llid) < NUM_LLIDS;
   assign move_legal = move_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_REG_ACK} &&
       32'(move_i.llid) < NUM_LLIDS;
-  assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0;
+  assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0 && !cfg_i.sched_enable;
+
+  // With the scheduler stopped no release enters, nothing is trimmed or
+  // passed, and every settle is a push
+  logic calendar_idle;
+
+  assign calendar_idle = !u_timeline.u_release_walker.held_q && !u_timeline.searching_q &&
+      !u_timeline.trimming_q && !u_timeline.trim_result_q &&
+      (!u_timeline.out_valid_q || u_timeline.out_decision_q == 3'd1) &&
+      (!u_timeline.place_valid_q || !u_timeline.place_fixed_q) &&
+      (!u_timeline.s1_valid_q || u_timeline.s1_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s2_valid_q || u_timeline.s2_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s3_valid_q || u_timeline.s3_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FIXED);
 
   // Settled configuration terms of the unit, for the induction
   localparam int unsigned LEAD_LIMIT_TQ = 1 << 18;
@@ -255,7 +283,7 @@ module mo_timeline_overlap
 
   logic unused_outputs;
   assign unused_outputs = ^{gate_data, gate_waiting, disc_window_valid, disc_window, refund_valid,
-                            refund_data, rtt_req_llid, gate_valid};
+                            refund_data, rtt_req_llid, gate_valid, cal_release_bank};
 
 `ifdef FORMAL
   logic initial_q = 1'b0;
@@ -338,10 +366,10 @@ module mo_timeline_overlap
   ));
   s5_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_timeline.s5_valid_q || u_timeline.s5_rtt_phase_q <= LAST_PHASE);
+      !u_timeline.s5_valid_q || u_timeline.s5_rtt_q.phase <= LAST_PHASE);
   place_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_timeline.place_valid_q || u_timeline.place_rtt_phase_q <= LAST_PHASE);
+      !u_timeline.place_valid_q || u_timeline.place_rtt_q.phase <= LAST_PHASE);
   place_span_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !u_timeline.place_valid_q || span_matches);
   responses_shape_a :
@@ -351,6 +379,8 @@ module mo_timeline_overlap
   earliest_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(started_q && u_timeline.place_valid_q) || u_timeline.earliest_now_q == earliest_now);
+  calendar_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) calendar_idle);
 `else
   // Environment
   start_phase_m :
@@ -394,12 +424,13 @@ module mo_timeline_overlap
   `MO_ASSERT(s5_lead_a, u_timeline.s5_valid_q |-> lead_legal(u_timeline.s5_lead_q))
   `MO_ASSERT(place_lead_a, u_timeline.place_valid_q |-> lead_legal(u_timeline.place_lead_q))
   `MO_ASSERT(place_span_a, u_timeline.place_valid_q |-> span_matches)
-  `MO_ASSERT(s5_phase_a, u_timeline.s5_valid_q |-> u_timeline.s5_rtt_phase_q <= LAST_PHASE)
-  `MO_ASSERT(place_phase_a, u_timeline.place_valid_q |-> u_timeline.place_rtt_phase_q <= LAST_PHASE)
+  `MO_ASSERT(s5_phase_a, u_timeline.s5_valid_q |-> u_timeline.s5_rtt_q.phase <= LAST_PHASE)
+  `MO_ASSERT(place_phase_a, u_timeline.place_valid_q |-> u_timeline.place_rtt_q.phase <= LAST_PHASE)
   `MO_ASSERT(responses_shape_a, responses_shape)
   `MO_ASSERT(responses_phase_a, responses_phase)
   `MO_ASSERT(earliest_a,
              started_q && u_timeline.place_valid_q |-> u_timeline.earliest_now_q == earliest_now)
+  `MO_ASSERT(calendar_idle_a, calendar_idle)
   `MO_COVER(after_last_c, expect_valid && last_valid_q)
   `MO_COVER(after_lapse_c, expect_valid && !last_valid_q && placed_q)
   `MO_COVER(discovery_placed_c, expect_valid && expect_data.kind == GRANT_DISCOVERY)
