@@ -325,7 +325,10 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``ofdma_three_onu``
      - The reference method's three ONUs at RTTs of 6,250, 9,375 and
        12,500 TQ, with the specification's settings and a processing time
-       drawn from 35 us +/- 10 us for every GATE, loaded for 3 ms. The model
+       drawn from 35 us +/- 10 us for every GATE, lightly loaded for 3 ms
+       beside 29 backlogged ONUs. Frames stay open only while the tail is
+       ahead of the frame lead, so the backlog is what lets the three share
+       frames. The model
        first reproduces the worked example (2,858, 5,978 and 9,098 TQ). Every
        wait time equals the model's ``round_nearest(A - RTT) - T`` for its
        frame, every member's symbols arrive within two cycles of the frame
@@ -336,7 +339,8 @@ the requirements, and DR and R2 are the findings of the design review.
        OFDMA build does not exist yet, so the test fails.
      - UC5
    * - ``ofdma_equal_rtt``
-     - Two ONUs with equal RTTs of 9,375 TQ and 3 cycles beside a near one.
+     - Two ONUs with equal RTTs of 9,375 TQ and 3 cycles beside 29
+       backlogged ones.
        In every frame they share, both targets are equal and the wait times
        differ by exactly the spacing of their GATEs, over at least ten
        frames. Fails until the OFDMA build exists.
@@ -508,7 +512,7 @@ the requirements, and DR and R2 are the findings of the design review.
        completions.
      - burst monitor
    * - ``ofdma_saturated``
-     - 16 backlogged ONUs from 0 to 20 km, half with a window beyond what
+     - 64 backlogged ONUs from 0 to 20 km, half with a window beyond what
        64 blocks hold. Over 1 ms at least 90% of the frames are placed on
        the tail, frames carry at least 48 blocks on average, oversized
        grants are trimmed with a refund, and REPORT-to-GATE latency stays

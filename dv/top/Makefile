@@ -54,7 +54,8 @@ BIN := $(MDIR)/tb_top
 SHOWN_LOG := $(patsubst $(ROOT)/%,%,$(LOG))
 RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv) $(ROOT)/rtl/mo_tdma.f
 
-# The OFDMA list selects the variant itself or gets it here
+# The OFDMA list selects the variant itself or gets it here. An elaboration $fatal stops this build, because a
+# model that refused the variant would otherwise be built and run as TDMA.
 OFDMA_FILELIST := $(ROOT)/rtl/mo_ofdma.f
 OFDMA_OUT := $(OUT)/ofdma
 OFDMA_MDIR := $(OFDMA_OUT)/obj
@@ -92,7 +93,7 @@ $(OFDMA_BIN): $(SOURCES) $(HEADERS) $(RTL) $(wildcard $(OFDMA_FILELIST)) $(COVER
 	@mkdir -p $(OFDMA_OUT)
 	@if [ ! -f $(OFDMA_FILELIST) ]; then \
 	  echo "error: rtl/mo_ofdma.f does not exist, so there is no OFDMA build of mo_top to simulate"; exit 1; fi
-	cd $(ROOT) && verilator $(subst $(MDIR),$(OFDMA_MDIR),$(VERILATOR_FLAGS)) $(COVERAGE_FLAGS) \
+	cd $(ROOT) && verilator $(subst $(MDIR),$(OFDMA_MDIR),$(VERILATOR_FLAGS)) -Werror-USERFATAL $(COVERAGE_FLAGS) \
 	  -f $(OFDMA_FILELIST) $(OFDMA_VARIANT) rtl/lint/verilator.vlt $(COVERAGE_SOURCES) $(SOURCES)
 
 test:

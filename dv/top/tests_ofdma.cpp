@@ -56,6 +56,36 @@ bool start(OfdmaEnv& env, Cycle registration_timeout = 3000000) {
   return !env.stopped();
 }
 
+// The allocator keeps a frame open only while the tail is ahead of now + frame lead, so ONUs whose REPORTs come a
+// few blocks apart share frames only on a busy upstream. Backlogged ONUs on service level 2 keep it busy, and they
+// register after the ONUs a test watches, so those get the lowest LLIDs.
+constexpr int BACKGROUND_ONUS = 29;
+
+void add_background(OfdmaEnv& env, int watched) {
+  env.config.sla[2] = SlaEntry();
+  env.config.sla[2].max_window = 16000;
+  ofdma_tables(env.config, watched + BACKGROUND_ONUS);
+  for (int index = watched; index < watched + BACKGROUND_ONUS; index++) {
+    env.config.llid[index].sla_index = 2;
+    env.config.llid[index].poll_interval = 16;
+    add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.0, 3);
+  }
+}
+
+bool start_watched_first(OfdmaEnv& env, int watched) {
+  env.reset(16);
+  if (!env.bring_up(true)) return false;
+  for (int index = 0; index < watched; index++) env.onus[index].set_discovery(true);
+  env.run_until([&] { return env.model.active_llids() == watched; }, 3000000, "the watched ONUs to register");
+  for (int index = 0; index < watched; index++)
+    if (env.onus[index].llid() >= watched) fail(format("watched ONU %d registered as LLID %d", index, env.onus[index].llid()));
+  if (!env.register_onus(4000000)) return false;
+  env.enable(false);
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
+  for (size_t index = watched; index < env.onus.size(); index++) env.onus[index].set_load(1.0, env.now());
+  return !env.stopped();
+}
+
 void start_load(OfdmaEnv& env, double load) {
   for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(load, env.now());
 }
@@ -156,16 +186,20 @@ void ofdma_three_onu(OfdmaEnv& env) {
   // 100, 150 and 200 us of propagation round trip, processing 35 us +/- 10 us
   Cycle rtts[] = {6250 * CYCLES_PER_TQ, 9375 * CYCLES_PER_TQ, 12500 * CYCLES_PER_TQ};
   for (Cycle rtt : rtts) add_onu(env, rtt, 0.0);
+  add_background(env, 3);
   env.model.set_latency_limit(300, false);
-  if (!start(env)) return;
-  start_load(env, 0.1);
+  if (!start_watched_first(env, 3)) return;
+  for (int index = 0; index < 3; index++) env.onus[index].set_load(0.01, env.now());
   env.run(3000 * MICROSECOND);
   if (env.stopped()) return;
 
   // Frames that all three shared
   int full = 0;
-  for (const auto& entry : env.model.frame_gates())
-    if (entry.second.size() == 3) full++;
+  for (const auto& entry : env.model.frame_gates()) {
+    int watched = 0;
+    for (const auto& gate : entry.second) watched += gate.llid < 3;
+    if (watched == 3) full++;
+  }
   require(env.model.figures().shared_frames >= 20,
           format("only %d frames were shared by two or more ONUs", env.model.figures().shared_frames));
   require(full >= 5, format("only %d frames held all three ONUs", full));
@@ -185,10 +219,10 @@ void ofdma_equal_rtt(OfdmaEnv& env) {
   Cycle rtt = 9375 * CYCLES_PER_TQ + 3;
   add_onu(env, rtt, 0.0);
   add_onu(env, rtt, 0.0);
-  add_onu(env, 2000 * CYCLES_PER_TQ, 0.0);
+  add_background(env, 2);
   env.model.set_latency_limit(300, false);
-  if (!start(env)) return;
-  start_load(env, 0.1);
+  if (!start_watched_first(env, 2)) return;
+  for (int index = 0; index < 2; index++) env.onus[index].set_load(0.01, env.now());
   env.run(2000 * MICROSECOND);
   if (env.stopped()) return;
 
@@ -272,12 +306,14 @@ void ofdma_shared_frame_move(OfdmaEnv& env) {
 
 void ofdma_saturated(OfdmaEnv& env) {
   OfdmaConfig& config = env.config;
-  ofdma_tables(config, 16);
+  // Every LLID holds one grant, so the upstream stays busy only when the grants of one loop fill the frame lead
+  ofdma_tables(config, 64);
   // Half the LLIDs ask for more than 64 blocks hold, so their grants are trimmed
   config.sla[0].max_window = 16000;
   config.sla[1].max_window = 3000;
-  for (int index = 0; index < 16; index++) config.llid[index].poll_interval = 16;
-  for (int index = 0; index < 16; index++) add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.0, 3);
+  config.disc_random_base_tq = 0x4000;
+  for (int index = 0; index < 64; index++) config.llid[index].poll_interval = 16;
+  for (int index = 0; index < 64; index++) add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.0, 3);
   env.model.set_latency_limit(300, false);
   if (!start(env)) return;
   start_load(env, 1.0);
@@ -290,7 +326,7 @@ void ofdma_saturated(OfdmaEnv& env) {
   int frames = figures.frames - warm.frames;
   int packed = figures.tail_bound_frames - warm.tail_bound_frames;
   double blocks = frames ? static_cast<double>(figures.blocks_used - warm.blocks_used) / frames : 0.0;
-  status().figure(format("1 ms backlogged: %d frames, %d placed on the tail, %.1f of 64 blocks used per frame, "
+  status().figure(format("1 ms with 64 LLIDs backlogged: %d frames, %d placed on the tail, %.1f of 64 blocks used per frame, "
                          "%d trims",
                          frames, packed, blocks, figures.trims - warm.trims));
   require(frames > 0 && packed >= frames * 9 / 10,
