@@ -938,6 +938,15 @@ walker starts its first period on the new bank two boundaries after the
 swap, the old calendar stays readable by the walkers for those two service
 cycles and software table accesses wait for them.
 
+The placement walker is never more than one period beyond the later of the
+tail and ``now + release_lead_tq``, and the release walker starts a period
+when ``now + release_lead_tq`` reaches it. So when the tail is no later than
+``now + release_lead_tq`` at the swap, the hand-over ends within two
+service cycles of the boundary, and ``STATUS.SWAP_PENDING`` clears within
+three. A tail further ahead adds its distance beyond
+``now + release_lead_tq``. The testbench waits three service cycles after
+the boundary plus 20,000 cycles.
+
 Two units count the entries of one LLID in the active bank. The DBA gets the
 count with every table look-up, at the same latency and from the same bank
 as the service-level entry. Registration presents an LLID and gets its count
@@ -1659,8 +1668,10 @@ frames, and so do the moves of the GATE builder. It takes one request every
   carries in one frame, rounded up, so a grant never gets too few blocks.
 * A grant larger than 64 blocks is trimmed to the
   ``64 x ofdma_block_bytes - 84`` bytes that 64 blocks hold, with
-  ``ofdma_block_bytes = floor(2^16 / ofdma_block_recip)`` as the enable
-  computes it. The bytes are kept from queue 0 upwards, so the
+  ``ofdma_block_bytes = floor((2^16 - 1) / ofdma_block_recip)`` as the
+  enable computes it. That is never more than a block carries, and it is
+  one byte short only when the reciprocal divides 2^16, which keeps the
+  value in 16 bits for every reciprocal. The bytes are kept from queue 0 upwards, so the
   lowest-priority queues lose first, and a queue cut to zero loses its
   bitmap bit. The trimmed bytes go back to the DBA as one refund with the
   LLID and epoch, sent with the grant's GATE descriptor.

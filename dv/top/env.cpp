@@ -286,8 +286,10 @@ void Env::write_tables() {
 
 bool Env::swap_tables() {
   write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
-  // One service cycle for the swap and a little more for the refresh
-  Cycle limit = CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8) * 3 + 20000;
+  // Up to one service cycle to the boundary, then up to three more for the
+  // release walker to reach the first period the placement walker had not
+  // started, and a little more for the refresh
+  Cycle limit = CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8) * 4 + 20000;
   Cycle end = now_ + limit;
   while (!stopped() && now_ < end) {
     uint32_t state = read(MO_REG_STATUS);

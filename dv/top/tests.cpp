@@ -1224,7 +1224,9 @@ void live_reconfiguration(Env& env) {
                                    MO_FIELD_SET(MO_TABLE_CTRL_INDEX, 5));
   Cycle access_done = -1, pending_seen = -1;
   bool pending_after = false;
-  Cycle limit = env.now() + 3 * (boundary_cycle - env.now()) + 20000;
+  // The calendar hand-over ends within three service cycles of the boundary
+  Cycle period_cycles = CYCLES_PER_TQ * (static_cast<Cycle>(env.config.cycle_period) >> 8);
+  Cycle limit = boundary_cycle + 3 * period_cycles + 20000;
   while (!env.stopped() && env.now() < limit) {
     uint32_t state = env.read(MO_REG_STATUS);
     bool pending = MO_FIELD_GET(MO_STATUS_SWAP_PENDING, state);

@@ -1313,7 +1313,7 @@ module tb_timeline;
 
     // Random calendars, random RTTs and load, with and without backpressure
     phase_name = "random calendars";
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 12; round++) begin
       calendar_config(round % 2 == 1, round == 0);
       calendar_llids();
       make_calendar(cal_active_bank, $urandom_range(1, round % 2 == 1 ? 32 : 8), round % 2 == 1);
@@ -1335,12 +1335,12 @@ module tb_timeline;
 
     // Discovery windows over reservations
     phase_name = "discovery windows";
-    for (int round = 0; round < 3; round++) begin
-      calendar_config(round == 1, 1'b0);
+    for (int round = 0; round < 5; round++) begin
+      calendar_config(round % 2 == 1, 1'b0);
       calendar_llids();
-      make_calendar(cal_active_bank, $urandom_range(4, 20), round == 1);
+      make_calendar(cal_active_bank, $urandom_range(4, 20), round % 2 == 1);
       calendar_start();
-      calendar_traffic(60_000, 1_500, 200, 400, 20_000, round == 2);
+      calendar_traffic(60_000, 1_500, 200, 400, 20_000, round % 3 == 2);
       calendar_stop();
     end
 
