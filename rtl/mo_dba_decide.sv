@@ -1,47 +1,45 @@
-// DBA decision: the new context word and the grant of one operation, once its
-// table entries have arrived. A grant that is wanted but finds no output
-// credit is kept as the pending request with nothing in service, and the
-// issue operation serves it later. The word without the grant's changes goes
-// out as well, for the write stage to store if registration has retired the
-// epoch by then.
+// DBA decision: the new context word, the grant and its charge for one
+// operation, once the buckets are refilled and the size is known. A grant that
+// is wanted but finds no output credit is kept as the pending request with
+// nothing in service, and the issue operation serves it later. The word
+// without the grant's changes goes out as well, for the write stage to store
+// if registration has retired the epoch by then.
 module mo_dba_decide
   import mo_pkg::*;
   import mo_reg_pkg::*;
   import mo_dba_pkg::*;
 (
-  input  op_t         op_i,
-  input  context_t    context_i,
+  input  op_t                      op_i,
+  input  context_t                 context_i,
   // REPORT lengths, or the pending ones for every other operation
-  input  qlens_t      request_i,
-  input  bytes_t      request_total_i,
-  input  grant_time_t elapsed_i,
-  input  token_sum_t  cir_sum_i,
-  input  token_sum_t  pir_sum_i,
-  input  sla_entry_t  sla_i,
-  input  llid_entry_t entry_i,
-  input  logic        live_i,
-  input  logic        enable_i,
-  input  logic        credit_i,
-  output logic        grant_o,
-  output context_t    context_o,
-  output context_t    ungranted_o,
-  output grant_req_t  request_o
+  input  qlens_t                   request_i,
+  input  bytes_t                   request_total_i,
+  input  grant_time_t              elapsed_i,
+  // refilled buckets and the size they allow
+  input  tokens_t                  cir_tokens_i,
+  input  tokens_t                  pir_tokens_i,
+  input  bytes_t                   size_total_i,
+  input  bytes_t                   size_committed_i,
+  input  logic                     size_sufficient_i,
+  input  logic        [QLEN_W-1:0] unused_i,
+  input  sla_entry_t               sla_i,
+  input  llid_entry_t              entry_i,
+  input  cal_count_t               cal_count_i,
+  input  logic                     live_i,
+  input  logic                     enable_i,
+  input  logic                     credit_i,
+  output logic                     grant_o,
+  output context_t                 context_o,
+  output context_t                 ungranted_o,
+  output grant_req_t               request_o,
+  output charge_t                  charge_o
 );
 
   logic unused_fields;
-  assign unused_fields = ^{op_i.bytes, context_i.spare, sla_i.reserved, sla_i.excess_cap,
-                           sla_i.pir_rate, sla_i.cir_rate, entry_i.reserved,
+  assign unused_fields = ^{op_i.bytes, context_i.spare, sla_i.reserved, sla_i.excess_cap, sla_i.max_window, sla_i.pir_rate,
+                           sla_i.cir_rate, sla_i.pir_depth, sla_i.cir_depth, entry_i.reserved,
                            entry_i.service_interval, entry_i.sla_index};
 
-  // Bucket plus refund, clamped at the depth
-  function automatic tokens_t clamp(token_sum_t sum, logic [TOKEN_W-1:0] depth);
-    tokens_t limit;
-    limit = {depth, RATE_FRAC_W'(0)};
-    return (sum > token_sum_t'(limit)) ? limit : sum[TOKENS_W-1:0];
-  endfunction
-
-  bytes_t      grant_limit;
-  bytes_t      grant_total;
   logic        epoch_match;
   logic        class_sizes;
   logic        class_polls;
@@ -51,15 +49,10 @@ module mo_dba_decide
   logic        wanted;
   grant_kind_e kind;
 
-  // Sizing limit
-  // The window is the only limit in this build. The committed and peak
-  // tokens and the excess pool narrow grant_limit in the same place.
-  assign grant_limit = bytes_t'(sla_i.max_window);
-  assign grant_total = (request_total_i < grant_limit) ? request_total_i : grant_limit;
-
   assign epoch_match = context_i.active && context_i.epoch == op_i.epoch;
   assign class_sizes = entry_i.enable && sla_i.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT};
-  assign class_polls = entry_i.enable && sla_i.sla_class != CLASS_DISABLED;
+  assign class_polls = entry_i.enable && (class_sizes ||
+      (sla_i.sla_class == CLASS_FIXED && cal_count_i == '0));
   assign idle = !context_i.in_service && !context_i.pending_valid;
   assign sized = request_total_i != '0 && class_sizes && enable_i && live_i;
   assign poll_due = context_i.poll_due || elapsed_i >= entry_i.poll_interval ||
@@ -68,7 +61,13 @@ module mo_dba_decide
   always_comb begin
     context_t word;
 
-    word      = context_i;
+    word = context_i;
+    if (context_i.active) begin
+      word.cir_tokens  = cir_tokens_i;
+      word.pir_tokens  = pir_tokens_i;
+      word.last_refill = op_i.now_tq;
+    end
+
     context_o = word;
     wanted    = 1'b0;
     kind      = GRANT_DYNAMIC;
@@ -79,6 +78,8 @@ module mo_dba_decide
         context_o.active      = 1'b1;
         context_o.poll_due    = 1'b1;
         context_o.last_grant  = op_i.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W];
+        context_o.cir_tokens  = cir_tokens_i;
+        context_o.pir_tokens  = pir_tokens_i;
         context_o.last_refill = op_i.now_tq;
       end
       OP_DEREGISTER: begin
@@ -104,12 +105,6 @@ module mo_dba_decide
         end
       end
       OP_REFUND: begin
-        if (epoch_match && sla_i.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) begin
-          context_o.cir_tokens = clamp(cir_sum_i, sla_i.cir_depth);
-        end
-        if (epoch_match && sla_i.sla_class == CLASS_BEST_EFFORT) begin
-          context_o.pir_tokens = clamp(pir_sum_i, sla_i.pir_depth);
-        end
       end
       OP_ISSUE: begin
         if (word.active && word.pending_valid && !word.in_service) begin
@@ -145,6 +140,9 @@ module mo_dba_decide
     end
   end
 
+  // Grant and its charge
+  // Below the minimum grant the LLID gets a REPORT-only grant and keeps its
+  // tokens, but what it left of its window still goes to the pool.
   always_comb begin
     request_o              = '0;
     request_o.kind         = kind;
@@ -153,11 +151,20 @@ module mo_dba_decide
     request_o.tag          = context_i.tag + 1'b1;
     request_o.force_report = '1;
     request_o.lengths      = request_i;
+    charge_o               = '0;
     if (kind == GRANT_DYNAMIC) begin
-      request_o.total_bytes = grant_total;
       if (entry_i.force_report != '0) begin
         request_o.force_report = entry_i.force_report;
       end
+      if (size_sufficient_i) begin
+        request_o.total_bytes = size_total_i;
+        charge_o.cir_take     = size_committed_i;
+        if (sla_i.sla_class == CLASS_BEST_EFFORT) begin
+          charge_o.pir_take  = size_total_i;
+          charge_o.pool_draw = 1'b1;
+        end
+      end
+      charge_o.pool_give = unused_i;
     end
   end
 

@@ -9,11 +9,18 @@ package mo_dba_pkg;
   localparam int unsigned LAST_GRANT_LSB = 6;
   localparam int unsigned REFILL_TIME_W = 22;
   localparam int unsigned SPARE_W = 4;
+  localparam int unsigned POOL_W = 24;
+  localparam int unsigned SPLIT_PREFIXES = NUM_QUEUES - 1;
 
   typedef logic [TOKENS_W-1:0] tokens_t;
   typedef logic [TOKENS_W:0] token_sum_t;
   typedef logic [LAST_GRANT_W-1:0] grant_time_t;
   typedef logic [REFILL_TIME_W-1:0] refill_time_t;
+  typedef logic [POOL_W-1:0] pool_t;
+
+  // Queue n of a grant starts at prefix[n-1] bytes, the sum of the queues
+  // ahead of it. Queue 0 starts at zero and needs no entry.
+  typedef bytes_t [SPLIT_PREFIXES-1:0] prefixes_t;
 
   // One word per LLID in the context RAM. Buckets hold 20.16 fixed-point
   // bytes, and the two times keep only the TQ bits the DBA compares.
@@ -53,6 +60,15 @@ package mo_dba_pkg;
     logic         restart_poll;
     refill_time_t now_tq;
   } op_t;
+
+  // Bytes an operation takes from the buckets and gives to the pool. A
+  // best-effort grant draws pir_take - cir_take from the pool.
+  typedef struct packed {
+    bytes_t            cir_take;
+    bytes_t            pir_take;
+    logic              pool_draw;
+    logic [QLEN_W-1:0] pool_give;
+  } charge_t;
 
   // Operations that may issue a grant, and so may take an output credit
   function automatic logic may_grant(op_kind_e kind);

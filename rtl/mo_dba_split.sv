@@ -1,88 +1,56 @@
 // Strict-priority split of a grant's bytes over the reported queues, queue 0
-// first, two queues per pipeline step. Each queue gets the smaller of its
-// report and what is left, and its bitmap bit when that is nonzero.
+// first, in one stage. Queue n starts at the sum of the queues ahead of it,
+// which the request sums bring along, so every queue compares the grant with
+// its own start and end at once. Each queue gets the smaller of its report
+// and what is left, and its bitmap bit when that is nonzero.
 module mo_dba_split
   import mo_pkg::*;
+  import mo_dba_pkg::*;
 (
   input  logic       clk_i,
   input  logic       rst_ni,
   // total_bytes is the grant size and lengths the reported queues
   input  logic       valid_i,
   input  grant_req_t request_i,
+  input  prefixes_t  prefix_i,
   output logic       valid_o,
   output grant_req_t grant_o
 );
 
-  `include "mo_assert.svh"
+  grant_req_t grant;
 
-  localparam int unsigned QUEUES_PER_STEP = 2;
-  localparam int unsigned STEPS = NUM_QUEUES / QUEUES_PER_STEP;
+  bytes_t [NUM_QUEUES-1:0] start;
 
-  `MO_STATIC_ASSERT(STEPS * QUEUES_PER_STEP == NUM_QUEUES,
-                    "mo_dba_split: the queues must divide evenly into steps")
-
-  typedef struct packed {
-    grant_req_t grant;
-    bytes_t     remaining;
-  } carry_t;
-
-  logic   step_valid[STEPS];
-  carry_t step_in   [STEPS];
-  carry_t step_out  [STEPS];
+  assign start = {prefix_i, BYTES_W'(0)};
 
   always_comb begin
-    step_in[0]              = '0;
-    step_in[0].grant        = request_i;
-    step_in[0].grant.bitmap = '0;
-    step_in[0].remaining    = request_i.total_bytes;
-  end
+    bytes_t room;
 
-  assign step_valid[0] = valid_i;
-
-  for (genvar step = 0; step < STEPS; step++) begin : g_step
-    // Two queues, one subtract each, and the borrow picks the length
-    always_comb begin
-      carry_t carry;
-      logic [BYTES_W:0] difference;
-      int unsigned queue;
-
-      carry = step_in[step];
-      for (int unsigned offset = 0; offset < QUEUES_PER_STEP; offset++) begin
-        queue = step * QUEUES_PER_STEP + offset;
-        difference = {1'b0, carry.remaining} - (BYTES_W + 1)'(carry.grant.lengths[queue]);
-        if (difference[BYTES_W]) begin
-          carry.grant.lengths[queue] = qlen_t'(carry.remaining);
-          carry.remaining = '0;
-        end else begin
-          carry.remaining = difference[BYTES_W-1:0];
-        end
-        carry.grant.bitmap[queue] = carry.grant.lengths[queue] != '0;
+    grant        = request_i;
+    grant.bitmap = '0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      room = request_i.total_bytes - start[queue];
+      if (request_i.total_bytes <= start[queue]) begin
+        grant.lengths[queue] = '0;
+      end else if (room < bytes_t'(request_i.lengths[queue])) begin
+        grant.lengths[queue] = qlen_t'(room);
       end
-      step_out[step] = carry;
-    end
-
-    if (step + 1 < STEPS) begin : g_register
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          step_valid[step+1] <= 1'b0;
-        end else begin
-          step_valid[step+1] <= step_valid[step];
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (step_valid[step]) begin
-          step_in[step+1] <= step_out[step];
-        end
-      end
+      grant.bitmap[queue] = grant.lengths[queue] != '0;
     end
   end
 
-  assign valid_o = step_valid[STEPS-1];
-  assign grant_o = step_out[STEPS-1].grant;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= valid_i;
+    end
+  end
 
-  // Assertions
-  // The size never exceeds the report, so nothing is left over
-  `MO_ASSERT(size_within_report_a, valid_o |-> step_out[STEPS-1].remaining == '0)
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      grant_o <= grant;
+    end
+  end
 
 endmodule

@@ -153,6 +153,7 @@ module mo_top
   llid_t                                  table_llid;
   sla_entry_t                             table_sla;
   llid_entry_t                            table_llid_entry;
+  cal_count_t                             table_cal_count;
   logic                                   grant_valid;
   logic                                   grant_ready;
   grant_req_t                             grant;
@@ -343,6 +344,9 @@ module mo_top
     .stat_o         (stat[SOURCE_RANGING])
   );
 
+  // Calendar entries per LLID come from the tables once they hold a calendar
+  assign table_cal_count = '0;
+
   mo_dba #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_dba (
@@ -369,6 +373,7 @@ module mo_top
     .table_llid_o      (table_llid),
     .table_sla_i       (table_sla),
     .table_llid_i      (table_llid_entry),
+    .table_cal_count_i (table_cal_count),
     .grant_valid_o     (grant_valid),
     .grant_ready_i     (grant_ready),
     .grant_o           (grant),

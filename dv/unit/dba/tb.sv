@@ -26,7 +26,9 @@ module tb_dba;
   localparam int unsigned COMPLETION_WAIT_BOUND = 112;
   localparam int unsigned RESTART_LLIDS = 12;
   localparam int unsigned VISIT_BOUND = 16;
-  localparam int unsigned SPLIT_CYCLES = 3;
+  localparam int unsigned SPLIT_CYCLES = 1;
+  localparam int unsigned DECIDE_AGE = TABLE_READ_LATENCY + 2;
+  localparam longint unsigned POOL_MAX = 64'hFF_FFFF;
   localparam int unsigned STALL_SHARE = 30;
   localparam int unsigned STALL_SPAN_MIN = 300;
   localparam int unsigned STALL_SPAN_MAX = 2_000;
@@ -60,6 +62,7 @@ module tb_dba;
     time_t           now;
     sla_entry_t      sla;
     llid_entry_t     entry;
+    cal_count_t      cal_count;
   } operation_t;
 
   typedef struct {
@@ -122,6 +125,8 @@ module tb_dba;
   llid_t                   table_llid;
   sla_entry_t              table_sla;
   llid_entry_t             table_entry;
+  cal_count_t              table_cal_count;
+  logic                    boundary;
   logic                    grant_valid;
   logic                    grant_ready;
   grant_req_t              grant;
@@ -138,7 +143,7 @@ module tb_dba;
     .rst_ni            (rst_n),
     .now_i             (now),
     .cfg_i             (cfg),
-    .cycle_boundary_i  (1'b0),
+    .cycle_boundary_i  (boundary),
     .report_valid_i    (report_valid),
     .report_ready_o    (report_ready),
     .report_i          (report),
@@ -157,6 +162,7 @@ module tb_dba;
     .table_llid_o      (table_llid),
     .table_sla_i       (table_sla),
     .table_llid_i      (table_entry),
+    .table_cal_count_i (table_cal_count),
     .grant_valid_o     (grant_valid),
     .grant_ready_i     (grant_ready),
     .grant_o           (grant),
@@ -176,6 +182,7 @@ module tb_dba;
   // Tables
   sla_entry_t sla_table[LLIDS];
   llid_entry_t llid_table[LLIDS];
+  cal_count_t cal_count_table[LLIDS];
 
   // Registration, driving active and epoch
   action_t actions[$];
@@ -201,6 +208,9 @@ module tb_dba;
 
   // Model
   model_context_t model[LLIDS];
+  longint unsigned pool;
+  int unsigned boundary_gap;
+  longint unsigned next_boundary;
   operation_t flight[$];
   grant_req_t expected_grants[$];
   stat_event_t expected_stats[$];
@@ -216,6 +226,7 @@ module tb_dba;
   longint unsigned write_cycle;
   llid_t write_llid;
   model_context_t write_ungranted;
+  longint unsigned write_pool_before;
   grant_kind_e write_kind;
   operation_t write_operation;
 
@@ -290,6 +301,14 @@ module tb_dba;
   int unsigned context_checks;
   int unsigned owed_served;
   int unsigned waits_behind_poll;
+  int unsigned report_only_grants;
+  int unsigned full_grants;
+  int unsigned pool_draws;
+  int unsigned pool_saturations;
+  int unsigned pool_clears;
+  int unsigned refills_clamped;
+  int unsigned fixed_held_back;
+  int unsigned peak_limited;
   int unsigned latency_idle_max;
   int unsigned latency_stall_max;
   int unsigned grant_count[LLIDS];
@@ -338,8 +357,31 @@ module tb_dba;
     return entry.enable && sla.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT};
   endfunction
 
-  function automatic bit polls(sla_entry_t sla, llid_entry_t entry);
-    return entry.enable && sla.sla_class != CLASS_DISABLED;
+  function automatic bit polls(sla_entry_t sla, llid_entry_t entry, cal_count_t cal_count);
+    return entry.enable && (sizes(sla, entry) || (sla.sla_class == CLASS_FIXED && cal_count == 0));
+  endfunction
+
+  function automatic longint unsigned smallest(longint unsigned a, longint unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Lazy refill over the time since the last one, modulo 2^22 TQ
+  function automatic void refill(ref model_context_t word, input operation_t operation);
+    longint unsigned elapsed;
+    longint unsigned cir_limit;
+    longint unsigned pir_limit;
+    longint unsigned cir_sum;
+    longint unsigned pir_sum;
+    if (!word.active) return;
+    elapsed = longint'(22'(operation.now.tq[21:0] - word.last_refill));
+    cir_limit = longint'(operation.sla.cir_depth) << 16;
+    pir_limit = longint'(operation.sla.pir_depth) << 16;
+    cir_sum = longint'(word.cir) + elapsed * longint'(operation.sla.cir_rate);
+    pir_sum = longint'(word.pir) + elapsed * longint'(operation.sla.pir_rate);
+    if (cir_sum > cir_limit && elapsed != 0) refills_clamped++;
+    word.cir = 36'(smallest(cir_sum, cir_limit));
+    word.pir = 36'(smallest(pir_sum, pir_limit));
+    word.last_refill = operation.now.tq[21:0];
   endfunction
 
   function automatic logic [35:0] add_clamped(logic [35:0] tokens, bytes_t bytes,
@@ -405,8 +447,53 @@ module tb_dba;
       if (polls_outstanding > 1) fail("two polls in the path");
     end else begin
       bytes_t total;
-      total = sum_of(lengths);
-      if (total > bytes_t'(operation.sla.max_window)) total = bytes_t'(operation.sla.max_window);
+      longint unsigned request;
+      longint unsigned window;
+      longint unsigned window_part;
+      longint unsigned committed;
+      longint unsigned peak;
+      longint unsigned from_committed;
+      longint unsigned from_pool;
+      longint unsigned size;
+      request = longint'(sum_of(lengths));
+      window = longint'(operation.sla.max_window);
+      window_part = smallest(request, window);
+      committed = longint'(word.cir >> 16);
+      peak = longint'(word.pir >> 16);
+      write_pool_before = pool;
+      if (operation.sla.sla_class == CLASS_ASSURED) begin
+        from_committed = smallest(window_part, committed);
+        from_pool = 0;
+      end else begin
+        from_committed = smallest(smallest(window_part, committed), peak);
+        from_pool = smallest(smallest(window_part - from_committed, operation.sla.excess_cap),
+                             smallest(pool, peak - from_committed));
+        if (smallest(window_part, peak) < smallest(window_part, committed + longint'(
+            operation.sla.excess_cap))) begin
+          peak_limited++;
+        end
+      end
+      size = from_committed + from_pool;
+      if (size < smallest(request, longint'(cfg.min_grant_bytes))) begin
+        report_only_grants++;
+        total = '0;
+      end else begin
+        full_grants++;
+        total = bytes_t'(size);
+        word.cir = word.cir - 36'(from_committed << 16);
+        if (operation.sla.sla_class == CLASS_BEST_EFFORT) begin
+          word.pir = word.pir - 36'(size << 16);
+          pool = pool - from_pool;
+          if (from_pool != 0) pool_draws++;
+        end
+      end
+      if (request < window) begin
+        pool = pool + window - request;
+        if (pool > POOL_MAX) begin
+          pool = POOL_MAX;
+          pool_saturations++;
+        end
+      end
       expected.total_bytes = total;
       expected.lengths = split_of(lengths, total);
       expected.bitmap = bitmap_of(expected.lengths);
@@ -424,7 +511,7 @@ module tb_dba;
     write_pending = 1'b1;
     write_cycle = cycle + 1;
     write_llid = llid;
-    write_ungranted = word;
+    write_ungranted = model[llid];
     write_kind = kind;
     write_operation = operation;
     expected_grants.push_back(expected);
@@ -459,6 +546,7 @@ module tb_dba;
     void'(expected_stats.pop_back());
     withdrawn_release.push_back(cycle + SPLIT_CYCLES);
     model[write_llid] = write_ungranted;
+    if (write_kind == GRANT_DYNAMIC) pool = write_pool_before;
     marked[write_llid] = write_ungranted.active && write_ungranted.pending_valid &&
         !write_ungranted.in_service;
     grants_withdrawn++;
@@ -492,6 +580,10 @@ module tb_dba;
     same_epoch = word.active && word.epoch == request.epoch;
     enabled = cfg.sched_enable;
     credit = expected_grants.size() + withdrawn_release.size() < OUTPUT_DEPTH;
+    if (!(request.kind inside {KIND_ACTIVATE, KIND_DEREGISTER})) begin
+      refill(word, operation);
+      model[llid] = word;
+    end
     unique case (request.kind)
       KIND_ACTIVATE: begin
         word = '{default: '0};
@@ -499,6 +591,8 @@ module tb_dba;
         word.epoch = request.epoch;
         word.poll_due = 1'b1;
         word.last_grant = operation.now.tq[21:6];
+        word.cir = 36'(longint'(operation.sla.cir_depth) << 16);
+        word.pir = 36'(longint'(operation.sla.pir_depth) << 16);
         word.last_refill = operation.now.tq[21:0];
         model[llid] = word;
       end
@@ -587,7 +681,12 @@ module tb_dba;
               (operation.restart && idle);
           word.poll_due = due;
           model[llid] = word;
-          if (due && idle && polls(operation.sla, operation.entry) && enabled && live_now) begin
+          if (due && idle && operation.entry.enable && operation.sla.sla_class == CLASS_FIXED &&
+              operation.cal_count != 0) begin
+            fixed_held_back++;
+          end
+          if (due && idle && polls(operation.sla, operation.entry, operation.cal_count) && enabled &&
+              live_now) begin
             if (!credit) fail("sweep visit found no credit");
             if (operation.restart) restart_polls++;
             expect_grant(llid, GRANT_POLL, '0, operation);
@@ -749,7 +848,7 @@ module tb_dba;
         operation.restart = 1'b1;
         restart_left--;
       end
-      if (sweep_seen && cycle <= last_sweep_issue + TABLE_READ_LATENCY) begin
+      if (sweep_seen && cycle <= last_sweep_issue + DECIDE_AGE) begin
         fail("sweep visit before the previous one was decided");
       end
       if (sweep_seen && cycle - last_sweep_issue < step) fail("sweep visits closer than the step");
@@ -767,6 +866,7 @@ module tb_dba;
     operation.now = now;
     operation.entry = entry;
     operation.sla = sla_table[entry.sla_index];
+    operation.cal_count = cal_count_table[request.llid];
     flight.push_back(operation);
     issued[request.kind]++;
   endfunction
@@ -797,12 +897,7 @@ module tb_dba;
     if (grant.kind == GRANT_DYNAMIC) begin
       dynamic_count[grant.llid]++;
       if (owed_valid[grant.llid] && owed_epoch[grant.llid] == grant.epoch) begin
-        sla_entry_t sla;
-        bytes_t total;
-        sla   = sla_table[llid_table[grant.llid].sla_index];
-        total = sum_of(owed_lengths[grant.llid]);
-        if (total > bytes_t'(sla.max_window)) total = bytes_t'(sla.max_window);
-        if (grant.lengths == split_of(owed_lengths[grant.llid], total)) begin
+        if (grant.lengths == split_of(owed_lengths[grant.llid], grant.total_bytes)) begin
           owed_valid[grant.llid] = 1'b0;
           owed_served++;
         end
@@ -853,8 +948,14 @@ module tb_dba;
       // Write cycle of the last grant, then decisions
       check_write();
       if (write_pending && write_cycle < cycle) fail("write cycle check missed");
-      while (flight.size() != 0 && flight[0].issue_cycle + TABLE_READ_LATENCY <= cycle) begin
-        if (flight[0].issue_cycle + TABLE_READ_LATENCY != cycle) fail("decision missed");
+      // A boundary clears the pool after any grant written in its cycle and
+      // before the decision in it
+      if (boundary) begin
+        if (pool != 0) pool_clears++;
+        pool = 0;
+      end
+      while (flight.size() != 0 && flight[0].issue_cycle + DECIDE_AGE <= cycle) begin
+        if (flight[0].issue_cycle + DECIDE_AGE != cycle) fail("decision missed");
         apply(flight.pop_front());
       end
 
@@ -1052,6 +1153,8 @@ module tb_dba;
     expected_stats.delete();
     withdrawn_release.delete();
     write_pending = 1'b0;
+    pool = 0;
+    next_boundary = 0;
     placed.delete();
     live.delete();
     actions.delete();
@@ -1134,11 +1237,20 @@ module tb_dba;
     // Table entries, four cycles after the look-up and noise otherwise
     for (int i = 0; i < $bits(sla_entry_t); i += 32) table_sla[i+:32] = $urandom;
     table_entry = llid_entry_t'({$urandom, $urandom});
+    table_cal_count = cal_count_t'($urandom);
     foreach (flight[i]) begin
       if (flight[i].issue_cycle + TABLE_READ_LATENCY == cycle + 1) begin
-        table_sla   = flight[i].sla;
-        table_entry = flight[i].entry;
+        table_sla       = flight[i].sla;
+        table_entry     = flight[i].entry;
+        table_cal_count = flight[i].cal_count;
       end
+    end
+
+    // Service-cycle boundaries
+    boundary = 1'b0;
+    if (boundary_gap != 0 && cycle + 1 >= next_boundary) begin
+      boundary = 1'b1;
+      next_boundary = cycle + 1 + longint'($urandom_range(boundary_gap / 2, boundary_gap));
     end
   end
 
@@ -1288,6 +1400,7 @@ module tb_dba;
     grant_ready_rate = 100;
     zero_report_rate = 0;
     max_length = 3000;
+    boundary_gap = 0;
     cfg.sweep_step_cycles = 16'd4096;
   endtask
 
@@ -1312,6 +1425,7 @@ module tb_dba;
     entry.sla_index = llid;
     sla_table[llid] = sla;
     llid_table[llid] = entry;
+    cal_count_table[llid] = '0;
   endfunction
 
   function automatic void random_tables();
@@ -1335,6 +1449,21 @@ module tb_dba;
         default: sla.max_window = 16'($urandom_range(1622, 65_535));
       endcase
       if ($urandom_range(3) == 0) sla.cir_depth = 20'($urandom_range(1622, 20_000));
+      if ($urandom_range(3) == 0) sla.pir_depth = 20'($urandom_range(1622, 20_000));
+      if ($urandom_range(9) == 0) sla.pir_depth = 20'($urandom_range(0, 1621));
+      // Slow rates, so that the minimum-grant rule and the peak bucket bite
+      unique case ($urandom_range(3))
+        0: sla.cir_rate = 24'($urandom_range(0, 2_000));
+        1: sla.cir_rate = 24'($urandom_range(0, 40_000));
+        default: ;
+      endcase
+      unique case ($urandom_range(3))
+        0: sla.pir_rate = 24'($urandom_range(0, 4_000));
+        1: sla.pir_rate = 24'($urandom_range(0, 80_000));
+        default: ;
+      endcase
+      if ($urandom_range(3) == 0) sla.excess_cap = 16'($urandom_range(0, 3_000));
+      cal_count_table[l] = ($urandom_range(1) == 0) ? '0 : cal_count_t'($urandom_range(1, 32));
       for (int i = 0; i < $bits(llid_entry_t); i += 32) entry[i+:32] = $urandom;
       entry.enable = $urandom_range(15) != 0;
       entry.poll_interval = 16'($urandom_range(8));
@@ -1996,6 +2125,12 @@ module tb_dba;
     stale_rate = $urandom_range(20, 400);
     zero_report_rate = 12;
     max_length = ($urandom_range(2) == 0) ? 65_535 : ($urandom_range(1) == 0) ? 3_000 : 300;
+    unique case ($urandom_range(3))
+      0: boundary_gap = 0;
+      1: boundary_gap = 200;
+      2: boundary_gap = 3_000;
+      default: boundary_gap = 40_000;
+    endcase
     complete_min = $urandom_range(3, 40);
     complete_max = complete_min + (($urandom_range(1) == 0) ? 60 : 900);
     move_rate = 15;
@@ -2140,12 +2275,19 @@ module tb_dba;
              owed_served, context_checks, resets_in_traffic);
     $display("dba: %0d grants waited for a credit, %0d served later, %0d waiting requests replaced",
              grants_waited, waiting_served, waiting_replaced);
+    $display("dba: %0d grants with bytes, %0d REPORT-only by the minimum grant, %0d peak-limited",
+             full_grants, report_only_grants, peak_limited);
+    $display("dba: %0d pool draws, %0d saturations, %0d nonzero pools cleared, %0d refills clamped",
+             pool_draws, pool_saturations, pool_clears, refills_clamped);
+    $display("dba: %0d due polls of fixed LLIDs held back by the calendar", fixed_held_back);
     if (reports_pending < 200 || reports_replaced < 50 || pending_served < 100 ||
         completions_ignored < 200 || moves < 100 || refunds_clamped == 0 ||
         grants_poll < 200 || reports_dropped < 100 || reports_zero < 20 ||
         waits_behind_poll == 0 || owed_served < 500 || stale_epoch_blocked == 0 ||
         grants_waited < 500 || waiting_served < 100 || waiting_replaced < 20 ||
-        restart_polls < 2 * 12) begin
+        restart_polls < 2 * 12 || report_only_grants < 100 || full_grants < 1000 ||
+        pool_draws < 100 || pool_clears < 20 || refills_clamped < 100 || fixed_held_back < 20 ||
+        peak_limited < 20) begin
       fail("coverage goals not met");
     end
     $display("PASS %s", name);
