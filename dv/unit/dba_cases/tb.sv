@@ -1,4 +1,5 @@
-// Directed DBA cases: the pipeline model's counterexamples, a held output and a restart
+// Directed DBA cases: the pipeline model's counterexamples, a held output, a restart
+// and the service levels
 module tb_dba_cases;
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -22,11 +23,13 @@ module tb_dba_cases;
   localparam int unsigned MESSAGE_LIMIT = 8;
   localparam int unsigned WATCHDOG_CYCLES = 8_000_000;
 
-  // An operation reads in cycle 0, has its table entries in cycle 4 and
-  // writes in cycle 5, the first odd cycle after them. A change of the epoch
-  // flops made after edge d is seen from cycle d + 1, so for offsets below
-  // the write age the epoch is retired by the write and no grant may leave.
-  localparam int unsigned WRITE_AGE = TABLE_READ_LATENCY + 1;
+  // An operation looks up its tables in cycle 0, reads its context in cycle 2,
+  // has its table entries in cycle 4 and writes in cycle 7. A change of the
+  // epoch flops made after edge d is seen from cycle d + 1, so for offsets
+  // below the write age the epoch is retired by the write and no grant may
+  // leave.
+  localparam int unsigned WRITE_AGE = TABLE_READ_LATENCY + 3;
+  localparam logic [23:0] POOL_FULL = 24'hFF_FFFF;
 
   // Every poll here comes from an activation or a restart. This interval runs
   // out only after 4 million TQ, longer than the whole test.
@@ -41,8 +44,10 @@ module tb_dba_cases;
   typedef struct {
     llid_t       llid;
     cycle_t      cycle;
+    tq_t         now_tq;
     sla_entry_t  sla;
     llid_entry_t entry;
+    cal_count_t  cal_count;
   } lookup_t;
 
   typedef struct {
@@ -80,12 +85,17 @@ module tb_dba_cases;
   logic                    control_valid;
   logic                    control_ready;
   llid_ctrl_t              control;
+  logic                    refund_valid;
+  logic                    refund_ready;
+  refund_t                 refund;
+  logic                    boundary;
   logic        [LLIDS-1:0] active;
   epoch_t      [LLIDS-1:0] epoch;
   logic                    table_req;
   llid_t                   table_llid;
   sla_entry_t              table_sla;
   llid_entry_t             table_entry;
+  cal_count_t              table_cal_count;
   logic                    grant_valid;
   logic                    grant_ready;
   grant_req_t              grant;
@@ -102,7 +112,7 @@ module tb_dba_cases;
       .rst_ni            (rst_n),
       .now_i             (now),
       .cfg_i             (cfg),
-      .cycle_boundary_i  (1'b0),
+      .cycle_boundary_i  (boundary),
       .report_valid_i    (report_valid),
       .report_ready_o    (report_ready),
       .report_i          (report),
@@ -112,15 +122,16 @@ module tb_dba_cases;
       .llid_ctrl_valid_i (control_valid),
       .llid_ctrl_ready_o (control_ready),
       .llid_ctrl_i       (control),
-      .refund_valid_i    (1'b0),
-      .refund_ready_o    (),
-      .refund_i          ('0),
+      .refund_valid_i    (refund_valid),
+      .refund_ready_o    (refund_ready),
+      .refund_i          (refund),
       .active_i          (active),
       .epoch_i           (epoch),
       .table_req_o       (table_req),
       .table_llid_o      (table_llid),
       .table_sla_i       (table_sla),
       .table_llid_i      (table_entry),
+      .table_cal_count_i (table_cal_count),
       .grant_valid_o     (grant_valid),
       .grant_ready_i     (grant_ready),
       .grant_o           (grant),
@@ -155,6 +166,7 @@ module tb_dba_cases;
   // Tables
   sla_entry_t sla_table[LLIDS];
   llid_entry_t llid_table[LLIDS];
+  cal_count_t cal_count_table[LLIDS];
 
   // Registration
   llid_ctrl_t control_queue[$];
@@ -164,6 +176,7 @@ module tb_dba_cases;
   // Sources and the burst monitor
   report_t report_queue[$];
   completion_t completion_queue[$];
+  refund_t refund_queue[$];
   placed_t placed[$];
   bit manual[LLIDS];
   int unsigned report_serial;
@@ -176,6 +189,7 @@ module tb_dba_cases;
   bit control_taken;
   bit report_taken;
   bit completion_taken;
+  bit refund_taken;
   bit grant_taken;
   lookup_t lookups[$];
   lookup_t table_pipe[$];
@@ -239,6 +253,7 @@ module tb_dba_cases;
     entry.sla_index = llid;
     sla_table[llid] = sla;
     llid_table[llid] = entry;
+    cal_count_table[llid] = '0;
   endfunction
 
   // Every REPORT gets its own queue 0 length, so a grant names the REPORT it came from
@@ -271,6 +286,10 @@ module tb_dba_cases;
       completion_valid = 1'b1;
       completion = completion_queue[0];
       completion_offered = cycle;
+    end
+    if (!refund_valid && refund_queue.size() != 0) begin
+      refund_valid = 1'b1;
+      refund = refund_queue[0];
     end
   endfunction
 
@@ -381,10 +400,12 @@ module tb_dba_cases;
            cycle - parity_origin
            ));
     end
-    item.llid  = table_llid;
-    item.cycle = cycle;
-    item.entry = llid_table[table_llid];
-    item.sla   = sla_table[item.entry.sla_index];
+    item.llid      = table_llid;
+    item.cycle     = cycle;
+    item.now_tq    = now.tq;
+    item.entry     = llid_table[table_llid];
+    item.sla       = sla_table[item.entry.sla_index];
+    item.cal_count = cal_count_table[table_llid];
     lookups.push_back(item);
     table_pipe.push_back(item);
   endfunction
@@ -506,6 +527,7 @@ module tb_dba_cases;
     control_taken = rst_n && control_valid && control_ready;
     report_taken = rst_n && report_valid && report_ready;
     completion_taken = rst_n && completion_valid && completion_ready;
+    refund_taken = rst_n && refund_valid && refund_ready;
     grant_taken = rst_n && grant_valid && grant_ready;
     if (rst_n && !init_done) begin
       if (control_ready || report_ready || completion_ready || table_req || grant_valid) begin
@@ -552,6 +574,11 @@ module tb_dba_cases;
       completion_valid = 1'b0;
       void'(completion_queue.pop_front());
     end
+    if (refund_taken) begin
+      refund_valid = 1'b0;
+      void'(refund_queue.pop_front());
+    end
+    boundary = 1'b0;
     for (int i = 0; i < placed.size(); i++) begin
       if (placed[i].due != 0 && placed[i].due <= cycle) begin
         complete_placed(i, BURST_ON_TIME);
@@ -564,6 +591,7 @@ module tb_dba_cases;
       for (int i = 0; i < $bits(report_t); i += 32) report[i+:32] = $urandom;
     end
     if (!completion_valid) completion = completion_t'($urandom);
+    if (!refund_valid) refund = refund_t'($urandom);
 
     // Table entries four cycles after the look-up, noise otherwise
     while (table_pipe.size() != 0 && data_cycle(
@@ -572,12 +600,14 @@ module tb_dba_cases;
       void'(table_pipe.pop_front());
     end
     if (table_pipe.size() != 0 && data_cycle(table_pipe[0]) == cycle) begin
-      table_sla   = table_pipe[0].sla;
-      table_entry = table_pipe[0].entry;
+      table_sla       = table_pipe[0].sla;
+      table_entry     = table_pipe[0].entry;
+      table_cal_count = table_pipe[0].cal_count;
       void'(table_pipe.pop_front());
     end else begin
       for (int i = 0; i < $bits(sla_entry_t); i += 32) table_sla[i+:32] = $urandom;
-      table_entry = llid_entry_t'({$urandom, $urandom});
+      table_entry     = llid_entry_t'({$urandom, $urandom});
+      table_cal_count = cal_count_t'($urandom);
     end
   end
 
@@ -674,6 +704,7 @@ module tb_dba_cases;
     control_queue.delete();
     report_queue.delete();
     completion_queue.delete();
+    refund_queue.delete();
     placed.delete();
     lookups.delete();
     table_pipe.delete();
@@ -691,6 +722,8 @@ module tb_dba_cases;
     control_valid = 1'b0;
     report_valid = 1'b0;
     completion_valid = 1'b0;
+    refund_valid = 1'b0;
+    boundary = 1'b0;
     grant_ready = 1'b1;
     active = '0;
     epoch = '0;
@@ -1490,6 +1523,377 @@ module tb_dba_cases;
     end_case();
   endtask
 
+  // Service levels
+
+  function automatic void set_service(llid_t llid, sla_class_e sla_class, logic [15:0] window,
+                                      logic [23:0] cir_rate, logic [19:0] cir_depth,
+                                      logic [23:0] pir_rate, logic [19:0] pir_depth,
+                                      logic [15:0] excess_cap);
+    set_llid(llid, 8'h00);
+    sla_table[llid].sla_class = sla_class;
+    sla_table[llid].max_window = window;
+    sla_table[llid].cir_rate = cir_rate;
+    sla_table[llid].cir_depth = cir_depth;
+    sla_table[llid].pir_rate = pir_rate;
+    sla_table[llid].pir_depth = pir_depth;
+    sla_table[llid].excess_cap = excess_cap;
+  endfunction
+
+  function automatic mo_dba_pkg::context_t context_of(llid_t llid);
+    return u_dut.u_ram.g_array.mem_q[llid];
+  endfunction
+
+  function automatic logic [23:0] pool_now();
+    return u_dut.u_pool.pool_q;
+  endfunction
+
+  function automatic report_t report_of(llid_t llid, epoch_t value, qlen_t length);
+    report_t result;
+    result = '0;
+    result.llid = llid;
+    result.epoch = value;
+    result.lengths[0] = length;
+    result.bitmap = 8'h01;
+    return result;
+  endfunction
+
+  function automatic bit in_service(llid_t llid);
+    foreach (live[i]) if (live[i].llid == llid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Last look-up of an LLID up to now, which is its last refill
+  function automatic tq_t last_refill_of(llid_t llid);
+    for (int i = lookups.size() - 1; i >= 0; i--) begin
+      if (lookups[i].llid == llid) return lookups[i].now_tq;
+    end
+    return '0;
+  endfunction
+
+  // Time of the REPORT operation that sized the last grant of an LLID, the
+  // first look-up after the REPORT was taken
+  function automatic tq_t report_operation_of(llid_t llid);
+    cycle_t taken;
+    taken = reports_of[llid][$].cycle;
+    foreach (lookups[i]) begin
+      if (lookups[i].llid == llid && lookups[i].cycle > taken) return lookups[i].now_tq;
+    end
+    return '0;
+  endfunction
+
+  function automatic void pulse_boundary();
+    boundary = 1'b1;
+  endfunction
+
+  task automatic wait_quiet(llid_t llid);
+    int unsigned waited;
+    waited = 0;
+    while (report_queue.size() != 0 || refund_queue.size() != 0 || completion_queue.size() != 0 ||
+           in_service(llid)) begin
+      run(1);
+      if (++waited > PASS_LIMIT) begin
+        fail($sformatf("LLID %0d did not go quiet", llid));
+        return;
+      end
+    end
+    run(20);
+  endtask
+
+  // One REPORT of Q bytes on an idle LLID, its grant's size, and the grant
+  // completed
+  task automatic size_of(llid_t llid, qlen_t length, output int total);
+    cycle_t mark;
+    int index;
+    mark = cycle;
+    send_report(report_of(llid, 8'd1, length));
+    wait_grant(llid, 8'd1, GRANT_DYNAMIC, mark, 200, "sizing", index);
+    total = (index < 0) ? -1 : int'(grants[index].grant.total_bytes);
+    wait_quiet(llid);
+  endtask
+
+  task automatic refund_of(llid_t llid, epoch_t value, bytes_t bytes);
+    refund_queue.push_back('{llid: llid, epoch: value, bytes: bytes});
+    offer();
+    wait_quiet(llid);
+  endtask
+
+  function automatic void expect_size(string what, int got, int expected);
+    if (got != expected) fail($sformatf("%s: grant of %0d bytes, expected %0d", what, got, expected));
+  endfunction
+
+  function automatic void expect_tokens(string what, llid_t llid, longint unsigned cir,
+                                        longint unsigned pir);
+    mo_dba_pkg::context_t word;
+    word = context_of(llid);
+    if (longint'(word.cir_tokens) != cir || longint'(word.pir_tokens) != pir) begin
+      fail($sformatf("%s: LLID %0d holds %0d/%0d token units, expected %0d/%0d", what, llid,
+                     word.cir_tokens, word.pir_tokens, cir, pir));
+    end
+  endfunction
+
+  function automatic void expect_pool(string what, longint unsigned expected);
+    if (longint'(pool_now()) != expected) begin
+      fail($sformatf("%s: pool holds %0d bytes, expected %0d", what, pool_now(), expected));
+    end
+  endfunction
+
+  // A grant empties most of the committed bucket just before the MPCP clock
+  // wraps, and the refill after the wrap covers the time across it
+  task automatic case_refill_wrap();
+    llid_t llid;
+    int unsigned queue[$];
+    int total;
+    tq_t sized_at;
+    tq_t refilled_at;
+    longint unsigned elapsed;
+    longint unsigned expected;
+    localparam logic [23:0] RATE = 24'd1311;
+    localparam logic [19:0] DEPTH = 20'd1_000_000;
+    llid = 8'd50;
+    start_case("dba_refill_clock_wrap");
+    set_service(llid, CLASS_ASSURED, WINDOW, RATE, DEPTH, LINE_RATE, DEEP, 16'd0);
+    queue = '{50};
+    bring_up(queue);
+    now.tq = 32'hFFFF_FE00;
+    run(2);
+    size_of(llid, 16'd60_000, total);
+    expect_size("full bucket", total, 60_000);
+    sized_at = report_operation_of(llid);
+    while (now.tq < 32'h0000_0100 || now.tq > 32'h8000_0000) run(1);
+    refund_of(llid, 8'd1, '0);
+    refilled_at = last_refill_of(llid);
+    elapsed = longint'(tq_t'(refilled_at - sized_at));
+    expected = (longint'(DEPTH - 20'd60_000) << 16) + elapsed * longint'(RATE);
+    note($sformatf("sized at TQ 0x%08h, refilled at 0x%08h, %0d TQ later", sized_at, refilled_at,
+                   elapsed));
+    if (refilled_at >= sized_at) fail("the refill did not fall after the clock wrap");
+    expect_tokens("after the wrap", llid, expected, longint'(DEEP) << 16);
+    if (context_of(llid).last_refill != refilled_at[21:0]) fail("last refill time wrong");
+    end_case();
+  endtask
+
+  // Refill at line rate stops at the depth, and a grant never exceeds it
+  task automatic case_depth_clamp();
+    llid_t llid;
+    int unsigned queue[$];
+    int total;
+    tq_t sized_at;
+    longint unsigned elapsed;
+    localparam logic [19:0] DEPTH = 20'd5_000;
+    llid = 8'd51;
+    start_case("dba_bucket_depth_clamp");
+    set_service(llid, CLASS_ASSURED, WINDOW, LINE_RATE, DEPTH, LINE_RATE, DEEP, 16'd0);
+    queue = '{51};
+    bring_up(queue);
+    size_of(llid, 16'd60_000, total);
+    expect_size("bucket at its depth", total, 5_000);
+    sized_at = report_operation_of(llid);
+    refund_of(llid, 8'd1, '0);
+    elapsed = longint'(tq_t'(last_refill_of(llid) - sized_at));
+    if (elapsed * 20 < 5_000) begin
+      expect_tokens("part refilled", llid, elapsed * longint'(LINE_RATE), longint'(DEEP) << 16);
+    end
+    run(2_000);
+    refund_of(llid, 8'd1, '0);
+    expect_tokens("clamped", llid, longint'(DEPTH) << 16, longint'(DEEP) << 16);
+    size_of(llid, 16'd60_000, total);
+    expect_size("clamped bucket", total, 5_000);
+    end_case();
+  endtask
+
+  // Refunds go to the committed bucket of an assured LLID and to both of a
+  // best-effort one, clamped at the depths, and only for the current epoch
+  task automatic case_refund_clamp();
+    llid_t assured;
+    llid_t best;
+    int unsigned queue[$];
+    int total;
+    localparam logic [19:0] COMMITTED = 20'd10_000;
+    localparam logic [19:0] PEAK = 20'd30_000;
+    assured = 8'd52;
+    best = 8'd53;
+    start_case("dba_refund_clamp");
+    set_service(assured, CLASS_ASSURED, WINDOW, '0, COMMITTED, '0, PEAK, 16'd0);
+    set_service(best, CLASS_BEST_EFFORT, WINDOW, '0, COMMITTED, '0, PEAK, 16'd0);
+    queue = '{52, 53};
+    bring_up(queue);
+    size_of(assured, 16'd8_000, total);
+    expect_size("assured", total, 8_000);
+    size_of(best, 16'd8_000, total);
+    expect_size("best effort", total, 8_000);
+    expect_tokens("assured after its grant", assured, 64'd2_000 << 16, longint'(PEAK) << 16);
+    expect_tokens("best effort after its grant", best, 64'd2_000 << 16, 64'd22_000 << 16);
+    refund_of(assured, 8'd1, 20'd3_000);
+    refund_of(best, 8'd1, 20'd3_000);
+    expect_tokens("assured refunded", assured, 64'd5_000 << 16, longint'(PEAK) << 16);
+    expect_tokens("best effort refunded", best, 64'd5_000 << 16, 64'd25_000 << 16);
+    refund_of(assured, 8'd1, 20'd20_000);
+    refund_of(best, 8'd1, 20'd20_000);
+    expect_tokens("assured clamped", assured, longint'(COMMITTED) << 16, longint'(PEAK) << 16);
+    expect_tokens("best effort clamped", best, longint'(COMMITTED) << 16, longint'(PEAK) << 16);
+    size_of(best, 16'd4_000, total);
+    refund_of(best, 8'd0, 20'd1_000);
+    expect_tokens("refund of an old epoch", best, 64'd6_000 << 16, 64'd26_000 << 16);
+    end_case();
+  endtask
+
+  // A grant below min(Q, min_grant_bytes) becomes a REPORT-only grant that
+  // takes no tokens. Refunds set the committed bucket exactly here.
+  task automatic case_minimum_grant();
+    llid_t llid;
+    int unsigned queue[$];
+    int total;
+    llid = 8'd54;
+    start_case("dba_minimum_grant");
+    set_service(llid, CLASS_ASSURED, WINDOW, '0, 20'd100_000, '0, DEEP, 16'd0);
+    queue = '{54};
+    bring_up(queue);
+    size_of(llid, 16'd65_000, total);
+    expect_size("first", total, 65_000);
+    size_of(llid, 16'd65_000, total);
+    expect_size("rest of the bucket", total, 35_000);
+    refund_of(llid, 8'd1, 20'd300);
+    size_of(llid, 16'd500, total);
+    expect_size("300 tokens for a 500-byte request", total, 0);
+    expect_tokens("after a REPORT-only grant", llid, 64'd300 << 16, longint'(DEEP) << 16);
+    refund_of(llid, 8'd1, 20'd200);
+    size_of(llid, 16'd500, total);
+    expect_size("500 tokens for a 500-byte request", total, 500);
+    refund_of(llid, 8'd1, 20'd1_621);
+    size_of(llid, 16'd5_000, total);
+    expect_size("one byte short of the minimum", total, 0);
+    refund_of(llid, 8'd1, 20'd1);
+    size_of(llid, 16'd5_000, total);
+    expect_size("the minimum grant", total, 1_622);
+    expect_tokens("emptied", llid, 64'd0, longint'(DEEP) << 16);
+    end_case();
+  endtask
+
+  // Best effort takes what its committed bucket holds, then up to excess_cap
+  // from the pool, within its window and its peak bucket
+  task automatic case_best_effort();
+    llid_t giver;
+    llid_t wide;
+    llid_t narrow;
+    int unsigned queue[$];
+    int total;
+    giver = 8'd55;
+    wide = 8'd56;
+    narrow = 8'd57;
+    start_case("dba_best_effort_excess");
+    set_service(giver, CLASS_ASSURED, WINDOW, LINE_RATE, DEEP, LINE_RATE, DEEP, 16'd0);
+    set_service(wide, CLASS_BEST_EFFORT, WINDOW, '0, 20'd2_000, '0, 20'd50_000, 16'd10_000);
+    set_service(narrow, CLASS_BEST_EFFORT, WINDOW, '0, 20'd2_000, '0, 20'd5_000, 16'd10_000);
+    queue = '{55, 56, 57};
+    bring_up(queue);
+    pulse_boundary();
+    run(2);
+    expect_pool("after a boundary", 0);
+    size_of(giver, 16'd1_000, total);
+    expect_size("giver", total, 1_000);
+    expect_pool("after the giver", 64_000);
+    size_of(wide, 16'd30_000, total);
+    expect_size("capped by excess_cap", total, 12_000);
+    expect_pool("after the capped draw", 89_000);
+    expect_tokens("wide after its grant", wide, 64'd0, 64'd38_000 << 16);
+    size_of(narrow, 16'd30_000, total);
+    expect_size("capped by the peak bucket", total, 5_000);
+    expect_pool("after the peak-limited draw", 121_000);
+    size_of(wide, WINDOW, total);
+    expect_size("pool part only", total, 10_000);
+    expect_pool("after a full-window request", 111_000);
+    pulse_boundary();
+    run(2);
+    size_of(wide, WINDOW, total);
+    expect_size("empty pool", total, 0);
+    expect_tokens("after the REPORT-only grant", wide, 64'd0, 64'd28_000 << 16);
+    size_of(giver, 16'd63_000, total);
+    expect_pool("after a small gift", 2_000);
+    size_of(wide, WINDOW, total);
+    expect_size("capped by the pool", total, 2_000);
+    expect_pool("drawn empty", 0);
+    end_case();
+  endtask
+
+  // Gifts of 65,534 bytes fill the pool to its ceiling, and a boundary
+  // empties it
+  task automatic case_pool_saturation();
+    int unsigned queue[$];
+    int unsigned waited;
+    cycle_t mark;
+    int unsigned sized;
+    localparam int unsigned GIVERS = 20;
+    localparam int unsigned GIFTS = 270;
+    start_case("dba_pool_saturation");
+    for (int i = 0; i < GIVERS; i++) begin
+      set_service(llid_t'(60 + i), CLASS_ASSURED, 16'hFFFF, LINE_RATE, DEEP, LINE_RATE, DEEP, '0);
+      queue.push_back(60 + i);
+    end
+    bring_up(queue);
+    mark = cycle;
+    for (int gift = 0; gift < GIFTS; gift++) begin
+      send_report(report_of(llid_t'(60 + gift % GIVERS), 8'd1, 16'd1));
+      run(MPCPDU_SPACING);
+    end
+    for (waited = 0; waited < 2_000 && (report_queue.size() != 0 || live.size() != 0); waited++) begin
+      run(1);
+    end
+    sized = 0;
+    foreach (grants[i]) if (grants[i].cycle > mark && grants[i].grant.kind == GRANT_DYNAMIC) sized++;
+    note($sformatf("%0d grants of one byte, each leaving 65,534 bytes of window", sized));
+    if (sized < 257) fail("too few gifts to fill the pool");
+    expect_pool("saturated", longint'(POOL_FULL));
+    pulse_boundary();
+    run(2);
+    expect_pool("after the boundary", 0);
+    end_case();
+  endtask
+
+  // A fixed LLID is polled only while the calendar has no entry for it, and
+  // its REPORTs size nothing
+  task automatic case_fixed_class();
+    llid_t listed;
+    llid_t unlisted;
+    cycle_t mark;
+    int index;
+    listed = 8'd90;
+    unlisted = 8'd91;
+    start_case("dba_fixed_class");
+    foreach (manual[l]) manual[l] = 1'b0;
+    set_service(listed, CLASS_FIXED, WINDOW, LINE_RATE, DEEP, LINE_RATE, DEEP, '0);
+    set_service(unlisted, CLASS_FIXED, WINDOW, LINE_RATE, DEEP, LINE_RATE, DEEP, '0);
+    llid_table[listed].poll_interval = 16'd2;
+    llid_table[unlisted].poll_interval = 16'd2;
+    cal_count_table[listed] = 6'd3;
+    mark = cycle;
+    activate(listed, 8'd1);
+    activate(unlisted, 8'd1);
+    wait_controls();
+    run(4 * PASS_LIMIT);
+    if (count_grants(listed, 8'd1, mark, 1'b1, GRANT_POLL) != 0) begin
+      fail("fixed LLID with calendar entries granted");
+    end
+    if (count_grants(unlisted, 8'd1, mark, 1'b0, GRANT_POLL) < 2) begin
+      fail("fixed LLID without calendar entries not polled at its interval");
+    end
+    note($sformatf("%0d polls without calendar entries, %0d with", count_grants(unlisted, 8'd1,
+                   mark, 1'b0, GRANT_POLL), count_grants(listed, 8'd1, mark, 1'b0, GRANT_POLL)));
+    mark = cycle;
+    send_report(report_of(listed, 8'd1, 16'd3_000));
+    run(MPCPDU_SPACING);
+    send_report(report_of(unlisted, 8'd1, 16'd3_000));
+    run(SETTLE_CYCLES);
+    if (count_grants(listed, 8'd1, mark, 1'b0, GRANT_DYNAMIC) != 0 ||
+        count_grants(unlisted, 8'd1, mark, 1'b0, GRANT_DYNAMIC) != 0) begin
+      fail("REPORT of a fixed LLID sized a grant");
+    end
+    if (reports_of[listed].size() == 0) fail("REPORT of a fixed LLID not taken");
+    cal_count_table[listed] = '0;
+    mark = cycle;
+    wait_grant(listed, 8'd1, GRANT_POLL, mark, 2 * PASS_LIMIT, "calendar emptied", index);
+    end_case();
+  endtask
+
   initial begin
     int unsigned seed;
     fork
@@ -1516,6 +1920,13 @@ module tb_dba_cases;
     if (selected("dba_back_to_back_reregistration")) case_reregistration();
     if (selected("dba_output_held_full")) case_output_held();
     if (selected("dba_restart_polls")) case_restart();
+    if (selected("dba_refill_clock_wrap")) case_refill_wrap();
+    if (selected("dba_bucket_depth_clamp")) case_depth_clamp();
+    if (selected("dba_refund_clamp")) case_refund_clamp();
+    if (selected("dba_minimum_grant")) case_minimum_grant();
+    if (selected("dba_best_effort_excess")) case_best_effort();
+    if (selected("dba_pool_saturation")) case_pool_saturation();
+    if (selected("dba_fixed_class")) case_fixed_class();
 
     foreach (results[i]) $display("  %s", results[i]);
     if (results.size() == 0) begin
