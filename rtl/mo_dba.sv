@@ -197,11 +197,15 @@ module mo_dba
   addr_t                          write_addr;
   logic                           write_live;
   logic                           pool_update;
+  logic                           ungranted_busy;
+  logic                           charge_fits;
+  logic                           charged_right;
+  bytes_t                         charged_total;
   bytes_t                         pool_take;
   logic                           split_valid_q;
   grant_req_t                     split_request_q;
   prefixes_t                      split_prefix_q;
-  logic                           withdrawn_q;
+  logic                           split_voided_q;
   logic                           split_done;
   logic                           dropped;
   logic                           push;
@@ -481,7 +485,6 @@ module mo_dba
       refill_valid_q   <= 1'b0;
       decide_valid_q   <= 1'b0;
       write_valid_q    <= 1'b0;
-      split_valid_q    <= 1'b0;
     end else begin
       look_valid_q     <= issue;
       read_valid_q     <= look_valid_q;
@@ -490,7 +493,6 @@ module mo_dba
       refill_valid_q   <= multiply_valid_q;
       decide_valid_q   <= refill_valid_q;
       write_valid_q    <= decide_valid_q;
-      split_valid_q    <= decide_valid_q && decide_grant;
     end
   end
 
@@ -680,6 +682,14 @@ module mo_dba
   end
 
   assign pool_update = split_valid_q && write_live;
+  assign ungranted_busy = write_ungranted_q.in_service || write_ungranted_q.pending_valid;
+  assign charge_fits = write_charge_q.cir_take <= write_context_q.cir_tokens[TOKENS_W-1:RATE_FRAC_W]
+      && write_charge_q.pir_take <= write_context_q.pir_tokens[TOKENS_W-1:RATE_FRAC_W] &&
+      (!write_charge_q.pool_draw || write_charge_q.cir_take <= write_charge_q.pir_take);
+  assign charged_total = write_charge_q.pool_draw ? write_charge_q.pir_take :
+      write_charge_q.cir_take;
+  assign charged_right = split_request_q.total_bytes == '0 ||
+      split_request_q.total_bytes == charged_total;
   assign pool_take = write_charge_q.pool_draw ? write_charge_q.pir_take - write_charge_q.cir_take :
       '0;
 
@@ -693,11 +703,14 @@ module mo_dba
     .give_i  (write_charge_q.pool_give)
   );
 
+  // Split valid, and a grant withdrawn in its write cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      withdrawn_q <= 1'b0;
+      split_valid_q  <= 1'b0;
+      split_voided_q <= 1'b0;
     end else begin
-      withdrawn_q <= split_valid_q && !write_live;
+      split_valid_q  <= decide_valid_q && decide_grant;
+      split_voided_q <= split_valid_q && !write_live;
     end
   end
 
@@ -711,8 +724,8 @@ module mo_dba
     .grant_o  (push_grant)
   );
 
-  assign dropped = split_done && withdrawn_q;
-  assign push    = split_done && !withdrawn_q;
+  assign dropped = split_done && split_voided_q;
+  assign push    = split_done && !split_voided_q;
 
   // Output queue to the timeline
   mo_fifo #(
@@ -793,21 +806,12 @@ module mo_dba
   `MO_ASSERT(
     poll_is_empty_a,
     split_valid_q && split_request_q.kind == GRANT_POLL |-> split_request_q.total_bytes == '0)
-  `MO_ASSERT(withdrawn_at_split_output_a, withdrawn_q |-> split_done)
+  `MO_ASSERT(withdrawn_at_split_output_a, split_voided_q |-> split_done)
   `MO_ASSERT(only_grant_withdrawn_a,
              write_valid_q && !split_valid_q |-> write_ungranted_q == write_context_q)
-  `MO_ASSERT(
-    withdrawn_leaves_idle_a,
-    split_valid_q && !write_live |-> !write_ungranted_q.in_service && !write_ungranted_q.pending_valid)
-  `MO_ASSERT(
-    charge_within_tokens_a,
-    split_valid_q |-> write_charge_q.cir_take <= write_context_q.cir_tokens[TOKENS_W-1:RATE_FRAC_W] && write_charge_q.pir_take <= write_context_q.pir_tokens[TOKENS_W-1:RATE_FRAC_W])
-  `MO_ASSERT(
-    grant_within_charge_a,
-    split_valid_q && split_request_q.kind == GRANT_DYNAMIC && split_request_q.total_bytes != '0 |-> split_request_q.total_bytes == (write_charge_q.pool_draw ? write_charge_q.pir_take : write_charge_q.cir_take))
-  `MO_ASSERT(
-    pool_draw_within_cap_a,
-    split_valid_q && write_charge_q.pool_draw |-> write_charge_q.cir_take <= write_charge_q.pir_take)
+  `MO_ASSERT(withdrawn_leaves_idle_a, split_valid_q && !write_live |-> !ungranted_busy)
+  `MO_ASSERT(charge_within_tokens_a, split_valid_q |-> charge_fits)
+  `MO_ASSERT(grant_is_charged_a, split_valid_q |-> charged_right)
 
 `ifndef SYNTHESIS
   // Shadow state for the invariants: which LLIDs are between read and write,
@@ -830,6 +834,7 @@ module mo_dba
   addr_t                  multiply_addr;
   logic                   multiply_has_grant;
   logic                   multiply_waiting;
+  logic                   marked_right;
 
   assign granted = decide_valid_q && decide_grant;
   assign poll_granted = granted && decide_request.kind == GRANT_POLL;
@@ -846,6 +851,8 @@ module mo_dba
   assign multiply_addr = address(multiply_op_q.llid);
   assign multiply_waiting = multiply_context_q.active && multiply_context_q.pending_valid &&
       !multiply_context_q.in_service;
+  assign marked_right = multiply_op_q.kind == OP_ISSUE ||
+      waiting_q[multiply_addr] == multiply_waiting;
   assign multiply_has_grant = issued_epoch_q[multiply_addr] == multiply_context_q.epoch &&
       issued_tag_q[multiply_addr] == multiply_context_q.tag;
 
@@ -874,15 +881,13 @@ module mo_dba
 
   `MO_ASSERT(one_operation_per_llid_a, read_valid_q |-> !busy_q[address(read_op_q.llid)])
   `MO_ASSERT(write_after_read_a, write_valid_q |-> busy_q[address(write_llid_q)])
-  `MO_ASSERT(grant_for_current_epoch_a, split_valid_q |=> withdrawn_q == !$past(epoch_current))
+  `MO_ASSERT(grant_for_current_epoch_a, split_valid_q |=> split_voided_q == !$past(epoch_current))
   `MO_ASSERT(one_grant_in_service_a, granted |-> !decide_context_q.in_service || frees_service)
   `MO_ASSERT(in_service_has_grant_a,
              multiply_valid_q && multiply_context_q.in_service |-> multiply_has_grant)
   `MO_ASSERT(pending_when_active_a,
              multiply_valid_q && multiply_context_q.pending_valid |-> multiply_context_q.active)
-  `MO_ASSERT(
-    waiting_marked_a,
-    multiply_valid_q && multiply_op_q.kind != OP_ISSUE |-> waiting_q[multiply_addr] == multiply_waiting)
+  `MO_ASSERT(waiting_marked_a, multiply_valid_q |-> marked_right)
   `MO_ASSERT(issue_finds_waiting_a,
              multiply_valid_q && multiply_op_q.kind == OP_ISSUE |-> multiply_waiting)
   `MO_ASSERT(credits_counted_a, 32'(credits_q) + 32'(splitting_q) + 32'(out_count) == OUT_DEPTH)
@@ -890,6 +895,11 @@ module mo_dba
 
   logic report_replaces;
   logic refund_clamps;
+  logic fixed_listed;
+  logic fixed_held;
+
+  assign fixed_listed = decide_sla_q.sla_class == CLASS_FIXED && decide_cal_count_q != '0;
+  assign fixed_held = fixed_listed && next_context.poll_due && !decide_grant;
 
   assign report_replaces = decide_op_q.kind == OP_REPORT && decide_context_q.pending_valid &&
       next_context.pending_valid;
@@ -913,14 +923,12 @@ module mo_dba
   `MO_COVER(pool_drawn_c, pool_update && pool_take != '0)
   `MO_COVER(pool_saturated_c, pool_update && pool == '1)
   `MO_COVER(pool_cleared_c, cycle_boundary_i && pool != '0)
-  `MO_COVER(
-    fixed_not_polled_c,
-    decide_valid_q && decide_op_q.kind == OP_SWEEP && decide_sla_q.sla_class == CLASS_FIXED && decide_cal_count_q != '0 && next_context.poll_due && !decide_grant)
+  `MO_COVER(fixed_not_polled_c, decide_valid_q && decide_op_q.kind == OP_SWEEP && fixed_held)
 
   // Every active LLID is refilled within 2^21 TQ of running time, so the
   // elapsed time never wraps its 22 bits. We count cycles rather than read
   // the MPCP clock, which a load can move, and check one LLID per cycle.
-  localparam logic [31:0] VISIT_LIMIT = 32'(CYCLES_PER_TQ * 2 ** (REFILL_TIME_W - 1));
+  localparam logic [31:0] VISIT_LIMIT = CYCLES_PER_TQ * 2 ** (REFILL_TIME_W - 1);
 
   logic  [         31:0]       cycles_q;
   logic  [         31:0]       running_since_q;

@@ -36,9 +36,10 @@ module mo_dba_decide
 );
 
   logic unused_fields;
-  assign unused_fields = ^{op_i.bytes, context_i.spare, sla_i.reserved, sla_i.excess_cap, sla_i.max_window, sla_i.pir_rate,
-                           sla_i.cir_rate, sla_i.pir_depth, sla_i.cir_depth, entry_i.reserved,
-                           entry_i.service_interval, entry_i.sla_index};
+  assign unused_fields = ^{op_i.bytes, context_i.spare, sla_i.reserved, sla_i.excess_cap,
+                           sla_i.max_window, sla_i.pir_rate, sla_i.cir_rate, sla_i.pir_depth,
+                           sla_i.cir_depth, entry_i.reserved, entry_i.service_interval,
+                           entry_i.sla_index};
 
   logic        epoch_match;
   logic        class_sizes;
