@@ -130,7 +130,8 @@ written yet. Which tests run and pass is stated in the README's results.
      - Until the tokens cover ``min(request, min_grant_bytes)`` the DBA
        issues a REPORT-only grant and deducts nothing. Depths and windows
        below the minimum grant are refused at swap.
-     - ``low_rate_tokens`` (planned)
+     - ``dba_minimum_grant`` in ``dba_cases``, the ``dba`` unit test in
+       random traffic, ``low_rate_tokens`` at the top (planned)
    * - R2-3
      - Two REPORTs in one burst. The second releases the next grant before
        it is used, and grants double every round.

@@ -948,7 +948,22 @@ DBA, timeline and builder
        operation clears it when it reaches the LLID, and no grant is
        issued.
    * - refund meets completion or REPORT for one LLID
-     - Order free. The buckets differ only by the clamp at the depth.
+     - Served in the DBA's priority order, the REPORT and the completion
+       first when both wait. A refund taken before a grant is sized adds
+       its tokens to that sizing, and one taken after adds them to what
+       the grant left. Because of the clamp at the depth the two orders can
+       leave different token counts.
+   * - cycle boundary meets DBA operations
+     - The pool is cleared between two operations. An operation sizing in
+       the boundary cycle finds it empty and keeps its contribution. The
+       change of one writing in that cycle is lost with the old pool.
+   * - deregistration meets a grant in its write cycle
+     - The grant is withdrawn. It takes no tokens, neither draws from nor
+       adds to the pool, and its output credit comes back one cycle later.
+   * - REPORT of a fixed LLID
+     - Accepted and kept as pending while a poll is in service, but it
+       sizes no grant. A fixed LLID is polled only while the active
+       calendar has no entry for it.
    * - activation meets a REPORT of the new epoch
      - The activation is applied first, because it has priority at the DBA
        and the REPORT passes through ranging.

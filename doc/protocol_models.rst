@@ -132,26 +132,36 @@ GATE, and the copy it would filter out only adds states.
 DBA pipeline model
 ------------------
 
-The context RAM has one port. An operation reads its LLID's context in the
-cycle it issues, has the data one cycle later, computes, and writes back
-three cycles after the read. Operations issue only on even cycles, so every
-read falls on an even cycle and every write on an odd one:
+The context RAM has one port. An operation looks up its tables in the cycle
+it issues, reads its LLID's context two cycles later, computes, and writes
+back three cycles after the read. Operations issue only on even cycles, so
+every read falls on an even cycle and every write on an odd one:
 
 =====  =====================  =====================
 Cycle  Operation A (LLID 0)   Operation B (LLID 1)
 =====  =====================  =====================
-0      read
-1      data
-2      compute                read
-3      write                  data
-4                             compute
-5                             write
+0      issue, look-up
+2      read                   issue, look-up
+3      data
+4      compute                read
+5      write                  data
+6                             compute
+7                             write
 =====  =====================  =====================
 
-The selector picks by fixed priority (control, REPORT, completion, issue,
-sweep). The selected operation issues unless its LLID matches one still
-between its read and its write. A selected operation that cannot issue
-holds the slot, so nothing of lower priority goes ahead of it. The issue
+The RTL has five cycles from read to write rather than three, for the refill
+and sizing stages, and the model keeps the shorter form because only the odd
+distance and the order of read and write matter here.
+
+The selector picks by fixed priority (control, REPORT, completion, refund,
+issue, sweep). The selected operation issues unless an operation on its LLID
+would write after the new one reads, which is one issued two cycles
+earlier. One issued four cycles earlier writes in the cycle before the new
+read, so the new operation may issue beside it. The issue operation is the
+exception and waits for every operation on its LLID, because the decision of
+that operation may still change the mark the issue operation was chosen by.
+A selected operation that cannot issue holds the slot, so nothing of lower
+priority goes ahead of it. The issue
 operation and the sweep are selected only while the output queue has a free
 entry beyond those that operations in flight may claim. The sweep also
 waits while a poll grant is in the path or another sweep operation is in
@@ -170,6 +180,7 @@ REPORT              dropped if inactive or the epoch differs, held as the
 Completion          if epoch and tag match a grant in service, takes it out
                     of service and serves a pending request at once, or
                     keeps it waiting if the output queue is full
+Refund              nothing the model keeps, since buckets are left out
 Issue               grants the waiting request of its LLID
 Sweep               a poll grant if active, nothing in service, nothing
                     pending and the poll interval has passed
@@ -186,7 +197,9 @@ dynamic grant.
 
 The environment around the DBA is modelled too. Registration activates and
 deregisters LLID 0 at any moment and writes its epoch flops. The timeline
-moves grants from the output queue into a two-entry expected-burst list. The
+moves grants from the output queue into a two-entry expected-burst list, and
+it may trim a dynamic grant as it places it, which sends a refund with the
+grant's LLID and epoch to the DBA's one-entry refund input. The
 GATE builder drops a GATE whose epoch is stale (its entry completes with the
 old epoch), sends it, or moves it once when it is late (no completion, same
 tag, re-placed at the tail) and drops it the second time (completion). The
@@ -202,7 +215,8 @@ Constant                 1 LLID  2 LLID  Meaning
                                          activates (the others stay registered)
 ``EPOCH_MOD``            4       2       epoch modulus
 ``TAG_MOD``              4       2       tag modulus (2 bits in the RTL)
-``WRITE_AGE``            3       3       cycles from read to write
+``READ_AGE``             2       0       cycles from issue to read
+``WRITE_AGE``            5       3       cycles from issue to write
 ``CONTROL_DEPTH``        2       2       control FIFO
 ``OUTPUT_DEPTH``         1       1       output queue to the timeline
 ``LIST_DEPTH``           2       2       expected-burst list
@@ -212,7 +226,11 @@ Constant                 1 LLID  2 LLID  Meaning
 The one-LLID configuration is the main one. The second LLID is there only for
 what one LLID cannot show, namely two operations in flight at once, their
 claims on the output queue, the sweep pointer, and the single poll in the
-path. The output queue has one entry, so that two LLIDs can fill it and
+path. The two-LLID run keeps the read in the issue cycle and has no
+refunds. With the look-up two cycles ahead of the read it reached more than
+6 million states and did not finish within 15 minutes, so the look-up, its
+hazard rule and refunds are checked with one LLID only, and the claims of a
+third operation in flight are not checked. The output queue has one entry, so that two LLIDs can fill it and
 grants wait for a credit in the two-LLID run. With a 1-bit epoch the second
 configuration reactivates an LLID only
 after all work of its previous registration has drained. Stale work meeting
@@ -259,8 +277,11 @@ Every registered LLID can always get a grant placed  liveness
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
-Grant sizing, token buckets, service levels and fixed grants are left out,
-and a REPORT is reduced to "asks for bytes" or "asks for none". Time is
+Grant sizing, token buckets, the excess pool, service levels and fixed
+grants are left out, and a REPORT is reduced to "asks for bytes" or "asks
+for none". A REPORT-only grant of the minimum-grant rule behaves like any
+other grant here, and a REPORT of a fixed LLID, which sizes nothing, is not
+modelled. A refund only takes its slot. Time is
 left out. The last grant time is replaced by a free choice, at each sweep
 write, of whether the poll interval has passed. The expected-burst list is a
 FIFO with moves re-placed at its tail, and the GATE builder's queues and

@@ -481,8 +481,9 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
      - one FIFO of depth 4 per source, served one event every 2 cycles.
    * - DBA to tables
      - fixed latency
-     - look-up of the active banks, data after ``TABLE_READ_LATENCY``
-       (4) cycles, one look-up per cycle at most.
+     - look-up of the active banks (service-level entry, LLID entry and the
+       LLID's number of entries in the active calendar), data after
+       ``TABLE_READ_LATENCY`` (4) cycles, one look-up per cycle at most.
    * - Registers to tables and statistics
      - valid/ready, done
      - software table and counter access, served in cycles the DBA and
@@ -495,6 +496,31 @@ The DBA keeps one 256-bit context word per LLID in a one-port RAM
 (256 x 256) and runs one read-compute-write operation on it at most every 2
 cycles. An operation whose LLID is still between its read and its write is
 stalled until the write is done. There is no bypass.
+
+An operation issues in an even cycle and looks up its table entries then.
+It reads the context two cycles later, so that the entries arrive with the
+refill multiply, and it writes back five cycles after the read, in an odd
+cycle:
+
+=====  ==============================================================
+Cycle  Stage
+=====  ==============================================================
+0      issue, table look-up
+2      context read
+3      context data, elapsed time, request sums start
+4      table entries, refill partial products
+5      refill sum and clamp, request total against window and minimum
+6      sizing with the pool, decision, output credit
+7      context write, tokens and pool charged, queue split
+=====  ==============================================================
+
+A new operation is stalled only by one on the same LLID that would write
+after its read, which is one in cycle 2 or 4 when it issues. The one in
+cycle 6 writes first, so it holds back only an issue operation, whose
+waiting mark that decision may still change. The grant reaches the output
+queue two cycles after the decision. With one operation on the same LLID
+issued in the cycle a REPORT is accepted, the REPORT reaches ``grant_valid``
+15 cycles after its acceptance.
 
 The DBA has one output credit for each entry of its output queue to the
 timeline. An operation takes a credit when it decides on a
@@ -543,7 +569,12 @@ bits of whole bytes.
 
 Refill is lazy. At every operation on an active LLID the DBA computes the
 time since the LLID's last refill, multiplies it by each rate and adds the
-product to the bucket, clamped at the depth.
+product to the bucket, clamped at the depth. This holds for every operation
+that reads an active context, whatever it then does, so a dropped REPORT, an
+ignored completion or a refund of an old epoch refill too. The refill time
+is the TQ count in the cycle the operation issues, and the rates and depths
+are those of the look-up. A depth lowered by a swap takes effect at the next
+refill.
 
 .. list-table::
    :header-rows: 1
@@ -583,12 +614,21 @@ The elapsed time is kept modulo 2^22 TQ (67 ms). This is exact because the
 sweep visits every active LLID at least once per pass, and a pass takes at
 most ``NUM_LLIDS`` x 4,096 cycles with the largest legal sweep step, about
 210,000 TQ, far below 2^22. An assertion checks that no active LLID goes
-unvisited for 2^21 TQ. The multiply is split into four 16 x 16 partial
-products in one stage and summed in the next.
+unvisited for 2^21 TQ while the scheduler runs. The multiply is split into
+four 16 x 16 partial products in one stage and summed in the next.
 
-A bucket starts full when its LLID is activated. A grant deducts its bytes
+The sweep rests while the scheduler is stopped and pauses while the timeline
+is held. A stop or a hold longer than 2^22 TQ therefore loses whole multiples
+of 67 ms from the next refill, and the bucket gains less than it should. It
+never gains more, and the loss is at most one bucket's depth. A time load
+moves the elapsed time the same way, like every time the DBA keeps.
+
+A bucket starts full when its LLID is activated, at the depths of the
+service-level entry that the activation looks up. A grant deducts its bytes
 from the buckets at the moment it is sized, so no grant ever exceeds the
-tokens available then.
+tokens available then. Tokens are deducted in whole bytes, and the
+fraction stays in the bucket. A grant that is withdrawn in its write cycle,
+because registration has retired the epoch, deducts nothing.
 
 Sizing a grant
 --------------
@@ -609,8 +649,25 @@ excess pool.
 * Otherwise the assured LLID loses G committed tokens, and the best-effort
   LLID loses Gc committed tokens, G peak tokens and Ge from the pool.
 * Contribution: for an assured or best-effort LLID with Q less than W,
-  ``W - Q`` is added to the pool (saturating at 2^24 - 1), whether or not a
-  grant is issued.
+  ``W - Q`` is added to the pool (saturating at 2^24 - 1), whether the grant
+  carries bytes or is REPORT-only.
+
+These rules run only when the request is sized and its grant is issued, in
+the operation that takes the output credit. A request that finds no credit
+contributes nothing and is sized again, with the tokens and the pool of
+that moment, by the issue operation that grants it. A REPORT with Q of zero
+contributes nothing either.
+
+For example, take a best-effort LLID with W = 20,000, C = 3,000,
+P = 9,000, X = 4,000 and a pool of E = 10,000, which reports Q = 12,000.
+Then Gw = 12,000, Gc = 3,000 and Ge = min(9,000, 4,000, 10,000, 6,000) =
+4,000, so the grant is 7,000 bytes. The committed bucket drops to 0, the peak
+bucket to 2,000, and the pool to 10,000 - 4,000 + 8,000 = 14,000.
+
+Because Gc and Ge share their bounds, the hardware forms G as
+``min(Gw, P, C + min(X, E))`` and Gc as ``min(Gw, P, C)``, which give the
+same values, and it compares every bound in parallel so that the pool is
+read and the size settled in one stage.
 
 ``min_grant_bytes`` is one longest upstream frame plus a REPORT, for example
 1,538 + 84 = 1,622 bytes. The minimum-grant rule keeps a low-rate LLID from
@@ -633,7 +690,16 @@ Excess pool
 The pool counts bytes of window that LLIDs did not ask for in the current
 service cycle. It is cleared at every cycle boundary, between two DBA
 operations, and it is served first come first served. Only best-effort LLIDs
-draw from it, each at most ``excess_cap`` per grant.
+draw from it, each at most ``excess_cap`` per grant. A table swap happens at
+a boundary, so the first grant on the new tables always finds an empty pool.
+
+An operation reads the pool in its sizing stage (cycle 6) and changes it in
+its write stage (cycle 7). Operations are at least two cycles apart, so the
+next one always reads the changed value. A boundary in the cycle of a
+sizing clears the pool before that operation, which then draws from an
+empty pool and keeps its contribution. A boundary in the cycle of a write
+clears the pool after that operation, whose change is lost with the rest of
+the old cycle's pool.
 
 Grants in service
 -----------------
@@ -683,6 +749,8 @@ Operations
    * - Activation
      - epoch set, active, nothing in service or pending, tag 0, both
        buckets full, last refill now, poll due at once
+   * - Any other operation on an active context
+     - refill first, last refill now, then the effects below
    * - Deregistration
      - epoch set, inactive, nothing in service or pending
    * - REPORT
@@ -697,9 +765,11 @@ Operations
        Without an output credit the pending request is kept as the waiting
        request.
    * - Refund
-     - If the epoch matches, refill, then add the bytes to the committed
-       bucket (assured) or to both buckets (best effort), clamped at the
-       depths.
+     - If the epoch matches, add the bytes to the committed bucket
+       (assured) or to both buckets (best effort), clamped at the depths.
+       The hardware adds the refund into the refill sum and clamps once,
+       which gives the same result. Fixed and disabled LLIDs gain
+       nothing.
    * - Issue
      - If the LLID is still waiting (active, pending request, nothing in
        service), refill and size the pending request. The grant is issued
@@ -710,8 +780,9 @@ Operations
        ``now - last_grant >= poll_interval x 64`` TQ, and issue a poll when
        it is due, nothing is in service or pending, the LLID entry is
        enabled, and the class is assured, best effort, or fixed with no
-       calendar entry. In a restart pass the poll is marked due whatever
-       the interval.
+       calendar entry. The calendar count comes with the table look-up
+       from the active calendar bank. In a restart pass the poll is marked
+       due whatever the interval.
 
 Issuing any grant sets the LLID in service, increments the tag, clears the
 poll-due mark and sets the last-grant time. Every issued grant also sends

@@ -172,14 +172,19 @@ Unit tests
        sweep, the same-LLID stall, refunds, throughput, the REPORT-to-grant
        latency, the timeline held for 8,000 cycles with REPORTs at the full
        MPCPDU rate, grants waiting for an output credit and served by the
-       issue operation, restart passes. Token refill exactness, the
-       minimum-grant rule and the excess pool are planned with the token
-       buckets.
+       issue operation, restart passes. Its model refills both buckets at
+       every operation on an active context, sizes assured and best-effort
+       grants with the minimum-grant rule and keeps the excess pool, with
+       service-cycle boundaries every 100 to 40,000 cycles, slow rates and
+       shallow depths in the random tables, and calendar counts for the
+       fixed class. Every grant is compared field by field and every
+       context word, buckets included, after each drain.
    * - ``dba_cases``
      - directed cases at the ports of ``mo_dba``: counterexamples 4 to 8 of
        the DBA pipeline model, the output held full for 5,000 cycles while
        REPORTs and completions keep arriving, and the polls after a restart
-       (the protocol models document lists each case)
+       (the protocol models document lists each case), then the service
+       levels, listed below
    * - ``registration``
      - LLID states, the pool, epochs, every deregistration cause and their
        meetings, the watchdog walk, discovery backoff, the REPORT-to-range
@@ -192,6 +197,50 @@ Unit tests
    * - ``ofdma_allocator`` (planned)
      - block counts, frame opening and closing, member lists, completions
        and cancels per member, moves into later frames
+
+The ``dba_cases`` service-level cases check values worked out by hand from
+the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``dba_refill_clock_wrap``
+     - An assured LLID at R = 1,311 is granted 60,000 of its 1,000,000
+       tokens just before the MPCP clock wraps, then refunded 0 bytes about
+       767 TQ later, after the wrap. The bucket holds exactly
+       ``940,000 x 2^16 + e x 1,311`` units, with e from the two look-up
+       times.
+   * - ``dba_bucket_depth_clamp``
+     - A 5,000-byte bucket at line rate grants 5,000 of a 60,000-byte
+       request, refills in proportion to the time, stops at 5,000 x 2^16
+       units and grants 5,000 again.
+   * - ``dba_refund_clamp``
+     - Refunds of 3,000 and 20,000 bytes after grants of 8,000. The
+       committed bucket gains them (assured) and both buckets do (best
+       effort), clamped at 10,000 and 30,000. A refund of an old epoch
+       changes nothing.
+   * - ``dba_minimum_grant``
+     - With refunds setting the committed bucket: 300 tokens for a
+       500-byte request give a REPORT-only grant that takes nothing, 500
+       tokens give 500 bytes, 1,621 tokens for 5,000 bytes give a
+       REPORT-only grant, 1,622 give 1,622 bytes.
+   * - ``dba_best_effort_excess``
+     - An assured LLID leaves 64,000 bytes in the pool. Best-effort grants
+       of 12,000 (capped by ``excess_cap``), 5,000 (capped by the peak
+       bucket), 10,000 (pool part only), a REPORT-only grant after a
+       boundary empties the pool, and 2,000 (capped by the pool). The pool
+       is checked after each.
+   * - ``dba_pool_saturation``
+     - 270 one-byte grants with a 65,535-byte window fill the pool to
+       2^24 - 1, and a boundary empties it.
+   * - ``dba_fixed_class``
+     - Two fixed LLIDs with a 128 TQ poll interval, one with three calendar
+       entries. Only the other is polled. REPORTs of both are taken and size
+       no grant. The first is polled once its calendar count drops to
+       zero.
 
 Top-level tests
 ===============

@@ -1,4 +1,4 @@
-// Grant bound and one grant in service per LLID, around mo_dba
+// Grant bounds and one grant in service per LLID, around mo_dba
 module mo_dba_grant
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -15,6 +15,7 @@ module mo_dba_grant
   input  logic                        completion_valid_i,
   output logic                        completion_ready_o,
   input  completion_t                 completion_i,
+  input  logic                        cycle_boundary_i,
   input  logic                        refund_valid_i,
   output logic                        refund_ready_o,
   input  refund_t                     refund_i,
@@ -23,6 +24,7 @@ module mo_dba_grant
   input  llid_t                       toggle_llid_i,
   input  sla_entry_t  [NUM_LLIDS-1:0] sla_table_i,
   input  llid_entry_t [NUM_LLIDS-1:0] llid_table_i,
+  input  cal_count_t  [NUM_LLIDS-1:0] cal_count_table_i,
   output logic                        grant_valid_o,
   input  logic                        grant_ready_i,
   output grant_req_t                  grant_o
@@ -32,6 +34,7 @@ module mo_dba_grant
 
   localparam int unsigned ADDR_W = $clog2(NUM_LLIDS);
   localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
+  localparam int unsigned BOUND_W = 24;
 
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -101,6 +104,49 @@ module mo_dba_grant
     lookup_q <= {lookup_q[TABLE_READ_LATENCY-2:0], addr_t'(table_llid)};
   end
 
+  // Inputs as the unit sees them
+  // Refill rates are zero, so the buckets change only by activation, grants
+  // and refunds, and the multiplies drop out. For the solver the lengths,
+  // sizes and refunds are also cut to a few bits in the proof, which leaves
+  // every bound able to bind. Only the first two queues report bytes there.
+`ifdef FORMAL
+  localparam int unsigned LENGTH_W = 8;
+  localparam int unsigned SIZE_W = 10;
+  localparam int unsigned DEPTH_W = 11;
+  localparam int unsigned REPORTED_QUEUES = 2;
+`else
+  localparam int unsigned LENGTH_W = QLEN_W;
+  localparam int unsigned SIZE_W = QLEN_W;
+  localparam int unsigned DEPTH_W = TOKEN_W;
+  localparam int unsigned REPORTED_QUEUES = NUM_QUEUES;
+`endif
+
+  report_t                    report;
+  refund_t                    refund;
+  cfg_t                       cfg;
+  sla_entry_t [NUM_LLIDS-1:0] sla_table;
+
+  always_comb begin
+    report              = report_i;
+    refund              = refund_i;
+    cfg                 = cfg_i;
+    sla_table           = sla_table_i;
+    cfg.min_grant_bytes = QLEN_W'(cfg_i.min_grant_bytes[SIZE_W-1:0]);
+    refund.bytes        = bytes_t'(refund_i.bytes[DEPTH_W-1:0]);
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      report.lengths[queue] = (queue < REPORTED_QUEUES) ?
+          qlen_t'(report_i.lengths[queue][LENGTH_W-1:0]) : '0;
+    end
+    for (int unsigned llid = 0; llid < NUM_LLIDS; llid++) begin
+      sla_table[llid].cir_rate   = '0;
+      sla_table[llid].pir_rate   = '0;
+      sla_table[llid].max_window = QLEN_W'(sla_table_i[llid].max_window[SIZE_W-1:0]);
+      sla_table[llid].excess_cap = QLEN_W'(sla_table_i[llid].excess_cap[SIZE_W-1:0]);
+      sla_table[llid].cir_depth  = TOKEN_W'(sla_table_i[llid].cir_depth[DEPTH_W-1:0]);
+      sla_table[llid].pir_depth  = TOKEN_W'(sla_table_i[llid].pir_depth[DEPTH_W-1:0]);
+    end
+  end
+
   // Unit
   logic        init_done;
   logic        stat_valid;
@@ -112,11 +158,11 @@ module mo_dba_grant
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .now_i             (now_q),
-    .cfg_i             (cfg_i),
-    .cycle_boundary_i  (1'b0),
+    .cfg_i             (cfg),
+    .cycle_boundary_i  (cycle_boundary_i),
     .report_valid_i    (report_valid_i),
     .report_ready_o    (report_ready_o),
-    .report_i          (report_i),
+    .report_i          (report),
     .completion_valid_i(completion_valid_i),
     .completion_ready_o(completion_ready_o),
     .completion_i      (completion_i),
@@ -125,13 +171,14 @@ module mo_dba_grant
     .llid_ctrl_i       (control_q),
     .refund_valid_i    (refund_valid_i),
     .refund_ready_o    (refund_ready_o),
-    .refund_i          (refund_i),
+    .refund_i          (refund),
     .active_i          (active_q),
     .epoch_i           (epoch_q),
     .table_req_o       (table_req),
     .table_llid_o      (table_llid),
-    .table_sla_i       (sla_table_i[lookup_q[TABLE_READ_LATENCY-1]]),
+    .table_sla_i       (sla_table[lookup_q[TABLE_READ_LATENCY-1]]),
     .table_llid_i      (llid_table_i[lookup_q[TABLE_READ_LATENCY-1]]),
+    .table_cal_count_i (cal_count_table_i[lookup_q[TABLE_READ_LATENCY-1]]),
     .grant_valid_o     (grant_valid_o),
     .grant_ready_i     (grant_ready_i),
     .grant_o           (grant_o),
@@ -145,7 +192,7 @@ module mo_dba_grant
   bytes_t                 report_total;
   addr_t                  report_addr;
 
-  assign report_total = queue_total(report_i.lengths);
+  assign report_total = queue_total(report.lengths);
   assign report_addr  = addr_t'(report_i.llid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,14 +243,64 @@ module mo_dba_grant
     end
   end
 
+  // Token bound
+  // For each LLID we keep the depth of the bucket that limits its grants
+  // (committed for assured, peak for best effort) from its activation, add
+  // every refund of its epoch unclamped and take off every dynamic grant the
+  // timeline takes. The DBA takes a grant's bytes before the timeline does,
+  // and refunds clamp in the DBA only, so the bound is never below what the
+  // bucket held when the grant was sized.
+  logic [NUM_LLIDS-1:0][BOUND_W-1:0] bound_q;
+  addr_t                             refund_addr;
+  logic                              refund_counted;
+
+  function automatic logic [BOUND_W-1:0] bucket_depth(sla_entry_t sla);
+    if (sla.sla_class == CLASS_ASSURED) begin
+      return BOUND_W'(sla.cir_depth);
+    end else if (sla.sla_class == CLASS_BEST_EFFORT) begin
+      return BOUND_W'(sla.pir_depth);
+    end
+    return '0;
+  endfunction
+
+  assign refund_addr = addr_t'(refund_i.llid);
+  assign refund_counted = refund_valid_i && refund_ready_o && active_q[refund_addr] &&
+      refund_i.epoch == epoch_q[refund_addr];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= '0;
+    end else begin
+      for (int unsigned llid = 0; llid < NUM_LLIDS; llid++) begin
+        logic [BOUND_W:0] next;
+        next = {1'b0, bound_q[llid]};
+        if (refund_counted && refund_addr == addr_t'(llid) &&
+            sla_table[llid].sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) begin
+          next = next + (BOUND_W + 1)'(refund.bytes);
+        end
+        if (grant_counted && grant_addr == addr_t'(llid) && grant_o.kind == GRANT_DYNAMIC) begin
+          next = next - (BOUND_W + 1)'(grant_o.total_bytes);
+        end
+        if (next[BOUND_W]) begin
+          next = '1;
+        end
+        if (toggle && toggle_addr == addr_t'(llid)) begin
+          next = active_q[llid] ? '0 : {1'b0, bucket_depth(sla_table[llid])};
+        end
+        bound_q[llid] <= next[BOUND_W-1:0];
+      end
+    end
+  end
+
   // Properties on the offered grant
   logic within_window;
   logic within_request;
   logic poll_empty;
   logic grant_llid_legal;
   logic second_in_service;
+  logic within_tokens;
 
-  assign within_window = grant_o.total_bytes <= bytes_t'(sla_table_i[grant_addr].max_window);
+  assign within_window = grant_o.total_bytes <= bytes_t'(sla_table[grant_addr].max_window);
   assign within_request = grant_o.kind != GRANT_DYNAMIC ||
       grant_o.total_bytes <= report_max_q[grant_addr];
   assign poll_empty = grant_o.kind != GRANT_POLL ||
@@ -211,12 +308,15 @@ module mo_dba_grant
   assign grant_llid_legal = 32'(grant_o.llid) < NUM_LLIDS &&
       grant_o.kind inside {GRANT_DYNAMIC, GRANT_POLL};
   assign second_in_service = grant_counted && service_q[grant_addr];
+  assign within_tokens = !grant_counted || grant_o.kind != GRANT_DYNAMIC ||
+      BOUND_W'(grant_o.total_bytes) <= bound_q[grant_addr];
 
   // Previous cycle, for the assumptions on held inputs
   logic                        started_q;
   cfg_t                        cfg_q;
   sla_entry_t  [NUM_LLIDS-1:0] sla_table_q;
   llid_entry_t [NUM_LLIDS-1:0] llid_table_q;
+  cal_count_t  [NUM_LLIDS-1:0] cal_count_table_q;
   logic                        report_waiting_q;
   report_t                     report_q;
   logic                        completion_waiting_q;
@@ -242,6 +342,7 @@ module mo_dba_grant
     cfg_q        <= cfg_i;
     sla_table_q  <= sla_table_i;
     llid_table_q <= llid_table_i;
+    cal_count_table_q <= cal_count_table_i;
     report_q     <= report_i;
     completion_q <= completion_i;
     refund_q     <= refund_i;
@@ -260,7 +361,8 @@ module mo_dba_grant
 
   assign config_legal = cfg_i.sweep_step_cycles >= 16'd2 && cfg_i.sweep_step_cycles <= 16'd4096;
   assign config_steady = cfg_i[$bits(cfg_t)-2:0] == cfg_q[$bits(cfg_t)-2:0];
-  assign tables_steady = sla_table_i == sla_table_q && llid_table_i == llid_table_q;
+  assign tables_steady = sla_table_i == sla_table_q && llid_table_i == llid_table_q &&
+      cal_count_table_i == cal_count_table_q;
   assign completion_legal = 32'(completion_i.llid) < NUM_LLIDS &&
       (!(completion_i.kind inside {GRANT_DYNAMIC, GRANT_POLL}) || (completion_current &&
       service_q[completion_addr] && completion_i.tag == service_tag_q[completion_addr]));
@@ -319,12 +421,18 @@ module mo_dba_grant
   assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_valid_o || grant_llid_legal);
   one_in_service_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !second_in_service);
+  within_tokens_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) within_tokens);
 
   dynamic_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       popped && grant_o.kind == GRANT_DYNAMIC && grant_o.total_bytes != '0);
   poll_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) popped && grant_o.kind == GRANT_POLL);
+  second_dynamic_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_counted && grant_o.kind == GRANT_DYNAMIC && grant_o.tag == 2'd2 &&
+      grant_o.total_bytes != '0);
 `else
   // Environment
   start_phase_m :
@@ -363,9 +471,12 @@ module mo_dba_grant
   `MO_ASSERT(poll_empty_a, grant_valid_o && grant_o.kind == GRANT_POLL |-> poll_empty)
   `MO_ASSERT(grant_legal_a, grant_valid_o |-> grant_llid_legal)
   `MO_ASSERT(one_in_service_a, grant_counted |-> !service_q[grant_addr])
+  `MO_ASSERT(within_tokens_a, within_tokens)
   `MO_COVER(dynamic_c, popped && grant_o.kind == GRANT_DYNAMIC && grant_o.total_bytes != '0)
   `MO_COVER(poll_c, popped && grant_o.kind == GRANT_POLL)
   `MO_COVER(stale_grant_c, popped && !grant_counted)
+  `MO_COVER(token_limited_c, grant_counted && grant_o.kind == GRANT_DYNAMIC &&
+            BOUND_W'(grant_o.total_bytes) == bound_q[grant_addr])
 `endif
 
 endmodule

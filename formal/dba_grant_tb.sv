@@ -25,6 +25,8 @@ module mo_dba_grant_tb;
   llid_t                       toggle_llid;
   sla_entry_t  [NUM_LLIDS-1:0] sla_table;
   llid_entry_t [NUM_LLIDS-1:0] llid_table;
+  cal_count_t  [NUM_LLIDS-1:0] cal_count_table;
+  logic                        boundary;
   logic                        grant_valid;
   logic                        grant_ready;
   grant_req_t                  grant;
@@ -42,6 +44,7 @@ module mo_dba_grant_tb;
     .completion_valid_i(completion_valid),
     .completion_ready_o(completion_ready),
     .completion_i      (completion),
+    .cycle_boundary_i  (boundary),
     .refund_valid_i    (refund_valid),
     .refund_ready_o    (refund_ready),
     .refund_i          (refund),
@@ -49,6 +52,7 @@ module mo_dba_grant_tb;
     .toggle_llid_i     (toggle_llid),
     .sla_table_i       (sla_table),
     .llid_table_i      (llid_table),
+    .cal_count_table_i (cal_count_table),
     .grant_valid_o     (grant_valid),
     .grant_ready_i     (grant_ready),
     .grant_o           (grant)
@@ -87,6 +91,7 @@ module mo_dba_grant_tb;
     cfg                   = cfg_t'('0);
     cfg.sched_enable      = 1'b1;
     cfg.sweep_step_cycles = 16'($urandom_range(2, 64));
+    cfg.min_grant_bytes   = 16'($urandom_range(1_622));
     start_time.tq         = $urandom();
     start_time.phase      = phase_t'($urandom_range(32'(LAST_PHASE)));
     for (int unsigned llid = 0; llid < NUM_LLIDS; llid++) begin
@@ -94,6 +99,10 @@ module mo_dba_grant_tb;
       sla_table[llid].sla_class = chance(80) ? (chance(50) ? CLASS_ASSURED : CLASS_BEST_EFFORT) :
         sla_class_e'($urandom_range(1));
       sla_table[llid].max_window = chance(50) ? 16'($urandom_range(1_622, 8_000)) : 16'($urandom());
+      if (chance(50)) sla_table[llid].cir_depth = 20'($urandom_range(1_622, 12_000));
+      if (chance(50)) sla_table[llid].pir_depth = 20'($urandom_range(1_622, 12_000));
+      sla_table[llid].excess_cap = chance(50) ? 16'($urandom_range(3_000)) : 16'($urandom());
+      cal_count_table[llid] = chance(50) ? '0 : cal_count_t'($urandom_range(1, 32));
       llid_table[llid] = llid_entry_t'({$urandom(), $urandom()});
       llid_table[llid].enable = chance(90);
       llid_table[llid].poll_interval = 16'($urandom_range(3));
@@ -105,6 +114,11 @@ module mo_dba_grant_tb;
 
   always_ff @(posedge clk) begin
     cfg.sched_enable <= (cycle % 20_000) >= STOP_CYCLES;
+  end
+
+  // Service-cycle boundaries
+  always_ff @(posedge clk) begin
+    boundary <= chance(1);
   end
 
   // Registration changes, rare
@@ -165,9 +179,11 @@ module mo_dba_grant_tb;
       refund_valid <= 1'b0;
       refund       <= '0;
     end else if (!refund_valid || refund_ready) begin
+      llid_t refund_llid;
+      refund_llid = pick_llid();
       refund_valid <= chance(2);
-      refund.llid  <= pick_llid();
-      refund.epoch <= epoch_t'($urandom());
+      refund.llid  <= refund_llid;
+      refund.epoch <= chance(80) ? u_props.epoch_q[refund_llid[1:0]] : epoch_t'($urandom());
       refund.bytes <= bytes_t'($urandom_range(5_000));
     end
   end

@@ -5,8 +5,11 @@ const
   CHURN_COUNT: 1;
   EPOCH_MOD: 4;
   TAG_MOD: 4;
-  WRITE_AGE: 3;
-  SLOT_COUNT: 2;
+  -- The one-LLID run reads two cycles after the issue, as the RTL does. The
+  -- two-LLID run reads in the issue cycle to stay inside its time limit.
+  READ_AGE: 4 - 2 * LLID_COUNT;
+  WRITE_AGE: READ_AGE + 3;
+  SLOT_COUNT: READ_AGE / 2 + 2;
   CONTROL_DEPTH: 2;
   OUTPUT_DEPTH: 1;
   LIST_DEPTH: 2;
@@ -19,6 +22,7 @@ const
   ONE_SWEEP_IN_FLIGHT: true;
   REUSE_WAITS_FOR_CONTEXT: true;
   MARK_WAITING: true;
+  ISSUE_WAITS_FOR_DECISION: true;
 
 type
   llid_t: 0..LLID_COUNT-1;
@@ -27,7 +31,7 @@ type
   age_t: 0..WRITE_AGE;
   slot_t: 0..SLOT_COUNT-1;
 
-  op_kind_t: enum { ACTIVATE, DEREGISTER, REPORT, COMPLETION, ISSUE, SWEEP };
+  op_kind_t: enum { ACTIVATE, DEREGISTER, REPORT, COMPLETION, REFUND, ISSUE, SWEEP };
 
   -- Context word, one per LLID in the one-port RAM
   context_t: record
@@ -86,6 +90,11 @@ type
     tag: tag_t;
   end;
 
+  refund_t: record
+    llid: llid_t;
+    epoch: epoch_t;
+  end;
+
 var
   -- DBA
   ram: array [llid_t] of context_t;
@@ -105,6 +114,7 @@ var
   report_in: report_t;
   completion: array [0..COMPLETION_DEPTH-1] of completion_t;
   completion_count: 0..COMPLETION_DEPTH;
+  refund_in: refund_t;
   output: array [0..OUTPUT_DEPTH-1] of grant_t;
   output_count: 0..OUTPUT_DEPTH;
 
@@ -141,12 +151,31 @@ begin
   return false;
 end;
 
+-- An operation on the LLID that writes after a new one issued now would
+-- read. The issue operation also waits for the one whose decision may
+-- still change the mark it was chosen by.
+function Hazard(l: llid_t; kind: op_kind_t): boolean;
+begin
+  for s: slot_t do
+    if SlotBusy(s) & slot[s].llid = l then
+      if slot[s].age + READ_AGE < WRITE_AGE then
+        return true;
+      end;
+      if ISSUE_WAITS_FOR_DECISION & kind = ISSUE then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 function GrantCapableInFlight(): 0..SLOT_COUNT;
 var n: 0..SLOT_COUNT;
 begin
   n := 0;
   for s: slot_t do
-    if SlotBusy(s) & slot[s].kind != ACTIVATE & slot[s].kind != DEREGISTER then
+    if SlotBusy(s) & slot[s].kind != ACTIVATE & slot[s].kind != DEREGISTER
+       & slot[s].kind != REFUND then
       n := n + 1;
     end;
   end;
@@ -265,6 +294,9 @@ begin
     return true;
   end;
   if !isundefined(report_due[l]) & report_due[l] = e then
+    return true;
+  end;
+  if !isundefined(refund_in.llid) & refund_in.llid = l & refund_in.epoch = e then
     return true;
   end;
   for s: slot_t do
@@ -452,6 +484,9 @@ begin
         cover "stale completion dropped" true;
       end;
 
+    case REFUND:
+      -- The buckets are not modelled, so a refund only takes its slot
+
     case ISSUE:
       assert Waiting(l) & ram[l].pending_nonzero "issue operation found nothing waiting";
       assert output_count < OUTPUT_DEPTH "low-priority operation found no output credit";
@@ -472,7 +507,7 @@ begin
 
   undefine slot[s];
   for k: slot_t do
-    if SlotBusy(k) & slot[k].llid = l then
+    if SlotBusy(k) & slot[k].llid = l & slot[k].age >= READ_AGE then
       slot[k].stale_read := true;
     end;
   end;
@@ -488,6 +523,8 @@ begin
     return report_in.llid;
   elsif completion_count > 0 then
     return completion[0].llid;
+  elsif !isundefined(refund_in.llid) then
+    return refund_in.llid;
   elsif AnyMarked() & SpareCredit() then
     return FirstMarked();
   else
@@ -503,6 +540,8 @@ begin
     return REPORT;
   elsif completion_count > 0 then
     return COMPLETION;
+  elsif !isundefined(refund_in.llid) then
+    return REFUND;
   elsif AnyMarked() & SpareCredit() then
     return ISSUE;
   else
@@ -555,6 +594,9 @@ begin
       end;
       undefine completion[COMPLETION_DEPTH-1];
       completion_count := completion_count - 1;
+    case REFUND:
+      slot[s].epoch := refund_in.epoch;
+      undefine refund_in;
     case ISSUE:
       marked[slot[s].llid] := false;
       finder_start := (slot[s].llid + 1) % LLID_COUNT;
@@ -576,7 +618,7 @@ begin
   if issued_last_cycle then
     return false;
   end;
-  if InFlight(SelectedLlid()) then
+  if Hazard(SelectedLlid(), kind) then
     return false;
   end;
   if kind = SWEEP & (PollInPath() | (ONE_SWEEP_IN_FLIGHT & SweepInFlight()) | !SpareCredit()) then
@@ -620,6 +662,7 @@ startstate
   undefine report_in;
   undefine completion;
   completion_count := 0;
+  undefine refund_in;
   undefine output;
   output_count := 0;
   undefine list;
@@ -634,6 +677,7 @@ ruleset elapsed: boolean do
     | exists s: slot_t do SlotBusy(s) & slot[s].kind = SWEEP & slot[s].age + 1 = WRITE_AGE end
   ==>
   var wrote: boolean;
+      read: boolean;
       issue: boolean;
       kind: op_kind_t;
       l: llid_t;
@@ -646,9 +690,11 @@ ruleset elapsed: boolean do
     l := SelectedLlid();
     cover "issue stalled by a same-LLID hazard"
       !issue & (!ISSUE_ON_EVEN_CYCLES | !odd_cycle)
-      & SelectedKind() != SWEEP & InFlight(SelectedLlid());
+      & SelectedKind() != SWEEP & Hazard(SelectedLlid(), SelectedKind());
+    cover "issue next to the same LLID's decision"
+      READ_AGE = 0 | (issue & InFlight(SelectedLlid()) & !Hazard(SelectedLlid(), SelectedKind()));
     assert issue | (ISSUE_ON_EVEN_CYCLES & odd_cycle) | issued_last_cycle
-      | InFlight(SelectedLlid()) | SelectedKind() = SWEEP
+      | Hazard(SelectedLlid(), SelectedKind()) | SelectedKind() = SWEEP
       "request held for output room";
     cover "REPORT issued with the output queue full"
       issue & SelectedKind() = REPORT & output_count = OUTPUT_DEPTH;
@@ -660,6 +706,9 @@ ruleset elapsed: boolean do
         slot[s].age := slot[s].age + 1;
       end;
     end;
+
+    -- RAM read, READ_AGE cycles after the issue
+    read := exists s: slot_t do SlotBusy(s) & slot[s].age = READ_AGE end;
 
     -- write stage
     wrote := false;
@@ -683,7 +732,7 @@ ruleset elapsed: boolean do
     if issue then
       Issue(kind, l);
     end;
-    assert !(wrote & issue) "context RAM read and write in one cycle";
+    assert !(wrote & read) "context RAM read and write in one cycle";
 
     if !ISSUE_ON_EVEN_CYCLES then
       issued_last_cycle := issue;
@@ -752,23 +801,33 @@ end;
 
 -- Timeline
 
-rule "timeline places grant"
-  output_count > 0 & list_count < LIST_DEPTH
-==>
-  list[list_count].llid := output[0].llid;
-  list[list_count].epoch := output[0].epoch;
-  list[list_count].tag := output[0].tag;
-  list[list_count].poll := output[0].poll;
-  list[list_count].moved := false;
-  list[list_count].sent := false;
-  list_count := list_count + 1;
-  for i: 0..OUTPUT_DEPTH-1 do
-    if i + 1 < OUTPUT_DEPTH then
-      output[i] := output[i+1];
+-- A dynamic grant trimmed at its placement returns the bytes it lost. Only
+-- the one-LLID run trims, to keep the two-LLID run inside its time limit.
+
+ruleset trimmed: boolean do
+  rule "timeline places grant"
+    output_count > 0 & list_count < LIST_DEPTH
+    & (!trimmed | (LLID_COUNT = 1 & !output[0].poll & isundefined(refund_in.llid)))
+  ==>
+    list[list_count].llid := output[0].llid;
+    list[list_count].epoch := output[0].epoch;
+    list[list_count].tag := output[0].tag;
+    list[list_count].poll := output[0].poll;
+    list[list_count].moved := false;
+    list[list_count].sent := false;
+    list_count := list_count + 1;
+    if trimmed then
+      refund_in.llid := output[0].llid;
+      refund_in.epoch := output[0].epoch;
     end;
+    for i: 0..OUTPUT_DEPTH-1 do
+      if i + 1 < OUTPUT_DEPTH then
+        output[i] := output[i+1];
+      end;
+    end;
+    undefine output[OUTPUT_DEPTH-1];
+    output_count := output_count - 1;
   end;
-  undefine output[OUTPUT_DEPTH-1];
-  output_count := output_count - 1;
 end;
 
 -- GATE builder and burst monitor
@@ -835,6 +894,22 @@ end;
 
 -- Properties
 
+-- Refunds come only in the one-LLID run, so these covers count as reached
+-- in the other
+cover "refund in flight for the current epoch"
+  LLID_COUNT > 1
+  | exists s: slot_t do
+      SlotBusy(s) & slot[s].kind = REFUND & ram[slot[s].llid].active
+      & ram[slot[s].llid].epoch = slot[s].epoch
+    end;
+
+cover "refund in flight with another operation on its LLID"
+  LLID_COUNT > 1
+  | exists s: slot_t do exists k: slot_t do
+      s != k & SlotBusy(s) & SlotBusy(k) & slot[s].kind = REFUND
+      & slot[k].llid = slot[s].llid
+    end end;
+
 -- One LLID never has two operations in flight, so the cover only counts
 -- with two.
 cover "two operations in flight"
@@ -873,6 +948,7 @@ invariant "marked only while waiting"
 
 liveness "pipeline drains"
   control_count = 0 & isundefined(report_in.llid) & completion_count = 0
+  & isundefined(refund_in.llid)
   & output_count = 0 & list_count = 0
   & forall s: slot_t do !SlotBusy(s) end;
 
