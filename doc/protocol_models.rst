@@ -310,8 +310,8 @@ again while the liveness properties are proved.
 Run                                  State bits  States      Rules fired   Time
 ===================================  ==========  ==========  ============  ========
 ``registration``                     104         4,842,368   39,832,340    156 s
-``dba_pipeline``                     151         252,638     981,110       49 s
-``dba_pipeline_two_llids``           166         2,577,384   11,341,728    156 s
+``dba_pipeline``                     151         532,410     1,932,042     52 s
+``dba_pipeline_two_llids``           166         2,577,384   11,341,728    191 s
 ``registration_deregister_by_llid``  104         4,842,368   39,832,340    176 s
 ===================================  ==========  ==========  ============  ========
 
@@ -321,8 +321,26 @@ vector and the round-robin start are new state, and it stays inside the
 300 s limit without a cut. Before that change the whole ``make model`` took
 3 min 44 s.
 
+The DBA runs were repeated when the look-up moved two cycles ahead of the
+read and refunds were added. The one-LLID run went from 252,638 to 532,410
+states. The two-LLID run, with the same timing and refunds, reached more
+than 6 million states and had not finished its liveness check after 15
+minutes, so it now keeps the old timing and has no refunds (see the
+constants above), which gives exactly its former state count. Both times
+are from ``make model`` with rumur's default threads on a loaded machine.
+With ``--threads 2`` the two-LLID run took 146 s once and more than 300 s
+when the machine was busier, so its margin to the limit depends on load.
+The registration runs were not repeated, because ``registration.m`` did not
+change.
+
 All nine counterexample runs found their error. The six DBA runs were
-repeated after the change and each found its error within two seconds. The
+repeated after the waiting state was added and again after the look-up
+moved ahead of the read, and each found its error within seconds. A tenth
+switch, ``ISSUE_WAITS_FOR_DECISION``, is checked by hand, since it needs
+two LLIDs with the one-LLID timing (``LLID_COUNT`` 2, ``EPOCH_MOD`` 2,
+``TAG_MOD`` 2 and ``READ_AGE`` 2). With it off the verifier stops with
+"issue operation found nothing waiting" after 86,634 states
+(counterexample 10). The
 run without the ONU GATE timeout needs the whole state space (4,264,152
 states, 276 s) because it is a liveness failure.
 
@@ -365,6 +383,9 @@ grant withheld after deregistration                    both DBA runs
 poll grant issued                                      both DBA runs
 moved grant completes                                  both DBA runs
 issue stalled by a same-LLID hazard                    both DBA runs
+issue next to the same LLID's decision                 one LLID only
+refund in flight for the current epoch                 one LLID only
+refund in flight with another operation on its LLID    one LLID only
 grant waits for an output credit                       both DBA runs
 waiting request replaced by a newer REPORT             both DBA runs
 issue operation serves a waiting request               both DBA runs
@@ -424,11 +445,12 @@ Registration
 DBA pipeline
 ~~~~~~~~~~~~
 
-10. The read is in the issue cycle and the write three cycles later.
-    Operations issue only on even cycles, not merely two cycles apart
-    (counterexample 5).
-11. An operation counts as in flight for the hazard check up to and
-    including its write cycle.
+10. The look-up is in the issue cycle, the read two cycles later and the
+    write three cycles after the read (five in the RTL). Operations issue
+    only on even cycles, not merely two cycles apart (counterexample 5).
+11. A new operation is held back by one on its LLID only if that one
+    writes after the new read. The issue operation is held back by any
+    operation on its LLID in flight (counterexample 10).
 12. When the selected operation cannot issue, the slot is lost, and no
     lower-priority operation goes ahead of it.
 13. No operation waits for output room before it issues. A REPORT or a
@@ -539,6 +561,13 @@ the trace comes down to.
    service, but the LLID is not marked. The issue operation never visits
    it, and the sweep skips it because it holds a request, so it gets no
    grant and sends no further REPORT.
+
+10. Issue operation beside a decision (``ISSUE_WAITS_FOR_DECISION`` off,
+    two LLIDs with the one-LLID timing, by hand). LLID 0 waits for a credit
+    and is marked. Registration deregisters it, and the Deregister is one
+    cycle from its write when the issue operation is selected for the mark.
+    The Deregister's write clears the request and the mark, and the issue
+    operation reads the context after it and finds nothing waiting.
 
 Planned tests
 ~~~~~~~~~~~~~

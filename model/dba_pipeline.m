@@ -707,9 +707,6 @@ ruleset elapsed: boolean do
       end;
     end;
 
-    -- RAM read, READ_AGE cycles after the issue
-    read := exists s: slot_t do SlotBusy(s) & slot[s].age = READ_AGE end;
-
     -- write stage
     wrote := false;
     for s: slot_t do
@@ -732,6 +729,9 @@ ruleset elapsed: boolean do
     if issue then
       Issue(kind, l);
     end;
+
+    -- RAM read, READ_AGE cycles after the issue (in the issue cycle when 0)
+    read := exists s: slot_t do SlotBusy(s) & slot[s].age = READ_AGE end;
     assert !(wrote & read) "context RAM read and write in one cycle";
 
     if !ISSUE_ON_EVEN_CYCLES then
