@@ -18,10 +18,18 @@ module mo_dba_refill
   output tokens_t                    tokens_o
 );
 
+  `include "mo_assert.svh"
+
   localparam int unsigned HALF_W = 16;
   localparam int unsigned RATE_HIGH_W = RATE_W - HALF_W;
   localparam int unsigned TIME_HIGH_W = REFILL_TIME_W - HALF_W;
   localparam int unsigned SUM_W = REFILL_TIME_W + RATE_W + 2;
+
+  localparam bit HALVES_FIT = REFILL_TIME_W > HALF_W && REFILL_TIME_W <= 2 * HALF_W &&
+      RATE_W > HALF_W && RATE_W <= 2 * HALF_W;
+
+  `MO_STATIC_ASSERT(HALVES_FIT && TOKENS_W < SUM_W,
+                    "mo_dba_refill: the partial products must cover the time and the rate")
 
   typedef logic [SUM_W-1:0] sum_t;
 

@@ -19,7 +19,13 @@ module mo_dba_size
   output logic                     sufficient_o
 );
 
+  `include "mo_assert.svh"
+
   localparam int unsigned WIDE_W = POOL_W + 1;
+
+  // C + E must not wrap, and every bound must fit a grant
+  `MO_STATIC_ASSERT(POOL_W >= TOKEN_W && TOKEN_W <= BYTES_W && QLEN_W <= BYTES_W,
+                    "mo_dba_size: the sums are sized for a 24-bit pool and 20-bit buckets")
 
   typedef logic [WIDE_W-1:0] wide_t;
 

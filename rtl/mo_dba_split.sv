@@ -17,6 +17,11 @@ module mo_dba_split
   output grant_req_t grant_o
 );
 
+  `include "mo_assert.svh"
+
+  `MO_STATIC_ASSERT(SPLIT_PREFIXES + 1 == NUM_QUEUES,
+                    "mo_dba_split: one running sum for each queue after the first")
+
   grant_req_t grant;
 
   bytes_t [NUM_QUEUES-1:0] start;
