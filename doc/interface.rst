@@ -959,11 +959,11 @@ DBA, timeline and builder
        change of one writing in that cycle is lost with the old pool.
    * - deregistration meets a grant in its write cycle
      - The grant is withdrawn. It takes no tokens, neither draws from nor
-       adds to the pool, and its output credit comes back one cycle later.
-   * - REPORT of a fixed LLID
-     - Accepted and kept as pending while a poll is in service, but it
-       sizes no grant. A fixed LLID is polled only while the active
-       calendar has no entry for it.
+       adds to the pool, and its output credit comes back two cycles after
+       the write.
+   * - REPORT of a fixed LLID meets its poll in service
+     - The REPORT is kept as the pending request, and the poll's completion
+       clears it without a grant, because a fixed LLID sizes none.
    * - activation meets a REPORT of the new epoch
      - The activation is applied first, because it has priority at the DBA
        and the REPORT passes through ranging.

@@ -691,7 +691,7 @@ The pool counts bytes of window that LLIDs did not ask for in the current
 service cycle. It is cleared at every cycle boundary, between two DBA
 operations, and it is served first come first served. Only best-effort LLIDs
 draw from it, each at most ``excess_cap`` per grant. A table swap happens at
-a boundary, so the first grant on the new tables always finds an empty pool.
+a boundary, so every swap also clears the pool.
 
 An operation reads the pool in its sizing stage (cycle 6) and changes it in
 its write stage (cycle 7). Operations are at least two cycles apart, so the
