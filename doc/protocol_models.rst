@@ -132,26 +132,36 @@ GATE, and the copy it would filter out only adds states.
 DBA pipeline model
 ------------------
 
-The context RAM has one port. An operation reads its LLID's context in the
-cycle it issues, has the data one cycle later, computes, and writes back
-three cycles after the read. Operations issue only on even cycles, so every
-read falls on an even cycle and every write on an odd one:
+The context RAM has one port. An operation looks up its tables in the cycle
+it issues, reads its LLID's context two cycles later, computes, and writes
+back three cycles after the read. Operations issue only on even cycles, so
+every read falls on an even cycle and every write on an odd one:
 
 =====  =====================  =====================
 Cycle  Operation A (LLID 0)   Operation B (LLID 1)
 =====  =====================  =====================
-0      read
-1      data
-2      compute                read
-3      write                  data
-4                             compute
-5                             write
+0      issue, look-up
+2      read                   issue, look-up
+3      data
+4      compute                read
+5      write                  data
+6                             compute
+7                             write
 =====  =====================  =====================
 
-The selector picks by fixed priority (control, REPORT, completion, issue,
-sweep). The selected operation issues unless its LLID matches one still
-between its read and its write. A selected operation that cannot issue
-holds the slot, so nothing of lower priority goes ahead of it. The issue
+The RTL has five cycles from read to write rather than three, for the refill
+and sizing stages, and the model keeps the shorter form because only the odd
+distance and the order of read and write matter here.
+
+The selector picks by fixed priority (control, REPORT, completion, refund,
+issue, sweep). The selected operation issues unless an operation on its LLID
+would write after the new one reads, which is one issued two cycles
+earlier. One issued four cycles earlier writes in the cycle before the new
+read, so the new operation may issue beside it. The issue operation is the
+exception and waits for every operation on its LLID, because the decision of
+that operation may still change the mark the issue operation was chosen by.
+A selected operation that cannot issue holds the slot, so nothing of lower
+priority goes ahead of it. The issue
 operation and the sweep are selected only while the output queue has a free
 entry beyond those that operations in flight may claim. The sweep also
 waits while a poll grant is in the path or another sweep operation is in
@@ -170,6 +180,7 @@ REPORT              dropped if inactive or the epoch differs, held as the
 Completion          if epoch and tag match a grant in service, takes it out
                     of service and serves a pending request at once, or
                     keeps it waiting if the output queue is full
+Refund              nothing the model keeps, since buckets are left out
 Issue               grants the waiting request of its LLID
 Sweep               a poll grant if active, nothing in service, nothing
                     pending and the poll interval has passed
@@ -186,7 +197,9 @@ dynamic grant.
 
 The environment around the DBA is modelled too. Registration activates and
 deregisters LLID 0 at any moment and writes its epoch flops. The timeline
-moves grants from the output queue into a two-entry expected-burst list. The
+moves grants from the output queue into a two-entry expected-burst list, and
+it may trim a dynamic grant as it places it, which sends a refund with the
+grant's LLID and epoch to the DBA's one-entry refund input. The
 GATE builder drops a GATE whose epoch is stale (its entry completes with the
 old epoch), sends it, or moves it once when it is late (no completion, same
 tag, re-placed at the tail) and drops it the second time (completion). The
@@ -202,7 +215,8 @@ Constant                 1 LLID  2 LLID  Meaning
                                          activates (the others stay registered)
 ``EPOCH_MOD``            4       2       epoch modulus
 ``TAG_MOD``              4       2       tag modulus (2 bits in the RTL)
-``WRITE_AGE``            3       3       cycles from read to write
+``READ_AGE``             2       0       cycles from issue to read
+``WRITE_AGE``            5       3       cycles from issue to write
 ``CONTROL_DEPTH``        2       2       control FIFO
 ``OUTPUT_DEPTH``         1       1       output queue to the timeline
 ``LIST_DEPTH``           2       2       expected-burst list
@@ -212,7 +226,11 @@ Constant                 1 LLID  2 LLID  Meaning
 The one-LLID configuration is the main one. The second LLID is there only for
 what one LLID cannot show, namely two operations in flight at once, their
 claims on the output queue, the sweep pointer, and the single poll in the
-path. The output queue has one entry, so that two LLIDs can fill it and
+path. The two-LLID run keeps the read in the issue cycle and has no
+refunds. With the look-up two cycles ahead of the read it reached more than
+6 million states and did not finish within 15 minutes, so the look-up, its
+hazard rule and refunds are checked with one LLID only, and the claims of a
+third operation in flight are not checked. The output queue has one entry, so that two LLIDs can fill it and
 grants wait for a credit in the two-LLID run. With a 1-bit epoch the second
 configuration reactivates an LLID only
 after all work of its previous registration has drained. Stale work meeting
@@ -259,8 +277,11 @@ Every registered LLID can always get a grant placed  liveness
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
-Grant sizing, token buckets, service levels and fixed grants are left out,
-and a REPORT is reduced to "asks for bytes" or "asks for none". Time is
+Grant sizing, token buckets, the excess pool, service levels and fixed
+grants are left out, and a REPORT is reduced to "asks for bytes" or "asks
+for none". A REPORT-only grant of the minimum-grant rule behaves like any
+other grant here, and a REPORT of a fixed LLID, which sizes nothing, is not
+modelled. A refund only takes its slot. Time is
 left out. The last grant time is replaced by a free choice, at each sweep
 write, of whether the poll interval has passed. The expected-burst list is a
 FIFO with moves re-placed at its tail, and the GATE builder's queues and
@@ -289,8 +310,8 @@ again while the liveness properties are proved.
 Run                                  State bits  States      Rules fired   Time
 ===================================  ==========  ==========  ============  ========
 ``registration``                     104         4,842,368   39,832,340    156 s
-``dba_pipeline``                     151         252,638     981,110       49 s
-``dba_pipeline_two_llids``           166         2,577,384   11,341,728    156 s
+``dba_pipeline``                     151         532,410     1,932,042     52 s
+``dba_pipeline_two_llids``           166         2,577,384   11,341,728    191 s
 ``registration_deregister_by_llid``  104         4,842,368   39,832,340    176 s
 ===================================  ==========  ==========  ============  ========
 
@@ -300,8 +321,26 @@ vector and the round-robin start are new state, and it stays inside the
 300 s limit without a cut. Before that change the whole ``make model`` took
 3 min 44 s.
 
+The DBA runs were repeated when the look-up moved two cycles ahead of the
+read and refunds were added. The one-LLID run went from 252,638 to 532,410
+states. The two-LLID run, with the same timing and refunds, reached more
+than 6 million states and had not finished its liveness check after 15
+minutes, so it now keeps the old timing and has no refunds (see the
+constants above), which gives exactly its former state count. Both times
+are from ``make model`` with rumur's default threads on a loaded machine.
+With ``--threads 2`` the two-LLID run took 146 s once and more than 300 s
+when the machine was busier, so its margin to the limit depends on load.
+The registration runs were not repeated, because ``registration.m`` did not
+change.
+
 All nine counterexample runs found their error. The six DBA runs were
-repeated after the change and each found its error within two seconds. The
+repeated after the waiting state was added and again after the look-up
+moved ahead of the read, and each found its error within seconds. A tenth
+switch, ``ISSUE_WAITS_FOR_DECISION``, is checked by hand, since it needs
+two LLIDs with the one-LLID timing (``LLID_COUNT`` 2, ``EPOCH_MOD`` 2,
+``TAG_MOD`` 2 and ``READ_AGE`` 2). With it off the verifier stops with
+"issue operation found nothing waiting" after 86,634 states
+(counterexample 10). The
 run without the ONU GATE timeout needs the whole state space (4,264,152
 states, 276 s) because it is a liveness failure.
 
@@ -344,6 +383,9 @@ grant withheld after deregistration                    both DBA runs
 poll grant issued                                      both DBA runs
 moved grant completes                                  both DBA runs
 issue stalled by a same-LLID hazard                    both DBA runs
+issue next to the same LLID's decision                 one LLID only
+refund in flight for the current epoch                 one LLID only
+refund in flight with another operation on its LLID    one LLID only
 grant waits for an output credit                       both DBA runs
 waiting request replaced by a newer REPORT             both DBA runs
 issue operation serves a waiting request               both DBA runs
@@ -403,11 +445,12 @@ Registration
 DBA pipeline
 ~~~~~~~~~~~~
 
-10. The read is in the issue cycle and the write three cycles later.
-    Operations issue only on even cycles, not merely two cycles apart
-    (counterexample 5).
-11. An operation counts as in flight for the hazard check up to and
-    including its write cycle.
+10. The look-up is in the issue cycle, the read two cycles later and the
+    write three cycles after the read (five in the RTL). Operations issue
+    only on even cycles, not merely two cycles apart (counterexample 5).
+11. A new operation is held back by one on its LLID only if that one
+    writes after the new read. The issue operation is held back by any
+    operation on its LLID in flight (counterexample 10).
 12. When the selected operation cannot issue, the slot is lost, and no
     lower-priority operation goes ahead of it.
 13. No operation waits for output room before it issues. A REPORT or a
@@ -518,6 +561,13 @@ the trace comes down to.
    service, but the LLID is not marked. The issue operation never visits
    it, and the sweep skips it because it holds a request, so it gets no
    grant and sends no further REPORT.
+
+10. Issue operation beside a decision (``ISSUE_WAITS_FOR_DECISION`` off,
+    two LLIDs with the one-LLID timing, by hand). LLID 0 waits for a credit
+    and is marked. Registration deregisters it, and the Deregister is one
+    cycle from its write when the issue operation is selected for the mark.
+    The Deregister's write clears the request and the mark, and the issue
+    operation reads the context after it and finds nothing waiting.
 
 Planned tests
 ~~~~~~~~~~~~~

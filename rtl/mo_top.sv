@@ -383,6 +383,7 @@ module mo_top
     .table_llid_o      (table_llid),
     .table_sla_i       (table_sla),
     .table_llid_i      (table_llid_entry),
+    .table_cal_count_i (table_cal_count),
     .grant_valid_o     (grant_valid),
     .grant_ready_i     (grant_ready),
     .grant_o           (grant),
@@ -563,10 +564,6 @@ module mo_top
     .init_done_o   (init_done_statistics),
     .overflow_o    (statistics_overflow)
   );
-
-  // The DBA reads the calendar count once its fixed class is in
-  logic unused_calendar;
-  assign unused_calendar = ^table_cal_count;
 
   mo_config_tables #(
     .VARIANT(VARIANT)
