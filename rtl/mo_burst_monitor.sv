@@ -6,12 +6,14 @@
 // are resolved in place and retire in list order, which is when completions,
 // statistics and events go out. A cancel from the GATE builder and the
 // resolution of its entry meet in the slot update, and a cancel that finds its
-// entry already decided is refused in the next cycle.
+// entry already decided is refused in the next cycle. An OFDMA frame's entry
+// belongs to no LLID, so it is never stale and sends no statistics event.
 module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS,
+  parameter variant_e    VARIANT   = VARIANT_TDMA
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -62,6 +64,7 @@ module mo_burst_monitor
   localparam int unsigned COMPLETION_DEPTH = 8;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam int unsigned NUM_LISTS = 2;
+  localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
   // Port time
   // now_cycle_q is the current cycle and next_cycle_q the one after it. Both
@@ -312,8 +315,9 @@ module mo_burst_monitor
     logic [LLID_INDEX_W-1:0] llid_index;
 
     assign llid_index = LLID_INDEX_W'(front[list].llid);
-    assign front_stale[list] = 32'(front[list].llid) >= NUM_LLIDS ||
-                               epoch_i[llid_index] != front[list].epoch;
+    assign front_stale[list] = !(OFDMA && front[list].kind == GRANT_FRAME) &&
+                               (32'(front[list].llid) >= NUM_LLIDS ||
+                                epoch_i[llid_index] != front[list].epoch);
     assign front_damaging[list] = front[list].kind == GRANT_FIXED && !front[list].cancelled &&
                                   front[list].result != BURST_ON_TIME;
     assign front_ready[list] = front_done[list] &&
@@ -383,6 +387,7 @@ module mo_burst_monitor
 
   // Statistics and events
   logic        counted;
+  logic        chosen_frame;
   logic        chosen_bad;
   logic        result_damage;
   logic        brx_reset_q;
@@ -397,6 +402,7 @@ module mo_burst_monitor
   // A dropped entry counts as a bad burst, and one cancelled for a move is not
   // counted because its grant completes again from the later entry
   assign counted = retire && !chosen_stale && (!chosen.cancelled || chosen.drop);
+  assign chosen_frame = OFDMA && chosen.kind == GRANT_FRAME;
   assign chosen_bad = chosen.cancelled || chosen.result != BURST_ON_TIME;
   assign result_damage = counted && front_damaging[retire_reservation];
 
@@ -413,7 +419,7 @@ module mo_burst_monitor
     end else begin
       brx_reset_q <= |slot_strobe || window_strobe;
       rogue_q <= rogue;
-      stat_valid_q <= counted;
+      stat_valid_q <= counted && !chosen_frame;
       if (counted) begin
         stat_q.llid <= chosen.llid;
         stat_q.counter <= chosen_bad ? STAT_BURSTS_BAD : STAT_BURSTS_OK;
@@ -463,6 +469,10 @@ module mo_burst_monitor
   `MO_ASSERT(reservation_fixed_only_a,
              front[LIST_RESERVATION].valid |-> front[LIST_RESERVATION].kind == GRANT_FIXED)
   `MO_ASSERT(main_no_fixed_a, front[LIST_MAIN].valid |-> front[LIST_MAIN].kind != GRANT_FIXED)
+  if (!OFDMA) begin : g_tdma_checks
+    `MO_ASSERT(no_frame_a, !(expect_valid_i && expect_i.kind == GRANT_FRAME))
+  end
+  `MO_COVER(frame_retired_c, retire && chosen_frame)
 
   // Every cancel takes effect or is refused in the next cycle, never both
   `MO_ASSERT(cancel_answered_a, cancel_valid_i |=> cancel_refused_o == !$past(cancel_taken))

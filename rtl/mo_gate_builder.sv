@@ -10,7 +10,8 @@
 // back past its deadline is moved or dropped instead of sent late. A move goes
 // to the timeline only once the burst monitor has taken its cancel, because a
 // refused cancel means the entry already has its result and the grant has
-// completed.
+// completed. In the OFDMA build the allocator sends the member GATEs, and it
+// takes their cancels and moves in place of the monitor and the timeline.
 module mo_gate_builder
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -27,6 +28,11 @@ module mo_gate_builder
   output logic                           gate_ready_o,
   input  gate_desc_t                     gate_i,
   input  logic                           gate_waiting_i,
+  // member GATE descriptors from the OFDMA allocator
+  input  logic                           member_valid_i,
+  output logic                           member_ready_o,
+  input  gate_desc_t                     member_i,
+  input  logic                           member_waiting_i,
   // REGISTER frames from registration
   input  logic                           register_valid_i,
   output logic                           register_ready_o,
@@ -44,6 +50,8 @@ module mo_gate_builder
   output logic                           cancel_valid_o,
   output cancel_t                        cancel_o,
   input  logic                           cancel_refused_i,
+  output logic                           member_cancel_valid_o,
+  input  logic                           member_cancel_refused_i,
   // control frames to downstream mux
   output logic                           ctl_valid_o,
   input  logic                           ctl_ready_i,
@@ -73,6 +81,7 @@ module mo_gate_builder
   localparam int unsigned SMALL_DEPTH = 4;
   localparam int unsigned REGISTER_DEPTH = 2;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
+  localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
   // Frame body, without the FCS beat that the mux appends
   localparam int unsigned BODY_BYTES = OFS_FCS;
@@ -134,9 +143,30 @@ module mo_gate_builder
     return !moved && (kind == GRANT_DYNAMIC || kind == GRANT_POLL || kind == GRANT_REG_ACK);
   endfunction
 
+  function automatic queue_e queue_of(grant_kind_e kind);
+    case (kind)
+      GRANT_DYNAMIC: return QUEUE_IMMEDIATE;
+      GRANT_FIXED:   return QUEUE_TIMED;
+      default:       return QUEUE_SMALL;
+    endcase
+  endfunction
+
+  function automatic queued_gate_t queued(gate_desc_t desc, tq_t release_lead);
+    queued_gate_t result;
+    result.desc = desc;
+    result.urgent_tq = desc.latest_egress_tq - URGENCY_MARGIN_TQ;
+    result.release_time.tq = desc.arrival.tq - release_lead;
+    result.release_time.phase = desc.arrival.phase;
+    return result;
+  endfunction
+
   // Input queues
+  // A member GATE waits while the timeline pushes into the same queue.
   queued_gate_t                         incoming;
+  queued_gate_t                         incoming_member;
   queue_e                               target;
+  queue_e                               member_target;
+  logic                                 member_push;
   logic           [NUM_GATE_QUEUES-1:0] push;
   logic           [NUM_GATE_QUEUES-1:0] push_ready;
   logic           [NUM_GATE_QUEUES-1:0] head_valid;
@@ -146,27 +176,23 @@ module mo_gate_builder
   logic                                 register_pop;
   register_desc_t                       register_head;
 
-  always_comb begin
-    incoming.desc = gate_i;
-    incoming.urgent_tq = gate_i.latest_egress_tq - URGENCY_MARGIN_TQ;
-    incoming.release_time.tq = gate_i.arrival.tq - TQ_W'(cfg_i.release_lead_tq);
-    incoming.release_time.phase = gate_i.arrival.phase;
-  end
-
-  always_comb begin
-    case (gate_i.kind)
-      GRANT_DYNAMIC: target = QUEUE_IMMEDIATE;
-      GRANT_FIXED:   target = QUEUE_TIMED;
-      default:       target = QUEUE_SMALL;
-    endcase
-  end
+  assign incoming = queued(gate_i, TQ_W'(cfg_i.release_lead_tq));
+  assign incoming_member = queued(member_i, TQ_W'(cfg_i.release_lead_tq));
+  assign target = queue_of(gate_i.kind);
+  assign member_target = queue_of(member_i.kind);
 
   assign gate_ready_o = push_ready[target];
+  assign member_ready_o = OFDMA && push_ready[member_target] &&
+                          !(gate_valid_i && target == member_target);
+  assign member_push = member_valid_i && member_ready_o;
 
   for (genvar queue = 0; queue < NUM_GATE_QUEUES; queue++) begin : g_gate_queue
     logic [$clog2(queue_depth(queue_e'(queue))+1)-1:0] count;
 
-    assign push[queue] = gate_valid_i && gate_ready_o && target == queue_e'(queue);
+    logic from_timeline;
+
+    assign from_timeline = gate_valid_i && gate_ready_o && target == queue_e'(queue);
+    assign push[queue] = from_timeline || (member_push && member_target == queue_e'(queue));
 
     mo_fifo #(
       .WIDTH($bits(queued_gate_t)),
@@ -176,7 +202,7 @@ module mo_gate_builder
       .rst_ni      (rst_ni),
       .push_valid_i(push[queue]),
       .push_ready_o(push_ready[queue]),
-      .push_data_i (incoming),
+      .push_data_i (from_timeline ? incoming : incoming_member),
       .pop_valid_o (head_valid[queue]),
       .pop_ready_i (pop[queue]),
       .pop_data_o  (head[queue]),
@@ -214,12 +240,20 @@ module mo_gate_builder
   logic        [NUM_GATE_QUEUES-1:0] must_move;
   logic        [NUM_GATE_QUEUES-1:0] move_allowed;
   logic        [NUM_GATE_QUEUES-1:0] eligible;
+  logic        [NUM_GATE_QUEUES-1:0] blocked;
   logic                              timeline_blocked;
   move_state_e                       move_state_q;
 
-  // The timeline holds a GATE it cannot push because the builder queue for it
-  // is full
-  assign timeline_blocked = gate_waiting_i && !gate_ready_o;
+  // The timeline or the allocator holds a GATE it cannot push because the
+  // builder queue for it is full
+  assign timeline_blocked = |blocked;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
+      blocked[queue] = (gate_waiting_i && !gate_ready_o && target == queue_e'(queue)) ||
+                       (member_waiting_i && !member_ready_o && member_target == queue_e'(queue));
+    end
+  end
 
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
@@ -233,7 +267,7 @@ module mo_gate_builder
       // the move only after that push, and the head's own queue could then
       // fill up behind it for good.
       move_allowed[queue] = move_state_q == MOVE_IDLE &&
-                            !(timeline_blocked && target != queue_e'(queue));
+                            (blocked & ~(NUM_GATE_QUEUES'(1) << queue)) == '0;
       eligible[queue] = head_valid[queue] && released[queue] &&
                         (!must_move[queue] || move_allowed[queue]);
     end
@@ -502,6 +536,8 @@ module mo_gate_builder
   move_state_e move_state_d;
   logic        move_taken;
   logic        cancel_valid_q;
+  logic        cancel_member_q;
+  logic        cancel_refused;
   cancel_t     cancel_q;
   logic        gate_move_q;
   logic        fixed_gate_drop_q;
@@ -515,8 +551,10 @@ module mo_gate_builder
     moved_gate.moved = 1'b1;
   end
 
-  // The monitor answers a cancel in the cycle after it
-  assign move_taken = move_state_q == MOVE_ANSWER && !cancel_refused_i;
+  // The monitor or the allocator answers a cancel in the cycle after it, and
+  // only one cancel goes out per cycle
+  assign cancel_refused = cancel_refused_i || member_cancel_refused_i;
+  assign move_taken = move_state_q == MOVE_ANSWER && !cancel_refused;
 
   always_comb begin
     move_state_d = move_state_q;
@@ -527,7 +565,7 @@ module mo_gate_builder
         end
       end
       MOVE_CANCEL: move_state_d = MOVE_ANSWER;
-      MOVE_ANSWER: move_state_d = cancel_refused_i ? MOVE_IDLE : MOVE_OFFER;
+      MOVE_ANSWER: move_state_d = cancel_refused ? MOVE_IDLE : MOVE_OFFER;
       default: begin
         if (move_ready_i) begin
           move_state_d = MOVE_IDLE;
@@ -540,6 +578,7 @@ module mo_gate_builder
     if (!rst_ni) begin
       move_state_q <= MOVE_IDLE;
       cancel_valid_q <= 1'b0;
+      cancel_member_q <= 1'b0;
       gate_move_q <= 1'b0;
       fixed_gate_drop_q <= 1'b0;
       late_gate_drop_q <= 1'b0;
@@ -548,6 +587,9 @@ module mo_gate_builder
     end else begin
       move_state_q <= move_state_d;
       cancel_valid_q <= drop || move;
+      if (drop || move) begin
+        cancel_member_q <= OFDMA && movable(selected_gate.kind, 1'b0);
+      end
       gate_move_q <= move_taken;
       fixed_gate_drop_q <= drop && !selected_stale && selected_gate.kind == GRANT_FIXED;
       late_gate_drop_q <= drop && !selected_stale && selected_gate.kind != GRANT_FIXED;
@@ -561,8 +603,8 @@ module mo_gate_builder
       move_q <= moved_gate;
     end
     if (drop || move) begin
-      cancel_q.index <= selected_gate.expect_index;
-      cancel_q.drop  <= drop;
+      cancel_q.index  <= selected_gate.expect_index;
+      cancel_q.drop   <= drop;
     end
     if (eof_accept) begin
       stat_llid_q <= out_gate_q.llid;
@@ -572,7 +614,8 @@ module mo_gate_builder
   assign move_valid_o = move_state_q == MOVE_OFFER;
   assign move_pending_o = move_state_q inside {MOVE_CANCEL, MOVE_ANSWER};
   assign move_o = move_q;
-  assign cancel_valid_o = cancel_valid_q;
+  assign cancel_valid_o = cancel_valid_q && !cancel_member_q;
+  assign member_cancel_valid_o = cancel_valid_q && cancel_member_q;
   assign cancel_o = cancel_q;
   assign gate_move_o = gate_move_q;
   assign fixed_gate_drop_o = fixed_gate_drop_q;
@@ -628,6 +671,14 @@ module mo_gate_builder
   `MO_ASSERT_KNOWN(ctl_outcome_known_a, {ctl_started_i, ctl_refused_i})
   `MO_ASSERT_KNOWN(move_ready_known_a, move_ready_i)
   `MO_ASSERT_KNOWN(timeline_known_a, {gate_waiting_i, cancel_refused_i})
+  `MO_ASSERT_KNOWN(member_valid_known_a, {member_valid_i, member_waiting_i, member_cancel_refused_i})
+  `MO_ASSERT_KNOWN(member_known_a, member_i, member_valid_i)
+  `MO_ASSERT_HANDSHAKE(member_handshake_a, member_valid_i, member_ready_o, member_i)
+  `MO_ASSERT(member_kind_a, member_valid_i |-> movable(member_i.kind, 1'b0))
+  if (!OFDMA) begin : g_tdma_checks
+    `MO_ASSERT(no_member_a, !member_valid_i && !member_cancel_refused_i)
+  end
+  `MO_ASSERT(member_answer_a, member_cancel_refused_i |-> $past(member_cancel_valid_o))
   `MO_ASSERT_KNOWN(ctl_known_a, {ctl_data_o, ctl_sof_o, ctl_eof_o, ctl_llid_o}, ctl_valid_o)
   `MO_ASSERT(gate_kind_legal_a, gate_valid_i |-> gate_kind_legal)
   `MO_ASSERT_HANDSHAKE(gate_handshake_a, gate_valid_i, gate_ready_o, gate_i)
@@ -654,7 +705,7 @@ module mo_gate_builder
   `MO_ASSERT(offered_head_present_a, ctl_valid_o && ctl_sof_o |-> offered_head_valid)
   `MO_ASSERT(one_pop_a, $onehot0({pop, register_pop}))
   `MO_ASSERT(cancel_matches_action_a,
-             cancel_valid_o |-> cancel_o.drop != (move_state_q == MOVE_CANCEL))
+             cancel_valid_q |-> cancel_o.drop != (move_state_q == MOVE_CANCEL))
   `MO_ASSERT(move_only_when_idle_a, move |-> move_state_q == MOVE_IDLE)
   `MO_ASSERT(fixed_never_moved_a, move |-> selected_gate.kind != GRANT_FIXED)
 
@@ -663,9 +714,10 @@ module mo_gate_builder
   `MO_ASSERT(move_after_answer_a, $rose(move_valid_o) |-> $past(move_state_q)
                                   == MOVE_ANSWER && !$past(cancel_refused_i))
   `MO_ASSERT(answer_for_cancel_a, cancel_refused_i |-> $past(cancel_valid_o))
+  `MO_ASSERT(one_answer_a, !(cancel_refused_i && member_cancel_refused_i))
   `MO_ASSERT(gate_move_on_offer_a, gate_move_o |-> $rose(move_valid_o))
   `MO_ASSERT(late_drop_is_drop_a,
-             late_gate_drop_o || fixed_gate_drop_o |-> cancel_valid_o && cancel_o.drop)
+             late_gate_drop_o || fixed_gate_drop_o |-> cancel_valid_q && cancel_o.drop)
 
   // The mux reports one outcome for each first beat it took, and takes no
   // later beat before the start
@@ -675,7 +727,10 @@ module mo_gate_builder
   `MO_ASSERT(waiting_head_present_a, start_wait_q |-> offered_head_valid)
 
   `MO_COVER(move_c, move)
-  `MO_COVER(move_refused_c, move_state_q == MOVE_ANSWER && cancel_refused_i)
+  `MO_COVER(move_refused_c, move_state_q == MOVE_ANSWER && cancel_refused)
+  `MO_COVER(member_push_c, member_push)
+  `MO_COVER(member_waits_for_timeline_c,
+            member_valid_i && gate_valid_i && target == member_target && push_ready[target])
   `MO_COVER(move_held_for_timeline_c,
             move_state_q == MOVE_IDLE && timeline_blocked && |(must_move & head_valid & ~eligible))
   `MO_COVER(refused_then_moved_c, ctl_refused_i && move)

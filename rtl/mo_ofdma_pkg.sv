@@ -1,11 +1,9 @@
-// OFDMA allocator types and the structs it exchanges with the other units
+// OFDMA allocator types for its frame records, members and sizing
 package mo_ofdma_pkg;
 
   import mo_pkg::*;
 
-  // Frame records and member list
-  localparam int unsigned FRAME_RECORDS = 256;
-  localparam int unsigned FRAME_INDEX_W = 8;
+  // Member list
   localparam int unsigned MEMBERS = 512;
   localparam int unsigned MEMBER_INDEX_W = 9;
   localparam int unsigned BLOCK_COUNT_W = BLOCK_W + 1;
@@ -13,27 +11,9 @@ package mo_ofdma_pkg;
   // Start and egress offsets from the frame's arrival, in TQ
   localparam int unsigned OFFSET_W = 19;
 
-  // A frame's expected entry. The code is free in grant_kind_e, and the entry
-  // carries the frame record's index in its llid field.
-  localparam grant_kind_e GRANT_FRAME = grant_kind_e'(3'd5);
-
-  typedef logic [FRAME_INDEX_W-1:0] frame_index_t;
   typedef logic [MEMBER_INDEX_W-1:0] member_index_t;
   typedef logic [BLOCK_COUNT_W-1:0] block_count_t;
   typedef logic [OFFSET_W-1:0] offset_t;
-
-  // Allocator to timeline: a frame to place
-  typedef struct packed {
-    frame_index_t        frame;
-    logic [DUR_TQ_W-1:0] length_tq;
-    logic                moved;
-  } ofdma_frame_req_t;
-
-  // Timeline to allocator: where the frame landed at the receiver
-  typedef struct packed {
-    frame_index_t frame;
-    time_t        arrival;
-  } ofdma_frame_placed_t;
 
   // One member, as the completion needs it
   typedef struct packed {

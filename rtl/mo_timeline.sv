@@ -7,12 +7,15 @@
 // room or placed after the block. The release walker feeds reservations in at
 // the top priority, and each is placed at its scheduled arrival. Each stage
 // moves only into an empty stage, so the pipeline carries one request every 2
-// cycles, the rate of the placement recurrence on the tail.
+// cycles, the rate of the placement recurrence on the tail. In the OFDMA build
+// the allocator's frame requests take the place of grants and moves, and a
+// frame is placed with an RTT of zero and pushed to the monitor only.
 module mo_timeline
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS,
+  parameter variant_e    VARIANT   = VARIANT_TDMA
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -42,6 +45,12 @@ module mo_timeline
   output logic                              move_ready_o,
   input  gate_desc_t                        move_i,
   input  logic                              move_pending_i,
+  // OFDMA frames from the allocator
+  input  logic                              frame_req_valid_i,
+  output logic                              frame_req_ready_o,
+  input  ofdma_frame_req_t                  frame_req_i,
+  output logic                              frame_placed_valid_o,
+  output ofdma_frame_placed_t               frame_placed_o,
   // placed discovery window to registration
   output logic                              disc_window_valid_o,
   output discovery_window_t                 disc_window_o,
@@ -90,6 +99,7 @@ module mo_timeline
   localparam int unsigned RESPONSE_COUNT_W = $clog2(RESPONSE_DEPTH + 1);
   localparam logic [DUR_TQ_W-1:0] LENGTH_MAX = '1;
   localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
+  localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
   // Placement from one earliest time
   typedef struct packed {
@@ -160,6 +170,9 @@ module mo_timeline
   tq_t                    egress_complement_q;
   tq_t                    lead_q;
   tq_t                    lead_move_q;
+  tq_t                    frame_extra_q;
+  tq_t                    frame_lead_q;
+  tq_t                    frame_lead_move_q;
   logic  [OVERHEAD_W-1:0] overhead;
   logic  [OVERHEAD_W-1:0] overhead_q;
   time_t                  horizon_q;
@@ -178,6 +191,9 @@ module mo_timeline
       egress_complement_q <= '0;
       lead_q              <= '0;
       lead_move_q         <= '0;
+      frame_extra_q       <= '0;
+      frame_lead_q        <= '0;
+      frame_lead_move_q   <= '0;
       overhead_q          <= '0;
       horizon_q           <= '0;
       trim_span_q         <= '0;
@@ -187,6 +203,11 @@ module mo_timeline
       egress_complement_q <= 1 - egress_margin_q;
       lead_q              <= egress_margin_q + TQ_W'(cfg_i.gate_lead_tq);
       lead_move_q         <= lead_q + MOVE_EXTRA_TQ;
+      // A frame is placed with an RTT of zero, so its lead covers the
+      // largest RTT and the equalization margin
+      frame_extra_q       <= TQ_W'(cfg_i.disc_rtt_range_tq) + TQ_W'(cfg_i.eq_margin_tq) + 1;
+      frame_lead_q        <= lead_q + frame_extra_q;
+      frame_lead_move_q   <= frame_lead_q + MOVE_EXTRA_TQ;
       overhead_q          <= overhead;
       horizon_q           <= '{tq: now_i.tq + TQ_W'(cfg_i.release_lead_tq), phase: now_i.phase};
       trim_span_q         <= TQ_W'(min_length_tq) + TQ_W'(cfg_i.guard_tq);
@@ -334,6 +355,7 @@ module mo_timeline
   logic       take_grant;
   logic       take_ack;
   logic       take_disc;
+  logic       take_frame;
   logic       take_any;
   grant_req_t taken_grant;
   gate_desc_t taken_desc;
@@ -344,19 +366,23 @@ module mo_timeline
   assign input_free = accepting_q && !s1_valid_q;
   assign move_first = move_valid_i || move_pending_i;
 
+  // The OFDMA build takes frame requests in place of grants and moves
   assign release_ready = input_free;
-  assign move_ready_o = input_free && !release_valid;
-  assign grant_ready_o = input_free && !release_valid && !move_first;
-  assign ack_grant_ready_o = input_free && !release_valid && !move_first && !grant_valid_i;
-  assign disc_req_ready_o  = input_free && !release_valid && !move_first && !grant_valid_i &&
-                             !ack_grant_valid_i;
+  assign frame_req_ready_o = OFDMA && input_free && !release_valid;
+  assign move_ready_o = !OFDMA && input_free && !release_valid;
+  assign grant_ready_o = !OFDMA && input_free && !release_valid && !move_first;
+  assign ack_grant_ready_o = !OFDMA && input_free && !release_valid && !move_first &&
+                             !grant_valid_i;
+  assign disc_req_ready_o  = input_free && !release_valid && (OFDMA ? !frame_req_valid_i :
+      !move_first && !grant_valid_i && !ack_grant_valid_i);
 
   assign take_release = release_valid && release_ready;
   assign take_move = move_valid_i && move_ready_o;
   assign take_grant = grant_valid_i && grant_ready_o;
   assign take_ack = ack_grant_valid_i && ack_grant_ready_o;
   assign take_disc = disc_req_valid_i && disc_req_ready_o;
-  assign take_any = take_release || take_move || take_grant || take_ack || take_disc;
+  assign take_frame = frame_req_valid_i && frame_req_ready_o;
+  assign take_any = take_release || take_move || take_grant || take_ack || take_disc || take_frame;
 
   assign taken_grant = grant_valid_i ? grant_i : ack_grant_i;
 
@@ -373,6 +399,11 @@ module mo_timeline
       taken_desc.lengths[0]   = release_bytes;
       taken_desc.total_bytes  = bytes_t'(release_bytes);
       taken_desc.arrival      = release_arrival;
+    end else if (OFDMA && frame_req_valid_i) begin
+      taken_desc.kind      = GRANT_FRAME;
+      taken_desc.llid      = llid_t'(frame_req_i.frame);
+      taken_desc.length_tq = frame_req_i.length_tq;
+      taken_desc.moved     = frame_req_i.moved;
     end else if (move_valid_i) begin
       taken_desc.kind         = move_i.kind;
       taken_desc.llid         = move_i.llid;
@@ -408,7 +439,7 @@ module mo_timeline
   logic                          lookup_accept;
   logic                          s2_valid_q;
 
-  assign s1_needs_rtt = s1_desc_q.kind != GRANT_DISCOVERY;
+  assign s1_needs_rtt = !OFDMA && s1_desc_q.kind != GRANT_DISCOVERY;
   assign rtt_req_valid_o = s1_valid_q && s1_needs_rtt && !s1_lookup_done_q;
   assign rtt_req_llid_o = s1_desc_q.llid;
   assign lookup_accept = rtt_req_valid_o && rtt_req_ready_i;
@@ -544,11 +575,18 @@ module mo_timeline
   time_t                         s5_fixed_delta_q;
   logic                          s5_go;
 
-  assign s4_needs_rtt  = s4_desc_q.kind != GRANT_DISCOVERY;
+  assign s4_needs_rtt  = !OFDMA && s4_desc_q.kind != GRANT_DISCOVERY;
   assign s4_go         = s4_valid_q && !s5_valid_q && (!s4_needs_rtt || response_valid);
   assign response_pop  = s4_go && s4_needs_rtt;
   assign s4_rtt        = s4_needs_rtt ? rtt_t'(response_data) : '0;
-  assign s4_lead       = s4_desc_q.moved ? lead_move_q : lead_q;
+  always_comb begin
+    if (OFDMA && s4_desc_q.kind == GRANT_FRAME) begin
+      s4_lead = s4_desc_q.moved ? frame_lead_move_q : frame_lead_q;
+    end else begin
+      s4_lead = s4_desc_q.moved ? lead_move_q : lead_q;
+    end
+  end
+
   assign s4_length_sum = LENGTH_SUM_W'(s4_payload_q) + LENGTH_SUM_W'(overhead_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -561,12 +599,13 @@ module mo_timeline
     end
   end
 
-  // Moves and discovery windows arrive with their length. A computed length
+  // Moves, frames and discovery windows arrive with their length. A computed length
   // past 16 bits is held at the largest value rather than wrapped.
   always_ff @(posedge clk_i) begin
     if (s4_go) begin
       s5_desc_q <= s4_desc_q;
-      if (!s4_desc_q.moved && s4_desc_q.kind != GRANT_DISCOVERY) begin
+      if (!s4_desc_q.moved && s4_desc_q.kind != GRANT_DISCOVERY &&
+          s4_desc_q.kind != GRANT_FRAME) begin
         if (s4_length_sum > LENGTH_SUM_W'(LENGTH_MAX)) begin
           s5_desc_q.length_tq <= LENGTH_MAX;
         end else begin
@@ -641,18 +680,23 @@ module mo_timeline
   end
 
   // S = round_nearest(A* - RTT) for a fixed grant, so it arrives within two
-  // cycles of A*
+  // cycles of A*. A frame's tail has one TQ more for the rounding of its
+  // members' start times. The OFDMA build does not send reservations yet, so
+  // a release there only keeps its time free.
   always_ff @(posedge clk_i) begin
     if (s5_go) begin
       place_desc_q <= s5_desc_q;
       place_rtt_q <= s5_rtt_q;
       place_lead_q <= s5_lead_q;
-      place_span_q <= SPAN_W'(s5_desc_q.length_tq) + SPAN_W'(cfg_i.guard_tq);
+      place_span_q          <= SPAN_W'(s5_desc_q.length_tq) + SPAN_W'(cfg_i.guard_tq) +
+                               SPAN_W'(s5_desc_q.kind == GRANT_FRAME);
       place_start_offset_q <= s5_start_offset_q;
       place_egress_offset_q <= s5_egress_offset_q;
       place_fixed_q <= s5_desc_q.kind == GRANT_FIXED;
-      place_silent_q <= s5_desc_q.kind == GRANT_FIXED && !llid_active(active_i, s5_desc_q.llid);
-      place_blocks_q <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY;
+      place_silent_q        <= s5_desc_q.kind == GRANT_FIXED &&
+                               (OFDMA || !llid_active(active_i, s5_desc_q.llid));
+      place_blocks_q        <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY &&
+                               s5_desc_q.kind != GRANT_FRAME;
       place_trimmable_q     <= s5_desc_q.kind == GRANT_DYNAMIC &&
                                s5_desc_q.total_bytes > bytes_t'(cfg_i.min_grant_bytes);
       place_fixed_start_q <= s5_fixed_delta_q.tq + TQ_W'(s5_fixed_delta_q.phase >= ROUND_UP_PHASE);
@@ -747,6 +791,7 @@ module mo_timeline
   logic                         freeze;
   logic                         push_plain;
   logic                         push_trim;
+  logic                         out_frame;
   gate_desc_t                   final_desc;
   qlens_t                       trim_lengths;
   qmask_t                       trim_bitmap;
@@ -759,8 +804,9 @@ module mo_timeline
   assign trim_abandon = trimming_q && trim_result && !push_trim &&
                         trim_hold_q == TRIM_HOLD_W'(TRIM_HOLD_CYCLES);
   assign freeze = trim_start || (trimming_q && !push_trim && !trim_abandon);
+  assign out_frame = OFDMA && out_desc_q.kind == GRANT_FRAME;
   assign push_plain  = out_valid_q && out_decision_q == DECIDE_PUSH && expect_ready_i &&
-                       gate_ready_i;
+                       (gate_ready_i || out_frame);
   assign push_trim   = out_valid_q && out_decision_q == DECIDE_TRIM && trimming_q && trim_result &&
                        expect_ready_i && gate_ready_i && refund_ready_i;
   assign push = push_plain || push_trim;
@@ -869,7 +915,8 @@ module mo_timeline
 
   // Expected burst and GATE descriptor
   // Both valids are raised only in the cycle both receivers are ready, so the
-  // two pushes always happen together.
+  // two pushes always happen together. A frame has no GATE of its own, and
+  // its answer to the allocator goes out in the push cycle.
   assign expect_valid_o     = push;
   assign expect_o.kind      = final_desc.kind;
   assign expect_o.llid      = final_desc.llid;
@@ -878,8 +925,12 @@ module mo_timeline
   assign expect_o.arrival   = final_desc.arrival;
   assign expect_o.length_tq = final_desc.length_tq;
 
-  assign gate_valid_o       = push;
-  assign gate_waiting_o     = out_valid_q;
+  assign gate_valid_o       = push && !out_frame;
+  assign gate_waiting_o     = out_valid_q && !out_frame;
+
+  assign frame_placed_valid_o   = push && out_frame;
+  assign frame_placed_o.frame   = frame_index_t'(out_desc_q.llid);
+  assign frame_placed_o.arrival = out_desc_q.arrival;
 
   always_comb begin
     gate_o              = final_desc;
@@ -955,15 +1006,23 @@ module mo_timeline
   `MO_ASSERT_HANDSHAKE(disc_handshake_a, disc_req_valid_i, disc_req_ready_o, disc_req_i)
   `MO_ASSERT_HANDSHAKE(move_handshake_a, move_valid_i, move_ready_o, move_i)
   `MO_ASSERT_HANDSHAKE(lookup_handshake_a, rtt_req_valid_o, rtt_req_ready_i, rtt_req_llid_o)
-  `MO_ASSERT(one_input_taken_a, $onehot0({take_release, take_move, take_grant, take_ack, take_disc
-                                           }))
+  `MO_ASSERT(one_input_taken_a, $onehot0({take_release, take_move, take_grant, take_ack, take_disc,
+                                           take_frame}))
+  `MO_ASSERT_KNOWN(frame_valid_known_a, frame_req_valid_i)
+  `MO_ASSERT_HANDSHAKE(frame_handshake_a, frame_req_valid_i, frame_req_ready_o, frame_req_i)
+  `MO_ASSERT(variant_inputs_a, OFDMA ? !(grant_valid_i || ack_grant_valid_i || move_valid_i ||
+                                       move_pending_i) : !frame_req_valid_i)
+  if (OFDMA) begin : g_ofdma_checks
+    `MO_ASSERT(no_lookup_a, !rtt_req_valid_o && !rtt_rsp_valid_i)
+  end
+  `MO_ASSERT(frame_on_tq_a, frame_placed_valid_o |-> frame_placed_o.arrival.phase == '0)
   `MO_ASSERT(ack_kind_a, ack_grant_valid_i |-> ack_grant_i.kind == GRANT_REG_ACK)
   `MO_ASSERT(grant_kind_a,
              grant_valid_i |-> grant_i.kind != GRANT_DISCOVERY && grant_i.kind != GRANT_FIXED)
   `MO_ASSERT(response_room_a, rtt_rsp_valid_i |-> response_ready)
   `MO_ASSERT(response_in_order_a, response_pop |-> response_valid)
-  `MO_ASSERT(push_together_a, expect_valid_o == gate_valid_o)
-  `MO_ASSERT(push_when_ready_a, push |-> expect_ready_i && gate_ready_i)
+  `MO_ASSERT(push_together_a, expect_valid_o == (gate_valid_o || frame_placed_valid_o))
+  `MO_ASSERT(push_when_ready_a, push |-> expect_ready_i && (gate_ready_i || out_frame))
   `MO_ASSERT(refund_when_ready_a, refund_valid_o |-> refund_ready_i && push)
   `MO_ASSERT(tail_forward_a, settle && tail_valid_q |-> !time_before(out_tail_q, tail_q))
   `MO_ASSERT(after_tail_a, placed_dynamic && tail_valid_q |-> !time_before(out_desc_q.arrival,
@@ -977,7 +1036,7 @@ module mo_timeline
   `MO_ASSERT(phase_range_a, place_valid_q |-> earliest_now_q.phase <= LAST_PHASE)
   `MO_ASSERT(
     before_block_a,
-    push_plain && running && head_valid && out_desc_q.kind != GRANT_FIXED && out_desc_q.kind != GRANT_DISCOVERY |-> !time_before(
+    push_plain && running && head_valid && out_desc_q.kind != GRANT_FIXED && out_desc_q.kind != GRANT_DISCOVERY && !out_frame |-> !time_before(
     head_start, out_tail_q) || !time_before(tail_q, head_start))
   `MO_ASSERT(trim_holds_a, trimming_q |-> out_valid_q && out_decision_q == DECIDE_TRIM)
   `MO_COVER(placed_at_tail_c, push && tail_valid_q && out_earliest_q == tail_q)
@@ -988,6 +1047,8 @@ module mo_timeline
   `MO_COVER(trim_c, push_trim)
   `MO_COVER(pass_c, settle && out_decision_q == DECIDE_PASS)
   `MO_COVER(trim_retry_c, trim_abandon)
+  `MO_COVER(frame_placed_c, frame_placed_valid_o)
+  `MO_COVER(moved_frame_placed_c, frame_placed_valid_o && out_desc_q.moved)
 
 `ifndef SYNTHESIS
   // Period starts of the walkers against the time base's pulses

@@ -4,7 +4,13 @@ module mo_top
   import mo_reg_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = MAX_LLIDS,
+  // The OFDMA file list defines MO_VARIANT_OFDMA, because Verilator and slang
+  // spell an enum override on the command line differently
+`ifdef MO_VARIANT_OFDMA
+  parameter variant_e    VARIANT   = VARIANT_OFDMA
+`else
   parameter variant_e    VARIANT   = VARIANT_TDMA
+`endif
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -69,11 +75,10 @@ module mo_top
 
   `include "mo_assert.svh"
 
-  // Only the TDMA datapath is built, and the RAM wrapper maps 256 LLIDs or
-  // small proof sizes whose tables fit in flops
-  `MO_STATIC_ASSERT(
-    VARIANT == VARIANT_TDMA && NUM_LLIDS >= 2 && (NUM_LLIDS <= 16 || NUM_LLIDS == MAX_LLIDS),
-    "mo_top: VARIANT must be TDMA and NUM_LLIDS 2 to 16 or 256")
+  // The RAM wrapper maps 256 LLIDs or small proof sizes whose tables fit in
+  // flops
+  `MO_STATIC_ASSERT(NUM_LLIDS >= 2 && (NUM_LLIDS <= 16 || NUM_LLIDS == MAX_LLIDS),
+                    "mo_top: NUM_LLIDS must be 2 to 16 or 256")
 
   // Reset
   logic rst_n;
@@ -174,6 +179,35 @@ module mo_top
   cancel_t                                cancel;
   logic                                   cancel_refused;
   logic                                   gate_waiting;
+  logic                                   monitor_completion_valid;
+  logic                                   monitor_completion_ready;
+  completion_t                            monitor_completion;
+
+  // Timeline inputs, which the OFDMA allocator takes over in that build
+  logic                                   timeline_grant_valid;
+  logic                                   timeline_grant_ready;
+  logic                                   timeline_ack_valid;
+  logic                                   timeline_ack_ready;
+  logic                                   timeline_move_valid;
+  logic                                   timeline_move_ready;
+  logic                                   timeline_move_pending;
+  logic                                   timeline_rtt_req_valid;
+  llid_t                                  timeline_rtt_req_llid;
+  logic                                   timeline_refund_valid;
+  refund_t                                timeline_refund;
+
+  // OFDMA frames and member GATEs
+  logic                                   frame_req_valid;
+  logic                                   frame_req_ready;
+  ofdma_frame_req_t                       frame_req;
+  logic                                   frame_placed_valid;
+  ofdma_frame_placed_t                    frame_placed;
+  logic                                   member_valid;
+  logic                                   member_ready;
+  gate_desc_t                             member;
+  logic                                   member_waiting;
+  logic                                   member_cancel_valid;
+  logic                                   member_cancel_refused;
 
   // Control frames to the mux
   logic                                   ctl_valid;
@@ -391,8 +425,94 @@ module mo_top
     .stat_o            (stat[SOURCE_DBA])
   );
 
+  // Grant path
+  // The TDMA build feeds the timeline straight from the DBA, registration and
+  // the builder. In the OFDMA build the allocator sits in between, owns the
+  // RTT look-up and carries every completion from the monitor to the DBA.
+  if (VARIANT == VARIANT_OFDMA) begin : g_ofdma
+    mo_ofdma_allocator u_ofdma_allocator (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .now_i               (now),
+      .cfg_i               (cfg),
+      .grant_valid_i       (grant_valid),
+      .grant_ready_o       (grant_ready),
+      .grant_i             (grant),
+      .ack_grant_valid_i   (ack_grant_valid),
+      .ack_grant_ready_o   (ack_grant_ready),
+      .ack_grant_i         (ack_grant),
+      .move_valid_i        (move_valid),
+      .move_ready_o        (move_ready),
+      .move_i              (move),
+      .move_pending_i      (move_pending),
+      .cancel_valid_i      (member_cancel_valid),
+      .cancel_i            (cancel),
+      .cancel_refused_o    (member_cancel_refused),
+      .rtt_req_valid_o     (rtt_req_valid),
+      .rtt_req_ready_i     (rtt_req_ready),
+      .rtt_req_llid_o      (rtt_req_llid),
+      .rtt_rsp_valid_i     (rtt_rsp_valid),
+      .rtt_rsp_i           (rtt_rsp),
+      .frame_req_valid_o   (frame_req_valid),
+      .frame_req_ready_i   (frame_req_ready),
+      .frame_req_o         (frame_req),
+      .frame_placed_valid_i(frame_placed_valid),
+      .frame_placed_i      (frame_placed),
+      .gate_valid_o        (member_valid),
+      .gate_ready_i        (member_ready),
+      .gate_o              (member),
+      .gate_waiting_o      (member_waiting),
+      .refund_valid_o      (refund_valid),
+      .refund_ready_i      (refund_ready),
+      .refund_o            (refund),
+      .monitor_valid_i     (monitor_completion_valid),
+      .monitor_ready_o     (monitor_completion_ready),
+      .monitor_i           (monitor_completion),
+      .completion_valid_o  (completion_valid),
+      .completion_ready_i  (completion_ready),
+      .completion_o        (completion)
+    );
+
+    assign timeline_grant_valid  = 1'b0;
+    assign timeline_ack_valid    = 1'b0;
+    assign timeline_move_valid   = 1'b0;
+    assign timeline_move_pending = 1'b0;
+
+    // The timeline makes no look-ups and trims nothing in this build
+    logic unused_timeline;
+    assign unused_timeline = ^{timeline_grant_ready, timeline_ack_ready, timeline_move_ready,
+                               timeline_rtt_req_valid, timeline_rtt_req_llid,
+                               timeline_refund_valid, timeline_refund};
+  end else begin : g_tdma
+    assign timeline_grant_valid     = grant_valid;
+    assign grant_ready              = timeline_grant_ready;
+    assign timeline_ack_valid       = ack_grant_valid;
+    assign ack_grant_ready          = timeline_ack_ready;
+    assign timeline_move_valid      = move_valid;
+    assign move_ready               = timeline_move_ready;
+    assign timeline_move_pending    = move_pending;
+    assign rtt_req_valid            = timeline_rtt_req_valid;
+    assign rtt_req_llid             = timeline_rtt_req_llid;
+    assign refund_valid             = timeline_refund_valid;
+    assign refund                   = timeline_refund;
+    assign completion_valid         = monitor_completion_valid;
+    assign monitor_completion_ready = completion_ready;
+    assign completion               = monitor_completion;
+    assign frame_req_valid          = 1'b0;
+    assign frame_req                = '0;
+    assign member_valid             = 1'b0;
+    assign member                   = '0;
+    assign member_waiting           = 1'b0;
+    assign member_cancel_refused    = 1'b0;
+
+    logic unused_ofdma;
+    assign unused_ofdma = ^{frame_req_ready, frame_placed_valid, frame_placed, member_ready,
+                            member_cancel_valid};
+  end
+
   mo_timeline #(
-    .NUM_LLIDS(NUM_LLIDS)
+    .NUM_LLIDS(NUM_LLIDS),
+    .VARIANT  (VARIANT)
   ) u_timeline (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -406,24 +526,29 @@ module mo_top
     .cal_counts_i       (cal_counts),
     .cal_active_bank_i  (cal_active_bank),
     .cal_release_bank_o (cal_release_bank),
-    .grant_valid_i      (grant_valid),
-    .grant_ready_o      (grant_ready),
+    .grant_valid_i      (timeline_grant_valid),
+    .grant_ready_o      (timeline_grant_ready),
     .grant_i            (grant),
-    .ack_grant_valid_i  (ack_grant_valid),
-    .ack_grant_ready_o  (ack_grant_ready),
+    .ack_grant_valid_i  (timeline_ack_valid),
+    .ack_grant_ready_o  (timeline_ack_ready),
     .ack_grant_i        (ack_grant),
     .disc_req_valid_i   (disc_req_valid),
     .disc_req_ready_o   (disc_req_ready),
     .disc_req_i         (disc_req),
-    .move_valid_i       (move_valid),
-    .move_ready_o       (move_ready),
+    .move_valid_i       (timeline_move_valid),
+    .move_ready_o       (timeline_move_ready),
     .move_i             (move),
-    .move_pending_i     (move_pending),
+    .move_pending_i     (timeline_move_pending),
+    .frame_req_valid_i   (frame_req_valid),
+    .frame_req_ready_o   (frame_req_ready),
+    .frame_req_i         (frame_req),
+    .frame_placed_valid_o(frame_placed_valid),
+    .frame_placed_o      (frame_placed),
     .disc_window_valid_o(disc_window_valid),
     .disc_window_o      (disc_window),
-    .rtt_req_valid_o    (rtt_req_valid),
+    .rtt_req_valid_o    (timeline_rtt_req_valid),
     .rtt_req_ready_i    (rtt_req_ready),
-    .rtt_req_llid_o     (rtt_req_llid),
+    .rtt_req_llid_o     (timeline_rtt_req_llid),
     .rtt_rsp_valid_i    (rtt_rsp_valid),
     .rtt_rsp_i          (rtt_rsp),
     .expect_valid_o     (expect_valid),
@@ -434,9 +559,9 @@ module mo_top
     .gate_ready_i       (gate_ready),
     .gate_o             (gate),
     .gate_waiting_o     (gate_waiting),
-    .refund_valid_o     (refund_valid),
+    .refund_valid_o     (timeline_refund_valid),
     .refund_ready_i     (refund_ready),
-    .refund_o           (refund)
+    .refund_o           (timeline_refund)
   );
 
   mo_gate_builder #(
@@ -451,6 +576,10 @@ module mo_top
     .gate_ready_o       (gate_ready),
     .gate_i             (gate),
     .gate_waiting_i     (gate_waiting),
+    .member_valid_i     (member_valid),
+    .member_ready_o     (member_ready),
+    .member_i           (member),
+    .member_waiting_i   (member_waiting),
     .register_valid_i   (register_valid),
     .register_ready_o   (register_ready),
     .register_i         (register_desc),
@@ -465,6 +594,8 @@ module mo_top
     .cancel_valid_o     (cancel_valid),
     .cancel_o           (cancel),
     .cancel_refused_i   (cancel_refused),
+    .member_cancel_valid_o  (member_cancel_valid),
+    .member_cancel_refused_i(member_cancel_refused),
     .ctl_valid_o        (ctl_valid),
     .ctl_ready_i        (ctl_ready),
     .ctl_data_o         (ctl_data),
@@ -513,7 +644,8 @@ module mo_top
   );
 
   mo_burst_monitor #(
-    .NUM_LLIDS(NUM_LLIDS)
+    .NUM_LLIDS(NUM_LLIDS),
+    .VARIANT  (VARIANT)
   ) u_burst_monitor (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -532,9 +664,9 @@ module mo_top
     .cancel_refused_o   (cancel_refused),
     .active_i           (active),
     .epoch_i            (epoch),
-    .completion_valid_o (completion_valid),
-    .completion_ready_i (completion_ready),
-    .completion_o       (completion),
+    .completion_valid_o (monitor_completion_valid),
+    .completion_ready_i (monitor_completion_ready),
+    .completion_o       (monitor_completion),
     .disc_result_valid_o(disc_result_valid),
     .disc_result_o      (disc_result),
     .brx_reset_o        (brx_reset_o),

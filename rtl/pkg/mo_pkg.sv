@@ -116,7 +116,8 @@ package mo_pkg;
     GRANT_POLL      = 3'd1,
     GRANT_FIXED     = 3'd2,
     GRANT_DISCOVERY = 3'd3,
-    GRANT_REG_ACK   = 3'd4
+    GRANT_REG_ACK   = 3'd4,
+    GRANT_FRAME     = 3'd5
   } grant_kind_e;
 
   // Expected-burst completion results
@@ -260,6 +261,26 @@ package mo_pkg;
     logic [BLOCK_W-1:0]  block_first;
     logic [BLOCK_W-1:0]  block_last;
   } gate_desc_t;
+
+  // OFDMA frame records, whose index an OFDMA frame's expected entry carries
+  // in its llid field
+  localparam int unsigned FRAME_RECORDS = 256;
+  localparam int unsigned FRAME_INDEX_W = 8;
+
+  typedef logic [FRAME_INDEX_W-1:0] frame_index_t;
+
+  // OFDMA allocator to timeline: a frame to place
+  typedef struct packed {
+    frame_index_t        frame;
+    logic [DUR_TQ_W-1:0] length_tq;
+    logic                moved;
+  } ofdma_frame_req_t;
+
+  // Timeline to OFDMA allocator: where the frame landed at the receiver
+  typedef struct packed {
+    frame_index_t frame;
+    time_t        arrival;
+  } ofdma_frame_placed_t;
 
   // Timeline to burst monitor
   typedef struct packed {

@@ -57,6 +57,9 @@ module tb_gate_builder;
   logic           [ VARIANTS-1:0] move_valid;
   logic           [ VARIANTS-1:0] move_pending;
   logic           [ VARIANTS-1:0] cancel_valid;
+  logic           [ VARIANTS-1:0] member_cancel_valid;
+  logic           [ VARIANTS-1:0] member_cancel_last;
+  logic           [ VARIANTS-1:0] cancel_seen;
   logic           [ VARIANTS-1:0] ctl_valid;
   logic           [ VARIANTS-1:0] ctl_sof;
   logic           [ VARIANTS-1:0] ctl_eof;
@@ -85,6 +88,10 @@ module tb_gate_builder;
         .gate_ready_o       (gate_ready[v]),
         .gate_i             (gate),
         .gate_waiting_i     (gate_waiting),
+        .member_valid_i     (1'b0),
+        .member_ready_o     (),
+        .member_i           ('0),
+        .member_waiting_i   (1'b0),
         .register_valid_i   (register_valid),
         .register_ready_o   (register_ready[v]),
         .register_i         (register_desc),
@@ -98,7 +105,9 @@ module tb_gate_builder;
         .move_pending_o     (move_pending[v]),
         .cancel_valid_o     (cancel_valid[v]),
         .cancel_o           (cancel[v]),
-        .cancel_refused_i   (cancel_refused),
+        .cancel_refused_i   (cancel_refused && !member_cancel_last[v]),
+        .member_cancel_valid_o  (member_cancel_valid[v]),
+        .member_cancel_refused_i(cancel_refused && member_cancel_last[v]),
         .ctl_valid_o        (ctl_valid[v]),
         .ctl_ready_i        (ctl_ready),
         .ctl_data_o         (ctl_data[v]),
@@ -115,6 +124,14 @@ module tb_gate_builder;
         .fixed_gate_drop_o  (fixed_gate_drop[v]),
         .late_gate_drop_o   (late_gate_drop[v])
     );
+
+    // The OFDMA build sends member cancels to the allocator, which answers
+    // them as the monitor would
+    assign cancel_seen[v] = cancel_valid[v] || member_cancel_valid[v];
+
+    always_ff @(posedge clk) begin
+      member_cancel_last[v] <= member_cancel_valid[v];
+    end
   end
 
   // Failure reporting
@@ -617,7 +634,7 @@ module tb_gate_builder;
 
   function automatic void check_quiet(string when);
     for (int v = 0; v < VARIANTS; v++) begin
-      if (ctl_valid[v] || move_valid[v] || move_pending[v] || cancel_valid[v] || stat_valid[v] ||
+      if (ctl_valid[v] || move_valid[v] || move_pending[v] || cancel_seen[v] || stat_valid[v] ||
           register_sent[v] ||
           gate_move[v] || fixed_gate_drop[v] || late_gate_drop[v]) begin
         fail($sformatf("variant %0d: output active %s", v, when));
@@ -633,12 +650,17 @@ module tb_gate_builder;
     for (int v = 0; v < VARIANTS; v++) begin
       bit expect_cancel;
       expect_cancel = expect_choice.action inside {ACT_DROP, ACT_MOVE};
-      if (cancel_valid[v] !== expect_cancel) begin
+      if (member_cancel_valid[v] !== (v == int'(VARIANT_OFDMA) && expect_cancel &&
+                                      expect_choice.item.desc.kind inside
+                                      {GRANT_DYNAMIC, GRANT_POLL, GRANT_REG_ACK})) begin
+        fail($sformatf("cycle %0d variant %0d: cancel sent to the wrong unit", cycle, v));
+      end
+      if (cancel_seen[v] !== expect_cancel) begin
         fail($sformatf(
              "cycle %0d variant %0d: cancel_valid %b {%0d %b}, expected %b (item %0d action %0d)",
              cycle,
              v,
-             cancel_valid[v],
+             cancel_seen[v],
              cancel[v].index,
              cancel[v].drop,
              expect_cancel,
@@ -969,7 +991,7 @@ module tb_gate_builder;
       timeline_bubbles--;
     end
     move_state  = expect_move_state;
-    cancel_last = cancel_valid[0];
+    cancel_last = cancel_seen[0];
 
     // Model updates, seen from the next cycle on
     if (sof_accept) begin
@@ -1076,7 +1098,7 @@ module tb_gate_builder;
     gate = pending_gates[0].desc;
     #1;
     for (int v = 0; v < VARIANTS; v++) begin
-      if (ctl_valid[v] || move_valid[v] || cancel_valid[v] || gate_ready[v]) begin
+      if (ctl_valid[v] || move_valid[v] || cancel_seen[v] || gate_ready[v]) begin
         fail("outputs active in the first cycle after reset");
       end
     end
