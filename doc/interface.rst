@@ -25,8 +25,9 @@ Parameters
        runs use 4.
    * - ``VARIANT``
      - ``VARIANT_TDMA`` (default), ``VARIANT_OFDMA``
-     - selects the TDMA or OFDMA build. ``mo_top`` refuses ``VARIANT_OFDMA``
-       at elaboration until the allocator is built.
+     - selects the TDMA or OFDMA build. The default is ``VARIANT_OFDMA``
+       when ``MO_VARIANT_OFDMA`` is defined, as ``rtl/mo_ofdma.f`` does,
+       and ``INFO.VARIANT`` reads the value.
 
 Ports
 =====
@@ -725,7 +726,9 @@ follows it, and the block depends on it.
   TQ into the timestamp.
 * In the TDMA build the ONU starts its burst (laser on) at its time S and
   sends within the granted length. In the OFDMA build it sends on the
-  granted blocks from timestamp plus wait time for the grant time.
+  granted blocks from timestamp plus wait time for the grant time, and the
+  PCS reports each OFDMA frame as one burst (one ``us_burst_start_i`` and
+  one ``us_burst_end_i``).
 * After laser on and sync, the first frame of every burst is a REPORT that
   gives each queue's bytes left after this burst's granted frames, and
   includes at least the queues whose force-report flag is set. The ONU then

@@ -1719,8 +1719,10 @@ unit test with no backpressure.
 Allocator interface
 -------------------
 
-The structs of ``mo_ofdma_pkg`` pass between the allocator and the other
-units. ``mo_pkg`` will take them over when the OFDMA build is integrated.
+The frame request and answer (``ofdma_frame_req_t``,
+``ofdma_frame_placed_t``) and ``GRANT_FRAME`` are in ``mo_pkg``, like every
+other struct that passes between units. ``mo_ofdma_pkg`` keeps the
+allocator's own types.
 
 .. list-table::
    :header-rows: 1
@@ -1851,10 +1853,21 @@ its frame has completed.
 Other units in the OFDMA build
 ------------------------------
 
-The timeline, GATE builder, burst monitor and ``mo_top`` need these
-changes for the OFDMA build.
+The timeline, GATE builder and burst monitor take the ``VARIANT``
+parameter, and ``mo_top`` passes its own to them. The OFDMA file list
+``rtl/mo_ofdma.f`` defines ``MO_VARIANT_OFDMA``, which makes
+``VARIANT_OFDMA`` the default of ``mo_top``, so a build from that list is
+the OFDMA build without a parameter override. ``INFO.VARIANT`` reads 1 in
+it. The ports of ``mo_top`` are the same in both builds.
 
-Timeline:
+In the OFDMA build ``mo_top`` places the allocator between the DBA and
+registration on one side and the timeline on the other. The allocator takes
+the DBA's grants, registration's REGISTER_ACK grants and the builder's
+moves, member cancels and ``move_pending``, owns ranging's RTT look-up
+port, sends the only refunds to the DBA, and carries every completion from
+the monitor to the DBA.
+
+The timeline works as follows in the OFDMA build.
 
 * It takes no DBA grants, REGISTER_ACK grants or moves. In their place it
   takes frame requests from the allocator, after releases and before
@@ -1862,38 +1875,41 @@ Timeline:
 * It places a frame with an RTT of zero at ``E = max(tail, now + frame
   lead)``, adding 480 TQ to the lead when ``moved`` is set, with A = E
   rounded up to a whole TQ and the tail moved to ``A + L + guard + 1 TQ``.
+  The ``now`` here is that of the cycle before the push, so at the push A
+  is at least ``now + frame lead`` less one cycle. Reservation blocks do
+  not hold a frame back.
 * It pushes the frame's expected entry to the monitor's main list and no
   GATE descriptor, and pulses the answer to the allocator in the push cycle.
-* It makes no RTT look-ups and leaves ranging's look-up port to the
-  allocator. It trims no dynamic grant, so only the allocator refunds.
+  Frames leave in request order, and a frame does not wait for the
+  builder.
+* It makes no RTT look-ups. It trims no dynamic grant, so only the
+  allocator refunds.
 
-GATE builder:
+The GATE builder takes member descriptors from the allocator beside the
+discovery and fixed descriptors from the timeline. A member goes to the
+queue of its kind as in TDMA, and when both sources push into the same
+queue in one cycle the timeline goes first and the member waits a cycle.
+The move rule treats a member the allocator cannot push like a GATE the
+timeline cannot push. The cancel of a member GATE (dynamic, poll or
+REGISTER_ACK) goes to the allocator, which answers in the next cycle as the
+monitor does, and cancels of discovery and fixed GATEs still go to the
+monitor. Moves go to the allocator, and their ``expect_index`` is the member
+slot the builder received.
 
-* It takes member descriptors from the allocator and the discovery and
-  fixed descriptors from the timeline, and its move rule reads
-  ``gate_waiting`` from both.
-* It sends the cancel of a member GATE (dynamic, poll or REGISTER_ACK) to
-  the allocator and reads ``cancel_refused`` from it. Cancels of discovery
-  and fixed GATEs still go to the monitor.
-* It sends moves to the allocator with ``move_pending``, and their
-  ``expect_index`` is the member slot it received.
+The burst monitor treats a ``GRANT_FRAME`` entry as follows.
 
-Burst monitor:
-
-* A ``GRANT_FRAME`` entry belongs to no LLID. It is never stale, it sends
-  no per-LLID statistics event, and its completion carries the frame
-  record index in ``llid``.
-* Every completion goes to the allocator, which passes the other kinds on
-  to the DBA.
+* It belongs to no LLID. It is never stale, and its completion carries the
+  frame record index in ``llid``.
+* It sends no per-LLID statistics event, so ``STAT_BURSTS_OK`` and
+  ``STAT_BURSTS_BAD`` do not count frames. A missing, early or late frame
+  raises the missing-burst or early-or-late event like any other entry.
 * It never sees a member cancel, so a frame's entry is consumed by its
   burst start or as missing.
 
-``mo_top``:
-
-* It accepts ``VARIANT_OFDMA``, places the allocator between the DBA and
-  registration on one side and the timeline on the other, connects the
-  builder's moves, member cancels and refusals to it, ranging's look-up
-  port, the DBA's refund input and the completion path through it.
+At the ports an OFDMA frame is one burst. The PCS raises
+``us_burst_start_i`` once at the frame's start and ``us_burst_end_i`` once
+at its end, and the frame's entry is matched with the same windows as a
+TDMA burst. ``brx_reset_o`` pulses ``brx_lead_cycles`` before each frame.
 
 Fixed reservations
 ------------------
@@ -1903,6 +1919,10 @@ blocks given in entry order from block 0, and a calendar whose group needs
 more than 64 blocks is refused at swap. Dynamic grants do not join
 reservation frames. Each member's wait-time target is computed at release
 like a TDMA reservation's start time.
+
+The present OFDMA build does not send reservations yet. The walkers release
+every entry as in TDMA, and the timeline keeps the reserved time free but
+pushes no expected entry and sends no GATE for it.
 
 Discovery windows are placed as in TDMA. The discovery GATE carries a start
 time and no wait time, because an unregistered ONU's RTT is not known.

@@ -162,7 +162,9 @@ Unit tests
        within the builder's latency of its release in arrival order, 32
        fixed GATEs held in the timed queue while the mux is busy and a 33rd
        refused, fixed GATEs made late by a downstream frame dropped and
-       counted, never moved
+       counted, never moved, and in the OFDMA build every cancel of a
+       dynamic, poll or REGISTER_ACK GATE sent to the allocator and its
+       answer taken from there
    * - ``burst_monitor``
      - fixed and other entries interleaved on both lists against the
        testbench's model, on time, early, late, missing, rogue and stale
@@ -240,6 +242,20 @@ Unit tests
        cycles, random backpressure on every output, resets in mid-traffic,
        the rate (at least 0.45 grants a cycle with 1-block grants) and the
        grant-to-GATE latency
+   * - ``timeline_ofdma``
+     - the timeline in the OFDMA build: 4,000 frame requests with random
+       lengths, leads and moves, placed from now or at the tail, each
+       frame's entry of kind ``GRANT_FRAME`` with its record index, arrival
+       on a TQ edge at ``max(tail, now + frame lead)`` rounded up, the tail
+       at ``A + L + guard + 1 TQ``, the answer in the push cycle and no GATE,
+       discovery windows behind frames, expected-list backpressure, and no
+       RTT look-up, refund or TDMA input ever ready
+   * - ``burst_monitor_ofdma``
+     - frame entries in the OFDMA build: on time, missing, late and early
+       frames whose record index names an LLID of another epoch complete
+       with the frame index and are never stale, raise the missing and
+       early-or-late events and no statistics event, and a dynamic entry
+       behind them still counts
 
 Top-level tests
 ===============

@@ -1,0 +1,204 @@
+// Unit test of mo_burst_monitor in the OFDMA build: frame entries
+module tb_burst_monitor_ofdma;
+  import mo_pkg::*;
+  import mo_reg_pkg::*;
+
+  localparam int unsigned NUM_LLIDS = MAX_LLIDS;
+  localparam int unsigned ENTRIES = 5;
+
+  typedef struct {
+    grant_kind_e   kind;
+    llid_t         llid;
+    epoch_t        epoch;
+    longint        arrival;
+    int            offset;
+    burst_result_e result;
+  } case_t;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  time_t                  now;
+  cfg_t                   cfg;
+  logic                   us_burst_start;
+  logic                   us_burst_end;
+  logic                   expect_valid;
+  logic                   expect_ready;
+  expect_t                expect_entry;
+  exp_index_t             expect_index;
+  logic                   cancel_refused;
+  logic [NUM_LLIDS-1:0]   active;
+  epoch_t [NUM_LLIDS-1:0] epoch;
+  logic                   completion_valid;
+  completion_t            completion;
+  logic                   disc_result_valid;
+  discovery_result_t      disc_result;
+  logic                   brx_reset;
+  logic                   stat_valid;
+  stat_event_t            stat;
+  logic                   rogue_burst;
+  logic                   stale_burst;
+  logic                   missing_burst;
+  logic                   early_late_burst;
+  logic                   damaged_fixed;
+
+  always #5 clk = ~clk;
+
+  mo_burst_monitor #(
+    .NUM_LLIDS(NUM_LLIDS),
+    .VARIANT  (VARIANT_OFDMA)
+  ) u_dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .now_i              (now),
+    .cfg_i              (cfg),
+    .us_burst_start_i   (us_burst_start),
+    .us_burst_end_i     (us_burst_end),
+    .frame_valid_i      (1'b0),
+    .frame_i            ('0),
+    .expect_valid_i     (expect_valid),
+    .expect_ready_o     (expect_ready),
+    .expect_i           (expect_entry),
+    .expect_index_o     (expect_index),
+    .cancel_valid_i     (1'b0),
+    .cancel_i           ('0),
+    .cancel_refused_o   (cancel_refused),
+    .active_i           (active),
+    .epoch_i            (epoch),
+    .completion_valid_o (completion_valid),
+    .completion_ready_i (1'b1),
+    .completion_o       (completion),
+    .disc_result_valid_o(disc_result_valid),
+    .disc_result_o      (disc_result),
+    .brx_reset_o        (brx_reset),
+    .stat_valid_o       (stat_valid),
+    .stat_o             (stat),
+    .rogue_burst_o      (rogue_burst),
+    .stale_burst_o      (stale_burst),
+    .missing_burst_o    (missing_burst),
+    .early_late_burst_o (early_late_burst),
+    .damaged_fixed_o    (damaged_fixed)
+  );
+
+  string           name;
+  longint          cycle;
+  case_t           cases       [ENTRIES];
+  int unsigned     completions;
+  int unsigned     stats;
+  int unsigned     missing;
+  int unsigned     early_late;
+
+  function automatic void fail(string reason);
+    $display("FAIL %s: cycle %0d: %s", name, cycle, reason);
+    $fatal(1, reason);
+  endfunction
+
+  function automatic time_t time_of(longint value);
+    return '{tq: tq_t'(value / 5), phase: phase_t'(value % 5)};
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= time_add(now, '{tq: '0, phase: 3'd1});
+  end
+
+  // Burst starts as the PCS reports them, PCS_RX_LATENCY_CYCLES after arrival
+  always @(negedge clk) begin
+    us_burst_start = 1'b0;
+    us_burst_end   = 1'b0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (cases[k].result != BURST_MISSING &&
+          cycle == cases[k].arrival + cases[k].offset + PCS_RX_LATENCY_CYCLES) begin
+        us_burst_start = 1'b1;
+      end
+      if (cycle == cases[k].arrival + PCS_RX_LATENCY_CYCLES + 40) us_burst_end = 1'b1;
+    end
+  end
+
+  // Frames complete with their record index and no statistics event
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (rogue_burst || stale_burst || damaged_fixed || cancel_refused || disc_result_valid) begin
+        fail("unexpected event");
+      end
+      if (missing_burst) missing++;
+      if (early_late_burst) early_late++;
+      if (stat_valid) begin
+        if (stat.llid != cases[ENTRIES-1].llid || stat.counter != STAT_BURSTS_OK) begin
+          fail($sformatf("statistics event %p", stat));
+        end
+        stats++;
+      end
+      if (completion_valid) begin
+        case_t expected;
+        if (completions >= ENTRIES) fail("extra completion");
+        expected = cases[completions];
+        if (completion.kind != expected.kind || completion.llid != expected.llid ||
+            completion.epoch != expected.epoch || completion.tag != '0 ||
+            completion.result != expected.result) begin
+          fail($sformatf("completion %p, expected %p", completion, expected));
+        end
+        completions++;
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", name)) name = "burst_monitor_ofdma";
+    cfg                     = '0;
+    cfg.on_time_tol_cycles  = 16'd2;
+    cfg.early_window_cycles = 16'd12;
+    cfg.late_window_cycles  = 16'd15;
+    cfg.brx_lead_cycles     = 16'd10;
+    cfg.sched_enable        = 1'b1;
+    now                     = '0;
+    cycle                   = 0;
+    active                  = '0;
+    epoch                   = '0;
+    expect_valid            = 1'b0;
+    expect_entry            = '0;
+    completions             = 0;
+    stats                   = 0;
+    missing                 = 0;
+    early_late              = 0;
+
+    // Frame records 7 and 200 have LLIDs whose epoch differs from the entry's,
+    // so they would be stale if the monitor judged frames by LLID
+    epoch[7]   = 8'd5;
+    epoch[200] = 8'd9;
+    epoch[3]   = 8'd2;
+    cases[0] = '{GRANT_FRAME, 8'd7, 8'd0, 2_000, 0, BURST_ON_TIME};
+    cases[1] = '{GRANT_FRAME, 8'd8, 8'd0, 2_500, 0, BURST_MISSING};
+    cases[2] = '{GRANT_FRAME, 8'd200, 8'd0, 3_000, 6, BURST_LATE};
+    cases[3] = '{GRANT_FRAME, 8'd201, 8'd0, 3_500, -5, BURST_EARLY};
+    cases[4] = '{GRANT_DYNAMIC, 8'd3, 8'd2, 4_000, 0, BURST_ON_TIME};
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (300) @(posedge clk);
+
+    for (int k = 0; k < ENTRIES; k++) begin
+      @(negedge clk);
+      expect_valid           = 1'b1;
+      expect_entry.kind      = cases[k].kind;
+      expect_entry.llid      = cases[k].llid;
+      expect_entry.epoch     = cases[k].epoch;
+      expect_entry.tag       = '0;
+      expect_entry.arrival   = time_of(cases[k].arrival);
+      expect_entry.length_tq = 16'd8;
+      @(posedge clk);
+      while (!expect_ready) @(posedge clk);
+      #1 expect_valid = 1'b0;
+    end
+
+    repeat (4_500) @(posedge clk);
+    $display("burst_monitor_ofdma: %0d completions, %0d statistics events, %0d missing, %0d early or late",
+             completions, stats, missing, early_late);
+    if (completions != ENTRIES || stats != 1 || missing != 1 || early_late != 2) begin
+      fail("wrong number of results");
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule

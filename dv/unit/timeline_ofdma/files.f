@@ -1,0 +1,9 @@
++incdir+rtl/pkg
+rtl/pkg/mo_pkg.sv
+rtl/pkg/mo_reg_pkg.sv
+rtl/lib/mo_fifo.sv
+rtl/mo_timeline_length.sv
+rtl/mo_timeline_trim.sv
+rtl/mo_timeline_place_walker.sv
+rtl/mo_timeline_release_walker.sv
+rtl/mo_timeline.sv
