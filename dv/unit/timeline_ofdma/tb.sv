@@ -152,7 +152,7 @@ module tb_timeline_ofdma;
         frame_valid         <= 1'b1;
         frame_req.frame     <= frame_index_t'(next_frame);
         frame_req.length_tq <= 16'($urandom_range(1, longest));
-        frame_req.moved     <= $urandom_range(4) == 0;
+        frame_req.moved     <= longest > 8 && $urandom_range(4) == 0;
         next_frame          <= next_frame + 1;
       end
       if ((!disc_valid || disc_ready) && $urandom_range(999) < disc_rate) begin
