@@ -210,7 +210,8 @@ module mo_ofdma_sizer
 
   // Stages 4 to 6, the cut over the queues and the offsets from the RTT
   // The split keeps queue 0 first, so the lowest-priority queues lose first.
-  // Its three register steps set the latency from here to the output FIFO.
+  // The cut takes three register steps, which set the latency from here to
+  // the output FIFO.
   // The RTT response comes in stage 3's cycle, exactly two cycles after the
   // look-up was taken.
   localparam int unsigned SPLIT_STEPS = 3;
@@ -231,11 +232,52 @@ module mo_ofdma_sizer
     s3_cut_request.total_bytes = bytes_t'(kept_q);
   end
 
+  // Running sums of the queues for the one-stage split. They are taken from
+  // stage 2, so they come out of the sum tree in the cycle the cut request has
+  // been held for two steps.
+  mo_dba_pkg::prefixes_t     cut_prefix;
+  bytes_t                    cut_sum_total;
+  bytes_t                    cut_sum_window;
+  bytes_t                    cut_sum_minimum;
+  logic         [QLEN_W-1:0] cut_sum_unused;
+  logic         [       1:0] cut_hold_valid_q;
+  grant_req_t   [       1:0] cut_hold_q;
+
+  mo_dba_request u_cut_sums (
+    .clk_i         (clk_i),
+    .lengths_i     (s2_grant_q.lengths),
+    .window_i      ('0),
+    .minimum_i     ('0),
+    .total_o       (cut_sum_total),
+    .prefix_o      (cut_prefix),
+    .window_part_o (cut_sum_window),
+    .minimum_part_o(cut_sum_minimum),
+    .unused_o      (cut_sum_unused)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_hold_valid_q <= '0;
+    end else begin
+      cut_hold_valid_q <= {cut_hold_valid_q[0], s3_cut_valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_cut_valid) begin
+      cut_hold_q[0] <= s3_cut_request;
+    end
+    if (cut_hold_valid_q[0]) begin
+      cut_hold_q[1] <= cut_hold_q[0];
+    end
+  end
+
   mo_dba_split u_cut (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .valid_i  (s3_cut_valid),
-    .request_i(s3_cut_request),
+    .valid_i  (cut_hold_valid_q[1]),
+    .request_i(cut_hold_q[1]),
+    .prefix_i (cut_prefix),
     .valid_o  (cut_valid),
     .grant_o  (cut_grant)
   );
@@ -309,7 +351,8 @@ module mo_ofdma_sizer
   // Assertions
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_i, move_i, rtt_rsp_valid_i, push_ready, fifo_count};
+  assign unused_inputs = ^{cfg_i, move_i, rtt_rsp_valid_i, push_ready, fifo_count, cut_sum_total,
+                          cut_sum_window, cut_sum_minimum, cut_sum_unused};
 
   `MO_ASSERT_KNOWN(grant_valid_known_a, grant_valid_i)
   `MO_ASSERT_KNOWN(ack_valid_known_a, ack_grant_valid_i)
