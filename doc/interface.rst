@@ -25,8 +25,9 @@ Parameters
        runs use 4.
    * - ``VARIANT``
      - ``VARIANT_TDMA`` (default), ``VARIANT_OFDMA``
-     - selects the TDMA or OFDMA build. ``mo_top`` refuses ``VARIANT_OFDMA``
-       at elaboration until the allocator is built.
+     - selects the TDMA or OFDMA build. The default is ``VARIANT_OFDMA``
+       when ``MO_VARIANT_OFDMA`` is defined, as ``rtl/mo_ofdma.f`` does,
+       and ``INFO.VARIANT`` reads the value.
 
 Ports
 =====
@@ -725,7 +726,9 @@ follows it, and the block depends on it.
   TQ into the timestamp.
 * In the TDMA build the ONU starts its burst (laser on) at its time S and
   sends within the granted length. In the OFDMA build it sends on the
-  granted blocks from timestamp plus wait time for the grant time.
+  granted blocks from timestamp plus wait time for the grant time, and the
+  PCS reports each OFDMA frame as one burst (one ``us_burst_start_i`` and
+  one ``us_burst_end_i``).
 * After laser on and sync, the first frame of every burst is a REPORT that
   gives each queue's bytes left after this burst's granted frames, and
   includes at least the queues whose force-report flag is set. The ONU then
@@ -964,7 +967,22 @@ DBA, timeline and builder
        operation clears it when it reaches the LLID, and no grant is
        issued.
    * - refund meets completion or REPORT for one LLID
-     - Order free. The buckets differ only by the clamp at the depth.
+     - Served in the DBA's priority order, the REPORT and the completion
+       first when both wait. A refund taken before a grant is sized adds
+       its tokens to that sizing, and one taken after adds them to what
+       the grant left. Because of the clamp at the depth the two orders can
+       leave different token counts.
+   * - cycle boundary meets DBA operations
+     - The pool is cleared between two operations. An operation sizing in
+       the boundary cycle finds it empty and keeps its contribution. The
+       change of one writing in that cycle is lost with the old pool.
+   * - deregistration meets a grant in its write cycle
+     - The grant is withdrawn. It takes no tokens, neither draws from nor
+       adds to the pool, and its output credit comes back two cycles after
+       the write.
+   * - REPORT of a fixed LLID meets its poll in service
+     - The REPORT is kept as the pending request, and the poll's completion
+       clears it without a grant, because a fixed LLID sizes none.
    * - activation meets a REPORT of the new epoch
      - The activation is applied first, because it has priority at the DBA
        and the REPORT passes through ranging.

@@ -484,8 +484,9 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
      - one FIFO of depth 4 per source, served one event every 2 cycles.
    * - DBA to tables
      - fixed latency
-     - look-up of the active banks, data after ``TABLE_READ_LATENCY``
-       (4) cycles, one look-up per cycle at most.
+     - look-up of the active banks (service-level entry, LLID entry and the
+       LLID's number of entries in the active calendar), data after
+       ``TABLE_READ_LATENCY`` (4) cycles, one look-up per cycle at most.
    * - Registers to tables and statistics
      - valid/ready, done
      - software table and counter access, served in cycles the DBA and
@@ -498,6 +499,31 @@ The DBA keeps one 256-bit context word per LLID in a one-port RAM
 (256 x 256) and runs one read-compute-write operation on it at most every 2
 cycles. An operation whose LLID is still between its read and its write is
 stalled until the write is done. There is no bypass.
+
+An operation issues in an even cycle and looks up its table entries then.
+It reads the context two cycles later, so that the entries arrive with the
+refill multiply, and it writes back five cycles after the read, in an odd
+cycle:
+
+=====  ==============================================================
+Cycle  Stage
+=====  ==============================================================
+0      issue, table look-up
+2      context read
+3      context data, elapsed time, request sums start
+4      table entries, refill partial products
+5      refill sum and clamp, request total against window and minimum
+6      sizing with the pool, decision, output credit
+7      context write, tokens and pool charged, queue split
+=====  ==============================================================
+
+A new operation is stalled only by one on the same LLID that would write
+after its read, which is one in cycle 2 or 4 when it issues. The one in
+cycle 6 writes first, so it holds back only an issue operation, whose
+waiting mark that decision may still change. The grant reaches the output
+queue two cycles after the decision. With one operation on the same LLID
+issued in the cycle a REPORT is accepted, the REPORT reaches ``grant_valid``
+15 cycles after its acceptance.
 
 The DBA has one output credit for each entry of its output queue to the
 timeline. An operation takes a credit when it decides on a
@@ -546,7 +572,12 @@ bits of whole bytes.
 
 Refill is lazy. At every operation on an active LLID the DBA computes the
 time since the LLID's last refill, multiplies it by each rate and adds the
-product to the bucket, clamped at the depth.
+product to the bucket, clamped at the depth. This holds for every operation
+that reads an active context, whatever it then does, so a dropped REPORT, an
+ignored completion or a refund of an old epoch refill too. The refill time
+is the TQ count in the cycle the operation issues, and the rates and depths
+are those of the look-up. A depth lowered by a swap takes effect at the next
+refill.
 
 .. list-table::
    :header-rows: 1
@@ -586,12 +617,21 @@ The elapsed time is kept modulo 2^22 TQ (67 ms). This is exact because the
 sweep visits every active LLID at least once per pass, and a pass takes at
 most ``NUM_LLIDS`` x 4,096 cycles with the largest legal sweep step, about
 210,000 TQ, far below 2^22. An assertion checks that no active LLID goes
-unvisited for 2^21 TQ. The multiply is split into four 16 x 16 partial
-products in one stage and summed in the next.
+unvisited for 2^21 TQ while the scheduler runs. The multiply is split into
+four 16 x 16 partial products in one stage and summed in the next.
 
-A bucket starts full when its LLID is activated. A grant deducts its bytes
+The sweep rests while the scheduler is stopped and pauses while the timeline
+is held. A stop or a hold longer than 2^22 TQ therefore loses whole multiples
+of 67 ms from the next refill, and the bucket gains less than it should. It
+never gains more, and the loss is at most one bucket's depth. A time load
+moves the elapsed time the same way, like every time the DBA keeps.
+
+A bucket starts full when its LLID is activated, at the depths of the
+service-level entry that the activation looks up. A grant deducts its bytes
 from the buckets at the moment it is sized, so no grant ever exceeds the
-tokens available then.
+tokens available then. Tokens are deducted in whole bytes, and the
+fraction stays in the bucket. A grant that is withdrawn in its write cycle,
+because registration has retired the epoch, deducts nothing.
 
 Sizing a grant
 --------------
@@ -612,8 +652,25 @@ excess pool.
 * Otherwise the assured LLID loses G committed tokens, and the best-effort
   LLID loses Gc committed tokens, G peak tokens and Ge from the pool.
 * Contribution: for an assured or best-effort LLID with Q less than W,
-  ``W - Q`` is added to the pool (saturating at 2^24 - 1), whether or not a
-  grant is issued.
+  ``W - Q`` is added to the pool (saturating at 2^24 - 1), whether the grant
+  carries bytes or is REPORT-only.
+
+These rules run only when the request is sized and its grant is issued, in
+the operation that takes the output credit. A request that finds no credit
+contributes nothing and is sized again, with the tokens and the pool of
+that moment, by the issue operation that grants it. A REPORT with Q of zero
+contributes nothing either.
+
+For example, take a best-effort LLID with W = 20,000, C = 3,000,
+P = 9,000, X = 4,000 and a pool of E = 10,000, which reports Q = 12,000.
+Then Gw = 12,000, Gc = 3,000 and Ge = min(9,000, 4,000, 10,000, 6,000) =
+4,000, so the grant is 7,000 bytes. The committed bucket drops to 0, the peak
+bucket to 2,000, and the pool to 10,000 - 4,000 + 8,000 = 14,000.
+
+Because Gc and Ge share their bounds, the hardware forms G as
+``min(Gw, P, C + min(X, E))`` and Gc as ``min(Gw, P, C)``, which give the
+same values, and it compares every bound in parallel so that the pool is
+read and the size settled in one stage.
 
 ``min_grant_bytes`` is one longest upstream frame plus a REPORT, for example
 1,538 + 84 = 1,622 bytes. The minimum-grant rule keeps a low-rate LLID from
@@ -636,7 +693,16 @@ Excess pool
 The pool counts bytes of window that LLIDs did not ask for in the current
 service cycle. It is cleared at every cycle boundary, between two DBA
 operations, and it is served first come first served. Only best-effort LLIDs
-draw from it, each at most ``excess_cap`` per grant.
+draw from it, each at most ``excess_cap`` per grant. A table swap happens at
+a boundary, so every swap also clears the pool.
+
+An operation reads the pool in its sizing stage (cycle 6) and changes it in
+its write stage (cycle 7). Operations are at least two cycles apart, so the
+next one always reads the changed value. A boundary in the cycle of a
+sizing clears the pool before that operation, which then draws from an
+empty pool and keeps its contribution. A boundary in the cycle of a write
+clears the pool after that operation, whose change is lost with the rest of
+the old cycle's pool.
 
 Grants in service
 -----------------
@@ -686,6 +752,8 @@ Operations
    * - Activation
      - epoch set, active, nothing in service or pending, tag 0, both
        buckets full, last refill now, poll due at once
+   * - Any other operation on an active context
+     - refill first, last refill now, then the effects below
    * - Deregistration
      - epoch set, inactive, nothing in service or pending
    * - REPORT
@@ -700,9 +768,11 @@ Operations
        Without an output credit the pending request is kept as the waiting
        request.
    * - Refund
-     - If the epoch matches, refill, then add the bytes to the committed
-       bucket (assured) or to both buckets (best effort), clamped at the
-       depths.
+     - If the epoch matches, add the bytes to the committed bucket
+       (assured) or to both buckets (best effort), clamped at the depths.
+       The hardware adds the refund into the refill sum and clamps once,
+       which gives the same result. Fixed and disabled LLIDs gain
+       nothing.
    * - Issue
      - If the LLID is still waiting (active, pending request, nothing in
        service), refill and size the pending request. The grant is issued
@@ -713,8 +783,9 @@ Operations
        ``now - last_grant >= poll_interval x 64`` TQ, and issue a poll when
        it is due, nothing is in service or pending, the LLID entry is
        enabled, and the class is assured, best effort, or fixed with no
-       calendar entry. In a restart pass the poll is marked due whatever
-       the interval.
+       calendar entry. The calendar count comes with the table look-up
+       from the active calendar bank. In a restart pass the poll is marked
+       due whatever the interval.
 
 Issuing any grant sets the LLID in service, increments the tag, clears the
 poll-due mark and sets the last-grant time. Every issued grant also sends
@@ -937,6 +1008,15 @@ RAM refresh, whichever is later. For example, if the release
 walker starts its first period on the new bank two boundaries after the
 swap, the old calendar stays readable by the walkers for those two service
 cycles and software table accesses wait for them.
+
+The placement walker is never more than one period beyond the later of the
+tail and ``now + release_lead_tq``, and the release walker starts a period
+when ``now + release_lead_tq`` reaches it. So when the tail is no later than
+``now + release_lead_tq`` at the swap, the hand-over ends within two
+service cycles of the boundary, and ``STATUS.SWAP_PENDING`` clears within
+three. A tail further ahead adds its distance beyond
+``now + release_lead_tq``. The testbench waits three service cycles after
+the boundary plus 20,000 cycles.
 
 Two units count the entries of one LLID in the active bank. The DBA gets the
 count with every table look-up, at the same latency and from the same bank
@@ -1659,8 +1739,10 @@ frames, and so do the moves of the GATE builder. It takes one request every
   carries in one frame, rounded up, so a grant never gets too few blocks.
 * A grant larger than 64 blocks is trimmed to the
   ``64 x ofdma_block_bytes - 84`` bytes that 64 blocks hold, with
-  ``ofdma_block_bytes = floor(2^16 / ofdma_block_recip)`` as the enable
-  computes it. The bytes are kept from queue 0 upwards, so the
+  ``ofdma_block_bytes = floor((2^16 - 1) / ofdma_block_recip)`` as the
+  enable computes it. That is never more than a block carries, and it is
+  one byte short only when the reciprocal divides 2^16, which keeps the
+  value in 16 bits for every reciprocal. The bytes are kept from queue 0 upwards, so the
   lowest-priority queues lose first, and a queue cut to zero loses its
   bitmap bit. The trimmed bytes go back to the DBA as one refund with the
   LLID and epoch, sent with the grant's GATE descriptor.
@@ -1719,8 +1801,10 @@ unit test with no backpressure.
 Allocator interface
 -------------------
 
-The structs of ``mo_ofdma_pkg`` pass between the allocator and the other
-units. ``mo_pkg`` will take them over when the OFDMA build is integrated.
+The frame request and answer (``ofdma_frame_req_t``,
+``ofdma_frame_placed_t``) and ``GRANT_FRAME`` are in ``mo_pkg``, like every
+other struct that passes between units. ``mo_ofdma_pkg`` keeps the
+allocator's own types.
 
 .. list-table::
    :header-rows: 1
@@ -1851,10 +1935,21 @@ its frame has completed.
 Other units in the OFDMA build
 ------------------------------
 
-The timeline, GATE builder, burst monitor and ``mo_top`` need these
-changes for the OFDMA build.
+The timeline, GATE builder and burst monitor take the ``VARIANT``
+parameter, and ``mo_top`` passes its own to them. The OFDMA file list
+``rtl/mo_ofdma.f`` defines ``MO_VARIANT_OFDMA``, which makes
+``VARIANT_OFDMA`` the default of ``mo_top``, so a build from that list is
+the OFDMA build without a parameter override. ``INFO.VARIANT`` reads 1 in
+it. The ports of ``mo_top`` are the same in both builds.
 
-Timeline:
+In the OFDMA build ``mo_top`` places the allocator between the DBA and
+registration on one side and the timeline on the other. The allocator takes
+the DBA's grants, registration's REGISTER_ACK grants and the builder's
+moves, member cancels and ``move_pending``, owns ranging's RTT look-up
+port, sends the only refunds to the DBA, and carries every completion from
+the monitor to the DBA.
+
+The timeline works as follows in the OFDMA build.
 
 * It takes no DBA grants, REGISTER_ACK grants or moves. In their place it
   takes frame requests from the allocator, after releases and before
@@ -1862,38 +1957,41 @@ Timeline:
 * It places a frame with an RTT of zero at ``E = max(tail, now + frame
   lead)``, adding 480 TQ to the lead when ``moved`` is set, with A = E
   rounded up to a whole TQ and the tail moved to ``A + L + guard + 1 TQ``.
+  The ``now`` here is that of the cycle before the push, so at the push A
+  is at least ``now + frame lead`` less one cycle. Reservation blocks do
+  not hold a frame back.
 * It pushes the frame's expected entry to the monitor's main list and no
   GATE descriptor, and pulses the answer to the allocator in the push cycle.
-* It makes no RTT look-ups and leaves ranging's look-up port to the
-  allocator. It trims no dynamic grant, so only the allocator refunds.
+  Frames leave in request order, and a frame does not wait for the
+  builder.
+* It makes no RTT look-ups. It trims no dynamic grant, so only the
+  allocator refunds.
 
-GATE builder:
+The GATE builder takes member descriptors from the allocator beside the
+discovery and fixed descriptors from the timeline. A member goes to the
+queue of its kind as in TDMA, and when both sources push into the same
+queue in one cycle the timeline goes first and the member waits a cycle.
+The move rule treats a member the allocator cannot push like a GATE the
+timeline cannot push. The cancel of a member GATE (dynamic, poll or
+REGISTER_ACK) goes to the allocator, which answers in the next cycle as the
+monitor does, and cancels of discovery and fixed GATEs still go to the
+monitor. Moves go to the allocator, and their ``expect_index`` is the member
+slot the builder received.
 
-* It takes member descriptors from the allocator and the discovery and
-  fixed descriptors from the timeline, and its move rule reads
-  ``gate_waiting`` from both.
-* It sends the cancel of a member GATE (dynamic, poll or REGISTER_ACK) to
-  the allocator and reads ``cancel_refused`` from it. Cancels of discovery
-  and fixed GATEs still go to the monitor.
-* It sends moves to the allocator with ``move_pending``, and their
-  ``expect_index`` is the member slot it received.
+The burst monitor treats a ``GRANT_FRAME`` entry as follows.
 
-Burst monitor:
-
-* A ``GRANT_FRAME`` entry belongs to no LLID. It is never stale, it sends
-  no per-LLID statistics event, and its completion carries the frame
-  record index in ``llid``.
-* Every completion goes to the allocator, which passes the other kinds on
-  to the DBA.
+* It belongs to no LLID. It is never stale, and its completion carries the
+  frame record index in ``llid``.
+* It sends no per-LLID statistics event, so ``STAT_BURSTS_OK`` and
+  ``STAT_BURSTS_BAD`` do not count frames. A missing, early or late frame
+  raises the missing-burst or early-or-late event like any other entry.
 * It never sees a member cancel, so a frame's entry is consumed by its
   burst start or as missing.
 
-``mo_top``:
-
-* It accepts ``VARIANT_OFDMA``, places the allocator between the DBA and
-  registration on one side and the timeline on the other, connects the
-  builder's moves, member cancels and refusals to it, ranging's look-up
-  port, the DBA's refund input and the completion path through it.
+At the ports an OFDMA frame is one burst. The PCS raises
+``us_burst_start_i`` once at the frame's start and ``us_burst_end_i`` once
+at its end, and the frame's entry is matched with the same windows as a
+TDMA burst. ``brx_reset_o`` pulses ``brx_lead_cycles`` before each frame.
 
 Fixed reservations
 ------------------
@@ -1903,6 +2001,10 @@ blocks given in entry order from block 0, and a calendar whose group needs
 more than 64 blocks is refused at swap. Dynamic grants do not join
 reservation frames. Each member's wait-time target is computed at release
 like a TDMA reservation's start time.
+
+The present OFDMA build does not send reservations yet. The walkers release
+every entry as in TDMA, and the timeline keeps the reserved time free but
+pushes no expected entry and sends no GATE for it.
 
 Discovery windows are placed as in TDMA. The discovery GATE carries a start
 time and no wait time, because an unregistered ONU's RTT is not known.

@@ -162,7 +162,9 @@ Unit tests
        within the builder's latency of its release in arrival order, 32
        fixed GATEs held in the timed queue while the mux is busy and a 33rd
        refused, fixed GATEs made late by a downstream frame dropped and
-       counted, never moved
+       counted, never moved, and in the OFDMA build every cancel of a
+       dynamic, poll or REGISTER_ACK GATE sent to the allocator and its
+       answer taken from there
    * - ``burst_monitor``
      - fixed and other entries interleaved on both lists against the
        testbench's model, on time, early, late, missing, rogue and stale
@@ -206,14 +208,19 @@ Unit tests
        sweep, the same-LLID stall, refunds, throughput, the REPORT-to-grant
        latency, the timeline held for 8,000 cycles with REPORTs at the full
        MPCPDU rate, grants waiting for an output credit and served by the
-       issue operation, restart passes. Token refill exactness, the
-       minimum-grant rule and the excess pool are planned with the token
-       buckets.
+       issue operation, restart passes. Its model refills both buckets at
+       every operation on an active context, sizes assured and best-effort
+       grants with the minimum-grant rule and keeps the excess pool, with
+       service-cycle boundaries every 100 to 40,000 cycles, slow rates and
+       shallow depths in the random tables, and calendar counts for the
+       fixed class. Every grant is compared field by field and every
+       context word, buckets included, after each drain.
    * - ``dba_cases``
      - directed cases at the ports of ``mo_dba``: counterexamples 4 to 8 of
        the DBA pipeline model, the output held full for 5,000 cycles while
        REPORTs and completions keep arriving, and the polls after a restart
-       (the protocol models document lists each case)
+       (the protocol models document lists each case), then the service
+       levels, listed below
    * - ``registration``
      - LLID states, the pool, epochs, every deregistration cause and their
        meetings, the watchdog walk, discovery backoff, the REPORT-to-range
@@ -240,6 +247,64 @@ Unit tests
        cycles, random backpressure on every output, resets in mid-traffic,
        the rate (at least 0.45 grants a cycle with 1-block grants) and the
        grant-to-GATE latency
+   * - ``timeline_ofdma``
+     - the timeline in the OFDMA build: 4,000 frame requests with random
+       lengths, leads and moves, placed from now or at the tail, each
+       frame's entry of kind ``GRANT_FRAME`` with its record index, arrival
+       on a TQ edge at ``max(tail, now + frame lead)`` rounded up, the tail
+       at ``A + L + guard + 1 TQ``, the answer in the push cycle and no GATE,
+       discovery windows behind frames, expected-list backpressure, and no
+       RTT look-up, refund or TDMA input ever ready
+   * - ``burst_monitor_ofdma``
+     - frame entries in the OFDMA build: on time, missing, late and early
+       frames whose record index names an LLID of another epoch complete
+       with the frame index and are never stale, raise the missing and
+       early-or-late events and no statistics event, and a dynamic entry
+       behind them still counts
+
+The ``dba_cases`` service-level cases check values worked out by hand from
+the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``dba_refill_clock_wrap``
+     - An assured LLID at R = 1,311 is granted 60,000 of its 1,000,000
+       tokens just before the MPCP clock wraps, then refunded 0 bytes about
+       767 TQ later, after the wrap. The bucket holds exactly
+       ``940,000 x 2^16 + e x 1,311`` units, with e from the two look-up
+       times.
+   * - ``dba_bucket_depth_clamp``
+     - A 5,000-byte bucket at line rate grants 5,000 of a 60,000-byte
+       request, refills in proportion to the time, stops at 5,000 x 2^16
+       units and grants 5,000 again.
+   * - ``dba_refund_clamp``
+     - Refunds of 3,000 and 20,000 bytes after grants of 8,000. The
+       committed bucket gains them (assured) and both buckets do (best
+       effort), clamped at 10,000 and 30,000. A refund of an old epoch
+       changes nothing.
+   * - ``dba_minimum_grant``
+     - With refunds setting the committed bucket: 300 tokens for a
+       500-byte request give a REPORT-only grant that takes nothing, 500
+       tokens give 500 bytes, 1,621 tokens for 5,000 bytes give a
+       REPORT-only grant, 1,622 give 1,622 bytes.
+   * - ``dba_best_effort_excess``
+     - An assured LLID leaves 64,000 bytes in the pool. Best-effort grants
+       of 12,000 (capped by ``excess_cap``), 5,000 (capped by the peak
+       bucket), 10,000 (pool part only), a REPORT-only grant after a
+       boundary empties the pool, and 2,000 (capped by the pool). The pool
+       is checked after each.
+   * - ``dba_pool_saturation``
+     - 270 one-byte grants with a 65,535-byte window fill the pool to
+       2^24 - 1, and a boundary empties it.
+   * - ``dba_fixed_class``
+     - Two fixed LLIDs with a 128 TQ poll interval, one with three calendar
+       entries. Only the other is polled. REPORTs of both are taken and size
+       no grant. The first is polled once its calendar count drops to
+       zero.
 
 Top-level tests
 ===============

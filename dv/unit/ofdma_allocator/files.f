@@ -4,6 +4,8 @@ rtl/pkg/mo_reg_pkg.sv
 rtl/mo_ofdma_pkg.sv
 rtl/lib/mo_fifo.sv
 rtl/lib/mo_ram_sp.sv
+rtl/mo_dba_pkg.sv
+rtl/mo_dba_request.sv
 rtl/mo_dba_split.sv
 rtl/mo_ofdma_sizer.sv
 rtl/mo_ofdma_members.sv

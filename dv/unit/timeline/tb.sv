@@ -122,6 +122,11 @@ module tb_timeline;
     .move_ready_o       (move_ready),
     .move_i             (move),
     .move_pending_i     (1'b0),
+    .frame_req_valid_i  (1'b0),
+    .frame_req_ready_o  (),
+    .frame_req_i        ('0),
+    .frame_placed_valid_o(),
+    .frame_placed_o     (),
     .disc_window_valid_o(window_valid),
     .disc_window_o      (window),
     .rtt_req_valid_o    (lookup_valid),
@@ -1313,7 +1318,7 @@ module tb_timeline;
 
     // Random calendars, random RTTs and load, with and without backpressure
     phase_name = "random calendars";
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 12; round++) begin
       calendar_config(round % 2 == 1, round == 0);
       calendar_llids();
       make_calendar(cal_active_bank, $urandom_range(1, round % 2 == 1 ? 32 : 8), round % 2 == 1);
@@ -1335,12 +1340,12 @@ module tb_timeline;
 
     // Discovery windows over reservations
     phase_name = "discovery windows";
-    for (int round = 0; round < 3; round++) begin
-      calendar_config(round == 1, 1'b0);
+    for (int round = 0; round < 5; round++) begin
+      calendar_config(round % 2 == 1, 1'b0);
       calendar_llids();
-      make_calendar(cal_active_bank, $urandom_range(4, 20), round == 1);
+      make_calendar(cal_active_bank, $urandom_range(4, 20), round % 2 == 1);
       calendar_start();
-      calendar_traffic(60_000, 1_500, 200, 400, 20_000, round == 2);
+      calendar_traffic(60_000, 1_500, 200, 400, 20_000, round % 3 == 2);
       calendar_stop();
     end
 
