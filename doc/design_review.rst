@@ -51,7 +51,7 @@ written yet. Which tests run and pass is stated in the README's results.
        then polls, discovery and REGISTER_ACK grants. The sweep and
        discovery each have one request in the path at most, so at most
        nine frames are ahead. The internal path is budgeted at 86 cycles.
-     - ``fast_grant_idle``, ``fast_grant_256`` (failing, see the README)
+     - ``fast_grant_idle``, ``fast_grant_256``
    * - DR-4
      - With whole-TQ timestamps an ONU's RTT reads as n or n+1 TQ. Gaps
        vary by 1.7 TQ, fixed grants land over 1 TQ off, the receiver strobe
