@@ -127,6 +127,20 @@ Unit tests
    * - ``ranging``
      - RTT in cycles, reference and current RTT, drift at and below the
        threshold, one alarm per registration, look-up latency and priority
+   * - ``us_path``
+     - the parser, registration and ranging together at the worst MPCPDU
+       rate. Back-to-back 64-byte MPCPDUs arrive one every 16 cycles for
+       480,000 cycles, mostly REPORTs from registered LLIDs, with
+       REGISTER_REQs inside discovery windows, REGISTER_ACKs, nacks and
+       software deregistrations mixed in. The timeline looks up RTTs every 2
+       cycles, and the DBA takes a REPORT at most every 16 cycles (a
+       one-cycle window on a fixed grid, 16 cycles after each, a random wait
+       or at once). Every MPCPDU is decoded with its arrival stamp exactly
+       37 cycles before its first beat, every REPORT reaches the DBA in
+       order with its fields, every activation, deregistration, REGISTER and
+       REGISTER_ACK grant comes out as the model gives, and every look-up
+       returns the RTT last written or one on its way, with every entry
+       exact at the end.
    * - ``gate_builder``
      - queue priority and the urgency margin, epoch and active checks,
        lateness and the action for every kind, moves and cancels, a move
@@ -304,7 +318,9 @@ the requirements, and DR and R2 are the findings of the design review.
        frames and PCS ready gaps hold the downstream. No drop counter rises,
        no counter event is lost, every REPORT is accounted for, and every
        REPORT-to-GATE latency stays within 300 cycles plus the downstream
-       holds.
+       holds. The upstream reaches one MPCPDU every 20 cycles only, because
+       ONUs start MPCPDUs on TQ edges, so the 16-cycle rate is tested in
+       ``us_path``.
      - flow control
    * - ``enable_refused``
      - Ten bad configurations, eight that each break one enable check at
