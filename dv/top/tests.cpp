@@ -1584,6 +1584,11 @@ enum MixEvent {
   MIX_RESTART,
   MIX_IRQ_CLEAR,
   MIX_COUNTER_READ,
+  MIX_SWAP_AROUND_STOP,
+  MIX_DEREGISTRATION_IN_JUMBO,
+  MIX_ACK_TIMEOUT,
+  MIX_NACK,
+  MIX_REBOOT,
   MIX_EVENTS
 };
 
@@ -1600,7 +1605,12 @@ const char* mix_name(int event) {
                                 "table swaps",
                                 "stops and restarts",
                                 "interrupt clears",
-                                "counter reads"};
+                                "counter reads",
+                                "swaps around a stop",
+                                "deregistrations behind a jumbo frame",
+                                "REGISTER_ACK timeouts",
+                                "nacks",
+                                "ONU reboots"};
   return names[event];
 }
 
@@ -1627,6 +1637,16 @@ class Mix {
   bool restart();
   bool irq_clear();
   bool counter_read();
+  bool swap_around_stop();
+  bool deregistration_in_jumbo();
+  bool ack_timeout();
+  bool nack();
+  bool reboot();
+  bool prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla, std::vector<LlidEntry>* llid);
+  bool finish_swap(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid);
+  bool quiet_for_stop();
+  bool stop_scheduler();
+  bool start_scheduler(Cycle stopped);
 
   // ONUs by state
   bool online(int index) {
@@ -1669,6 +1689,9 @@ class Mix {
   std::vector<Cycle> last_burst_end_;
   Cycle last_report_ = 0;
   int silent_onu_ = -1;
+  int nack_onu_ = -1;
+  int timeout_onu_ = -1;
+  int rebooted_llid_ = -1;
   int done_[MIX_EVENTS] = {};
   int skipped_[MIX_EVENTS] = {};
   int deregistrations_[6] = {};
@@ -1736,6 +1759,14 @@ bool Mix::setup() {
       env_.onus[silent_onu_].set_silent(false);
       silent_onu_ = -1;
     }
+    if (event.cause == DeregCause::ACK_NACK && nack_onu_ >= 0) {
+      env_.onus[nack_onu_].set_ack_flag(ACK_FLAG_ACK);
+      nack_onu_ = -1;
+    }
+    if (event.llid == rebooted_llid_) {
+      env_.model.allow_missing(rebooted_llid_, false);
+      rebooted_llid_ = -1;
+    }
   };
   env_.burst_hook = [&](const UpstreamBurst& burst, Cycle) {
     if (burst.llid < NUM_LLIDS) last_burst_end_[burst.llid] = std::max(last_burst_end_[burst.llid], burst.laser_end);
@@ -1759,7 +1790,8 @@ bool Mix::setup() {
 
 // One of every event first in random order, then more at random, until the span is used
 void Mix::play(Cycle span) {
-  static const int extra[MIX_EVENTS] = {5, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5};
+  // Four of the six late joiners join plainly, and the nack and the ACK timeout take the other two
+  static const int extra[MIX_EVENTS] = {3, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5, 1, 2, 0, 0, 0};
   std::vector<int> first, rest;
   for (int event = 0; event < MIX_EVENTS; event++) {
     first.push_back(event);
@@ -1780,7 +1812,10 @@ void Mix::play(Cycle span) {
     if (plan.empty() || env_.stopped()) continue;
     int event = plan.front();
     plan.pop_front();
-    if (attempt(event)) {
+    Cycle started = env_.now();
+    bool done = attempt(event);
+    fprintf(stderr, "mix: %s %s at cycle %lld\n", mix_name(event), done ? "done" : "put back", (long long)started);
+    if (done) {
       done_[event]++;
     } else {
       skipped_[event]++;
@@ -1805,6 +1840,11 @@ bool Mix::attempt(int event) {
     case MIX_RESTART: return restart();
     case MIX_IRQ_CLEAR: return irq_clear();
     case MIX_COUNTER_READ: return counter_read();
+    case MIX_SWAP_AROUND_STOP: return swap_around_stop();
+    case MIX_DEREGISTRATION_IN_JUMBO: return deregistration_in_jumbo();
+    case MIX_ACK_TIMEOUT: return ack_timeout();
+    case MIX_NACK: return nack();
+    case MIX_REBOOT: return reboot();
     default: return false;
   }
 }
@@ -1904,9 +1944,20 @@ bool Mix::rogue() {
 }
 
 bool Mix::swap() {
+  int64_t boundary = 0;
+  std::vector<SlaEntry> sla;
+  std::vector<LlidEntry> llid;
+  if (!prepare_swap(&boundary, &sla, &llid)) return false;
+  return finish_swap(boundary, sla, llid);
+}
+
+// New tables written to the shadow banks just after a boundary, and the swap command in mid-cycle
+bool Mix::prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla_out, std::vector<LlidEntry>* llid_out) {
   OltConfig& config = env_.config;
-  std::vector<SlaEntry> sla = config.sla;
-  std::vector<LlidEntry> llid = config.llid;
+  std::vector<SlaEntry>& sla = *sla_out;
+  std::vector<LlidEntry>& llid = *llid_out;
+  sla = config.sla;
+  llid = config.llid;
   for (int index = 0; index < 3; index++) {
     sla[index].max_window = static_cast<uint16_t>(env_.rng.range(config.min_grant_bytes, 6000));
     sla[index].sla_class = env_.rng.chance(0.5) ? MO_CLASS_ASSURED : MO_CLASS_BEST_EFFORT;
@@ -1922,10 +1973,9 @@ bool Mix::swap() {
     return false;
   }
 
-  // Shadow writes just after a boundary, and the command in mid-cycle
   int64_t previous = boundary_after(env_, env_.olt_time(env_.now()));
   run_to_olt(env_, previous + 100);
-  int64_t boundary = boundary_after(env_, previous + 15000);
+  *boundary = boundary_after(env_, previous + 15000);
   uint32_t words[MO_TABLE_DATA_WORDS];
   for (int index = 0; index < 3; index++) {
     pack_sla(sla[index], words);
@@ -1937,13 +1987,17 @@ bool Mix::swap() {
   }
   run_to_olt(env_, previous + 15000);
   if (env_.stopped()) return false;
-  if (boundary_after(env_, env_.olt_time(env_.now()) + 4) != boundary) {
+  if (boundary_after(env_, env_.olt_time(env_.now()) + 4) != *boundary) {
     fail("the shadow table writes ran past the service cycle of the swap");
     return false;
   }
-  env_.model.swap_tables_at(boundary, sla, llid);
+  env_.model.swap_tables_at(*boundary, sla, llid);
   env_.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
-  Cycle limit = env_.now() + 3 * (boundary - env_.olt_time(env_.now())) + 20000;
+  return !env_.stopped();
+}
+
+bool Mix::finish_swap(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid) {
+  Cycle limit = env_.now() + 3 * std::max<Cycle>(boundary - env_.olt_time(env_.now()), 0) + 20000;
   while (!env_.stopped()) {
     uint32_t state = env_.read(MO_REG_STATUS);
     if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) fail("a table swap in the mix was refused");
@@ -1953,28 +2007,33 @@ bool Mix::swap() {
   }
   if (!env_.stopped() && env_.olt_time(env_.now()) < boundary)
     fail("STATUS.SWAP_PENDING cleared before the boundary of its swap");
-  config.sla = sla;
-  config.llid = llid;
+  env_.config.sla = sla;
+  env_.config.llid = llid;
   return !env_.stopped();
 }
 
 // Stopped where no REPORT is near the DBA, so that each one is plainly before the stop or after it
-bool Mix::restart() {
-  if (env_.model.windows_open() || silent_onu_ >= 0) return false;
+bool Mix::quiet_for_stop() {
+  if (env_.model.windows_open() || silent_onu_ >= 0 || rebooted_llid_ >= 0) return false;
   for (size_t index = 0; index < env_.onus.size(); index++) {
     Onu::State state = env_.onus[index].state();
     if (state == Onu::State::REQUESTED || state == Onu::State::REGISTERED) return false;
   }
+  return true;
+}
+
+bool Mix::stop_scheduler() {
   Cycle limit = env_.now() + 100 * MICROSECOND;
   while (!env_.stopped() && env_.now() < limit &&
          !(env_.now() - last_report_ > 150 && next_burst() - env_.now() > 150))
     env_.step();
   if (env_.stopped() || env_.now() >= limit) return false;
-
   env_.write(MO_REG_CTRL, 0);
   env_.model.set_stopped(true);
-  Cycle stopped = env_.now();
-  env_.run(150 * MICROSECOND);
+  return true;
+}
+
+bool Mix::start_scheduler(Cycle stopped) {
   env_.run_until(
       [&] {
         for (int llid = 0; llid < NUM_LLIDS; llid++)
@@ -1992,6 +2051,113 @@ bool Mix::restart() {
   env_.model.set_stopped(false);
   status().figure(format("scheduler stopped at cycle %lld for %lld cycles", (long long)stopped,
                          (long long)(env_.now() - stopped)));
+  return !env_.stopped();
+}
+
+bool Mix::restart() {
+  if (!quiet_for_stop() || !stop_scheduler()) return false;
+  Cycle stopped = env_.now();
+  env_.run(150 * MICROSECOND);
+  return start_scheduler(stopped);
+}
+
+// A swap whose boundary passes while the scheduler is stopped, or one commanded while it is stopped and still
+// pending when the enable checks run
+bool Mix::swap_around_stop() {
+  if (!quiet_for_stop()) return false;
+  int64_t boundary = 0;
+  std::vector<SlaEntry> sla;
+  std::vector<LlidEntry> llid;
+  Cycle stopped = 0;
+  if (env_.rng.chance(0.5)) {
+    if (!prepare_swap(&boundary, &sla, &llid)) return false;
+    if (!stop_scheduler()) {
+      // No quiet moment for the stop came in time, so this one is a plain swap
+      finish_swap(boundary, sla, llid);
+      return false;
+    }
+    stopped = env_.now();
+    env_.run(150 * MICROSECOND);
+    if (!start_scheduler(stopped)) return false;
+    status().figure("table swap commanded just before a stop, its boundary inside the stop");
+  } else {
+    if (!stop_scheduler()) return false;
+    stopped = env_.now();
+    env_.run(150 * MICROSECOND);
+    if (!prepare_swap(&boundary, &sla, &llid)) return false;
+    if (!start_scheduler(stopped)) return false;
+    status().figure(format("table swap commanded in a stop, restart %lld cycles before its boundary",
+                           (long long)(boundary - env_.olt_time(env_.now()))));
+  }
+  return finish_swap(boundary, sla, llid);
+}
+
+// A software deregistration written while a 9,600-byte frame holds the downstream, so its REGISTER waits
+bool Mix::deregistration_in_jumbo() {
+  if (offline() >= 3) return false;
+  int index = pick_online(false);
+  if (index < 0) return false;
+  int llid = env_.onus[index].llid();
+  Cycle limit = env_.now() + 20000;
+  while (!llid_quiet(llid) && env_.now() < limit && !env_.stopped()) env_.step();
+  if (!llid_quiet(llid) || !online(index)) return false;
+  env_.ds_source.queue_frame(MAX_FRAME_BYTES);
+  env_.run(300);
+  if (!llid_quiet(llid) || !online(index)) return false;
+  env_.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
+  env_.model.deregister_software(llid, env_.now());
+  return true;
+}
+
+// The farthest ONU not yet joined registers alone with a 3,000 TQ ACK timeout. Its REGISTER_ACK grant lies behind
+// the discovery window, more than 3,000 TQ after the REGISTER, so the timeout deregisters it first.
+bool Mix::ack_timeout() {
+  if (offline() > 0 || env_.model.windows_open()) return false;
+  int index = -1;
+  for (size_t candidate = 0; candidate < joined_.size(); candidate++)
+    if (!joined_[candidate] && (index < 0 || env_.onus[candidate].distance_km() > env_.onus[index].distance_km()))
+      index = static_cast<int>(candidate);
+  if (index < 0) return false;
+  int before = deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)];
+  uint32_t saved = env_.config.ack_timeout_tq;
+  env_.config.ack_timeout_tq = 3000;
+  env_.write(MO_REG_ACK_TIMEOUT, env_.config.ack_timeout_tq);
+  joined_[index] = true;
+  timeout_onu_ = index;
+  env_.onus[index].set_discovery(true);
+  env_.run_until([&] { return deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)] > before; },
+                 1500 * MICROSECOND, "the REGISTER_ACK timeout in the mix");
+  env_.config.ack_timeout_tq = saved;
+  env_.write(MO_REG_ACK_TIMEOUT, env_.config.ack_timeout_tq);
+  timeout_onu_ = -1;
+  return !env_.stopped();
+}
+
+// The next ONU to join answers its REGISTER with a nack once, and an ACK when it registers again
+bool Mix::nack() {
+  if (nack_onu_ >= 0) return false;
+  for (size_t index = 0; index < joined_.size(); index++)
+    if (!joined_[index]) {
+      nack_onu_ = static_cast<int>(index);
+      env_.onus[index].set_ack_flag(ACK_FLAG_NACK);
+      joined_[index] = true;
+      env_.onus[index].set_discovery(true);
+      return true;
+    }
+  return false;
+}
+
+// An ONU that reboots drops the grants it holds, so their bursts go missing until the watchdog takes its old LLID
+// down, and it registers again under a new one
+bool Mix::reboot() {
+  if (offline() >= 3 || rebooted_llid_ >= 0 || silent_onu_ >= 0) return false;
+  int index = pick_online(true);
+  if (index < 0) return false;
+  int llid = env_.onus[index].llid();
+  if (env_.model.outstanding(llid) == 0) return false;
+  rebooted_llid_ = llid;
+  env_.model.allow_missing(llid, true);
+  env_.onus[index].reset();
   return true;
 }
 
@@ -2070,6 +2236,17 @@ void Mix::report_figures() {
                          irq_races_));
   for (int event = 0; event < MIX_EVENTS; event++)
     require(done_[event] > 0, format("the mix ran out of time before any of its %s", mix_name(event)));
+
+  // Outcomes the mix must reach, from the model's counts and the deregistrations it saw
+  status().figure(format("GATE moves %llu, missing bursts %llu, REGISTER_ACK timeouts %d, nacks %d",
+                         (unsigned long long)counts.global[MO_COUNT_GATE_MOVES],
+                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS],
+                         deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)],
+                         deregistrations_[static_cast<int>(DeregCause::ACK_NACK)]));
+  require(counts.global[MO_COUNT_GATE_MOVES] > 0, "the mix reached no GATE move");
+  require(counts.global[MO_COUNT_MISSING_BURSTS] > 0, "the mix reached no missing burst");
+  require(deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)] > 0, "the mix reached no REGISTER_ACK timeout");
+  require(deregistrations_[static_cast<int>(DeregCause::ACK_NACK)] > 0, "the mix reached no nack");
 }
 
 void random_mix(Env& env) {
