@@ -152,8 +152,8 @@ void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamM
     if (!explained && llid.state == Llid::State::ACTIVE &&
         olt_now >= llid.last_seen + CYCLES_PER_TQ * static_cast<int64_t>(config_.watchdog_timeout_tq) - 20)
       deregister(message.llid, now, DeregCause::WATCHDOG);
-    else if (!explained && llid.state == Llid::State::REGISTERING && llid.ack_deadline >= 0 &&
-             olt_now >= llid.ack_deadline - 20)
+    else if (!explained && llid.state == Llid::State::REGISTERING && llid.register_sent >= 0 &&
+             olt_now >= ack_deadline(llid) - 20)
       deregister(message.llid, now, DeregCause::ACK_TIMEOUT);
   }
   if (registers_.empty()) {
@@ -174,7 +174,7 @@ void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamM
     taken.rtt = first.rtt;
     taken.reference_rtt = first.reference_rtt;
     taken.alarmed = false;
-    taken.ack_deadline = -1;
+    taken.register_sent = -1;
     taken.ack_grant_seen = false;
     taken.held = true;
     first.state = Llid::State::FREE;
@@ -194,7 +194,7 @@ void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamM
   if (expected.flag == REG_FLAG_ACCEPT && message.sync_time != config_.sync_tq)
     fail(format("REGISTER sync time %d, configured %d", message.sync_time, config_.sync_tq));
   if (expected.flag == REG_FLAG_ACCEPT && expected.llid < NUM_LLIDS)
-    llids_[expected.llid].ack_deadline = olt(frame.eof_cycle) + CYCLES_PER_TQ * static_cast<int64_t>(config_.ack_timeout_tq);
+    llids_[expected.llid].register_sent = olt(frame.eof_cycle);
 }
 
 void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now) {
@@ -205,6 +205,10 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     return;
   }
   Llid& llid = llids_[index];
+
+  // The monitor finds a burst missing when its late window closes, and the completion may serve the pending request
+  // well before our own sweep for missing bursts
+  expire(index, now, olt(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES);
   if (message.epoch != llid.epoch && message.epoch == llid.old_epoch && llid.deregistered_at >= 0 &&
       frame.sof_cycle <= llid.deregistered_at + STALE_GATE_SLACK) {
     // Selected before the deregistration was visible; a burst in it is stale
@@ -532,7 +536,7 @@ void SchedulerModel::on_request(const UpstreamFrame& frame, Cycle now) {
                 (long long)llid.rtt, (long long)rtt_of_mac(mac)));
   llid.reference_rtt = llid.rtt;
   llid.alarmed = false;
-  llid.ack_deadline = -1;
+  llid.register_sent = -1;
   llid.ack_grant_seen = false;
   llid.held = true;
   llid.maybe_held = false;
@@ -558,7 +562,7 @@ void SchedulerModel::on_ack(int index, const UpstreamFrame& frame, Cycle now) {
   }
   // Registration completes before ranging sees the ACK, so an ACK that carries a drift registers and then
   // deregisters its LLID
-  llid.ack_deadline = -1;
+  llid.register_sent = -1;
   llid.state = Llid::State::ACTIVE;
   llid.restart_either = false;
   llid.poll_due = true;
@@ -601,7 +605,7 @@ void SchedulerModel::deregister(int index, Cycle now, DeregCause cause) {
   int64_t largest_rtt = CYCLES_PER_TQ * static_cast<int64_t>(config_.disc_rtt_range_tq);
   dropped_grants_.push_back({olt(now) - 20000, olt(now) + largest_rtt + lead_cycles + CYCLES_PER_TQ * 0xFFFF,
                              largest_rtt + lead_cycles + grant_cycles + 2 * CYCLES_PER_TQ * config_.guard_tq});
-  llid.ack_deadline = -1;
+  llid.register_sent = -1;
   if (!windows_.empty()) llid.held = true;
   llid.state = Llid::State::FREE;
   llid.epoch++;
@@ -790,6 +794,21 @@ void SchedulerModel::complete(int index, Cycle now, Result result) {
   }
 }
 
+// Entries whose late window closed before the receiver time given complete as missing
+void SchedulerModel::expire(int index, Cycle now, int64_t before) {
+  Llid& llid = llids_[index];
+  while (!llid.outstanding.empty() && llid.outstanding.front().arrival + config_.late_window_cycles < before) {
+    if (llid.outstanding.front().epoch != llid.epoch) {
+      llid.outstanding.pop_front();
+      continue;
+    }
+    if (!llid.missing_allowed)
+      fail(format("no burst from LLID %d for its GATE at cycle %lld", index,
+                  (long long)llid.outstanding.front().gate_cycle));
+    complete(index, now, Result::MISSING);
+  }
+}
+
 void SchedulerModel::on_receiver_burst(const ReceiverBurst& burst) {
   int64_t arrival = olt(burst.start_cycle) - PCS_RX_LATENCY_CYCLES;
   for (auto& window : windows_) {
@@ -832,24 +851,14 @@ void SchedulerModel::tick(Cycle now) {
       llid.expected.reset();
       llid.alternative.reset();
     }
-    while (!llid.outstanding.empty() &&
-           llid.outstanding.front().arrival + config_.late_window_cycles + 200 < olt_now - PCS_RX_LATENCY_CYCLES) {
-      if (llid.outstanding.front().epoch != llid.epoch) {
-        llid.outstanding.pop_front();
-        continue;
-      }
-      if (!llid.missing_allowed)
-        fail(format("no burst from LLID %d for its GATE at cycle %lld", index,
-                    (long long)llid.outstanding.front().gate_cycle));
-      complete(index, now, Result::MISSING);
-    }
+    expire(index, now, olt_now - PCS_RX_LATENCY_CYCLES - 200);
 
     // Timers the walk must have found by now
     int64_t watchdog = llid.last_seen + CYCLES_PER_TQ * static_cast<int64_t>(config_.watchdog_timeout_tq);
     if (llid.state == Llid::State::ACTIVE && olt_now > watchdog + TIMER_WALK_CYCLES)
       deregister(index, now, DeregCause::WATCHDOG);
-    if (llid.state == Llid::State::REGISTERING && llid.ack_deadline >= 0 &&
-        olt_now > llid.ack_deadline + TIMER_WALK_CYCLES)
+    if (llid.state == Llid::State::REGISTERING && llid.register_sent >= 0 &&
+        olt_now > ack_deadline(llid) + TIMER_WALK_CYCLES)
       deregister(index, now, DeregCause::ACK_TIMEOUT);
   }
 

@@ -119,6 +119,7 @@ class SchedulerModel {
   int64_t rtt(int llid) const { return llids_[llid].rtt; }
   uint8_t epoch(int llid) const { return llids_[llid].epoch; }
   bool registered(int llid) const { return llids_[llid].state != Llid::State::FREE; }
+  bool active(int llid) const { return llids_[llid].state == Llid::State::ACTIVE; }
   // A burst start at this receiver time would fall in no expected window
   bool outside_windows(int64_t arrival, int64_t length) const;
   bool quiet(Cycle now) const;
@@ -174,7 +175,7 @@ class SchedulerModel {
     bool alarmed = false;
     bool missing_allowed = false;
     int64_t last_seen = 0;    // OLT cycles of the last accepted MPCPDU
-    int64_t ack_deadline = -1;  // OLT cycles, while REGISTERING
+    int64_t register_sent = -1;  // OLT cycles, while REGISTERING
     uint8_t old_epoch = 0;
     Cycle deregistered_at = -1;
     // Out of the pool until the open discovery window closes, or perhaps so when the window was placed around
@@ -214,6 +215,10 @@ class SchedulerModel {
   };
 
   int64_t olt(Cycle cycle) const { return cycle + offset_; }
+  // The walk compares with the timeout register as it reads now, which software may change during the wait
+  int64_t ack_deadline(const Llid& llid) const {
+    return llid.register_sent + CYCLES_PER_TQ * static_cast<int64_t>(config_.ack_timeout_tq);
+  }
   void on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
   void on_discovery_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
   void on_register(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
@@ -228,6 +233,7 @@ class SchedulerModel {
   int64_t measured_rtt(const UpstreamFrame& frame) const;
   bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
   void complete(int llid, Cycle now, Result result);
+  void expire(int llid, Cycle now, int64_t before);
   void add_slot(const Slot& slot);
   void close_windows(int64_t before);
   void check_placement();
