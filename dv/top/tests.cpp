@@ -1648,10 +1648,10 @@ class Mix {
   bool stop_scheduler();
   bool start_scheduler(Cycle stopped);
 
-  // ONUs by state
+  // ONUs by state. An ONU counts as active from its REGISTER_ACK grant, but its LLID only once the ACK is in.
   bool online(int index) {
     Onu& onu = env_.onus[index];
-    return onu.state() == Onu::State::ACTIVE && onu.llid() >= 0 && env_.model.registered(onu.llid());
+    return onu.state() == Onu::State::ACTIVE && onu.llid() >= 0 && env_.model.active(onu.llid());
   }
   int offline() {
     int count = 0;
@@ -2112,24 +2112,33 @@ bool Mix::deregistration_in_jumbo() {
 // The farthest ONU not yet joined registers alone with a 3,000 TQ ACK timeout. Its REGISTER_ACK grant lies behind
 // the discovery window, more than 3,000 TQ after the REGISTER, so the timeout deregisters it first.
 bool Mix::ack_timeout() {
-  if (offline() > 0 || env_.model.windows_open()) return false;
-  int index = -1;
+  if (env_.model.windows_open()) return false;
+  for (size_t index = 0; index < joined_.size(); index++)
+    if (joined_[index] && !online(static_cast<int>(index)) &&
+        env_.onus[index].state() != Onu::State::UNREGISTERED)
+      return false;
+  int target = -1;
   for (size_t candidate = 0; candidate < joined_.size(); candidate++)
-    if (!joined_[candidate] && (index < 0 || env_.onus[candidate].distance_km() > env_.onus[index].distance_km()))
-      index = static_cast<int>(candidate);
-  if (index < 0) return false;
+    if (!joined_[candidate] && (target < 0 || env_.onus[candidate].distance_km() > env_.onus[target].distance_km()))
+      target = static_cast<int>(candidate);
+  if (target < 0) return false;
+
+  // Every other ONU stays out of discovery meanwhile, because the short timeout would take its LLID down too
+  for (size_t index = 0; index < joined_.size(); index++)
+    if (static_cast<int>(index) != target) env_.onus[index].set_discovery(false);
   int before = deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)];
   uint32_t saved = env_.config.ack_timeout_tq;
   env_.config.ack_timeout_tq = 3000;
   env_.write(MO_REG_ACK_TIMEOUT, env_.config.ack_timeout_tq);
-  joined_[index] = true;
-  timeout_onu_ = index;
-  env_.onus[index].set_discovery(true);
+  joined_[target] = true;
+  timeout_onu_ = target;
+  env_.onus[target].set_discovery(true);
   env_.run_until([&] { return deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)] > before; },
                  1500 * MICROSECOND, "the REGISTER_ACK timeout in the mix");
   env_.config.ack_timeout_tq = saved;
   env_.write(MO_REG_ACK_TIMEOUT, env_.config.ack_timeout_tq);
   timeout_onu_ = -1;
+  for (size_t index = 0; index < joined_.size(); index++) env_.onus[index].set_discovery(joined_[index]);
   return !env_.stopped();
 }
 
