@@ -1688,6 +1688,7 @@ class Mix {
   std::vector<bool> joined_;
   std::vector<Cycle> last_burst_end_;
   Cycle last_report_ = 0;
+  Cycle bursts_end_ = 0;
   int silent_onu_ = -1;
   int nack_onu_ = -1;
   int timeout_onu_ = -1;
@@ -1770,6 +1771,7 @@ bool Mix::setup() {
   };
   env_.burst_hook = [&](const UpstreamBurst& burst, Cycle) {
     if (burst.llid < NUM_LLIDS) last_burst_end_[burst.llid] = std::max(last_burst_end_[burst.llid], burst.laser_end);
+    bursts_end_ = std::max(bursts_end_, burst.laser_end);
   };
   env_.upstream_hook = [&](const UpstreamFrame& frame) {
     if (frame.type.opcode == OPCODE_REPORT) last_report_ = frame.end_cycle;
@@ -2022,10 +2024,12 @@ bool Mix::quiet_for_stop() {
   return true;
 }
 
+// A burst already started still carries its REPORT, which could reach the DBA on either side of the stop, so the stop
+// waits for a gap between bursts
 bool Mix::stop_scheduler() {
   Cycle limit = env_.now() + 100 * MICROSECOND;
   while (!env_.stopped() && env_.now() < limit &&
-         !(env_.now() - last_report_ > 150 && next_burst() - env_.now() > 150))
+         !(env_.now() - last_report_ > 150 && env_.now() - bursts_end_ > 150 && next_burst() - env_.now() > 150))
     env_.step();
   if (env_.stopped() || env_.now() >= limit) return false;
   env_.write(MO_REG_CTRL, 0);
