@@ -67,6 +67,11 @@ Env::Env(VerilatedContext* context, uint64_t seed, Cycle watchdog_cycles)
   };
   model.data_blocking = [this](Cycle from, Cycle to) { return data_blocking(from, to); };
   model.expect_strobe = [this](Cycle cycle) { us_source.expect_strobe(cycle); };
+  model.data_spanning = [this](Cycle from, Cycle to) {
+    for (const auto& span : data_spans_)
+      if (span.first < from && span.second >= to) return true;
+    return false;
+  };
 
   // Power-on: reset asserted by a falling edge, as the asynchronous flops expect
   top->clk_i = 0;

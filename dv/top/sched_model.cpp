@@ -16,6 +16,9 @@ constexpr Cycle STALE_GATE_SLACK = 40;
 // software deregistration does not wait for the walk: the model applies it when the DEREG_COMMAND write completes.
 constexpr Cycle TIMER_WALK_CYCLES = 1024 + 40;
 
+// Longest time from a REPORT's last beat or a burst start to the placement of its grant, with the completion path
+constexpr Cycle SIZING_PATH_CYCLES = 200;
+
 // A REPORT or burst start this close before a swap boundary may reach the table look-up on either side of it
 constexpr Cycle SWAP_SLACK = 200;
 
@@ -43,6 +46,7 @@ void SchedulerModel::reset() {
   swap_counts_ = SwapCounts();
   swap_.reset();
   offset_ = 0;
+  moves_ = 0;
 }
 
 void SchedulerModel::set_stopped(bool stopped) {
@@ -161,8 +165,16 @@ void SchedulerModel::on_register(const DownstreamFrame& frame, const DownstreamM
                 (long long)frame.sof_cycle));
     return;
   }
-  ExpectedRegister expected = registers_.front();
-  registers_.pop_front();
+  // Owed deregistering REGISTERs are one bit per LLID, so they can leave in another order than the deregistrations
+  auto match = registers_.begin();
+  bool deregistering = message.register_flag == REG_FLAG_DEREGISTER;
+  for (auto item = registers_.begin(); item != registers_.end(); ++item)
+    if ((item->flag == REG_FLAG_DEREGISTER) == deregistering && (!deregistering || item->llid == message.llid)) {
+      match = item;
+      break;
+    }
+  ExpectedRegister expected = *match;
+  registers_.erase(match);
   if (expected.flag == REG_FLAG_ACCEPT && message.llid != expected.llid && message.llid == expected.other_llid &&
       llids_[expected.other_llid].state == Llid::State::FREE) {
     // The design held the first choice out of the pool, because it was freed after the window was placed
@@ -242,6 +254,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
   std::optional<int64_t> earliest;
   bool poll_shape = message.bitmap == 0 && message.force_report == 0xFF && message.length_tq == config_.burst_tq(0);
   std::optional<ReportFields> raced;
+  Cycle raced_until = 0;
   bool newer_pending = false;
   if (llid.state == Llid::State::ACTIVE && llid.restart_either && !llid.expected && llid.has_pending) {
     // The request held over the stop is either served now or dropped in favour of the restart poll
@@ -263,6 +276,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     // pending request, which the order-free meeting allows
     const Expected& expected = *llid.expected;
     raced = expected.report;
+    raced_until = expected.issued;
     counts_.llid[index][MO_STAT_GRANT_BYTES] -= std::min(expected.total, 0xFFFF);
     if (expected.from_report) grants_from_reports_--;
     else grants_from_pending_--;
@@ -328,6 +342,7 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
                   index, (long long)frame.sof_cycle, message.bitmap, message.force_report, message.length_tq,
                   seen.c_str(), expected.bitmap, expected.force_report, expected.length_tq, wanted.c_str()));
     }
+    judge_move(index, expected.issued, expected.issued, start * CYCLES_PER_TQ + llid.rtt, frame.sof_cycle);
     if (expected.from_report) {
       Cycle latency = frame.sof_cycle - expected.report_end;
       latencies_.push_back(latency);
@@ -371,6 +386,9 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     if (raced) {
       if (!newer_pending) llid.pending = *raced;
       llid.has_pending = true;
+      // The poll was sized after the last completion and before the REPORT reached the DBA
+      if (llid.completed >= 0)
+        judge_move(index, llid.completed, raced_until, start * CYCLES_PER_TQ + llid.rtt, frame.sof_cycle);
     }
   }
 
@@ -392,7 +410,43 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
 
 // Timeline placement
 
-void SchedulerModel::add_slot(const Slot& slot) {
+// A GATE is late when its first beat cannot be accepted at or before the latest egress of its placement. We take the
+// latest placement the sizing time, the lead and the tail allow, and call the GATE late only when a data frame that
+// started before the sizing held ds_out past that placement's latest egress. The builder then moves it, because its
+// burst lies far ahead and the monitor takes the cancel.
+void SchedulerModel::judge_move(int index, Cycle sized_from, Cycle sized_until, int64_t arrival, Cycle gate_cycle) {
+  if (!data_spanning) return;
+  const Llid& llid = llids_[index];
+  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(config_.lead_tq());
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  int64_t earliest = olt(sized_until) + SIZING_PATH_CYCLES + llid.rtt + lead;
+
+  // Grants sized earlier whose GATEs have not left yet may lie on the tail too, in the order they were sized
+  std::vector<std::pair<Cycle, const Llid*>> ahead;
+  for (const auto& other : llids_)
+    if (&other != &llid && other.expected && other.expected->issued <= sized_until)
+      ahead.push_back({other.expected->issued, &other});
+  std::sort(ahead.begin(), ahead.end());
+  int64_t end = tail();
+  for (const auto& item : ahead)
+    end = std::max(end, olt(item.first) + SIZING_PATH_CYCLES + item.second->rtt + lead) +
+          CYCLES_PER_TQ * item.second->expected->length_tq + guard;
+  int64_t start_tq = ceil_div(std::max(end, earliest) - llid.rtt, CYCLES_PER_TQ);
+  int64_t latest_egress = CYCLES_PER_TQ * (start_tq - config_.proc_margin_tq - PCS_TX_LATENCY_TQ);
+  if (!data_spanning(sized_from, latest_egress - offset_)) return;
+
+  int64_t moved = olt(sized_from) + llid.rtt + lead + CYCLES_PER_TQ * (MAX_FRAME_CYCLES / CYCLES_PER_TQ);
+  if (arrival < moved)
+    fail(format("GATE for LLID %d at cycle %lld left after its latest egress, but its burst is placed %lld cycles "
+                "before a move allows",
+                index, (long long)gate_cycle, (long long)(moved - arrival)));
+  counts_.global[MO_COUNT_GATE_MOVES]++;
+  moves_++;
+}
+
+void SchedulerModel::add_slot(const Slot& input) {
+  Slot slot = input;
+  slot.lead = CYCLES_PER_TQ * static_cast<int64_t>(config_.lead_tq());
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
   auto after = slots_.lower_bound(slot.arrival);
   if (after != slots_.end() && slot.arrival + slot.length_cycles + guard > after->second.arrival)
@@ -425,10 +479,34 @@ bool SchedulerModel::outside_windows(int64_t arrival, int64_t length) const {
   return true;
 }
 
+int64_t SchedulerModel::tail() const {
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  int64_t end = 0;
+  for (const auto& entry : slots_) end = std::max(end, entry.second.arrival + entry.second.length_cycles + guard);
+  return end;
+}
+
+bool SchedulerModel::quiet_except(int index, Cycle now, Cycle until, int64_t min_rtt) const {
+  if (!windows_.empty()) return false;
+  for (int other = 0; other < NUM_LLIDS; other++) {
+    const Llid& llid = llids_[other];
+    if (other == index || llid.rtt < min_rtt || (llid.state == Llid::State::FREE && llid.outstanding.empty())) continue;
+    if (llid.state == Llid::State::REGISTERING || llid.expected || llid.has_pending) return false;
+    for (const auto& entry : llid.outstanding)
+      if (entry.arrival - offset_ + PCS_RX_LATENCY_CYCLES < until + config_.late_window_cycles) return false;
+    // An idle LLID is polled once its interval has passed since the grant, which was sized a little before its GATE
+    // left, and the compare may fall 63 TQ early
+    Cycle interval = static_cast<Cycle>(llid_entry(other, swapped_at(now)).poll_interval) * 64 * CYCLES_PER_TQ;
+    if (llid.state == Llid::State::ACTIVE && !llid.in_service &&
+        (llid.poll_due || llid.last_grant + interval - 1200 < until))
+      return false;
+  }
+  return true;
+}
+
 void SchedulerModel::check_placement() {
   // A slot is either packed behind the one before it or placed no later than its GATE allowed
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
-  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(config_.lead_tq());
   int64_t move_lead = CYCLES_PER_TQ * static_cast<int64_t>(MAX_FRAME_CYCLES / CYCLES_PER_TQ);
   int loose = 0;
   std::string first;
@@ -439,7 +517,7 @@ void SchedulerModel::check_placement() {
     bool packed = gap < CYCLES_PER_TQ;
     for (const auto& dropped : dropped_grants_)
       packed = packed || (slot.arrival >= dropped.from && slot.arrival < dropped.until && gap <= dropped.gap);
-    int64_t latest = olt(slot.gate_cycle) + slot.rtt + lead + CYCLES_PER_TQ;
+    int64_t latest = olt(slot.gate_cycle) + slot.rtt + slot.lead + CYCLES_PER_TQ;
     if (!packed && slot.arrival >= latest) {
       if (slot.arrival < latest + move_lead) {
         if (!loose++)
@@ -455,9 +533,10 @@ void SchedulerModel::check_placement() {
     }
     previous = &slot;
   }
-  if (loose > 2 * expected_moves_)
-    fail(format("%d bursts placed later than the placement rule gives, with %d moves expected%s", loose,
-                expected_moves_, first.c_str()));
+  int moves = expected_moves_ + moves_;
+  if (loose > 2 * moves)
+    fail(format("%d bursts placed later than the placement rule gives, with %d moves expected%s", loose, moves,
+                first.c_str()));
 }
 
 // Upstream frames
@@ -786,6 +865,7 @@ void SchedulerModel::complete(int index, Cycle now, Result result) {
   if (result == Result::EARLY_LATE) early_late_++;
   if (entry.kind != Kind::DYNAMIC && entry.kind != Kind::POLL) return;
   llid.in_service = false;
+  llid.completed = now;
   // A stopped DBA issues nothing, and the request waits for the restart
   if (llid.has_pending && !stopped_) {
     llid.has_pending = false;

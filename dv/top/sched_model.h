@@ -42,6 +42,8 @@ class SchedulerModel {
   std::function<int64_t(uint64_t mac)> rtt_of_mac;
   std::function<Cycle(Cycle from, Cycle to)> data_blocking;
   std::function<void(Cycle strobe)> expect_strobe;
+  // One data frame held ds_out from before the first cycle given to the second or later
+  std::function<bool(Cycle from, Cycle to)> data_spanning;
 
   void set_time_offset(int64_t offset) { offset_ = offset; }
   void reset();
@@ -122,6 +124,10 @@ class SchedulerModel {
   bool active(int llid) const { return llids_[llid].state == Llid::State::ACTIVE; }
   // A burst start at this receiver time would fall in no expected window
   bool outside_windows(int64_t arrival, int64_t length) const;
+  // No LLID but the one given, among those with at least the RTT given, can have a grant sized before the cycle given
+  bool quiet_except(int llid, Cycle now, Cycle until, int64_t min_rtt) const;
+  // End of the last burst we know to be placed, guard included, in OLT cycles
+  int64_t tail() const;
   bool quiet(Cycle now) const;
 
  private:
@@ -170,6 +176,7 @@ class SchedulerModel {
     bool poll_due = false;
     Cycle last_grant = 0;
     Cycle last_gate = 0;
+    Cycle completed = -1;  // the last completion that took a grant out of service
     std::deque<Outstanding> outstanding;
     int64_t reference_rtt = 0;
     bool alarmed = false;
@@ -190,6 +197,7 @@ class SchedulerModel {
     int llid;
     Cycle gate_cycle;
     int64_t rtt;
+    int64_t lead = 0;  // cycles, as configured when the GATE left
   };
   // Receiver time after a deregistration in which a grant the design placed and then dropped as stale can have
   // pushed the tail, with the largest gap it can leave
@@ -233,6 +241,7 @@ class SchedulerModel {
   int64_t measured_rtt(const UpstreamFrame& frame) const;
   bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
   void complete(int llid, Cycle now, Result result);
+  void judge_move(int llid, Cycle sized_from, Cycle sized_until, int64_t arrival, Cycle gate_cycle);
   void expire(int llid, Cycle now, int64_t before);
   void add_slot(const Slot& slot);
   void close_windows(int64_t before);
@@ -257,6 +266,7 @@ class SchedulerModel {
   int gate_timeout_ = 3000;
   bool service_check_ = true;
   int expected_moves_ = 0;
+  int moves_ = 0;
   std::vector<Cycle> latencies_;
   std::vector<Cycle> completion_latencies_;
   bool completion_latency_ = false;
