@@ -1589,6 +1589,7 @@ enum MixEvent {
   MIX_ACK_TIMEOUT,
   MIX_NACK,
   MIX_REBOOT,
+  MIX_GATE_MOVE,
   MIX_EVENTS
 };
 
@@ -1610,9 +1611,12 @@ const char* mix_name(int event) {
                                 "deregistrations behind a jumbo frame",
                                 "REGISTER_ACK timeouts",
                                 "nacks",
-                                "ONU reboots"};
+                                "ONU reboots",
+                                "GATE moves behind a jumbo frame"};
   return names[event];
 }
+
+constexpr double RANDOM_REPORTS = 0.15;
 
 class Mix {
  public:
@@ -1642,11 +1646,14 @@ class Mix {
   bool ack_timeout();
   bool nack();
   bool reboot();
+  bool gate_move();
+  bool jumbo_ahead(int llid);
+  void set_gate_lead(uint16_t lead);
   bool prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla, std::vector<LlidEntry>* llid);
   bool finish_swap(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid);
   bool quiet_for_stop();
   bool stop_scheduler();
-  bool start_scheduler(Cycle stopped);
+  bool start_scheduler(Cycle stopped, const std::function<void()>& while_stopped = nullptr, bool discovery = true);
 
   // ONUs by state. An ONU counts as active from its REGISTER_ACK grant, but its LLID only once the ACK is in.
   bool online(int index) {
@@ -1729,7 +1736,7 @@ bool Mix::setup() {
     else settings.distance_km = env_.rng.uniform() * 19.5;
     settings.load_bytes_per_cycle = env_.rng.uniform() * 0.15;
     settings.pending_depth = static_cast<int>(env_.rng.range(2, 6));
-    settings.random_reports = 0.15;
+    settings.random_reports = RANDOM_REPORTS;
     env_.onus.add(settings);
   }
 
@@ -1793,7 +1800,7 @@ bool Mix::setup() {
 // One of every event first in random order, then more at random, until the span is used
 void Mix::play(Cycle span) {
   // Four of the six late joiners join plainly, and the nack and the ACK timeout take the other two
-  static const int extra[MIX_EVENTS] = {3, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5, 1, 2, 0, 0, 0};
+  static const int extra[MIX_EVENTS] = {3, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5, 1, 2, 0, 0, 0, 0};
   std::vector<int> first, rest;
   for (int event = 0; event < MIX_EVENTS; event++) {
     first.push_back(event);
@@ -1847,6 +1854,7 @@ bool Mix::attempt(int event) {
     case MIX_ACK_TIMEOUT: return ack_timeout();
     case MIX_NACK: return nack();
     case MIX_REBOOT: return reboot();
+    case MIX_GATE_MOVE: return gate_move();
     default: return false;
   }
 }
@@ -2037,7 +2045,7 @@ bool Mix::stop_scheduler() {
   return true;
 }
 
-bool Mix::start_scheduler(Cycle stopped) {
+bool Mix::start_scheduler(Cycle stopped, const std::function<void()>& while_stopped, bool discovery) {
   env_.run_until(
       [&] {
         for (int llid = 0; llid < NUM_LLIDS; llid++)
@@ -2051,7 +2059,8 @@ bool Mix::start_scheduler(Cycle stopped) {
   if (env_.stopped()) return false;
   require(!MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env_.read(MO_REG_STATUS)),
           "STATUS.SCHED_RUNNING set while the scheduler is stopped");
-  env_.enable(true);
+  if (while_stopped) while_stopped();
+  env_.enable(discovery);
   env_.model.set_stopped(false);
   status().figure(format("scheduler stopped at cycle %lld for %lld cycles", (long long)stopped,
                          (long long)(env_.now() - stopped)));
@@ -2174,6 +2183,92 @@ bool Mix::reboot() {
   return true;
 }
 
+// A short GATE lead for a while, and a 9,600-byte frame started just ahead of a burst whose completion sizes the next
+// grant, so that the GATE for that grant cannot leave in time and is moved. GATE_LEAD is locked while the scheduler
+// runs, so the phase sits between two stops. Meanwhile the other ONUs report empty queues and the MAC sends nothing
+// else. The farthest ONU is the one loaded, because its grants land beyond the tail and every other grant placed
+// behind them has a later deadline.
+bool Mix::gate_move() {
+  if (!quiet_for_stop()) return false;
+  int target = -1;
+  for (size_t index = 0; index < env_.onus.size(); index++) {
+    int id = static_cast<int>(index);
+    if (online(id) && (target < 0 || env_.onus[index].rtt_cycles() > env_.onus[target].rtt_cycles())) target = id;
+  }
+  if (target < 0 || !stop_scheduler()) return false;
+  Cycle stopped = env_.now();
+
+  // Quiet traffic and a lead of 100 TQ, which a 9,600-byte frame outlasts and a move does not
+  std::vector<double> loads;
+  for (size_t index = 0; index < env_.onus.size(); index++) {
+    Onu& onu = env_.onus[index];
+    loads.push_back(onu.load());
+    onu.set_random_reports(0);
+    if (static_cast<int>(index) == target) continue;
+    onu.set_load(0);
+    onu.flush_queues();
+  }
+  env_.onus[target].start_load(0.3, env_.now());
+  env_.ds_source.set_mode(MacDownstreamSource::Mode::OFF);
+  env_.ds_sink.set_gaps(0, 0);
+  uint16_t saved_lead = env_.config.gate_lead_tq;
+  if (!start_scheduler(stopped, [&] { set_gate_lead(100); }, false)) return false;
+
+  // The model judges the move from the frame and the placement
+  uint64_t before = env_.model.counts().global[MO_COUNT_GATE_MOVES];
+  Cycle limit = env_.now() + 2000 * MICROSECOND;
+  int tries = 0;
+  while (!env_.stopped() && env_.now() < limit && env_.model.counts().global[MO_COUNT_GATE_MOVES] == before) {
+    if (online(target) && jumbo_ahead(env_.onus[target].llid())) {
+      tries++;
+      env_.run(20000);
+    }
+    env_.step();
+  }
+  bool moved = env_.model.counts().global[MO_COUNT_GATE_MOVES] > before;
+  status().figure(format("GATE move phase from cycle %lld: %d frames placed, %s", (long long)stopped, tries,
+                         moved ? "a GATE moved" : "no GATE moved"));
+
+  // Back to the mix settings, in a second stop
+  env_.run_until([&] { return quiet_for_stop(); }, 1000 * MICROSECOND, "a quiet moment to end the GATE move phase");
+  limit = env_.now() + 1000 * MICROSECOND;
+  while (!env_.stopped() && !stop_scheduler())
+    if (env_.now() > limit) fail("no gap between bursts to end the GATE move phase");
+  stopped = env_.now();
+  for (size_t index = 0; index < env_.onus.size(); index++) {
+    env_.onus[index].set_random_reports(RANDOM_REPORTS);
+    env_.onus[index].start_load(loads[index], env_.now());
+  }
+  env_.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.003);
+  env_.ds_sink.set_gaps(0.1, 3);
+  if (!start_scheduler(stopped, [&] { set_gate_lead(saved_lead); })) return false;
+  return moved;
+}
+
+// The frame goes out 60 cycles before the LLID's next burst, so it holds ds_out when the completion or the REPORT of
+// that burst sizes the next grant. No other grant may be sized around the frame, except one that lands behind the
+// target's and so leaves in time.
+bool Mix::jumbo_ahead(int llid) {
+  int64_t arrival = env_.model.next_arrival(llid);
+  if (arrival < 0) return false;
+  Cycle now = env_.now();
+  Cycle burst = arrival - env_.olt_time(0) + PCS_RX_LATENCY_CYCLES;
+  if (burst - now != 60 || env_.ds_source.busy() || env_.ds_sink.in_frame()) return false;
+  for (int other = 0; other < NUM_LLIDS; other++)
+    if (other != llid && now - last_burst_end_[other] < 300) return false;
+  int64_t rtt = env_.model.rtt(llid);
+  if (env_.model.tail() > env_.olt_time(burst) + rtt + CYCLES_PER_TQ * env_.config.lead_tq() - 1000) return false;
+  if (!env_.model.quiet_except(llid, now, burst + 300, 0)) return false;
+  if (!env_.model.quiet_except(llid, now, now + MAX_FRAME_CYCLES + 1000, rtt - 4000)) return false;
+  env_.ds_source.queue_frame(MAX_FRAME_BYTES);
+  return true;
+}
+
+void Mix::set_gate_lead(uint16_t lead) {
+  env_.config.gate_lead_tq = lead;
+  env_.write(MO_REG_GATE_LEAD, lead);
+}
+
 // A clear can meet an event on either side of it, so a cause with events close to the clear may read either way
 // until a later event sets it for sure
 bool Mix::irq_clear() {
@@ -2266,7 +2361,7 @@ void random_mix(Env& env) {
   Mix mix(env);
   if (!mix.setup()) return;
   Cycle begin = env.now();
-  mix.play(4000 * MICROSECOND);
+  mix.play(5000 * MICROSECOND);
   if (env.stopped()) return;
   status().figure(format("mix from cycle %lld to %lld (%.2f ms)", (long long)begin, (long long)env.now(),
                          (env.now() - begin) / 312500.0));
