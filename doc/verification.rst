@@ -332,13 +332,26 @@ the requirements, and DR and R2 are the findings of the design review.
      - configuration
    * - ``random_mix``, ``random_mix_2``
      - 20 ONUs from 0 to 19.5 km, some at equal distances so that the
-       first windows collide, run 4 ms of random events on two seeds: late
+       first windows collide, run 5 ms of random events on two seeds: late
        joins, load changes with all-zero REPORTs and random bitmaps, runs of
        9,600-byte frames with ready gaps, every malformed MPCPDU, every
-       deregistration cause but the ACK timeout and the nack, drift, rogue
-       bursts, table swaps, a stop and restart, interrupt clears and counter
-       reads in traffic. Every check of the harness stays on. The events
-       come one after another, so a swap never overlaps the stop.
+       deregistration cause, drift, rogue bursts, table swaps, stops and
+       restarts, interrupt clears and counter reads in traffic. Several
+       events overlap on purpose. A swap is commanded just before a stop or
+       during one, a software deregistration is written while a 9,600-byte
+       frame holds the downstream, and an ONU reboots with grants
+       outstanding, which complete as missing until the watchdog frees its
+       old LLID. One new ONU answers its REGISTER with a nack, and another
+       registers alone under a 3,000 TQ ACK timeout. Stops are written only
+       in a gap between bursts, so every REPORT reaches the DBA plainly
+       before or after the stop. One phase runs between two stops with a
+       100 TQ GATE lead and starts a 9,600-byte frame just ahead of a burst
+       of the farthest ONU, while the other ONUs report empty queues. The
+       reference model calls a GATE moved when a data frame that started
+       before its grant was sized holds the downstream past the latest
+       egress of every placement the sizing time, the lead and the tail
+       allow. Every check of the harness stays on, and each seed must reach
+       a GATE move, a missing burst, an ACK timeout and a nack.
      - all
    * - ``timestamp_wrap_grant``
      - The clock is loaded just below 2^32 TQ so that a granted burst spans
