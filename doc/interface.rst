@@ -728,7 +728,10 @@ follows it, and the block depends on it.
   sends within the granted length. In the OFDMA build it sends on the
   granted blocks from timestamp plus wait time for the grant time, and the
   PCS reports each OFDMA frame as one burst (one ``us_burst_start_i`` and
-  one ``us_burst_end_i``).
+  one ``us_burst_end_i``). Inside it the PCS delivers the members in block
+  order, and an ONU stamps an MPCPDU it sends in a frame with
+  ``S + SC-INI x L / 64``, L being the frame length in TQ (a multiple of
+  64).
 * After laser on and sync, the first frame of every burst is a REPORT that
   gives each queue's bytes left after this burst's granted frames, and
   includes at least the queues whose force-report flag is set. The ONU then

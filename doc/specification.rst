@@ -1993,6 +1993,16 @@ At the ports an OFDMA frame is one burst. The PCS raises
 at its end, and the frame's entry is matched with the same windows as a
 TDMA burst. ``brx_reset_o`` pulses ``brx_lead_cycles`` before each frame.
 
+Inside the burst the PCS delivers the members' data in block order, so the
+member whose range starts at block b shows its first beat on ``us_in``
+``b x L / 64`` TQ after the frame's arrival, where L is the frame length
+``N x ofdma_symbol_tq``. An ONU writes ``S + SC-INI x L / 64`` into the
+timestamp of an MPCPDU it sends in a frame, so that ranging, which stamps
+the first beat, measures the ONU's real RTT. Software must program a frame
+length that is a multiple of 64 TQ, and the block does not check it. For
+example, a 640 TQ frame gives each block 10 TQ, and a member at blocks 12
+to 20 stamps its REPORT ``S + 120``.
+
 Fixed reservations
 ------------------
 
