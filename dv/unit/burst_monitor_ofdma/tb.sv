@@ -6,6 +6,10 @@ module tb_burst_monitor_ofdma;
   localparam int unsigned NUM_LLIDS = MAX_LLIDS;
   localparam int unsigned ENTRIES = 5;
 
+  // Signed, so that a negative start offset stays negative in the sums below.
+  // With the unsigned package constant the offset would be zero-extended.
+  localparam longint RX_LATENCY = longint'(PCS_RX_LATENCY_CYCLES);
+
   typedef struct {
     grant_kind_e   kind;
     llid_t         llid;
@@ -86,6 +90,7 @@ module tb_burst_monitor_ofdma;
   int unsigned     stats;
   int unsigned     missing;
   int unsigned     early_late;
+  int unsigned     starts;
 
   function automatic void fail(string reason);
     $display("FAIL %s: cycle %0d: %s", name, cycle, reason);
@@ -107,10 +112,11 @@ module tb_burst_monitor_ofdma;
     us_burst_end   = 1'b0;
     for (int k = 0; k < ENTRIES; k++) begin
       if (cases[k].result != BURST_MISSING &&
-          cycle == cases[k].arrival + cases[k].offset + PCS_RX_LATENCY_CYCLES) begin
+          cycle == cases[k].arrival + cases[k].offset + RX_LATENCY) begin
         us_burst_start = 1'b1;
+        starts++;
       end
-      if (cycle == cases[k].arrival + PCS_RX_LATENCY_CYCLES + 40) us_burst_end = 1'b1;
+      if (cycle == cases[k].arrival + RX_LATENCY + 40) us_burst_end = 1'b1;
     end
   end
 
@@ -160,6 +166,7 @@ module tb_burst_monitor_ofdma;
     stats                   = 0;
     missing                 = 0;
     early_late              = 0;
+    starts                  = 0;
 
     // Frame records 7 and 200 have LLIDs whose epoch differs from the entry's,
     // so they would be stale if the monitor judged frames by LLID
@@ -192,9 +199,10 @@ module tb_burst_monitor_ofdma;
     end
 
     repeat (4_500) @(posedge clk);
-    $display("burst_monitor_ofdma: %0d completions, %0d statistics events, %0d missing, %0d early or late",
-             completions, stats, missing, early_late);
-    if (completions != ENTRIES || stats != 1 || missing != 1 || early_late != 2) begin
+    $display("burst_monitor_ofdma: %0d starts, %0d completions, %0d statistics events, %0d missing, %0d early or late",
+             starts, completions, stats, missing, early_late);
+    if (starts != ENTRIES - 1 || completions != ENTRIES || stats != 1 || missing != 1 ||
+        early_late != 2) begin
       fail("wrong number of results");
     end
     $display("PASS %s", name);
