@@ -37,7 +37,6 @@ written yet. Which tests run and pass is stated in the README's results.
        unrefreshed while the release walker reads it), ``timeline`` unit
        test (bank changes at boundaries while the walkers run, each checked
        against the recorded period), ``calendar_swap_mid_period``
-       (failing, see ``dv/known_issues.txt``)
    * - DR-2
      - A GATE made late by a jumbo frame is moved. The cancelled entry
        completes and frees the grant, a pending REPORT is granted, and the
@@ -102,7 +101,7 @@ written yet. Which tests run and pass is stated in the README's results.
        entry.
      - ``gate_builder`` unit test (``test_near_far``, ``test_timed_depth``),
        ``timeline`` unit test (releases in arrival order with RTTs from 0
-       to 20 km), ``fixed_near_far`` (failing, see ``dv/known_issues.txt``)
+       to 20 km), ``fixed_near_far``
    * - DR-7
      - With 20 evenly spread fixed entries every gap is under 391 TQ, and
        a full window of 480 TQ or more fits none. Placement passes one
@@ -115,8 +114,7 @@ written yet. Which tests run and pass is stated in the README's results.
        minimum grant is refused at swap. A moved dynamic grant is trimmed
        like a new one, because it could otherwise pass blocks forever.
      - ``timeline`` unit test (grants longer than every gap trimmed and
-       served, one pass at most), ``trim_and_refund`` (failing, see
-       ``dv/known_issues.txt``)
+       served, one pass at most), ``trim_and_refund``
    * - DR-8
      - A fixed reservation at 20 km is released over 13,000 TQ before its
        arrival, more than a 125 us period, so an ONU that declared one
@@ -186,7 +184,7 @@ written yet. Which tests run and pass is stated in the README's results.
        phase, nine control frames ahead, the timeline and builder latency
        and the GATE lead. Enabling the scheduler with less is refused.
      - ``enable_refused`` (one TQ below the minimum),
-       ``jumbo_fixed_release`` (failing, see ``dv/known_issues.txt``)
+       ``jumbo_fixed_release``
    * - R2-6
      - A second swap while the walker still reads the old calendar bank
        makes the never-refreshed old calendar active again, silently.

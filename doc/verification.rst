@@ -451,13 +451,26 @@ the requirements, and DR and R2 are the findings of the design review.
      - configuration
    * - ``random_mix``, ``random_mix_2``
      - 20 ONUs from 0 to 19.5 km, some at equal distances so that the
-       first windows collide, run 4 ms of random events on two seeds: late
+       first windows collide, run 5 ms of random events on two seeds: late
        joins, load changes with all-zero REPORTs and random bitmaps, runs of
        9,600-byte frames with ready gaps, every malformed MPCPDU, every
-       deregistration cause but the ACK timeout and the nack, drift, rogue
-       bursts, table swaps, a stop and restart, interrupt clears and counter
-       reads in traffic. Every check of the harness stays on. The events
-       come one after another, so a swap never overlaps the stop.
+       deregistration cause, drift, rogue bursts, table swaps, stops and
+       restarts, interrupt clears and counter reads in traffic. Several
+       events overlap on purpose. A swap is commanded just before a stop or
+       during one, a software deregistration is written while a 9,600-byte
+       frame holds the downstream, and an ONU reboots with grants
+       outstanding, which complete as missing until the watchdog frees its
+       old LLID. One new ONU answers its REGISTER with a nack, and another
+       registers alone under a 3,000 TQ ACK timeout. Stops are written only
+       in a gap between bursts, so every REPORT reaches the DBA plainly
+       before or after the stop. One phase runs between two stops with a
+       100 TQ GATE lead and starts a 9,600-byte frame just ahead of a burst
+       of the farthest ONU, while the other ONUs report empty queues. The
+       reference model calls a GATE moved when a data frame that started
+       before its grant was sized holds the downstream past the latest
+       egress of every placement the sizing time, the lead and the tail
+       allow. Every check of the harness stays on, and each seed must reach
+       a GATE move, a missing burst, an ACK timeout and a nack.
      - all
    * - ``timestamp_wrap_grant``
      - The clock is loaded just below 2^32 TQ so that a granted burst spans
@@ -469,7 +482,7 @@ the requirements, and DR and R2 are the findings of the design review.
        rogue alarm, no GATE after deregistration, no missing alarm for the
        old epoch, stale bursts counted.
      - corner case 4, DR-9
-   * - ``deregistration_fixed`` (failing, see ``dv/known_issues.txt``)
+   * - ``deregistration_fixed``
      - A fixed LLID deregistered by software while its fixed GATEs are out
        and one waits in the timed queue behind a 9,600-byte frame. Nothing
        is sent for the old epoch, its slots stay empty while it is free,
@@ -486,7 +499,7 @@ the requirements, and DR and R2 are the findings of the design review.
        other requests keep off the reserved bursts, so a request that
        starts before a reserved burst and hides its start is not covered.
      - corner case 5, DR-5
-   * - ``calendar_swap_mid_period`` (failing, see ``dv/known_issues.txt``)
+   * - ``calendar_swap_mid_period``
      - 16 loaded LLIDs and a swap commanded in mid-period to a calendar
        with other phases and LLIDs. No overlap, no lost or duplicated fixed
        grant, one bank per period and the new one from a single period on,
@@ -507,12 +520,12 @@ the requirements, and DR and R2 are the findings of the design review.
        ones 2 Gb/s, which refills their 2,000-byte window within one GATE
        loop.
      - DR-3
-   * - ``fixed_near_far`` (failing, see ``dv/known_issues.txt``)
+   * - ``fixed_near_far``
      - Fixed LLIDs at 20 km and 2 km on adjacent phases (one burst length
        plus the guard and 1 TQ apart, so they form one block), the near one
        first in one block and last in the other, with four loaded dynamic
        LLIDs for 2 ms. Both within 1 TQ every period, none missed.
-   * - ``trim_and_refund`` (failing, see ``dv/known_issues.txt``)
+   * - ``trim_and_refund``
      - 20 evenly spread fixed entries of 200 bytes (gaps of about 360 TQ)
        and saturated dynamic LLIDs with 8,000-byte windows. Every grant below
        what its tokens give is a legal trim: queues cut from queue 7 down,
@@ -548,7 +561,7 @@ the requirements, and DR and R2 are the findings of the design review.
        completes its other members, and every moved grant is served once in
        a later frame. Fails until the OFDMA build exists.
      - R2-4
-   * - ``jumbo_fixed_release`` (failing, see ``dv/known_issues.txt``)
+   * - ``jumbo_fixed_release``
      - The release lead at its minimum, a fixed LLID at 20 km with two
        entries per period and back-to-back 9,600-byte downstream frames for
        3 ms. No fixed GATE dropped or late, every period served. The

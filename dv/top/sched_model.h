@@ -43,6 +43,8 @@ class SchedulerModel {
   std::function<int64_t(uint64_t mac)> rtt_of_mac;
   std::function<Cycle(Cycle from, Cycle to)> data_blocking;
   std::function<void(Cycle strobe)> expect_strobe;
+  // One data frame held ds_out from before the first cycle given to the second or later
+  std::function<bool(Cycle from, Cycle to)> data_spanning;
 
   void set_time_offset(int64_t offset) { offset_ = offset; }
   void reset();
@@ -138,6 +140,10 @@ class SchedulerModel {
   bool active(int llid) const { return llids_[llid].state == Llid::State::ACTIVE; }
   // A burst start at this receiver time would fall in no expected window
   bool outside_windows(int64_t arrival, int64_t length) const;
+  // No LLID but the one given, among those with at least the RTT given, can have a grant sized before the cycle given
+  bool quiet_except(int llid, Cycle now, Cycle until, int64_t min_rtt) const;
+  // End of the last burst we know to be placed, guard included, in OLT cycles
+  int64_t tail() const;
   bool quiet(Cycle now) const;
 
  private:
@@ -189,12 +195,13 @@ class SchedulerModel {
     bool poll_due = false;
     Cycle last_grant = 0;
     Cycle last_gate = 0;
+    Cycle completed = -1;  // the last completion that took a grant out of service
     std::deque<Outstanding> outstanding;
     int64_t reference_rtt = 0;
     bool alarmed = false;
     bool missing_allowed = false;
     int64_t last_seen = 0;    // OLT cycles of the last accepted MPCPDU
-    int64_t ack_deadline = -1;  // OLT cycles, while REGISTERING
+    int64_t register_sent = -1;  // OLT cycles, while REGISTERING
     uint8_t old_epoch = 0;
     Cycle deregistered_at = -1;
     // Out of the pool until the open discovery window closes, or perhaps so when the window was placed around
@@ -209,6 +216,7 @@ class SchedulerModel {
     int llid;
     Cycle gate_cycle;
     int64_t rtt;
+    int64_t lead = 0;  // cycles, as configured when the GATE left
   };
   // Receiver time after a deregistration in which a grant the design placed and then dropped as stale can have
   // pushed the tail, with the largest gap it can leave
@@ -234,6 +242,10 @@ class SchedulerModel {
   };
 
   int64_t olt(Cycle cycle) const { return cycle + offset_; }
+  // The walk compares with the timeout register as it reads now, which software may change during the wait
+  int64_t ack_deadline(const Llid& llid) const {
+    return llid.register_sent + CYCLES_PER_TQ * static_cast<int64_t>(config_.ack_timeout_tq);
+  }
   void on_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
   void on_discovery_gate(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
   void on_register(const DownstreamFrame& frame, const DownstreamMpcp& message, Cycle now);
@@ -250,6 +262,8 @@ class SchedulerModel {
   int64_t measured_rtt(const UpstreamFrame& frame) const;
   bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
   void complete(int llid, Cycle now, Result result);
+  void judge_move(int llid, Cycle sized_from, Cycle sized_until, int64_t arrival, Cycle gate_cycle);
+  void expire(int llid, Cycle now, int64_t before);
   void add_slot(const Slot& slot);
   void add_outstanding(Llid& llid, const Outstanding& entry);
   void close_windows(int64_t before);
@@ -277,6 +291,7 @@ class SchedulerModel {
   int gate_timeout_ = 3000;
   bool service_check_ = true;
   int expected_moves_ = 0;
+  int moves_ = 0;
   std::vector<Cycle> latencies_;
   std::vector<Cycle> completion_latencies_;
   bool completion_latency_ = false;

@@ -1630,6 +1630,12 @@ enum MixEvent {
   MIX_RESTART,
   MIX_IRQ_CLEAR,
   MIX_COUNTER_READ,
+  MIX_SWAP_AROUND_STOP,
+  MIX_DEREGISTRATION_IN_JUMBO,
+  MIX_ACK_TIMEOUT,
+  MIX_NACK,
+  MIX_REBOOT,
+  MIX_GATE_MOVE,
   MIX_EVENTS
 };
 
@@ -1646,9 +1652,17 @@ const char* mix_name(int event) {
                                 "table swaps",
                                 "stops and restarts",
                                 "interrupt clears",
-                                "counter reads"};
+                                "counter reads",
+                                "swaps around a stop",
+                                "deregistrations behind a jumbo frame",
+                                "REGISTER_ACK timeouts",
+                                "nacks",
+                                "ONU reboots",
+                                "GATE moves behind a jumbo frame"};
   return names[event];
 }
+
+constexpr double RANDOM_REPORTS = 0.15;
 
 class Mix {
  public:
@@ -1673,11 +1687,24 @@ class Mix {
   bool restart();
   bool irq_clear();
   bool counter_read();
+  bool swap_around_stop();
+  bool deregistration_in_jumbo();
+  bool ack_timeout();
+  bool nack();
+  bool reboot();
+  bool gate_move();
+  bool jumbo_ahead(int llid);
+  void set_gate_lead(uint16_t lead);
+  bool prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla, std::vector<LlidEntry>* llid);
+  bool finish_swap(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid);
+  bool quiet_for_stop();
+  bool stop_scheduler();
+  bool start_scheduler(Cycle stopped, const std::function<void()>& while_stopped = nullptr, bool discovery = true);
 
-  // ONUs by state
+  // ONUs by state. An ONU counts as active from its REGISTER_ACK grant, but its LLID only once the ACK is in.
   bool online(int index) {
     Onu& onu = env_.onus[index];
-    return onu.state() == Onu::State::ACTIVE && onu.llid() >= 0 && env_.model.registered(onu.llid());
+    return onu.state() == Onu::State::ACTIVE && onu.llid() >= 0 && env_.model.active(onu.llid());
   }
   int offline() {
     int count = 0;
@@ -1714,7 +1741,11 @@ class Mix {
   std::vector<bool> joined_;
   std::vector<Cycle> last_burst_end_;
   Cycle last_report_ = 0;
+  Cycle bursts_end_ = 0;
   int silent_onu_ = -1;
+  int nack_onu_ = -1;
+  int timeout_onu_ = -1;
+  int rebooted_llid_ = -1;
   int done_[MIX_EVENTS] = {};
   int skipped_[MIX_EVENTS] = {};
   int deregistrations_[6] = {};
@@ -1751,7 +1782,7 @@ bool Mix::setup() {
     else settings.distance_km = env_.rng.uniform() * 19.5;
     settings.load_bytes_per_cycle = env_.rng.uniform() * 0.15;
     settings.pending_depth = static_cast<int>(env_.rng.range(2, 6));
-    settings.random_reports = 0.15;
+    settings.random_reports = RANDOM_REPORTS;
     env_.onus.add(settings);
   }
 
@@ -1782,9 +1813,18 @@ bool Mix::setup() {
       env_.onus[silent_onu_].set_silent(false);
       silent_onu_ = -1;
     }
+    if (event.cause == DeregCause::ACK_NACK && nack_onu_ >= 0) {
+      env_.onus[nack_onu_].set_ack_flag(ACK_FLAG_ACK);
+      nack_onu_ = -1;
+    }
+    if (event.llid == rebooted_llid_) {
+      env_.model.allow_missing(rebooted_llid_, false);
+      rebooted_llid_ = -1;
+    }
   };
   env_.burst_hook = [&](const UpstreamBurst& burst, Cycle) {
     if (burst.llid < NUM_LLIDS) last_burst_end_[burst.llid] = std::max(last_burst_end_[burst.llid], burst.laser_end);
+    bursts_end_ = std::max(bursts_end_, burst.laser_end);
   };
   env_.upstream_hook = [&](const UpstreamFrame& frame) {
     if (frame.type.opcode == OPCODE_REPORT) last_report_ = frame.end_cycle;
@@ -1805,7 +1845,8 @@ bool Mix::setup() {
 
 // One of every event first in random order, then more at random, until the span is used
 void Mix::play(Cycle span) {
-  static const int extra[MIX_EVENTS] = {5, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5};
+  // Four of the six late joiners join plainly, and the nack and the ACK timeout take the other two
+  static const int extra[MIX_EVENTS] = {3, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5, 1, 2, 0, 0, 0, 0};
   std::vector<int> first, rest;
   for (int event = 0; event < MIX_EVENTS; event++) {
     first.push_back(event);
@@ -1826,7 +1867,10 @@ void Mix::play(Cycle span) {
     if (plan.empty() || env_.stopped()) continue;
     int event = plan.front();
     plan.pop_front();
-    if (attempt(event)) {
+    Cycle started = env_.now();
+    bool done = attempt(event);
+    fprintf(stderr, "mix: %s %s at cycle %lld\n", mix_name(event), done ? "done" : "put back", (long long)started);
+    if (done) {
       done_[event]++;
     } else {
       skipped_[event]++;
@@ -1851,6 +1895,12 @@ bool Mix::attempt(int event) {
     case MIX_RESTART: return restart();
     case MIX_IRQ_CLEAR: return irq_clear();
     case MIX_COUNTER_READ: return counter_read();
+    case MIX_SWAP_AROUND_STOP: return swap_around_stop();
+    case MIX_DEREGISTRATION_IN_JUMBO: return deregistration_in_jumbo();
+    case MIX_ACK_TIMEOUT: return ack_timeout();
+    case MIX_NACK: return nack();
+    case MIX_REBOOT: return reboot();
+    case MIX_GATE_MOVE: return gate_move();
     default: return false;
   }
 }
@@ -1950,9 +2000,20 @@ bool Mix::rogue() {
 }
 
 bool Mix::swap() {
+  int64_t boundary = 0;
+  std::vector<SlaEntry> sla;
+  std::vector<LlidEntry> llid;
+  if (!prepare_swap(&boundary, &sla, &llid)) return false;
+  return finish_swap(boundary, sla, llid);
+}
+
+// New tables written to the shadow banks just after a boundary, and the swap command in mid-cycle
+bool Mix::prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla_out, std::vector<LlidEntry>* llid_out) {
   OltConfig& config = env_.config;
-  std::vector<SlaEntry> sla = config.sla;
-  std::vector<LlidEntry> llid = config.llid;
+  std::vector<SlaEntry>& sla = *sla_out;
+  std::vector<LlidEntry>& llid = *llid_out;
+  sla = config.sla;
+  llid = config.llid;
   for (int index = 0; index < 3; index++) {
     sla[index].max_window = static_cast<uint16_t>(env_.rng.range(config.min_grant_bytes, 6000));
     sla[index].sla_class = env_.rng.chance(0.5) ? MO_CLASS_ASSURED : MO_CLASS_BEST_EFFORT;
@@ -1968,10 +2029,9 @@ bool Mix::swap() {
     return false;
   }
 
-  // Shadow writes just after a boundary, and the command in mid-cycle
   int64_t previous = boundary_after(env_, env_.olt_time(env_.now()));
   run_to_olt(env_, previous + 100);
-  int64_t boundary = boundary_after(env_, previous + 15000);
+  *boundary = boundary_after(env_, previous + 15000);
   uint32_t words[MO_TABLE_DATA_WORDS];
   for (int index = 0; index < 3; index++) {
     pack_sla(sla[index], words);
@@ -1983,13 +2043,17 @@ bool Mix::swap() {
   }
   run_to_olt(env_, previous + 15000);
   if (env_.stopped()) return false;
-  if (boundary_after(env_, env_.olt_time(env_.now()) + 4) != boundary) {
+  if (boundary_after(env_, env_.olt_time(env_.now()) + 4) != *boundary) {
     fail("the shadow table writes ran past the service cycle of the swap");
     return false;
   }
-  env_.model.swap_tables_at(boundary, sla, llid);
+  env_.model.swap_tables_at(*boundary, sla, llid);
   env_.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
-  Cycle limit = env_.now() + 3 * (boundary - env_.olt_time(env_.now())) + 20000;
+  return !env_.stopped();
+}
+
+bool Mix::finish_swap(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid) {
+  Cycle limit = env_.now() + 3 * std::max<Cycle>(boundary - env_.olt_time(env_.now()), 0) + 20000;
   while (!env_.stopped()) {
     uint32_t state = env_.read(MO_REG_STATUS);
     if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) fail("a table swap in the mix was refused");
@@ -1999,28 +2063,35 @@ bool Mix::swap() {
   }
   if (!env_.stopped() && env_.olt_time(env_.now()) < boundary)
     fail("STATUS.SWAP_PENDING cleared before the boundary of its swap");
-  config.sla = sla;
-  config.llid = llid;
+  env_.config.sla = sla;
+  env_.config.llid = llid;
   return !env_.stopped();
 }
 
 // Stopped where no REPORT is near the DBA, so that each one is plainly before the stop or after it
-bool Mix::restart() {
-  if (env_.model.windows_open() || silent_onu_ >= 0) return false;
+bool Mix::quiet_for_stop() {
+  if (env_.model.windows_open() || silent_onu_ >= 0 || rebooted_llid_ >= 0) return false;
   for (size_t index = 0; index < env_.onus.size(); index++) {
     Onu::State state = env_.onus[index].state();
     if (state == Onu::State::REQUESTED || state == Onu::State::REGISTERED) return false;
   }
+  return true;
+}
+
+// A burst already started still carries its REPORT, which could reach the DBA on either side of the stop, so the stop
+// waits for a gap between bursts
+bool Mix::stop_scheduler() {
   Cycle limit = env_.now() + 100 * MICROSECOND;
   while (!env_.stopped() && env_.now() < limit &&
-         !(env_.now() - last_report_ > 150 && next_burst() - env_.now() > 150))
+         !(env_.now() - last_report_ > 150 && env_.now() - bursts_end_ > 150 && next_burst() - env_.now() > 150))
     env_.step();
   if (env_.stopped() || env_.now() >= limit) return false;
-
   env_.write(MO_REG_CTRL, 0);
   env_.model.set_stopped(true);
-  Cycle stopped = env_.now();
-  env_.run(150 * MICROSECOND);
+  return true;
+}
+
+bool Mix::start_scheduler(Cycle stopped, const std::function<void()>& while_stopped, bool discovery) {
   env_.run_until(
       [&] {
         for (int llid = 0; llid < NUM_LLIDS; llid++)
@@ -2034,11 +2105,214 @@ bool Mix::restart() {
   if (env_.stopped()) return false;
   require(!MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env_.read(MO_REG_STATUS)),
           "STATUS.SCHED_RUNNING set while the scheduler is stopped");
-  env_.enable(true);
+  if (while_stopped) while_stopped();
+  env_.enable(discovery);
   env_.model.set_stopped(false);
   status().figure(format("scheduler stopped at cycle %lld for %lld cycles", (long long)stopped,
                          (long long)(env_.now() - stopped)));
+  return !env_.stopped();
+}
+
+bool Mix::restart() {
+  if (!quiet_for_stop() || !stop_scheduler()) return false;
+  Cycle stopped = env_.now();
+  env_.run(150 * MICROSECOND);
+  return start_scheduler(stopped);
+}
+
+// A swap whose boundary passes while the scheduler is stopped, or one commanded while it is stopped and still
+// pending when the enable checks run
+bool Mix::swap_around_stop() {
+  if (!quiet_for_stop()) return false;
+  int64_t boundary = 0;
+  std::vector<SlaEntry> sla;
+  std::vector<LlidEntry> llid;
+  Cycle stopped = 0;
+  if (env_.rng.chance(0.5)) {
+    if (!prepare_swap(&boundary, &sla, &llid)) return false;
+    if (!stop_scheduler()) {
+      // No quiet moment for the stop came in time, so this one is a plain swap
+      finish_swap(boundary, sla, llid);
+      return false;
+    }
+    stopped = env_.now();
+    env_.run(150 * MICROSECOND);
+    if (!start_scheduler(stopped)) return false;
+    status().figure("table swap commanded just before a stop, its boundary inside the stop");
+  } else {
+    if (!stop_scheduler()) return false;
+    stopped = env_.now();
+    env_.run(150 * MICROSECOND);
+    if (!prepare_swap(&boundary, &sla, &llid)) return false;
+    if (!start_scheduler(stopped)) return false;
+    status().figure(format("table swap commanded in a stop, restart %lld cycles before its boundary",
+                           (long long)(boundary - env_.olt_time(env_.now()))));
+  }
+  return finish_swap(boundary, sla, llid);
+}
+
+// A software deregistration written while a 9,600-byte frame holds the downstream, so its REGISTER waits
+bool Mix::deregistration_in_jumbo() {
+  if (offline() >= 3) return false;
+  int index = pick_online(false);
+  if (index < 0) return false;
+  int llid = env_.onus[index].llid();
+  Cycle limit = env_.now() + 20000;
+  while (!llid_quiet(llid) && env_.now() < limit && !env_.stopped()) env_.step();
+  if (!llid_quiet(llid) || !online(index)) return false;
+  env_.ds_source.queue_frame(MAX_FRAME_BYTES);
+  env_.run(300);
+  if (!llid_quiet(llid) || !online(index)) return false;
+  env_.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
+  env_.model.deregister_software(llid, env_.now());
   return true;
+}
+
+// The farthest ONU not yet joined registers alone with a 3,000 TQ ACK timeout. Its REGISTER_ACK grant lies behind
+// the discovery window, more than 3,000 TQ after the REGISTER, so the timeout deregisters it first.
+bool Mix::ack_timeout() {
+  if (env_.model.windows_open()) return false;
+  for (size_t index = 0; index < joined_.size(); index++)
+    if (joined_[index] && !online(static_cast<int>(index)) &&
+        env_.onus[index].state() != Onu::State::UNREGISTERED)
+      return false;
+  int target = -1;
+  for (size_t candidate = 0; candidate < joined_.size(); candidate++)
+    if (!joined_[candidate] && (target < 0 || env_.onus[candidate].distance_km() > env_.onus[target].distance_km()))
+      target = static_cast<int>(candidate);
+  if (target < 0) return false;
+
+  // Every other ONU stays out of discovery meanwhile, because the short timeout would take its LLID down too
+  for (size_t index = 0; index < joined_.size(); index++)
+    if (static_cast<int>(index) != target) env_.onus[index].set_discovery(false);
+  int before = deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)];
+  uint32_t saved = env_.config.ack_timeout_tq;
+  env_.config.ack_timeout_tq = 3000;
+  env_.write(MO_REG_ACK_TIMEOUT, env_.config.ack_timeout_tq);
+  joined_[target] = true;
+  timeout_onu_ = target;
+  env_.onus[target].set_discovery(true);
+  env_.run_until([&] { return deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)] > before; },
+                 1500 * MICROSECOND, "the REGISTER_ACK timeout in the mix");
+  env_.config.ack_timeout_tq = saved;
+  env_.write(MO_REG_ACK_TIMEOUT, env_.config.ack_timeout_tq);
+  timeout_onu_ = -1;
+  for (size_t index = 0; index < joined_.size(); index++) env_.onus[index].set_discovery(joined_[index]);
+  return !env_.stopped();
+}
+
+// The next ONU to join answers its REGISTER with a nack once, and an ACK when it registers again
+bool Mix::nack() {
+  if (nack_onu_ >= 0) return false;
+  for (size_t index = 0; index < joined_.size(); index++)
+    if (!joined_[index]) {
+      nack_onu_ = static_cast<int>(index);
+      env_.onus[index].set_ack_flag(ACK_FLAG_NACK);
+      joined_[index] = true;
+      env_.onus[index].set_discovery(true);
+      return true;
+    }
+  return false;
+}
+
+// An ONU that reboots drops the grants it holds, so their bursts go missing until the watchdog takes its old LLID
+// down, and it registers again under a new one
+bool Mix::reboot() {
+  if (offline() >= 3 || rebooted_llid_ >= 0 || silent_onu_ >= 0) return false;
+  int index = pick_online(true);
+  if (index < 0) return false;
+  int llid = env_.onus[index].llid();
+  if (env_.model.outstanding(llid) == 0) return false;
+  rebooted_llid_ = llid;
+  env_.model.allow_missing(llid, true);
+  env_.onus[index].reset();
+  return true;
+}
+
+// A short GATE lead for a while, and a 9,600-byte frame started just ahead of a burst whose completion sizes the next
+// grant, so that the GATE for that grant cannot leave in time and is moved. GATE_LEAD is locked while the scheduler
+// runs, so the phase sits between two stops. Meanwhile the other ONUs report empty queues and the MAC sends nothing
+// else. The farthest ONU is the one loaded, because its grants land beyond the tail and every other grant placed
+// behind them has a later deadline.
+bool Mix::gate_move() {
+  if (!quiet_for_stop()) return false;
+  int target = -1;
+  for (size_t index = 0; index < env_.onus.size(); index++) {
+    int id = static_cast<int>(index);
+    if (online(id) && (target < 0 || env_.onus[index].rtt_cycles() > env_.onus[target].rtt_cycles())) target = id;
+  }
+  if (target < 0 || !stop_scheduler()) return false;
+  Cycle stopped = env_.now();
+
+  // Quiet traffic and a lead of 100 TQ, which a 9,600-byte frame outlasts and a move does not
+  std::vector<double> loads;
+  for (size_t index = 0; index < env_.onus.size(); index++) {
+    Onu& onu = env_.onus[index];
+    loads.push_back(onu.load());
+    onu.set_random_reports(0);
+    if (static_cast<int>(index) == target) continue;
+    onu.set_load(0);
+    onu.flush_queues();
+  }
+  env_.onus[target].start_load(0.3, env_.now());
+  env_.ds_source.set_mode(MacDownstreamSource::Mode::OFF);
+  env_.ds_sink.set_gaps(0, 0);
+  uint16_t saved_lead = env_.config.gate_lead_tq;
+  if (!start_scheduler(stopped, [&] { set_gate_lead(100); }, false)) return false;
+
+  // The model judges the move from the frame and the placement
+  uint64_t before = env_.model.counts().global[MO_COUNT_GATE_MOVES];
+  Cycle limit = env_.now() + 2000 * MICROSECOND;
+  int tries = 0;
+  while (!env_.stopped() && env_.now() < limit && env_.model.counts().global[MO_COUNT_GATE_MOVES] == before) {
+    if (online(target) && jumbo_ahead(env_.onus[target].llid())) {
+      tries++;
+      env_.run(20000);
+    }
+    env_.step();
+  }
+  bool moved = env_.model.counts().global[MO_COUNT_GATE_MOVES] > before;
+  status().figure(format("GATE move phase from cycle %lld: %d frames placed, %s", (long long)stopped, tries,
+                         moved ? "a GATE moved" : "no GATE moved"));
+
+  // Back to the mix settings, in a second stop
+  env_.run_until([&] { return quiet_for_stop(); }, 1000 * MICROSECOND, "a quiet moment to end the GATE move phase");
+  limit = env_.now() + 1000 * MICROSECOND;
+  while (!env_.stopped() && !stop_scheduler())
+    if (env_.now() > limit) fail("no gap between bursts to end the GATE move phase");
+  stopped = env_.now();
+  for (size_t index = 0; index < env_.onus.size(); index++) {
+    env_.onus[index].set_random_reports(RANDOM_REPORTS);
+    env_.onus[index].start_load(loads[index], env_.now());
+  }
+  env_.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.003);
+  env_.ds_sink.set_gaps(0.1, 3);
+  if (!start_scheduler(stopped, [&] { set_gate_lead(saved_lead); })) return false;
+  return moved;
+}
+
+// The frame goes out 60 cycles before the LLID's next burst, so it holds ds_out when the completion or the REPORT of
+// that burst sizes the next grant. No other grant may be sized around the frame, except one that lands behind the
+// target's and so leaves in time.
+bool Mix::jumbo_ahead(int llid) {
+  int64_t arrival = env_.model.next_arrival(llid);
+  if (arrival < 0) return false;
+  Cycle now = env_.now();
+  Cycle burst = arrival - env_.olt_time(0) + PCS_RX_LATENCY_CYCLES;
+  if (burst - now != 60 || env_.ds_source.busy() || env_.ds_sink.in_frame()) return false;
+  for (int other = 0; other < NUM_LLIDS; other++)
+    if (other != llid && now - last_burst_end_[other] < 300) return false;
+  int64_t rtt = env_.model.rtt(llid);
+  if (env_.model.tail() > env_.olt_time(burst) + rtt + CYCLES_PER_TQ * env_.config.lead_tq() - 1000) return false;
+  if (!env_.model.quiet_except(llid, now, burst + 300, 0)) return false;
+  if (!env_.model.quiet_except(llid, now, now + MAX_FRAME_CYCLES + 1000, rtt - 4000)) return false;
+  env_.ds_source.queue_frame(MAX_FRAME_BYTES);
+  return true;
+}
+
+void Mix::set_gate_lead(uint16_t lead) {
+  env_.config.gate_lead_tq = lead;
+  env_.write(MO_REG_GATE_LEAD, lead);
 }
 
 // A clear can meet an event on either side of it, so a cause with events close to the clear may read either way
@@ -2116,13 +2390,24 @@ void Mix::report_figures() {
                          irq_races_));
   for (int event = 0; event < MIX_EVENTS; event++)
     require(done_[event] > 0, format("the mix ran out of time before any of its %s", mix_name(event)));
+
+  // Outcomes the mix must reach, from the model's counts and the deregistrations it saw
+  status().figure(format("GATE moves %llu, missing bursts %llu, REGISTER_ACK timeouts %d, nacks %d",
+                         (unsigned long long)counts.global[MO_COUNT_GATE_MOVES],
+                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS],
+                         deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)],
+                         deregistrations_[static_cast<int>(DeregCause::ACK_NACK)]));
+  require(counts.global[MO_COUNT_GATE_MOVES] > 0, "the mix reached no GATE move");
+  require(counts.global[MO_COUNT_MISSING_BURSTS] > 0, "the mix reached no missing burst");
+  require(deregistrations_[static_cast<int>(DeregCause::ACK_TIMEOUT)] > 0, "the mix reached no REGISTER_ACK timeout");
+  require(deregistrations_[static_cast<int>(DeregCause::ACK_NACK)] > 0, "the mix reached no nack");
 }
 
 void random_mix(Env& env) {
   Mix mix(env);
   if (!mix.setup()) return;
   Cycle begin = env.now();
-  mix.play(4000 * MICROSECOND);
+  mix.play(5000 * MICROSECOND);
   if (env.stopped()) return;
   status().figure(format("mix from cycle %lld to %lld (%.2f ms)", (long long)begin, (long long)env.now(),
                          (env.now() - begin) / 312500.0));
