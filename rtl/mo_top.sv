@@ -193,6 +193,7 @@ module mo_top
   logic                                   timeline_move_pending;
   logic                                   timeline_rtt_req_valid;
   llid_t                                  timeline_rtt_req_llid;
+  logic                                   timeline_rtt_rsp_valid;
   logic                                   timeline_refund_valid;
   refund_t                                timeline_refund;
 
@@ -478,6 +479,7 @@ module mo_top
     assign timeline_ack_valid    = 1'b0;
     assign timeline_move_valid   = 1'b0;
     assign timeline_move_pending = 1'b0;
+    assign timeline_rtt_rsp_valid = 1'b0;
 
     // The timeline makes no look-ups and trims nothing in this build
     logic unused_timeline;
@@ -494,6 +496,7 @@ module mo_top
     assign timeline_move_pending    = move_pending;
     assign rtt_req_valid            = timeline_rtt_req_valid;
     assign rtt_req_llid             = timeline_rtt_req_llid;
+    assign timeline_rtt_rsp_valid   = rtt_rsp_valid;
     assign refund_valid             = timeline_refund_valid;
     assign refund                   = timeline_refund;
     assign completion_valid         = monitor_completion_valid;
@@ -550,7 +553,7 @@ module mo_top
     .rtt_req_valid_o    (timeline_rtt_req_valid),
     .rtt_req_ready_i    (rtt_req_ready),
     .rtt_req_llid_o     (timeline_rtt_req_llid),
-    .rtt_rsp_valid_i    (rtt_rsp_valid),
+    .rtt_rsp_valid_i    (timeline_rtt_rsp_valid),
     .rtt_rsp_i          (rtt_rsp),
     .expect_valid_o     (expect_valid),
     .expect_ready_i     (expect_ready),

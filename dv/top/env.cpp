@@ -289,13 +289,20 @@ void Env::write_tables() {
   }
 }
 
+// Up to one service cycle to the boundary and two more for the release walker
+// to reach the first period the placement walker had not started, plus the
+// tail's distance beyond now + release lead, one more service cycle for the
+// tail to grow before the boundary, and the refresh
+Cycle Env::swap_limit() const {
+  Cycle period = CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8);
+  int64_t horizon = olt_time(now_) + CYCLES_PER_TQ * static_cast<int64_t>(config.release_lead_tq);
+  int64_t beyond = std::max<int64_t>(model.tail() - horizon, 0);
+  return 4 * period + beyond + 20000;
+}
+
 bool Env::swap_tables() {
   write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
-  // Up to one service cycle to the boundary, then up to three more for the
-  // release walker to reach the first period the placement walker had not
-  // started, and a little more for the refresh
-  Cycle limit = CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8) * 4 + 20000;
-  Cycle end = now_ + limit;
+  Cycle end = now_ + swap_limit();
   while (!stopped() && now_ < end) {
     uint32_t state = read(MO_REG_STATUS);
     if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) {

@@ -48,6 +48,8 @@ class Env {
   void write_registers();
   void write_tables();
   bool swap_tables();
+  // Cycles from now within which a swap commanded now must have cleared SWAP_PENDING
+  Cycle swap_limit() const;
   void load_time();
   void enable(bool discovery);
   bool bring_up(bool discovery = true);

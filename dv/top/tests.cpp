@@ -1794,13 +1794,14 @@ bool Mix::setup() {
     joined_[index] = index < 14;
     env_.onus[index].set_discovery(joined_[index]);
   }
+  // Two ONUs at one distance can collide and back off for up to eight windows
   env_.run_until(
       [&] {
         for (int index = 0; index < 14; index++)
           if (!online(index)) return false;
         return env_.model.active_llids() == 14;
       },
-      1500000, "the first 14 ONUs to register");
+      3000000, "the first 14 ONUs to register");
   if (env_.stopped()) return false;
 
   // Windows every 50,000 TQ from now on, so the upstream is mostly granted
@@ -2053,7 +2054,7 @@ bool Mix::prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla_out, std::v
 }
 
 bool Mix::finish_swap(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid) {
-  Cycle limit = env_.now() + 3 * std::max<Cycle>(boundary - env_.olt_time(env_.now()), 0) + 20000;
+  Cycle limit = env_.now() + env_.swap_limit();
   while (!env_.stopped()) {
     uint32_t state = env_.read(MO_REG_STATUS);
     if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) fail("a table swap in the mix was refused");
