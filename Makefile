@@ -338,4 +338,4 @@ model:
 # Synthesis and layout
 
 synth pnr:
-	$(MAKE) -C syn $@ $(if $(TOP),TOP=$(TOP))
+	$(MAKE) -C syn $@ $(if $(TOP),TOP=$(TOP)) $(if $(LIST),LIST=$(LIST))

@@ -9,12 +9,14 @@ ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 TOP ?= mo_top
 JOBS ?= 4
-BUILD := $(ROOT)/build/syn/$(TOP)
+# LIST picks the build: tdma (rtl/mo_tdma.f) or ofdma (rtl/mo_ofdma.f)
+LIST ?= tdma
+BUILD := $(ROOT)/build/syn/$(TOP)$(if $(filter-out tdma,$(LIST)),_$(LIST))
 MACRO_MODELS := $(wildcard $(ROOT)/rtl/macros/*.sv)
 
 # The flow runs from the build folder and keeps every output there
 FLOW = $(MAKE) --no-print-directory -C $(BUILD) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_DIR)/config.mk TOP=$(TOP) NUM_CORES=$(JOBS) \
+  DESIGN_CONFIG=$(SYN_DIR)/config.mk TOP=$(TOP) LIST=$(LIST) NUM_CORES=$(JOBS) \
   WORK_HOME=$(BUILD) RESULTS_DIR=$(BUILD)/results LOG_DIR=$(BUILD)/logs \
   REPORTS_DIR=$(BUILD)/reports OBJECTS_DIR=$(BUILD)/objects
 
@@ -38,8 +40,8 @@ help:
 	@echo "Targets:"
 	@echo "  synth  synthesis, then timing at the WC and BC corners before placement"
 	@echo "  pnr    the flow through detailed routing, then the routed checks (outside CI)"
-	@echo "Variables: TOP=$(TOP) (mo_top or one unit) JOBS=$(JOBS)"
-	@echo "Everything is written to build/syn/<TOP>/"
+	@echo "Variables: TOP=$(TOP) (mo_top or one unit) LIST=$(LIST) (tdma or ofdma) JOBS=$(JOBS)"
+	@echo "Everything is written to build/syn/<TOP>/, or build/syn/<TOP>_ofdma/ for LIST=ofdma"
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -50,7 +52,7 @@ check-flow:
 # files first and shows any elaboration error in full
 synth: check-flow
 	@$(FLOW_ENV); \
-	if ! slang -q -D SYNTHESIS --top $(TOP) $$(printf -- '-I %s ' $$VERILOG_INCLUDE_DIRS) \
+	if ! slang -q $$VERILOG_DEFINES --top $(TOP) $$(printf -- '-I %s ' $$VERILOG_INCLUDE_DIRS) \
 	    $$VERILOG_FILES $(MACRO_MODELS) >$(BUILD)/logs/slang.log 2>&1; then \
 	  head -n 40 $(BUILD)/logs/slang.log; echo "synth $(TOP): elaboration FAILED"; exit 1; \
 	fi

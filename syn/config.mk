@@ -2,7 +2,9 @@
 
 MO_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 MO_ROOT := $(patsubst %/,%,$(dir $(MO_SYN_DIR)))
-MO_FILE_LIST := $(MO_ROOT)/rtl/mo_tdma.f
+LIST ?= tdma
+MO_FILE_LIST := $(MO_ROOT)/rtl/mo_$(LIST).f
+MO_LIST_DEFINES := $(shell sed -n -e 's@^+define+@-D @p' $(MO_FILE_LIST))
 
 # Design
 # TOP picks one unit for a unit-by-unit run from this config and SDC.
@@ -23,7 +25,7 @@ MO_UNLISTED := $(if $(filter rtl/$(TOP).sv,$(MO_LISTED)),,\
 
 export VERILOG_FILES = $(MO_LISTED_PATHS) $(MO_UNLISTED)
 export VERILOG_INCLUDE_DIRS = $(MO_ROOT)/rtl/pkg
-export VERILOG_DEFINES = -D SYNTHESIS
+export VERILOG_DEFINES = -D SYNTHESIS $(MO_LIST_DEFINES)
 export SDC_FILE = $(MO_SYN_DIR)/constraint.sdc
 
 # Synthesis

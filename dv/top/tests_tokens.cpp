@@ -279,7 +279,9 @@ void token_conformance(Env& env) {
       service_level(MO_CLASS_ASSURED, 50, 4000, 50, 4000, 8000, 0),
       service_level(MO_CLASS_ASSURED, 100, 6000, 100, 6000, 8000, 0),
       service_level(MO_CLASS_ASSURED, 200, 8000, 200, 8000, 6000, 0),
-      service_level(MO_CLASS_ASSURED, 400, 12000, 400, 12000, 8000, 0),
+      // One grant of at most the window per round trip, about 230 us at 20 km, so
+      // 400 Mb/s needs a window above 11,500 bytes
+      service_level(MO_CLASS_ASSURED, 400, 16000, 400, 16000, 16000, 0),
       service_level(MO_CLASS_BEST_EFFORT, 20, 3000, 100, 3000, 6000, 1500),
       service_level(MO_CLASS_BEST_EFFORT, 50, 4000, 200, 5000, 8000, 2500),
       service_level(MO_CLASS_BEST_EFFORT, 50, 4000, 300, 6000, 8000, 4000),
