@@ -36,7 +36,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``config_tables`` unit test for the tables side (old bank held and
        unrefreshed while the release walker reads it), ``timeline`` unit
        test (bank changes at boundaries while the walkers run, each checked
-       against the recorded period), ``calendar_swap_mid_period`` (planned)
+       against the recorded period), ``calendar_swap_mid_period``
    * - DR-2
      - A GATE made late by a jumbo frame is moved. The cancelled entry
        completes and frees the grant, a pending REPORT is granted, and the
@@ -86,7 +86,8 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``burst_monitor`` unit test (windows with reservations inside, bad
        frames and overlaps on reserved bursts), ``timeline`` unit test
        (windows over reservations, no dynamic burst inside a window),
-       ``discovery_fixed_collision`` (planned)
+       ``discovery_fixed_collision`` (failing, see
+       ``dv/known_issues.txt``)
    * - DR-6
      - Timed GATEs released by ONU start time leave queue order. A near
        ONU's GATE ahead of a far ONU's is released later than the far one
@@ -100,7 +101,7 @@ written yet. Which tests run and pass is stated in the README's results.
        entry.
      - ``gate_builder`` unit test (``test_near_far``, ``test_timed_depth``),
        ``timeline`` unit test (releases in arrival order with RTTs from 0
-       to 20 km), ``fixed_near_far`` (planned)
+       to 20 km), ``fixed_near_far``
    * - DR-7
      - With 20 evenly spread fixed entries every gap is under 391 TQ, and
        a full window of 480 TQ or more fits none. Placement passes one
@@ -113,7 +114,7 @@ written yet. Which tests run and pass is stated in the README's results.
        minimum grant is refused at swap. A moved dynamic grant is trimmed
        like a new one, because it could otherwise pass blocks forever.
      - ``timeline`` unit test (grants longer than every gap trimmed and
-       served, one pass at most), ``dense_calendar`` (planned)
+       served, one pass at most), ``trim_and_refund``
    * - DR-8
      - A fixed reservation at 20 km is released over 13,000 TQ before its
        arrival, more than a 125 us period, so an ONU that declared one
@@ -124,7 +125,7 @@ written yet. Which tests run and pass is stated in the README's results.
        registration checks the declared pending grants against the LLID's
        calendar entries times ``ceil(release_lead_tq / period)`` plus one.
      - ``registration`` unit test (``test_pending_grants`` and random
-       traffic), ``fixed_20km`` (planned)
+       traffic), ``fixed_20km`` (failing, see ``dv/known_issues.txt``)
    * - DR-9
      - The OLT deregisters an LLID while its GATEs are out, the ONU sends
        in them before it hears of it, and the unmatched bursts raise rogue
@@ -146,7 +147,8 @@ written yet. Which tests run and pass is stated in the README's results.
        and the reservation list hold only what lies within the release
        lead, and the swap check keeps that within the list.
      - ``timeline`` unit test (tail many periods ahead of ``now``),
-       ``fixed_grants_loaded`` (planned)
+       ``fixed_grants_loaded`` (failing, see
+       ``dv/known_issues.txt``)
    * - R2-2
      - A 10 Mb/s assured LLID with an empty bucket is granted 312 bytes per
        REPORT, too little for a frame, spends them, and never sends data.
@@ -181,7 +183,8 @@ written yet. Which tests run and pass is stated in the README's results.
      - The minimum adds the PCS latency and gap, TQ alignment, the RTT's
        phase, nine control frames ahead, the timeline and builder latency
        and the GATE lead. Enabling the scheduler with less is refused.
-     - ``release_lead_minimum`` (planned)
+     - ``enable_refused`` (one TQ below the minimum),
+       ``jumbo_fixed_release``
    * - R2-6
      - A second swap while the walker still reads the old calendar bank
        makes the never-refreshed old calendar active again, silently.
@@ -191,7 +194,8 @@ written yet. Which tests run and pass is stated in the README's results.
        while one is pending is merged.
      - ``config_tables`` unit test for the tables side (swap pending
        through the hand-over, two more swaps during it taken one by one
-       after it). ``second_swap_calendar`` for the walkers (planned)
+       after it). ``second_swap_calendar`` for the walkers (failing, see
+       ``dv/known_issues.txt``)
    * - RD-1
      - A late GATE's cancel reaches its burst-monitor entry after the entry
        has its result, because the late head waited for the move register

@@ -366,10 +366,13 @@ the requirements, and DR and R2 are the findings of the design review.
        within one round of every LLID's burst, so the buckets never hold
        the upstream idle.
      - UC2
-   * - ``fixed_grants_loaded`` (planned)
-     - A fixed LLID at 125 us for 10 ms while 255 LLIDs report full
-       queues. Every fixed burst arrives within 1 TQ of schedule and the
-       REPORT latency bound still holds.
+   * - ``fixed_grants_loaded`` (failing, see ``dv/known_issues.txt``)
+     - Four fixed LLIDs at random distances, one calendar entry each at a
+       125 us period, for 10 ms while the other 252 LLIDs report full
+       queues. Every fixed burst arrives within 1 TQ of its calendar time,
+       every period's reservations are served, and every REPORT-driven GATE
+       leaves within 300 cycles. It prints the largest deviation, the
+       bursts checked and the largest latency.
      - UC3, R2-1
    * - ``registration_20km``
      - ONUs at 0 to 20 km register through colliding discovery windows,
@@ -479,15 +482,31 @@ the requirements, and DR and R2 are the findings of the design review.
        rogue alarm, no GATE after deregistration, no missing alarm for the
        old epoch, stale bursts counted.
      - corner case 4, DR-9
-   * - ``discovery_fixed_collision`` (planned)
-     - Discovery windows over a 125 us calendar at 20 km. Fixed grants stay
-       within 1 TQ, ONUs register through backoff, and a REGISTER_REQ that
-       hits a reserved burst counts a collision and a damaged fixed burst.
+   * - ``deregistration_fixed``
+     - A fixed LLID deregistered by software while its fixed GATEs are out
+       and one waits in the timed queue behind a 9,600-byte frame. Nothing
+       is sent for the old epoch, its slots stay empty while it is free,
+       and its fixed grants come back with the new epoch once the ONU
+       registers again.
+     - corner case 4
+   * - ``discovery_fixed_collision`` (failing, see ``dv/known_issues.txt``)
+     - Fixed LLIDs at 20 and 14 km on a 125 us calendar, then six ONUs at
+       20 km that register through windows spanning the reservations. No
+       overlap, no fixed grant lost, and every window opens within the
+       release lead plus one period of its discovery GATE. One
+       REGISTER_REQ is steered to start just after a reserved burst and hit
+       its REPORT, which counts a collision and a damaged fixed burst. The
+       other requests keep off the reserved bursts, so a request that
+       starts before a reserved burst and hides its start is not covered.
      - corner case 5, DR-5
-   * - ``calendar_swap_mid_period`` (planned)
-     - A swap to a calendar with other phases and LLIDs while the walkers
-       are mid-period. No overlap, no lost or duplicated fixed grant, change
-       from the first unscheduled period.
+   * - ``calendar_swap_mid_period``
+     - 16 loaded LLIDs and a swap commanded in mid-period to a calendar
+       with other phases and LLIDs. No overlap, no lost or duplicated fixed
+       grant, one bank per period and the new one from a single period on,
+       which is no earlier than the first period after the boundary plus
+       the release lead. ``SWAP_PENDING`` clears once the release walker
+       can have reached that period, and the shadow bank then reads back
+       the new calendar.
      - DR-1
    * - ``move_with_pending_report`` (planned)
      - A moved grant while the LLID has a pending REPORT. One grant in
@@ -501,19 +520,28 @@ the requirements, and DR and R2 are the findings of the design review.
        ones 2 Gb/s, which refills their 2,000-byte window within one GATE
        loop.
      - DR-3
-   * - ``fixed_near_far`` (planned)
-     - Fixed LLIDs at 2 km and 20 km with adjacent phases. Both within 1 TQ
-       every period.
-     - DR-6
-   * - ``dense_calendar`` (planned)
-     - 20 evenly spread fixed entries and saturated dynamic LLIDs. Each
-       placement passes at most one block, tokens are conserved across
-       refunds, no overlap.
+   * - ``fixed_near_far``
+     - Fixed LLIDs at 20 km and 2 km on adjacent phases (one burst length
+       plus the guard and 1 TQ apart, so they form one block), the near one
+       first in one block and last in the other, with four loaded dynamic
+       LLIDs for 2 ms. Both within 1 TQ every period, none missed.
+   * - ``trim_and_refund``
+     - 20 evenly spread fixed entries of 200 bytes (gaps of about 360 TQ)
+       and saturated dynamic LLIDs with 8,000-byte windows. Every grant below
+       what its tokens give is a legal trim: queues cut from queue 7 down,
+       at least the minimum grant, ending before the block with less than
+       4 TQ to spare, and only when the whole grant would not fit. Two assured LLIDs have a 60,000-byte bucket that never
+       refills. The token model gives back each refund before the next
+       sizing, so every later grant of theirs must show it, and each is
+       granted more than its depth less one minimum grant and never more
+       than its depth. Passing at most one block per placement is not
+       checked directly.
      - DR-7
-   * - ``fixed_20km`` (planned)
-     - A fixed LLID at 20 km at a 125 us period. No period missed, and the
-       ONU never holds more grants than it declared.
-     - DR-8
+   * - ``fixed_20km`` (failing, see ``dv/known_issues.txt``)
+     - A fixed LLID at 20 km with one entry at a 125 us period, whose ONU
+       declares exactly ``ceil(release_lead_tq / period) + 1`` pending
+       grants, for 2 ms. No period missed, and the ONU never holds more
+       grants than it declared.
    * - ``low_rate_tokens``
      - An assured LLID at 10 Mb/s (rate 1,311) and a best-effort LLID at a
        20 Mb/s peak (rate 2,621), both backlogged with 1,518-byte frames,
@@ -533,14 +561,18 @@ the requirements, and DR and R2 are the findings of the design review.
        completes its other members, and every moved grant is served once in
        a later frame. Fails until the OFDMA build exists.
      - R2-4
-   * - ``release_lead_minimum`` (planned)
-     - Enable refused one TQ below the minimum release lead. At the minimum,
-       a 9,600-byte frame started just before a fixed release drops no
-       fixed GATE.
+   * - ``jumbo_fixed_release``
+     - The release lead at its minimum, a fixed LLID at 20 km with two
+       entries per period and back-to-back 9,600-byte downstream frames for
+       3 ms. No fixed GATE dropped or late, every period served. The
+       refusal one TQ below the minimum is in ``enable_refused``.
      - R2-5
-   * - ``second_swap_calendar`` (planned)
-     - The second review's sequence of two swaps under load and then idle.
-       The new calendar is used and the second swap waits, pending.
+   * - ``second_swap_calendar`` (failing, see ``dv/known_issues.txt``)
+     - Two calendar swaps, one under load and one idle, each with a second
+       command written after its boundary and a table read while it is
+       pending. The second command is merged, so ``SWAP_PENDING`` clears
+       once, the read waits and returns the new shadow entry, and the
+       calendar that was replaced is never used again.
      - R2-6
    * - ``token_conformance``
      - Four assured and four best-effort LLIDs at 20 to 500 Mb/s, offered

@@ -34,7 +34,16 @@ TESTS := \
   random_mix_2:123 \
   low_rate_tokens:124 \
   token_conformance:125 \
-  excess_redistribution:126
+  excess_redistribution:126 \
+  fixed_grants_loaded:127 \
+  discovery_fixed_collision:128 \
+  jumbo_fixed_release:129 \
+  calendar_swap_mid_period:130 \
+  second_swap_calendar:131 \
+  trim_and_refund:132 \
+  deregistration_fixed:133 \
+  fixed_near_far:134 \
+  fixed_20km:135
 
 OFDMA_TESTS := \
   ofdma_three_onu:201 \

@@ -79,6 +79,19 @@ class SchedulerModel {
   std::function<void(const Deregistration&)> on_deregistration;
   std::function<void(int64_t arrival, int64_t length, int llid)> on_slot;
 
+  // Calendar hooks
+  // A unicast GATE the calendar takes as a fixed grant, with the scheduled arrival of its reservation
+  std::function<bool(int llid, const DownstreamMpcp& message, Cycle sof, int64_t arrival, int64_t* scheduled)>
+      fixed_gate;
+  // Every dynamic GATE the token bounds allow. A grant below them must be a trim, and the hook returns true for a
+  // trim whose sized amount the bounds give exactly.
+  std::function<bool(int llid, const TokenBounds& bounds, const DownstreamMpcp& message, int64_t arrival)>
+      dynamic_gate;
+  std::function<void(int llid, int64_t scheduled, int64_t arrival)> fixed_arrival;
+  // End of the last reservation that holds the receiver within [from, to), or -1
+  std::function<int64_t(int64_t from, int64_t to)> reserved_end;
+  std::function<void(Cycle now)> on_tick;
+
   struct ReportCounts {
     int accepted = 0;
     int discarded = 0;  // reached the DBA while the scheduler was stopped
@@ -134,7 +147,7 @@ class SchedulerModel {
   bool quiet(Cycle now) const;
 
  private:
-  enum class Kind { DYNAMIC, POLL, REG_ACK, DISCOVERY };
+  enum class Kind { DYNAMIC, POLL, REG_ACK, DISCOVERY, FIXED };
   enum class Result { ON_TIME, EARLY_LATE, MISSING };
 
   struct Expected {
@@ -165,6 +178,7 @@ class SchedulerModel {
     uint8_t epoch;
     int64_t start;  // ONU start time in cycles
     int64_t rtt;
+    int64_t scheduled = 0;  // calendar time of a fixed grant
   };
   struct Llid {
     enum class State { FREE, REGISTERING, ACTIVE } state = State::FREE;
@@ -251,6 +265,7 @@ class SchedulerModel {
   void judge_move(int llid, Cycle sized_from, Cycle sized_until, int64_t arrival, Cycle gate_cycle);
   void expire(int llid, Cycle now, int64_t before);
   void add_slot(const Slot& slot);
+  void add_outstanding(Llid& llid, const Outstanding& entry);
   void close_windows(int64_t before);
   void check_placement();
 

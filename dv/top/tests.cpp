@@ -2458,7 +2458,12 @@ const std::vector<TestCase>& test_cases() {
       {"token_conformance", 9000000, token_conformance},
       {"excess_redistribution", 6000000, excess_redistribution},
   };
-  return cases;
+  static const std::vector<TestCase> all = [] {
+    std::vector<TestCase> list = cases;
+    list.insert(list.end(), calendar_test_cases().begin(), calendar_test_cases().end());
+    return list;
+  }();
+  return all;
 }
 
 }  // namespace tb
