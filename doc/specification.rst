@@ -1514,6 +1514,11 @@ arrive as reserved. It pulses in two cases.
   overlap after a bad frame of the same burst adds nothing. Staleness is
   not checked here, because it is judged only at retirement.
 
+A damaged burst sends no statistics event of its own. Its entry keeps the
+result of its start (an on-time start still counts in ``STAT_BURSTS_OK``),
+because the monitor keeps the first result of an entry everywhere, and the
+damage is counted in ``COUNT_DAMAGED_FIXED`` and as a collision.
+
 A retirement that would pulse waits one cycle while a pulse of the second
 kind is due in the next cycle, so every pulse counts one event. An early
 fixed burst that also carries a bad frame in a window therefore gives two
@@ -2324,7 +2329,7 @@ updated only for an LLID below ``NUM_LLIDS``.
    * - reserved burst damaged in a window
      - counted
      - ``COUNT_DAMAGED_FIXED``
-     - ``STAT_BURSTS_BAD``
+     - none beyond the entry's own result
      - none
    * - drift at or above threshold
      - deregistration

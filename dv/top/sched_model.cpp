@@ -1011,16 +1011,12 @@ void SchedulerModel::on_receiver_burst(const ReceiverBurst& burst) {
     }
   }
 
-  // A reserved burst in a window with a bad frame is damaged. Whether its on-time start also counts as good is
-  // left open.
+  // A reserved burst in a window with a bad frame is damaged. The damage is counted globally only, and the
+  // entry's own result keeps its per-LLID count.
   if (!in_window || burst.bad_frames == 0) return;
   auto slot = slots_.lower_bound(arrival - 2);
   if (slot == slots_.end() || slot->second.kind != Kind::FIXED || slot->first > arrival + 2) return;
-  int index = slot->second.llid;
   counts_.global[MO_COUNT_DAMAGED_FIXED]++;
-  counts_.llid[index][MO_STAT_BURSTS_BAD]++;
-  counts_.llid[index][MO_STAT_BURSTS_OK]--;
-  counts_.llid_optional[index][MO_STAT_BURSTS_OK]++;
 }
 
 void SchedulerModel::close_windows(int64_t before) {
