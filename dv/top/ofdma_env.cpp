@@ -34,15 +34,31 @@ OfdmaEnv::OfdmaEnv(VerilatedContext* context, uint64_t seed, Cycle watchdog_cycl
       context_(context),
       watchdog_(watchdog_cycles) {
   ds_sink.on_frame([this](const DownstreamFrame& frame) { on_downstream_frame(frame); });
+  // +trace prints every GATE, member and burst start on stderr, in OLT cycles
+  trace_ = context->commandArgsPlusMatch("trace")[0] != 0;
+
   us_sink.on_frame([this](const UpstreamFrame& frame) {
+    if (trace_ && frame.type.mpcpdu && frame.bytes.size() > OFS_TIMESTAMP + 3)
+      fprintf(stderr, "%lld MPCPDU opcode %04x LLID %d at us_in %lld, timestamp %08x\n", (long long)(now_ + offset_),
+              frame.type.opcode, frame.llid, (long long)(frame.sof_cycle + offset_), get32(frame.bytes, OFS_TIMESTAMP));
     model.on_upstream_frame(frame, now_);
     if (upstream_hook) upstream_hook(frame);
   });
   us_sink.on_burst([this](const ReceiverBurst& burst) { model.on_receiver_burst(burst); });
   us_source.on_burst_start([this](const UpstreamBurst& burst, Cycle now) {
+    if (trace_)
+      fprintf(stderr, "%lld burst start ONU %d, arrival %lld\n", (long long)(now + offset_), burst.onu,
+              (long long)(now + offset_ - PCS_RX_LATENCY_CYCLES));
     if (burst.onu == FRAME_BURST) model.on_frame_start(now);
   });
-  upstream.on_frame = [this](const ReceivedFrame& frame) { model.on_received_frame(frame); };
+  upstream.on_frame = [this](const ReceivedFrame& frame) {
+    if (trace_)
+      for (const auto& member : frame.members)
+        fprintf(stderr, "%lld member ONU %d LLID %d, S %lld, arrival %lld, blocks %d to %d, %zu frames\n",
+                (long long)(now_ + offset_), member.onu, member.llid, (long long)member.start_tq,
+                (long long)(member.arrival + offset_), member.block_first, member.block_last, member.frames.size());
+    model.on_received_frame(frame);
+  };
   model.rtt_of_mac = [this](uint64_t mac) -> int64_t {
     OfdmaOnu* onu = onus.by_mac(mac);
     return onu ? onu->rtt_cycles() : 0;
@@ -436,10 +452,24 @@ void OfdmaEnv::on_downstream_frame(const DownstreamFrame& frame) {
                   message.timestamp, expected));
   }
 
+  if (trace_) trace_gate(frame, message);
   model.on_downstream(frame, message, now_);
   int64_t reference = (now_ + offset_) / CYCLES_PER_TQ;
   onus.deliver(frame, message, reference);
   if (downstream_hook) downstream_hook(frame, message);
+}
+
+void OfdmaEnv::trace_gate(const DownstreamFrame& frame, const DownstreamMpcp& message) {
+  int64_t egress = frame.sof_cycle + offset_;
+  if (message.opcode != OPCODE_GATE || message.discovery()) {
+    fprintf(stderr, "%lld control opcode %04x LLID %04x, timestamp %08x, start %08x\n", (long long)egress,
+            message.opcode, frame.llid, message.timestamp, message.start);
+    return;
+  }
+  int32_t wait = static_cast<int32_t>(message.start);
+  fprintf(stderr, "%lld GATE LLID %d epoch %d, SC-INI %d SC-FIN %d, grant %d TQ, timestamp %08x, wait %d, target %08x\n",
+          (long long)egress, frame.llid, message.epoch, frame.bytes[48], frame.bytes[49], message.length_tq,
+          message.timestamp, wait, message.timestamp + static_cast<uint32_t>(wait));
 }
 
 Cycle OfdmaEnv::data_blocking(Cycle from, Cycle to) const {

@@ -71,6 +71,7 @@ class OfdmaEnv {
 
  private:
   void on_downstream_frame(const DownstreamFrame& frame);
+  void trace_gate(const DownstreamFrame& frame, const DownstreamMpcp& message);
   bool quiesce();
   void check_counters();
   void check_interrupts();
@@ -81,6 +82,7 @@ class OfdmaEnv {
   Cycle watchdog_;
   bool in_reset_ = false;
   bool anchored_ = false;
+  bool trace_ = false;
   int64_t offset_ = 0;
   int64_t estimate_offset_ = 0;
   bool estimate_valid_ = false;

@@ -191,9 +191,11 @@ void OfdmaOnu::tick(Cycle now) {
     transmit_request(now);
   }
 
-  // No REGISTER for our request: back off for a few windows
+  // No REGISTER for our request: back off for a few windows. The REGISTER is only seen once processed, so we
+  // wait out our slowest processing time too, which at the reference 35 us is longer than the 6,000 cycles.
+  Cycle slowest = static_cast<Cycle>(CYCLES_PER_TQ) * (settings_.processing_tq + settings_.jitter_tq);
   if (state_ == State::REQUESTED && !request_pending_ &&
-      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ) {
+      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ + slowest) {
     failures_++;
     windows_to_skip_ = static_cast<int>(rng_.range(0, (1 << std::min(failures_, 3)) - 1));
     state_ = State::UNREGISTERED;
