@@ -377,6 +377,8 @@ void OfdmaEnv::check_interrupts() {
   if (counts.global[MO_COUNT_REGISTRATIONS]) expected |= 1u << MO_IRQ_REGISTERED;
   if (counts.global[MO_COUNT_COLLISIONS]) expected |= 1u << MO_IRQ_COLLISION;
   if (counts.global[MO_COUNT_MISSING_BURSTS]) expected |= 1u << MO_IRQ_MISSING_BURST;
+  for (int reason = 0; reason < NUM_DROP_REASONS; reason++)
+    if (counts.global[reason]) expected |= 1u << MO_IRQ_MALFORMED;
   uint32_t loose = 1u << MO_IRQ_POOL_EMPTY;
   for (int counter : free_globals_)
     if (counter == MO_COUNT_GATE_MOVES || counter == MO_COUNT_LATE_GATE_DROPS) loose |= 1u << MO_IRQ_GATE_LATE;

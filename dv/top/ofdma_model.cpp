@@ -143,6 +143,7 @@ void OfdmaModel::check_placement(const Frame& frame) {
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
   int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
   int64_t previous_end = INT64_MIN;
+  figures_.frames_started++;
   auto position = frames_.find(frame.arrival);
   if (position != frames_.begin() && position != frames_.end()) previous_end = std::prev(position)->first + spacing;
   for (const auto& span : window_spans_)

@@ -50,6 +50,7 @@ class OfdmaModel {
 
   struct Figures {
     int frames = 0;
+    int frames_started = 0;
     int shared_frames = 0;
     int most_members = 0;
     int blocks_used = 0;
@@ -63,8 +64,8 @@ class OfdmaModel {
     int grants_from_reports = 0;
     int grants_from_pending = 0;
     int late_placed = 0;
-    int slow_gates = 0;
-    int dropped = 0;  // grants whose GATE never came, allowed only with moves  // REPORT-driven GATEs beyond the latency bound, allowed only with moves
+    int slow_gates = 0;  // REPORT-driven GATEs beyond the latency bound, allowed only with moves
+    int dropped = 0;  // grants whose GATE never came, allowed only with moves
   };
   struct WaitRange {
     int64_t low = INT64_MAX, high = INT64_MIN;

@@ -191,15 +191,22 @@ void OfdmaOnu::tick(Cycle now) {
     transmit_request(now);
   }
 
-  // No REGISTER for our request: back off for a few windows. The REGISTER is only seen once processed, so we
-  // wait out our slowest processing time too, which at the reference 35 us is longer than the 6,000 cycles.
-  Cycle slowest = static_cast<Cycle>(CYCLES_PER_TQ) * (settings_.processing_tq + settings_.jitter_tq);
+  // No REGISTER for our request: back off for a few windows. A REGISTER that has arrived but is still being
+  // processed counts as received, because at the reference 35 us the processing outlasts the 6,000 cycles.
   if (state_ == State::REQUESTED && !request_pending_ &&
-      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ + slowest) {
+      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ && !register_arrived(now)) {
     failures_++;
     windows_to_skip_ = static_cast<int>(rng_.range(0, (1 << std::min(failures_, 3)) - 1));
     state_ = State::UNREGISTERED;
   }
+}
+
+bool OfdmaOnu::register_arrived(Cycle now) const {
+  for (const auto& received : received_)
+    if (received.arrive_sof <= now && received.message.opcode == OPCODE_REGISTER &&
+        received.message.destination == mac_)
+      return true;
+  return false;
 }
 
 void OfdmaOnu::process(const Received& received, Cycle now) {

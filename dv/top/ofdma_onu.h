@@ -118,6 +118,7 @@ class OfdmaOnu {
   void transmit(const Grant& grant, Cycle now);
   void transmit_request(Cycle now);
   void arrivals(Cycle now);
+  bool register_arrived(Cycle now) const;
 
   int index_;
   OfdmaOnuSettings settings_;
