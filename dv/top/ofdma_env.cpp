@@ -204,6 +204,12 @@ bool OfdmaEnv::check_build() {
 bool OfdmaEnv::swap_tables() {
   write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
   Cycle end = now_ + CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8) * 3 + 20000;
+
+  // A tail beyond now + release lead delays the calendar hand-over by its distance
+  if (anchored_ && model.tail() != INT64_MIN) {
+    int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(config.release_lead_tq);
+    end += std::max<int64_t>(0, model.tail() - (now_ + offset_ + lead));
+  }
   while (!stopped() && now_ < end) {
     uint32_t state = read(MO_REG_STATUS);
     if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) {

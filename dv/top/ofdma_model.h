@@ -80,6 +80,8 @@ class OfdmaModel {
   int active_llids() const;
   int discovery_windows() const { return windows_seen_; }
   int64_t rtt(int llid) const { return llids_[llid].rtt; }
+  // End of the last frame or window placed, guard included, in OLT cycles
+  int64_t tail() const { return tail_; }
   bool quiet() const;
   // Wait times of the member GATEs of every frame, by frame arrival and LLID, with each GATE's timestamp
   struct MemberGate {
