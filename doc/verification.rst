@@ -403,8 +403,8 @@ the requirements, and DR and R2 are the findings of the design review.
        model gives a frame one burst start and delivers its blocks in block
        order, each in 1/64 of the frame time, and each ONU stamps its
        MPCPDUs with the TQ at which its first block's share starts. A
-       registering ONU waits out its own processing time before it gives up
-       on its REGISTER.
+       registering ONU gives up on its REGISTER only if none has arrived,
+       because with a 35 us processing time it may still be processing it.
      - UC5
    * - ``ofdma_equal_rtt``
      - Two ONUs with equal RTTs of 9,375 TQ and 3 cycles beside 29
