@@ -50,6 +50,7 @@ class OfdmaModel {
 
   struct Figures {
     int frames = 0;
+    int frames_started = 0;
     int shared_frames = 0;
     int most_members = 0;
     int blocks_used = 0;
@@ -63,8 +64,8 @@ class OfdmaModel {
     int grants_from_reports = 0;
     int grants_from_pending = 0;
     int late_placed = 0;
-    int slow_gates = 0;
-    int dropped = 0;  // grants whose GATE never came, allowed only with moves  // REPORT-driven GATEs beyond the latency bound, allowed only with moves
+    int slow_gates = 0;  // REPORT-driven GATEs beyond the latency bound, allowed only with moves
+    int dropped = 0;  // grants whose GATE never came, allowed only with moves
   };
   struct WaitRange {
     int64_t low = INT64_MAX, high = INT64_MIN;
@@ -79,6 +80,8 @@ class OfdmaModel {
   int active_llids() const;
   int discovery_windows() const { return windows_seen_; }
   int64_t rtt(int llid) const { return llids_[llid].rtt; }
+  // End of the last frame or window placed, guard included, in OLT cycles
+  int64_t tail() const { return tail_; }
   bool quiet() const;
   // Wait times of the member GATEs of every frame, by frame arrival and LLID, with each GATE's timestamp
   struct MemberGate {
