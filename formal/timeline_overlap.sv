@@ -1,32 +1,40 @@
-// Non-overlap of placed bursts, around mo_timeline
+// Non-overlap of placed bursts and reservations, around mo_timeline
 module mo_timeline_overlap
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-  parameter int unsigned NUM_LLIDS = 4
+  parameter int unsigned NUM_LLIDS = 4,
+  parameter bit          RUNNING   = 1'b0,
+  parameter int unsigned CAL_USED  = 3
 ) (
-  input  logic           clk_i,
-  input  logic           rst_ni,
-  input  time_t          start_time_i,
-  input  cfg_t           cfg_i,
-  input  logic           grant_valid_i,
-  output logic           grant_ready_o,
-  input  grant_req_t     grant_i,
-  input  logic           ack_grant_valid_i,
-  output logic           ack_grant_ready_o,
-  input  grant_req_t     ack_grant_i,
-  input  logic           disc_req_valid_i,
-  output logic           disc_req_ready_o,
-  input  discovery_req_t disc_req_i,
-  input  logic           move_valid_i,
-  output logic           move_ready_o,
-  input  gate_desc_t     move_i,
-  input  logic           move_pending_i,
-  input  logic           rtt_req_ready_i,
-  input  rtt_t           rtt_value_i,
-  input  logic           expect_ready_i,
-  input  logic           gate_ready_i,
-  input  exp_index_t     expect_index_i
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  time_t                                   start_time_i,
+  input  cfg_t                                    cfg_i,
+  input  logic            [      NUM_LLIDS-1:0]   active_i,
+  input  calendar_entry_t [                1:0][CAL_USED-1:0] cal_entries_i,
+  input  cal_count_t      [                1:0]   cal_counts_i,
+  input  logic                                    cal_active_bank_i,
+  input  logic                                    grant_valid_i,
+  output logic                                    grant_ready_o,
+  input  grant_req_t                              grant_i,
+  input  logic                                    ack_grant_valid_i,
+  output logic                                    ack_grant_ready_o,
+  input  grant_req_t                              ack_grant_i,
+  input  logic                                    disc_req_valid_i,
+  output logic                                    disc_req_ready_o,
+  input  discovery_req_t                          disc_req_i,
+  input  logic                                    move_valid_i,
+  output logic                                    move_ready_o,
+  input  gate_desc_t                              move_i,
+  input  logic                                    move_pending_i,
+  input  logic                                    rtt_req_ready_i,
+  input  rtt_t                                    rtt_value_i,
+  input  logic                                    expect_ready_i,
+  input  logic                                    gate_ready_i,
+  input  logic                                    refund_ready_i,
+  input  exp_index_t                              expect_index_i,
+  input  logic                                    watch_i
 );
 
   `include "mo_assert.svh"
@@ -36,8 +44,38 @@ module mo_timeline_overlap
   // 256 LLIDs stay below that. Without a bound the tail could run 2^31 TQ
   // ahead of now, where the signed time compare wraps.
   localparam int unsigned BACKLOG_LIMIT_TQ = 1 << 25;
+  // A watched burst is forgotten 2^24 TQ after its end, well inside the
+  // compare range, so a late reservation is still checked against it
+  localparam int unsigned WATCH_LIMIT_TQ = 1 << 24;
   localparam int unsigned LOOKUP_LATENCY = 2;
+  localparam int unsigned EXACT_W = TQ_W + 8;
+  localparam int unsigned FRACTION_W = 8;
+  localparam int unsigned ENABLE_SETTLE_CYCLES = 8;
+  localparam int unsigned RELEASE_MARGIN_TQ = 540;
+  localparam int unsigned MIN_PERIOD = 4096 << FRACTION_W;
   localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
+
+  typedef logic [EXACT_W-1:0] exact_t;
+
+  function automatic time_t cycle_of(exact_t exact);
+    logic [FRACTION_W-1:0] fraction;
+    time_t result;
+    fraction = exact[FRACTION_W-1:0];
+    result.tq = exact[EXACT_W-1:FRACTION_W];
+    result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
+                   phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
+    return result;
+  endfunction
+
+  // Burst length from the bytes-to-TQ rule, REPORT included
+  function automatic logic [DUR_TQ_W-1:0] burst_length(cfg_t cfg, logic [BYTES_W-1:0] bytes);
+    logic [BYTES_W+18:0] product;
+    logic [        24:0] length;
+    product = (BYTES_W + 19)'(bytes + REPORT_WIRE_BYTES) * (BYTES_W + 19)'(cfg.coding_mult);
+    length = 25'((product + 'hFFFF) >> 16) + 25'(cfg.laser_on_tq) + 25'(cfg.sync_tq) +
+             25'(cfg.laser_off_tq);
+    return length > 25'(16'hFFFF) ? 16'hFFFF : 16'(length);
+  endfunction
 
   // Time
   time_t now_q;
@@ -47,6 +85,54 @@ module mo_timeline_overlap
       now_q <= start_time_i;
     end else begin
       now_q <= time_add(now_q, ONE_CYCLE);
+    end
+  end
+
+  // Service-cycle boundaries, kept exact in TQ with 8 fraction bits from the
+  // start time, with the pulse in the cycle the exact time falls in
+  exact_t          boundary_q;
+  exact_t          next_boundary;
+  logic            boundary;
+  logic      [7:0] start_fraction;
+
+  always_comb begin
+    case (start_time_i.phase)
+      3'd0:    start_fraction = 8'd0;
+      3'd1:    start_fraction = 8'd52;
+      3'd2:    start_fraction = 8'd103;
+      3'd3:    start_fraction = 8'd154;
+      default: start_fraction = 8'd205;
+    endcase
+  end
+
+  assign next_boundary = boundary_q + EXACT_W'(cfg_i.cycle_period);
+  assign boundary      = now_q == cycle_of(next_boundary);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      boundary_q <= {start_time_i.tq, start_fraction};
+    end else if (boundary) begin
+      boundary_q <= next_boundary;
+    end
+  end
+
+  // Calendar, entries past CAL_USED held invalid
+  calendar_bank_t [1:0] cal_banks;
+  cal_count_t     [1:0] cal_counts;
+  logic                 cal_active_bank;
+
+  always_comb begin
+    cal_banks = '0;
+    cal_counts = '0;
+    cal_active_bank = 1'b0;
+    if (RUNNING) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int index = 0; index < CAL_USED; index++) begin
+          cal_banks[bank][index] = cal_entries_i[bank][index];
+        end
+      end
+      cal_counts = cal_counts_i;
+      cal_active_bank = cal_active_bank_i;
     end
   end
 
@@ -73,10 +159,7 @@ module mo_timeline_overlap
   discovery_window_t disc_window;
   logic              refund_valid;
   refund_t           refund_data;
-
-  // The calendar stays empty and the scheduler stopped here, so the walkers
-  // do not run and every request is placed at the tail
-  logic  cal_release_bank;
+  logic              cal_release_bank;
 
   mo_timeline #(
     .NUM_LLIDS(NUM_LLIDS)
@@ -85,13 +168,13 @@ module mo_timeline_overlap
     .rst_ni             (rst_ni),
     .now_i              (now_q),
     .cfg_i              (cfg_i),
-    .last_boundary_i    ('0),
-    .cycle_boundary_i   (1'b0),
-    .active_i           ('1),
+    .last_boundary_i    (boundary_q),
+    .cycle_boundary_i   (boundary),
+    .active_i           (active_i),
     .epoch_i            ('0),
-    .cal_banks_i        ('0),
-    .cal_counts_i       ('0),
-    .cal_active_bank_i  (1'b0),
+    .cal_banks_i        (cal_banks),
+    .cal_counts_i       (cal_counts),
+    .cal_active_bank_i  (cal_active_bank),
     .cal_release_bank_o (cal_release_bank),
     .grant_valid_i      (grant_valid_i),
     .grant_ready_o      (grant_ready_o),
@@ -122,25 +205,34 @@ module mo_timeline_overlap
     .gate_o             (gate_data),
     .gate_waiting_o     (gate_waiting),
     .refund_valid_o     (refund_valid),
-    .refund_ready_i     (1'b1),
+    .refund_ready_i     (refund_ready_i),
     .refund_o           (refund_data)
   );
 
-  // End of the last placed burst, guard included
+  // Pushed bursts
+  // The main stream carries every kind but fixed, the reservation stream the
+  // fixed grants. Each stream is placed in arrival order.
+  logic  push_main;
+  logic  push_fixed;
+  time_t burst_end;
+
+  assign push_main  = expect_valid && expect_data.kind != GRANT_FIXED;
+  assign push_fixed = expect_valid && expect_data.kind == GRANT_FIXED;
+  assign burst_end  = time_add(
+    expect_data.arrival, tq_to_time(TQ_W'(expect_data.length_tq) + TQ_W'(cfg_i.guard_tq))
+  );
+
+  // End of the last main burst, guard included
   // It lapses once now passes it, so that an old end never looks ahead of now
   // after the clock wraps. From then on a new burst only has to start after now.
   logic  last_valid_q;
   logic  placed_q;
   time_t last_end_q;
-  time_t burst_end;
   tq_t   backlog_tq;
   logic  backlog_legal;
   logic  placed_after_last;
   logic  placed_after_now;
 
-  assign burst_end = time_add(
-    expect_data.arrival, tq_to_time(TQ_W'(expect_data.length_tq) + TQ_W'(cfg_i.guard_tq))
-  );
   assign backlog_tq = time_sub(last_end_q, now_q).tq;
   assign backlog_legal = !last_valid_q || time_before(
     last_end_q, now_q
@@ -153,7 +245,7 @@ module mo_timeline_overlap
       last_valid_q <= 1'b0;
       placed_q     <= 1'b0;
       last_end_q   <= '0;
-    end else if (expect_valid) begin
+    end else if (push_main) begin
       last_valid_q <= 1'b1;
       placed_q     <= 1'b1;
       last_end_q   <= burst_end;
@@ -162,17 +254,80 @@ module mo_timeline_overlap
     end
   end
 
+  // End of the last reservation, guard included
+  logic  fixed_valid_q;
+  time_t fixed_end_q;
+  logic  fixed_in_order;
+
+  function automatic logic long_past(time_t value, time_t now);
+    return !time_before(now, value) && time_sub(now, value).tq >= WATCH_LIMIT_TQ;
+  endfunction
+
+  assign fixed_in_order = !time_before(expect_data.arrival, fixed_end_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fixed_valid_q <= 1'b0;
+      fixed_end_q   <= '0;
+    end else if (push_fixed) begin
+      fixed_valid_q <= 1'b1;
+      fixed_end_q   <= burst_end;
+    end else if (long_past(fixed_end_q, now_q)) begin
+      fixed_valid_q <= 1'b0;
+    end
+  end
+
+  // One watched burst of either stream
+  // The solver picks it with watch_i, so the check below covers every pair
+  // of bursts in push order. A discovery window spans reservations by design,
+  // so a window and a reservation are never compared.
+  logic  watch_valid_q;
+  logic  watch_fixed_q;
+  logic  watch_discovery_q;
+  time_t watch_start_q;
+  time_t watch_end_q;
+  logic  watch_exempt;
+  logic  watch_apart;
+
+  assign watch_exempt = watch_fixed_q ? expect_data.kind == GRANT_DISCOVERY :
+      watch_discovery_q && expect_data.kind == GRANT_FIXED;
+  assign watch_apart = !time_before(expect_data.arrival, watch_end_q) ||
+      !time_before(watch_start_q, burst_end);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_valid_q     <= 1'b0;
+      watch_fixed_q     <= 1'b0;
+      watch_discovery_q <= 1'b0;
+      watch_start_q     <= '0;
+      watch_end_q       <= '0;
+    end else if (expect_valid && watch_i && !watch_valid_q) begin
+      watch_valid_q     <= 1'b1;
+      watch_fixed_q     <= expect_data.kind == GRANT_FIXED;
+      watch_discovery_q <= expect_data.kind == GRANT_DISCOVERY;
+      watch_start_q     <= expect_data.arrival;
+      watch_end_q       <= burst_end;
+    end else if (long_past(watch_end_q, now_q)) begin
+      watch_valid_q <= 1'b0;
+    end
+  end
+
   // Previous cycle, for the assumptions on held inputs
-  logic           started_q;
-  cfg_t           cfg_q;
-  logic           grant_waiting_q;
-  grant_req_t     grant_q;
-  logic           ack_waiting_q;
-  grant_req_t     ack_q;
-  logic           disc_waiting_q;
-  discovery_req_t disc_q;
-  logic           move_waiting_q;
-  gate_desc_t     move_q;
+  logic                                       started_q;
+  cfg_t                                       cfg_q;
+  logic                                       grant_waiting_q;
+  grant_req_t                                 grant_q;
+  logic                                       ack_waiting_q;
+  grant_req_t                                 ack_q;
+  logic                                       disc_waiting_q;
+  discovery_req_t                             disc_q;
+  logic                                       move_waiting_q;
+  gate_desc_t                                 move_q;
+  calendar_entry_t [1:0][CAL_USED-1:0]        entries_q;
+  cal_count_t      [1:0]                      counts_q;
+  logic                                       active_bank_q;
+  logic                                       release_bank_q;
+  logic            [$clog2(ENABLE_SETTLE_CYCLES+1)-1:0] enable_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,49 +336,164 @@ module mo_timeline_overlap
       ack_waiting_q   <= 1'b0;
       disc_waiting_q  <= 1'b0;
       move_waiting_q  <= 1'b0;
+      enable_wait_q   <= '0;
     end else begin
       started_q       <= 1'b1;
       grant_waiting_q <= grant_valid_i && !grant_ready_o;
       ack_waiting_q   <= ack_grant_valid_i && !ack_grant_ready_o;
       disc_waiting_q  <= disc_req_valid_i && !disc_req_ready_o;
       move_waiting_q  <= move_valid_i && !move_ready_o;
+      if (32'(enable_wait_q) < ENABLE_SETTLE_CYCLES) begin
+        enable_wait_q <= enable_wait_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cfg_q   <= cfg_i;
-    grant_q <= grant_i;
-    ack_q   <= ack_grant_i;
-    disc_q  <= disc_req_i;
-    move_q  <= move_i;
+    cfg_q          <= cfg_i;
+    grant_q        <= grant_i;
+    ack_q          <= ack_grant_i;
+    disc_q         <= disc_req_i;
+    move_q         <= move_i;
+    entries_q      <= cal_entries_i;
+    counts_q       <= cal_counts_i;
+    active_bank_q  <= cal_active_bank_i;
+    release_bank_q <= cal_release_bank;
   end
 
   // Legal requests
   logic grant_legal;
   logic ack_legal;
   logic move_legal;
-  logic config_legal;
+  logic rtt_legal;
 
   assign grant_legal = grant_i.kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
       32'(grant_i.llid) < NUM_LLIDS;
   assign ack_legal = ack_grant_i.kind == GRANT_REG_ACK && 32'(ack_grant_i.llid) < NUM_LLIDS;
   assign move_legal = move_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_REG_ACK} &&
       32'(move_i.llid) < NUM_LLIDS;
-  assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0 && !cfg_i.sched_enable;
+  assign rtt_legal = rtt_value_i.phase <= LAST_PHASE &&
+      (!RUNNING || 32'(rtt_value_i.tq) <= 32'(cfg_i.disc_rtt_range_tq));
 
-  // With the scheduler stopped no release enters, nothing is trimmed or
-  // passed, and every settle is a push
-  logic calendar_idle;
+  // Legal configuration
+  // The proof takes the coding multiplier from a short list with its exact
+  // bytes per TQ, because the solver cannot prove the trim's floor bound for a
+  // free multiplier. The Verilator run takes any multiplier.
+  logic config_legal;
+  logic trim_legal;
+  logic running_legal;
+  logic enable_legal;
+  cfg_t cfg_masked;
+  cfg_t cfg_masked_q;
 
-  assign calendar_idle = !u_timeline.u_release_walker.held_q && !u_timeline.searching_q &&
-      !u_timeline.trimming_q && !u_timeline.trim_result_q &&
-      (!u_timeline.out_valid_q || u_timeline.out_decision_q == 3'd1) &&
-      (!u_timeline.place_valid_q || !u_timeline.place_fixed_q) &&
-      (!u_timeline.s1_valid_q || u_timeline.s1_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s2_valid_q || u_timeline.s2_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s3_valid_q || u_timeline.s3_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FIXED);
+`ifdef FORMAL
+  assign trim_legal = !RUNNING ||
+      (cfg_i.coding_mult == 18'h0_0D33 && cfg_i.trim_bytes_per_tq == 32'd1_271_076) ||
+      (cfg_i.coding_mult == 18'h0_2000 && cfg_i.trim_bytes_per_tq == 32'd524_288);
+`else
+  logic [49:0] trim_product;
+  logic [49:0] trim_next_product;
+
+  assign trim_product = 50'(cfg_i.trim_bytes_per_tq) * 50'(cfg_i.coding_mult);
+  assign trim_next_product = trim_product + 50'(cfg_i.coding_mult);
+  assign trim_legal = trim_product <= 50'(64'd1 << 32) &&
+      (cfg_i.trim_bytes_per_tq == '1 || trim_next_product > 50'(64'd1 << 32));
+`endif
+
+  assign running_legal = 32'(cfg_i.cycle_period) >= MIN_PERIOD &&
+      32'(cfg_i.release_lead_tq) >= 32'(cfg_i.disc_rtt_range_tq) + 32'(cfg_i.proc_margin_tq) +
+      32'(cfg_i.gate_lead_tq) + RELEASE_MARGIN_TQ;
+  assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0 && trim_legal &&
+      (RUNNING ? running_legal : !cfg_i.sched_enable);
+
+  // The scheduler starts once the unit's configuration terms have settled
+  // and then runs on
+  always_comb begin
+    cfg_masked = cfg_i;
+    cfg_masked.sched_enable = 1'b0;
+    cfg_masked_q = cfg_q;
+    cfg_masked_q.sched_enable = 1'b0;
+  end
+
+  assign enable_legal = (!cfg_i.sched_enable || 32'(enable_wait_q) >= ENABLE_SETTLE_CYCLES) &&
+      (!started_q || !cfg_q.sched_enable || cfg_i.sched_enable);
+
+  // Legal calendar banks, by the swap checks
+  logic [DUR_TQ_W-1:0] min_length;
+  logic [         1:0] bank_legal;
+
+  assign min_length = burst_length(cfg_i, BYTES_W'(cfg_i.min_grant_bytes));
+
+  always_comb begin
+    logic [DUR_TQ_W-1:0] length;
+    logic [DUR_TQ_W-1:0] last_length;
+    logic [TQ_W-1:0]     space_point;
+    logic [TQ_W-1:0]     gap_point;
+    logic [EXACT_W-1:0]  wrap_point;
+    logic                gap_found;
+    calendar_entry_t     entry;
+    calendar_entry_t     first;
+    calendar_entry_t     last;
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_legal[bank] = 32'(cal_counts_i[bank]) <= CAL_USED;
+      gap_found = 1'b0;
+      space_point = '0;
+      gap_point = '0;
+      first = cal_entries_i[bank][0];
+      last = cal_entries_i[bank][0];
+      last_length = '0;
+      for (int index = 0; index < CAL_USED; index++) begin
+        entry  = cal_entries_i[bank][index];
+        length = burst_length(cfg_i, BYTES_W'(entry.length_bytes));
+        if (index < 32'(cal_counts_i[bank])) begin
+          if (!entry.valid || 32'(entry.llid) >= NUM_LLIDS ||
+              {entry.phase_tq, 8'h00} >= (CAL_PHASE_W + 8)'(cfg_i.cycle_period)) begin
+            bank_legal[bank] = 1'b0;
+          end
+          if (index > 0) begin
+            if (TQ_W'(entry.phase_tq) < space_point) begin
+              bank_legal[bank] = 1'b0;
+            end
+            if (TQ_W'(entry.phase_tq) >= gap_point) begin
+              gap_found = 1'b1;
+            end
+          end
+          space_point = TQ_W'(entry.phase_tq) + TQ_W'(length) + TQ_W'(cfg_i.guard_tq) + 1;
+          gap_point = TQ_W'(entry.phase_tq) + TQ_W'(length) + TQ_W'(min_length) +
+              2 * TQ_W'(cfg_i.guard_tq) + 2;
+          last = entry;
+        end else if (entry != '0) begin
+          bank_legal[bank] = 1'b0;
+        end
+      end
+      wrap_point = {8'h00, first.phase_tq, 8'h00} + EXACT_W'(cfg_i.cycle_period);
+      if (cal_counts_i[bank] != '0) begin
+        if (wrap_point < {space_point, 8'h00}) begin
+          bank_legal[bank] = 1'b0;
+        end
+        if (!gap_found && wrap_point < {gap_point, 8'h00}) begin
+          bank_legal[bank] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A bank changes only while the walkers have left it, and the banks trade
+  // places at a boundary once the last swap is complete
+  logic [1:0] bank_steady;
+  logic       swap_legal;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_steady[bank] = !started_q ||
+          (cal_entries_i[bank] == entries_q[bank] && cal_counts_i[bank] == counts_q[bank]) ||
+          (1'(bank) != cal_active_bank_i && 1'(bank) != active_bank_q &&
+           cal_release_bank == cal_active_bank_i);
+    end
+  end
+
+  assign swap_legal = !started_q || cal_active_bank_i == active_bank_q ||
+      (boundary && release_bank_q == active_bank_q);
 
   // Settled configuration terms of the unit, for the induction
   localparam int unsigned LEAD_LIMIT_TQ = 1 << 18;
@@ -234,6 +504,7 @@ module mo_timeline_overlap
   logic        settled_q;
   tq_t         margin_tq;
   logic        leads_match;
+  logic        span_matches;
   time_t       earliest_now;
 
   function automatic logic lead_legal(time_t lead);
@@ -281,9 +552,39 @@ module mo_timeline_overlap
     end
   end
 
+  // With the scheduler stopped no release enters, nothing is trimmed or
+  // passed, and every settle is a push
+  logic calendar_idle;
+
+  assign calendar_idle = !u_timeline.u_release_walker.held_q && !u_timeline.searching_q &&
+      !u_timeline.trimming_q && !u_timeline.trim_result_q &&
+      (!u_timeline.out_valid_q || (u_timeline.out_decision_q == 3'd1 &&
+                                   u_timeline.out_desc_q.kind != GRANT_FIXED)) &&
+      (!u_timeline.place_valid_q || !u_timeline.place_fixed_q) &&
+      (!u_timeline.s1_valid_q || u_timeline.s1_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s2_valid_q || u_timeline.s2_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s3_valid_q || u_timeline.s3_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FIXED);
+
+  // Helpers on the tracked ends
+  logic tail_covers_last;
+  logic watch_behind;
+
+  assign tail_covers_last = !last_valid_q ||
+      (u_timeline.tail_valid_q && !time_before(u_timeline.tail_q, last_end_q));
+  assign watch_behind = !watch_valid_q || watch_fixed_q ||
+      (last_valid_q ? !time_before(last_end_q, watch_end_q) : !time_before(now_q, watch_end_q));
+
+  // A watched end lapses the cycle it falls WATCH_LIMIT_TQ behind now
+  logic watch_recent;
+
+  assign watch_recent = !watch_valid_q || time_before(now_q, watch_end_q) ||
+      time_sub(now_q, watch_end_q).tq <= WATCH_LIMIT_TQ;
+
   logic unused_outputs;
   assign unused_outputs = ^{gate_data, gate_waiting, disc_window_valid, disc_window, refund_valid,
-                            refund_data, rtt_req_llid, gate_valid, cal_release_bank};
+                            refund_data, rtt_req_llid, gate_valid, cfg_masked, cfg_masked_q};
 
 `ifdef FORMAL
   logic initial_q = 1'b0;
@@ -303,12 +604,20 @@ module mo_timeline_overlap
 
   start_phase_m :
   assume property (@(posedge clk_i) start_time_i.phase <= LAST_PHASE);
-  rtt_phase_m :
-  assume property (@(posedge clk_i) rtt_value_i.phase <= LAST_PHASE);
+  rtt_legal_m :
+  assume property (@(posedge clk_i) rtt_legal);
   config_legal_m :
   assume property (@(posedge clk_i) config_legal);
   config_steady_m :
-  assume property (@(posedge clk_i) !started_q || cfg_i == cfg_q);
+  assume property (@(posedge clk_i) !started_q || cfg_masked == cfg_masked_q);
+  enable_legal_m :
+  assume property (@(posedge clk_i) enable_legal);
+  bank_legal_m :
+  assume property (@(posedge clk_i) !RUNNING || bank_legal == 2'b11);
+  bank_steady_m :
+  assume property (@(posedge clk_i) !RUNNING || bank_steady == 2'b11);
+  swap_legal_m :
+  assume property (@(posedge clk_i) !RUNNING || swap_legal);
   grant_legal_m :
   assume property (@(posedge clk_i) !grant_valid_i || grant_legal);
   ack_legal_m :
@@ -329,31 +638,57 @@ module mo_timeline_overlap
   // Properties
   no_overlap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(expect_valid && last_valid_q) || placed_after_last);
+      !(push_main && last_valid_q) || placed_after_last);
   after_now_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !expect_valid || placed_after_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_main || placed_after_now);
+  fixed_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(push_fixed && fixed_valid_q) || fixed_in_order);
+  apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(expect_valid && watch_valid_q && !watch_exempt) || watch_apart);
 
   after_last_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      expect_valid && last_valid_q && u_timeline.out_earliest_q == last_end_q);
+      push_main && last_valid_q && u_timeline.out_earliest_q == last_end_q);
   discovery_placed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      expect_valid && last_valid_q && expect_data.kind == GRANT_DISCOVERY);
+      push_main && last_valid_q && expect_data.kind == GRANT_DISCOVERY);
   move_placed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      expect_valid && last_valid_q && gate_data.moved);
+      push_main && last_valid_q && gate_data.moved);
+  fixed_placed_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_fixed);
+  fixed_after_main_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      push_fixed && watch_valid_q && !watch_fixed_q && !watch_discovery_q);
+  trimmed_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refund_valid);
+  passed_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_timeline.settle && u_timeline.out_decision_q == 3'd4);
 
   // Helpers for the induction
   tail_tracked_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_timeline.tail_valid_q == last_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      RUNNING || u_timeline.tail_valid_q == last_valid_q);
   tail_equal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !last_valid_q || u_timeline.tail_q == last_end_q);
+      RUNNING || !last_valid_q || u_timeline.tail_q == last_end_q);
   now_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) now_q.phase <= LAST_PHASE);
   last_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !last_valid_q || last_end_q.phase <= LAST_PHASE);
+  tail_covers_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_covers_last);
+  watch_behind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_behind);
+  watch_recent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_recent);
+  no_fixed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      RUNNING || (!watch_fixed_q && !fixed_valid_q));
   leads_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !settled_q || leads_match);
   s5_lead_a :
@@ -380,18 +715,27 @@ module mo_timeline_overlap
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(started_q && u_timeline.place_valid_q) || u_timeline.earliest_now_q == earliest_now);
   calendar_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) calendar_idle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) RUNNING || calendar_idle);
 `else
   // Environment
   start_phase_m :
   assume property (@(posedge clk_i) !rst_ni |-> start_time_i.phase <= LAST_PHASE);
-  rtt_phase_m :
+  rtt_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) lookup_q[LOOKUP_LATENCY-1] |->
-      rtt_value_i.phase <= LAST_PHASE);
+      rtt_legal);
   config_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) config_legal);
   config_steady_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> $stable(cfg_i));
+  assume property (@(posedge clk_i) disable iff (!rst_ni) started_q |->
+      cfg_masked == cfg_masked_q);
+  enable_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) enable_legal);
+  bank_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) RUNNING |-> bank_legal == 2'b11);
+  bank_steady_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) bank_steady == 2'b11);
+  swap_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) swap_legal);
   grant_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_i |-> grant_legal);
   ack_legal_m :
@@ -414,12 +758,18 @@ module mo_timeline_overlap
   assume property (@(posedge clk_i) disable iff (!rst_ni) backlog_legal);
 
   // Properties
-  `MO_ASSERT(no_overlap_a, expect_valid && last_valid_q |-> placed_after_last)
-  `MO_ASSERT(after_now_a, expect_valid |-> placed_after_now)
-  `MO_ASSERT(tail_tracked_a, u_timeline.tail_valid_q == last_valid_q)
-  `MO_ASSERT(tail_equal_a, last_valid_q |-> u_timeline.tail_q == last_end_q)
+  `MO_ASSERT(no_overlap_a, push_main && last_valid_q |-> placed_after_last)
+  `MO_ASSERT(after_now_a, push_main |-> placed_after_now)
+  `MO_ASSERT(fixed_order_a, push_fixed && fixed_valid_q |-> fixed_in_order)
+  `MO_ASSERT(apart_a, expect_valid && watch_valid_q && !watch_exempt |-> watch_apart)
+  `MO_ASSERT(tail_tracked_a, RUNNING || u_timeline.tail_valid_q == last_valid_q)
+  `MO_ASSERT(tail_equal_a, RUNNING || !last_valid_q || u_timeline.tail_q == last_end_q)
   `MO_ASSERT(now_phase_a, now_q.phase <= LAST_PHASE)
   `MO_ASSERT(last_phase_a, last_valid_q |-> last_end_q.phase <= LAST_PHASE)
+  `MO_ASSERT(tail_covers_last_a, tail_covers_last)
+  `MO_ASSERT(watch_behind_a, watch_behind)
+  `MO_ASSERT(watch_recent_a, watch_recent)
+  `MO_ASSERT(no_fixed_a, RUNNING || (!watch_fixed_q && !fixed_valid_q))
   `MO_ASSERT(leads_a, settled_q |-> leads_match)
   `MO_ASSERT(s5_lead_a, u_timeline.s5_valid_q |-> lead_legal(u_timeline.s5_lead_q))
   `MO_ASSERT(place_lead_a, u_timeline.place_valid_q |-> lead_legal(u_timeline.place_lead_q))
@@ -430,11 +780,13 @@ module mo_timeline_overlap
   `MO_ASSERT(responses_phase_a, responses_phase)
   `MO_ASSERT(earliest_a,
              started_q && u_timeline.place_valid_q |-> u_timeline.earliest_now_q == earliest_now)
-  `MO_ASSERT(calendar_idle_a, calendar_idle)
-  `MO_COVER(after_last_c, expect_valid && last_valid_q)
-  `MO_COVER(after_lapse_c, expect_valid && !last_valid_q && placed_q)
-  `MO_COVER(discovery_placed_c, expect_valid && expect_data.kind == GRANT_DISCOVERY)
-  `MO_COVER(move_placed_c, expect_valid && gate_data.moved)
+  `MO_ASSERT(calendar_idle_a, RUNNING || calendar_idle)
+  `MO_COVER(after_last_c, push_main && last_valid_q)
+  `MO_COVER(after_lapse_c, push_main && !last_valid_q && placed_q)
+  `MO_COVER(discovery_placed_c, push_main && expect_data.kind == GRANT_DISCOVERY)
+  `MO_COVER(move_placed_c, push_main && gate_data.moved)
+  `MO_COVER(fixed_placed_c, push_fixed)
+  `MO_COVER(trimmed_c, refund_valid)
 `endif
 
 endmodule

@@ -1,15 +1,21 @@
 // Random legal stimulus for mo_timeline_overlap, so its SVA runs in Verilator
-module mo_timeline_overlap_tb;
+module mo_timeline_overlap_tb #(
+  parameter bit    RUNNING = 1'b0,
+  parameter string NAME    = "timeline_overlap"
+);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
   localparam int unsigned NUM_LLIDS = 4;
-  localparam int unsigned CYCLES = 300_000;
-  localparam int unsigned BUSY_CYCLES = 24;
+  localparam int unsigned CAL_USED = 3;
+  localparam int unsigned FRACTION_W = 8;
+  localparam int unsigned CYCLES = RUNNING ? 1_000_000 : 300_000;
+  // A running scheduler gets long busy spans, so the tail meets the blocks
+  localparam int unsigned BUSY_CYCLES = RUNNING ? 1_000 : 24;
   localparam int unsigned QUIET_LIMIT = 60_000;
   // Requests stop once the bursts reach this far ahead of now, well inside
   // the wrapper's backlog limit of 2^25 TQ
-  localparam int unsigned BACKLOG_STOP_TQ = 1 << 20;
+  localparam int unsigned BACKLOG_STOP_TQ = RUNNING ? 1 << 13 : 1 << 20;
 
   logic           clk;
   logic           rst_n;
@@ -32,15 +38,28 @@ module mo_timeline_overlap_tb;
   rtt_t           rtt_value;
   logic           expect_ready;
   logic           gate_ready;
+  logic           refund_ready;
   exp_index_t     expect_index;
+  logic           watch;
+
+  logic            [NUM_LLIDS-1:0]              active;
+  calendar_entry_t [          1:0][CAL_USED-1:0] cal_entries;
+  cal_count_t      [          1:0]              cal_counts;
+  logic                                         cal_active_bank;
 
   mo_timeline_overlap #(
-    .NUM_LLIDS(NUM_LLIDS)
+    .NUM_LLIDS(NUM_LLIDS),
+    .RUNNING  (RUNNING),
+    .CAL_USED (CAL_USED)
   ) u_props (
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .start_time_i     (start_time),
     .cfg_i            (cfg),
+    .active_i         (active),
+    .cal_entries_i    (cal_entries),
+    .cal_counts_i     (cal_counts),
+    .cal_active_bank_i(cal_active_bank),
     .grant_valid_i    (grant_valid),
     .grant_ready_o    (grant_ready),
     .grant_i          (grant),
@@ -58,7 +77,9 @@ module mo_timeline_overlap_tb;
     .rtt_value_i      (rtt_value),
     .expect_ready_i   (expect_ready),
     .gate_ready_i     (gate_ready),
-    .expect_index_i   (expect_index)
+    .refund_ready_i   (refund_ready),
+    .expect_index_i   (expect_index),
+    .watch_i          (watch)
   );
 
   initial begin
@@ -109,15 +130,77 @@ module mo_timeline_overlap_tb;
     desc.kind = chance(80) ? GRANT_DYNAMIC : GRANT_POLL;
     desc.llid = pick_llid();
     desc.length_tq = chance(99) ? 16'($urandom_range(400)) : 16'($urandom());
+    // A running scheduler gets moves of the length their bytes give, as the
+    // builder returns them, so a long move cannot pass block after block
+    if (RUNNING) begin
+      desc.total_bytes = desc.kind == GRANT_DYNAMIC ? pick_bytes() : '0;
+      desc.length_tq   = 16'(burst_length(32'(desc.total_bytes)));
+    end
     return desc;
   endfunction
 
-  // Up to 4 km nearly always, so the last burst passes within the quiet span
+  // Up to 4 km nearly always, so the last burst passes within the quiet span.
+  // A running scheduler keeps every RTT within the discovery range.
   function automatic rtt_t pick_rtt();
     rtt_t rtt;
-    rtt.tq    = chance(99) ? RTT_TQ_W'($urandom_range(2_500)) : RTT_TQ_W'($urandom());
+    if (RUNNING) begin
+      rtt.tq = RTT_TQ_W'($urandom_range(32'(cfg.disc_rtt_range_tq)));
+    end else begin
+      rtt.tq = chance(99) ? RTT_TQ_W'($urandom_range(2_500)) : RTT_TQ_W'($urandom());
+    end
     rtt.phase = phase_t'($urandom_range(32'(LAST_PHASE)));
     return rtt;
+  endfunction
+
+  // Burst length by the bytes-to-TQ rule
+  function automatic int unsigned burst_length(int unsigned bytes);
+    longint unsigned length;
+    length = ((longint'(bytes) + REPORT_WIRE_BYTES) * longint'(cfg.coding_mult) + 64'hFFFF) >> 16;
+    length += cfg.laser_on_tq + cfg.sync_tq + cfg.laser_off_tq;
+    return length > 65_535 ? 65_535 : int'(length);
+  endfunction
+
+  // A legal calendar bank, built in phase order. Entries are added while the
+  // gap across the period's end still holds a minimum grant, and now and then
+  // two sit as close as the spacing rule allows, so they form one block.
+  function automatic void pick_bank(output calendar_entry_t [CAL_USED-1:0] entries,
+                                    output cal_count_t count);
+    int unsigned period_tq;
+    int unsigned min_length;
+    int unsigned guard;
+    int unsigned phase;
+    int unsigned length;
+    int unsigned first;
+    int unsigned bytes;
+    int unsigned wanted;
+    period_tq = cfg.cycle_period >> FRACTION_W;
+    min_length = burst_length(cfg.min_grant_bytes);
+    guard = cfg.guard_tq;
+    entries = '0;
+    count = '0;
+    wanted = chance(90) ? $urandom_range(1, CAL_USED) : 0;
+    phase = $urandom_range(period_tq / 4);
+    first = phase;
+    for (int index = 0; index < int'(wanted); index++) begin
+      bytes  = chance(90) ? $urandom_range(1_500) : $urandom_range(20_000);
+      length = burst_length(bytes);
+      if (phase + length + min_length + 2 * guard + 2 > period_tq + first) begin
+        break;
+      end
+      entries[index].valid = 1'b1;
+      entries[index].llid = pick_llid();
+      entries[index].phase_tq = CAL_PHASE_W'(phase);
+      entries[index].length_bytes = QLEN_W'(bytes);
+      count++;
+      if (chance(40)) begin
+        phase += length + guard + 1;
+      end else begin
+        phase += length + min_length + 2 * guard + 2 + $urandom_range(period_tq / 3);
+      end
+      if (phase >= period_tq) begin
+        break;
+      end
+    end
   endfunction
 
   // Configuration, fixed for the run
@@ -131,6 +214,24 @@ module mo_timeline_overlap_tb;
     cfg.gate_lead_tq = 16'($urandom_range(300));
     cfg.coding_mult = chance(80) ? 18'($urandom_range(18'h0_0800, 18'h0_1000)) :
       18'($urandom_range(1, 18'h3_FFFF));
+    cfg.trim_bytes_per_tq = 32'(((64'd1 << 32) / 64'(cfg.coding_mult)) > 64'hFFFF_FFFF ?
+                                64'hFFFF_FFFF : (64'd1 << 32) / 64'(cfg.coding_mult));
+    cfg.min_grant_bytes = 16'($urandom_range(1_000));
+    cfg.cycle_period = 24'($urandom_range(4_096 << FRACTION_W, 6_000 << FRACTION_W));
+    cfg.disc_rtt_range_tq = 16'($urandom_range(2_500));
+    cfg.release_lead_tq = 20'(32'(cfg.disc_rtt_range_tq) + 32'(cfg.proc_margin_tq) +
+                              32'(cfg.gate_lead_tq) + 540 + $urandom_range(1_000));
+    if (RUNNING) begin
+      do begin
+        pick_bank(cal_entries[0], cal_counts[0]);
+      end while (cal_counts[0] == '0);
+      pick_bank(cal_entries[1], cal_counts[1]);
+    end else begin
+      cal_entries = '0;
+      cal_counts  = '0;
+    end
+    cal_active_bank = 1'b0;
+    active = '1;
     start_time.tq = chance(50) ? 32'hFFFF_F000 + $urandom_range(4_000) : $urandom();
     start_time.phase = phase_t'($urandom_range(32'(LAST_PHASE)));
   end
@@ -195,7 +296,95 @@ module mo_timeline_overlap_tb;
     rtt_value    <= pick_rtt();
     expect_ready <= chance(80);
     gate_ready   <= chance(80);
+    refund_ready <= chance(80);
     expect_index <= exp_index_t'($urandom());
+    watch        <= chance(3);
+    if (chance(1)) begin
+      active[$urandom_range(NUM_LLIDS-1)] <= chance(80);
+    end
+  end
+
+  // Scheduler start, table swaps and shadow writes
+  // They are decided between clock edges, because a swap must fall on a
+  // boundary pulse and a write must wait until the walkers have left the bank.
+  int unsigned enable_cycle;
+  int unsigned swaps;
+
+  initial begin
+    enable_cycle = 10 + $urandom_range(3_000);
+    swaps = 0;
+  end
+
+  always @(negedge clk) begin
+    calendar_entry_t [CAL_USED-1:0] entries;
+    cal_count_t count;
+    if (RUNNING && rst_n) begin
+      if (cycle >= enable_cycle) begin
+        cfg.sched_enable = 1'b1;
+      end
+      if (u_props.boundary && u_props.release_bank_q == u_props.active_bank_q &&
+          cal_active_bank == u_props.active_bank_q && chance(50)) begin
+        cal_active_bank = !cal_active_bank;
+        swaps++;
+      end else if (cal_active_bank == u_props.active_bank_q &&
+                   u_props.cal_release_bank == cal_active_bank && chance(1)) begin
+        pick_bank(entries, count);
+        cal_entries[!cal_active_bank] = entries;
+        cal_counts[!cal_active_bank] = count;
+      end
+    end
+  end
+
+  // Every pair of bursts against each other, a discovery window and a
+  // reservation excepted
+  typedef struct {
+    time_t       arrival;
+    time_t       finish;
+    grant_kind_e kind;
+  } burst_t;
+
+  burst_t      bursts[$];
+  burst_t      pushed;
+  int unsigned fixed_pushed;
+  int unsigned trimmed;
+  int unsigned passed;
+  int unsigned clashes;
+
+  always @(posedge clk) begin
+    if (rst_n && u_props.settled_q && u_props.u_timeline.settle &&
+        u_props.u_timeline.out_decision_q == 3'd4) begin
+      passed++;
+    end
+    if (rst_n && u_props.refund_valid) begin
+      trimmed++;
+    end
+    if (rst_n && u_props.expect_valid) begin
+      pushed.arrival = u_props.expect_data.arrival;
+      pushed.finish  = u_props.burst_end;
+      pushed.kind    = u_props.expect_data.kind;
+      if (pushed.kind == GRANT_FIXED) begin
+        fixed_pushed++;
+      end
+      foreach (bursts[index]) begin
+        if (!((pushed.kind == GRANT_DISCOVERY && bursts[index].kind == GRANT_FIXED) ||
+              (pushed.kind == GRANT_FIXED && bursts[index].kind == GRANT_DISCOVERY)) &&
+            time_before(pushed.arrival, bursts[index].finish) &&
+            time_before(bursts[index].arrival, pushed.finish)) begin
+          if (clashes < 10) begin
+            $display("%%Error: %s: %s at %0d.%0d clashes with %s at %0d.%0d", NAME,
+                     pushed.kind.name(), pushed.arrival.tq, pushed.arrival.phase,
+                     bursts[index].kind.name(), bursts[index].arrival.tq,
+                     bursts[index].arrival.phase);
+          end
+          clashes++;
+        end
+      end
+      bursts.push_back(pushed);
+    end
+    while (bursts.size() != 0 && time_before(time_add(bursts[0].finish, tq_to_time(100_000)),
+                                             u_props.now_q)) begin
+      void'(bursts.pop_front());
+    end
   end
 
   // Run
@@ -203,7 +392,7 @@ module mo_timeline_overlap_tb;
   int unsigned at_now;
 
   always @(posedge clk) begin
-    if (rst_n && u_props.expect_valid) begin
+    if (rst_n && u_props.push_main) begin
       if (u_props.last_valid_q || !u_props.placed_q) begin
         at_tail++;
       end else begin
@@ -215,6 +404,10 @@ module mo_timeline_overlap_tb;
   initial begin
     at_tail = 0;
     at_now  = 0;
+    fixed_pushed = 0;
+    trimmed = 0;
+    passed = 0;
+    clashes = 0;
     cycle   = 0;
     rst_n   = 1'b0;
     repeat (4) @(posedge clk);
@@ -223,12 +416,16 @@ module mo_timeline_overlap_tb;
       @(posedge clk);
       cycle++;
     end
-    if (at_tail == 0 || at_now == 0) begin
-      $display("FAIL timeline_overlap: %0d bursts placed after the last one and %0d after a lapse",
-               at_tail, at_now);
+    if (at_tail == 0 || at_now == 0 || clashes != 0 ||
+        (RUNNING && (fixed_pushed == 0 || trimmed == 0 || passed == 0))) begin
+      $display("FAIL %s: %0d clashes, %0d bursts after the last one, %0d after a lapse, %0d fixed, %0d trimmed, %0d passes",
+               NAME, clashes, at_tail, at_now, fixed_pushed, trimmed, passed);
+    end else if (RUNNING) begin
+      $display("PASS %s: %0d main bursts after the last one, %0d after a lapse, %0d fixed, %0d trimmed, %0d passes, %0d swaps",
+               NAME, at_tail, at_now, fixed_pushed, trimmed, passed, swaps);
     end else begin
-      $display("PASS timeline_overlap: %0d bursts placed after the last one, %0d after a lapse",
-               at_tail, at_now);
+      $display("PASS %s: %0d bursts placed after the last one, %0d after a lapse", NAME, at_tail,
+               at_now);
     end
     $finish;
   end

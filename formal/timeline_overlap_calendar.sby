@@ -1,0 +1,31 @@
+[tasks]
+proof
+cover
+
+[options]
+proof: mode bmc
+proof: depth 40
+cover: mode cover
+cover: depth 40
+multiclock off
+
+[engines]
+proof: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_fifo.sv mo_timeline_length.sv mo_timeline_trim.sv mo_timeline_place_walker.sv mo_timeline_release_walker.sv mo_timeline.sv timeline_overlap.sv --top mo_timeline_overlap -G RUNNING=1
+prep -top mo_timeline_overlap
+
+[files]
+../rtl/pkg/mo_assert.svh
+../rtl/pkg/mo_pkg.sv
+../rtl/pkg/mo_reg_pkg.sv
+../rtl/lib/mo_fifo.sv
+../rtl/mo_timeline_length.sv
+../rtl/mo_timeline_trim.sv
+../rtl/mo_timeline_place_walker.sv
+../rtl/mo_timeline_release_walker.sv
+../rtl/mo_timeline.sv
+timeline_overlap.sv
+timeline_overlap_tb.sv
