@@ -7,34 +7,35 @@ module mo_timeline_overlap
   parameter bit          RUNNING   = 1'b0,
   parameter int unsigned CAL_USED  = 3
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  time_t                                   start_time_i,
-  input  cfg_t                                    cfg_i,
-  input  logic            [      NUM_LLIDS-1:0]   active_i,
-  input  calendar_entry_t [                1:0][CAL_USED-1:0] cal_entries_i,
-  input  cal_count_t      [                1:0]   cal_counts_i,
-  input  logic                                    cal_active_bank_i,
-  input  logic                                    grant_valid_i,
-  output logic                                    grant_ready_o,
-  input  grant_req_t                              grant_i,
-  input  logic                                    ack_grant_valid_i,
-  output logic                                    ack_grant_ready_o,
-  input  grant_req_t                              ack_grant_i,
-  input  logic                                    disc_req_valid_i,
-  output logic                                    disc_req_ready_o,
-  input  discovery_req_t                          disc_req_i,
-  input  logic                                    move_valid_i,
-  output logic                                    move_ready_o,
-  input  gate_desc_t                              move_i,
-  input  logic                                    move_pending_i,
-  input  logic                                    rtt_req_ready_i,
-  input  rtt_t                                    rtt_value_i,
-  input  logic                                    expect_ready_i,
-  input  logic                                    gate_ready_i,
-  input  logic                                    refund_ready_i,
-  input  exp_index_t                              expect_index_i,
-  input  logic                                    watch_i
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
+  input  time_t                                         start_time_i,
+  input  logic            [         TQ_W+7:0]            boundary_offset_i,
+  input  cfg_t                                          cfg_i,
+  input  logic            [NUM_LLIDS-1:0]               active_i,
+  input  calendar_entry_t [          1:0][CAL_USED-1:0] cal_entries_i,
+  input  cal_count_t      [          1:0]               cal_counts_i,
+  input  logic                                          cal_active_bank_i,
+  input  logic                                          grant_valid_i,
+  output logic                                          grant_ready_o,
+  input  grant_req_t                                    grant_i,
+  input  logic                                          ack_grant_valid_i,
+  output logic                                          ack_grant_ready_o,
+  input  grant_req_t                                    ack_grant_i,
+  input  logic                                          disc_req_valid_i,
+  output logic                                          disc_req_ready_o,
+  input  discovery_req_t                                disc_req_i,
+  input  logic                                          move_valid_i,
+  output logic                                          move_ready_o,
+  input  gate_desc_t                                    move_i,
+  input  logic                                          move_pending_i,
+  input  logic                                          rtt_req_ready_i,
+  input  rtt_t                                          rtt_value_i,
+  input  logic                                          expect_ready_i,
+  input  logic                                          gate_ready_i,
+  input  logic                                          refund_ready_i,
+  input  exp_index_t                                    expect_index_i,
+  input  logic                                          watch_i
 );
 
   `include "mo_assert.svh"
@@ -77,6 +78,29 @@ module mo_timeline_overlap
     return length > 25'(16'hFFFF) ? 16'hFFFF : 16'(length);
   endfunction
 
+  // Configuration seen by the unit
+  // A stopped scheduler is tied off here, so the solver drops the walkers. The
+  // check of a running one uses the 10G multiplier 0x0D33 and its exact bytes
+  // per TQ as constants, so every multiply becomes shifts and adds and the
+  // solver gets deeper. The Verilator run takes any multiplier.
+  localparam logic [17:0] PROOF_MULT = 18'h0_0D33;
+  localparam logic [31:0] PROOF_BYTES_PER_TQ = 32'd1_271_076;
+
+  cfg_t cfg;
+
+  always_comb begin
+    cfg = cfg_i;
+    if (!RUNNING) begin
+      cfg.sched_enable = 1'b0;
+    end
+`ifdef FORMAL
+    if (RUNNING) begin
+      cfg.coding_mult       = PROOF_MULT;
+      cfg.trim_bytes_per_tq = PROOF_BYTES_PER_TQ;
+    end
+`endif
+  end
+
   // Time
   time_t now_q;
 
@@ -88,12 +112,13 @@ module mo_timeline_overlap
     end
   end
 
-  // Service-cycle boundaries, kept exact in TQ with 8 fraction bits from the
-  // start time, with the pulse in the cycle the exact time falls in
-  exact_t          boundary_q;
-  exact_t          next_boundary;
-  logic            boundary;
-  logic      [7:0] start_fraction;
+  // Service-cycle boundaries, kept exact in TQ with 8 fraction bits, with the
+  // pulse in the cycle the exact time falls in. The last boundary before the
+  // start lies boundary_offset_i before it, so a swap can come early in a trace.
+  exact_t       boundary_q;
+  exact_t       next_boundary;
+  logic         boundary;
+  logic   [7:0] start_fraction;
 
   always_comb begin
     case (start_time_i.phase)
@@ -105,12 +130,12 @@ module mo_timeline_overlap
     endcase
   end
 
-  assign next_boundary = boundary_q + EXACT_W'(cfg_i.cycle_period);
+  assign next_boundary = boundary_q + EXACT_W'(cfg.cycle_period);
   assign boundary      = now_q == cycle_of(next_boundary);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      boundary_q <= {start_time_i.tq, start_fraction};
+      boundary_q <= {start_time_i.tq, start_fraction} - boundary_offset_i;
     end else if (boundary) begin
       boundary_q <= next_boundary;
     end
@@ -167,7 +192,7 @@ module mo_timeline_overlap
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .now_i              (now_q),
-    .cfg_i              (cfg_i),
+    .cfg_i              (cfg),
     .last_boundary_i    (boundary_q),
     .cycle_boundary_i   (boundary),
     .active_i           (active_i),
@@ -216,10 +241,10 @@ module mo_timeline_overlap
   logic  push_fixed;
   time_t burst_end;
 
-  assign push_main  = expect_valid && expect_data.kind != GRANT_FIXED;
+  assign push_main = expect_valid && expect_data.kind != GRANT_FIXED;
   assign push_fixed = expect_valid && expect_data.kind == GRANT_FIXED;
-  assign burst_end  = time_add(
-    expect_data.arrival, tq_to_time(TQ_W'(expect_data.length_tq) + TQ_W'(cfg_i.guard_tq))
+  assign burst_end = time_add(
+    expect_data.arrival, tq_to_time(TQ_W'(expect_data.length_tq) + TQ_W'(cfg.guard_tq))
   );
 
   // End of the last main burst, guard included
@@ -291,8 +316,11 @@ module mo_timeline_overlap
 
   assign watch_exempt = watch_fixed_q ? expect_data.kind == GRANT_DISCOVERY :
       watch_discovery_q && expect_data.kind == GRANT_FIXED;
-  assign watch_apart = !time_before(expect_data.arrival, watch_end_q) ||
-      !time_before(watch_start_q, burst_end);
+  assign watch_apart = !time_before(
+    expect_data.arrival, watch_end_q
+  ) || !time_before(
+    watch_start_q, burst_end
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,21 +341,22 @@ module mo_timeline_overlap
   end
 
   // Previous cycle, for the assumptions on held inputs
-  logic                                       started_q;
-  cfg_t                                       cfg_q;
-  logic                                       grant_waiting_q;
-  grant_req_t                                 grant_q;
-  logic                                       ack_waiting_q;
-  grant_req_t                                 ack_q;
-  logic                                       disc_waiting_q;
-  discovery_req_t                             disc_q;
-  logic                                       move_waiting_q;
-  gate_desc_t                                 move_q;
-  calendar_entry_t [1:0][CAL_USED-1:0]        entries_q;
-  cal_count_t      [1:0]                      counts_q;
-  logic                                       active_bank_q;
-  logic                                       release_bank_q;
-  logic            [$clog2(ENABLE_SETTLE_CYCLES+1)-1:0] enable_wait_q;
+  logic                                                               started_q;
+  cfg_t                                                               cfg_q;
+  logic                                                               enabled_q;
+  logic                                                               grant_waiting_q;
+  grant_req_t                                                         grant_q;
+  logic                                                               ack_waiting_q;
+  grant_req_t                                                         ack_q;
+  logic                                                               disc_waiting_q;
+  discovery_req_t                                                     disc_q;
+  logic                                                               move_waiting_q;
+  gate_desc_t                                                         move_q;
+  calendar_entry_t [                               1:0][CAL_USED-1:0] entries_q;
+  cal_count_t      [                               1:0]               counts_q;
+  logic                                                               active_bank_q;
+  logic                                                               release_bank_q;
+  logic            [$clog2(ENABLE_SETTLE_CYCLES+1)-1:0]               enable_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,6 +380,7 @@ module mo_timeline_overlap
 
   always_ff @(posedge clk_i) begin
     cfg_q          <= cfg_i;
+    enabled_q      <= cfg.sched_enable;
     grant_q        <= grant_i;
     ack_q          <= ack_grant_i;
     disc_q         <= disc_req_i;
@@ -373,12 +403,9 @@ module mo_timeline_overlap
   assign move_legal = move_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_REG_ACK} &&
       32'(move_i.llid) < NUM_LLIDS;
   assign rtt_legal = rtt_value_i.phase <= LAST_PHASE &&
-      (!RUNNING || 32'(rtt_value_i.tq) <= 32'(cfg_i.disc_rtt_range_tq));
+      (!RUNNING || 32'(rtt_value_i.tq) <= 32'(cfg.disc_rtt_range_tq));
 
   // Legal configuration
-  // The proof takes the coding multiplier from a short list with its exact
-  // bytes per TQ, because the solver cannot prove the trim's floor bound for a
-  // free multiplier. The Verilator run takes any multiplier.
   logic config_legal;
   logic trim_legal;
   logic running_legal;
@@ -387,24 +414,22 @@ module mo_timeline_overlap
   cfg_t cfg_masked_q;
 
 `ifdef FORMAL
-  assign trim_legal = !RUNNING ||
-      (cfg_i.coding_mult == 18'h0_0D33 && cfg_i.trim_bytes_per_tq == 32'd1_271_076) ||
-      (cfg_i.coding_mult == 18'h0_2000 && cfg_i.trim_bytes_per_tq == 32'd524_288);
+  assign trim_legal = 1'b1;
 `else
   logic [49:0] trim_product;
   logic [49:0] trim_next_product;
 
-  assign trim_product = 50'(cfg_i.trim_bytes_per_tq) * 50'(cfg_i.coding_mult);
-  assign trim_next_product = trim_product + 50'(cfg_i.coding_mult);
+  assign trim_product = 50'(cfg.trim_bytes_per_tq) * 50'(cfg.coding_mult);
+  assign trim_next_product = trim_product + 50'(cfg.coding_mult);
   assign trim_legal = trim_product <= 50'(64'd1 << 32) &&
-      (cfg_i.trim_bytes_per_tq == '1 || trim_next_product > 50'(64'd1 << 32));
+      (cfg.trim_bytes_per_tq == '1 || trim_next_product > 50'(64'd1 << 32));
 `endif
 
-  assign running_legal = 32'(cfg_i.cycle_period) >= MIN_PERIOD &&
-      32'(cfg_i.release_lead_tq) >= 32'(cfg_i.disc_rtt_range_tq) + 32'(cfg_i.proc_margin_tq) +
-      32'(cfg_i.gate_lead_tq) + RELEASE_MARGIN_TQ;
-  assign config_legal = cfg_i.coding_mult != '0 && cfg_i.guard_tq != '0 && trim_legal &&
-      (RUNNING ? running_legal : !cfg_i.sched_enable);
+  assign running_legal = 32'(cfg.cycle_period) >= MIN_PERIOD &&
+      32'(cfg.release_lead_tq) >= 32'(cfg.disc_rtt_range_tq) + 32'(cfg.proc_margin_tq) +
+      32'(cfg.gate_lead_tq) + RELEASE_MARGIN_TQ;
+  assign config_legal = cfg.coding_mult != '0 && cfg.guard_tq != '0 && trim_legal &&
+      (RUNNING ? running_legal : !cfg.sched_enable);
 
   // The scheduler starts once the unit's configuration terms have settled
   // and then runs on
@@ -415,25 +440,25 @@ module mo_timeline_overlap
     cfg_masked_q.sched_enable = 1'b0;
   end
 
-  assign enable_legal = (!cfg_i.sched_enable || 32'(enable_wait_q) >= ENABLE_SETTLE_CYCLES) &&
-      (!started_q || !cfg_q.sched_enable || cfg_i.sched_enable);
+  assign enable_legal = (!cfg.sched_enable || 32'(enable_wait_q) >= ENABLE_SETTLE_CYCLES) &&
+      (!started_q || !enabled_q || cfg.sched_enable);
 
   // Legal calendar banks, by the swap checks
   logic [DUR_TQ_W-1:0] min_length;
   logic [         1:0] bank_legal;
 
-  assign min_length = burst_length(cfg_i, BYTES_W'(cfg_i.min_grant_bytes));
+  assign min_length = burst_length(cfg, BYTES_W'(cfg.min_grant_bytes));
 
   always_comb begin
-    logic [DUR_TQ_W-1:0] length;
-    logic [DUR_TQ_W-1:0] last_length;
-    logic [TQ_W-1:0]     space_point;
-    logic [TQ_W-1:0]     gap_point;
-    logic [EXACT_W-1:0]  wrap_point;
-    logic                gap_found;
-    calendar_entry_t     entry;
-    calendar_entry_t     first;
-    calendar_entry_t     last;
+    logic            [DUR_TQ_W-1:0] length;
+    logic            [DUR_TQ_W-1:0] last_length;
+    logic            [    TQ_W-1:0] space_point;
+    logic            [    TQ_W-1:0] gap_point;
+    logic            [ EXACT_W-1:0] wrap_point;
+    logic                           gap_found;
+    calendar_entry_t                entry;
+    calendar_entry_t                first;
+    calendar_entry_t                last;
     for (int bank = 0; bank < 2; bank++) begin
       bank_legal[bank] = 32'(cal_counts_i[bank]) <= CAL_USED;
       gap_found = 1'b0;
@@ -444,10 +469,10 @@ module mo_timeline_overlap
       last_length = '0;
       for (int index = 0; index < CAL_USED; index++) begin
         entry  = cal_entries_i[bank][index];
-        length = burst_length(cfg_i, BYTES_W'(entry.length_bytes));
+        length = burst_length(cfg, BYTES_W'(entry.length_bytes));
         if (index < 32'(cal_counts_i[bank])) begin
           if (!entry.valid || 32'(entry.llid) >= NUM_LLIDS ||
-              {entry.phase_tq, 8'h00} >= (CAL_PHASE_W + 8)'(cfg_i.cycle_period)) begin
+              {entry.phase_tq, 8'h00} >= (CAL_PHASE_W + 8)'(cfg.cycle_period)) begin
             bank_legal[bank] = 1'b0;
           end
           if (index > 0) begin
@@ -458,15 +483,15 @@ module mo_timeline_overlap
               gap_found = 1'b1;
             end
           end
-          space_point = TQ_W'(entry.phase_tq) + TQ_W'(length) + TQ_W'(cfg_i.guard_tq) + 1;
+          space_point = TQ_W'(entry.phase_tq) + TQ_W'(length) + TQ_W'(cfg.guard_tq) + 1;
           gap_point = TQ_W'(entry.phase_tq) + TQ_W'(length) + TQ_W'(min_length) +
-              2 * TQ_W'(cfg_i.guard_tq) + 2;
+              2 * TQ_W'(cfg.guard_tq) + 2;
           last = entry;
         end else if (entry != '0) begin
           bank_legal[bank] = 1'b0;
         end
       end
-      wrap_point = {8'h00, first.phase_tq, 8'h00} + EXACT_W'(cfg_i.cycle_period);
+      wrap_point = {8'h00, first.phase_tq, 8'h00} + EXACT_W'(cfg.cycle_period);
       if (cal_counts_i[bank] != '0) begin
         if (wrap_point < {space_point, 8'h00}) begin
           bank_legal[bank] = 1'b0;
@@ -495,6 +520,12 @@ module mo_timeline_overlap
   assign swap_legal = !started_q || cal_active_bank_i == active_bank_q ||
       (boundary && release_bank_q == active_bank_q);
 
+  // The next boundary is never behind now
+  logic boundary_legal;
+
+  assign boundary_legal = (started_q || boundary_offset_i < EXACT_W'(cfg_i.cycle_period)) &&
+      !time_before(cycle_of(next_boundary), now_q);
+
   // Settled configuration terms of the unit, for the induction
   localparam int unsigned LEAD_LIMIT_TQ = 1 << 18;
   localparam int unsigned SETTLE_CYCLES = 3;
@@ -521,13 +552,13 @@ module mo_timeline_overlap
     end
   end
 
-  assign margin_tq = TQ_W'(cfg_i.proc_margin_tq) + PCS_TX_LATENCY_TQ;
+  assign margin_tq = TQ_W'(cfg.proc_margin_tq) + PCS_TX_LATENCY_TQ;
   assign leads_match = u_timeline.egress_margin_q == margin_tq &&
-      u_timeline.lead_q == margin_tq + TQ_W'(cfg_i.gate_lead_tq) &&
-      u_timeline.lead_move_q == margin_tq + TQ_W'(cfg_i.gate_lead_tq) +
+      u_timeline.lead_q == margin_tq + TQ_W'(cfg.gate_lead_tq) &&
+      u_timeline.lead_move_q == margin_tq + TQ_W'(cfg.gate_lead_tq) +
       MAX_FRAME_CYCLES / CYCLES_PER_TQ;
   assign span_matches = u_timeline.place_span_q ==
-      SPAN_W'(u_timeline.place_desc_q.length_tq) + SPAN_W'(cfg_i.guard_tq);
+      SPAN_W'(u_timeline.place_desc_q.length_tq) + SPAN_W'(cfg.guard_tq);
   assign earliest_now = time_add(time_sub(now_q, ONE_CYCLE), u_timeline.place_lead_q);
 
   // RTT responses held in the unit's FIFO
@@ -571,16 +602,23 @@ module mo_timeline_overlap
   logic tail_covers_last;
   logic watch_behind;
 
-  assign tail_covers_last = !last_valid_q ||
-      (u_timeline.tail_valid_q && !time_before(u_timeline.tail_q, last_end_q));
-  assign watch_behind = !watch_valid_q || watch_fixed_q ||
-      (last_valid_q ? !time_before(last_end_q, watch_end_q) : !time_before(now_q, watch_end_q));
+  assign tail_covers_last = !last_valid_q || (u_timeline.tail_valid_q && !time_before(
+    u_timeline.tail_q, last_end_q
+  ));
+  assign watch_behind = !watch_valid_q || watch_fixed_q || (last_valid_q ? !time_before(
+    last_end_q, watch_end_q
+  ) : !time_before(
+    now_q, watch_end_q
+  ));
 
   // A watched end lapses the cycle it falls WATCH_LIMIT_TQ behind now
   logic watch_recent;
 
-  assign watch_recent = !watch_valid_q || time_before(now_q, watch_end_q) ||
-      time_sub(now_q, watch_end_q).tq <= WATCH_LIMIT_TQ;
+  assign watch_recent = !watch_valid_q || time_before(
+    now_q, watch_end_q
+  ) || time_sub(
+    now_q, watch_end_q
+  ).tq <= WATCH_LIMIT_TQ;
 
   logic unused_outputs;
   assign unused_outputs = ^{gate_data, gate_waiting, disc_window_valid, disc_window, refund_valid,
@@ -618,6 +656,8 @@ module mo_timeline_overlap
   assume property (@(posedge clk_i) !RUNNING || bank_steady == 2'b11);
   swap_legal_m :
   assume property (@(posedge clk_i) !RUNNING || swap_legal);
+  boundary_legal_m :
+  assume property (@(posedge clk_i) !RUNNING || boundary_legal);
   grant_legal_m :
   assume property (@(posedge clk_i) !grant_valid_i || grant_legal);
   ack_legal_m :
@@ -663,7 +703,12 @@ module mo_timeline_overlap
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       push_fixed && watch_valid_q && !watch_fixed_q && !watch_discovery_q);
   trimmed_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) refund_valid);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refund_valid && watch_valid_q);
+  swap_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q && cal_active_bank_i != active_bank_q && u_timeline.u_release_walker.started_q);
+  switch_taken_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_timeline.switch_taken);
   passed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_timeline.settle && u_timeline.out_decision_q == 3'd4);
@@ -721,13 +766,11 @@ module mo_timeline_overlap
   start_phase_m :
   assume property (@(posedge clk_i) !rst_ni |-> start_time_i.phase <= LAST_PHASE);
   rtt_legal_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) lookup_q[LOOKUP_LATENCY-1] |->
-      rtt_legal);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) lookup_q[LOOKUP_LATENCY-1] |-> rtt_legal);
   config_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) config_legal);
   config_steady_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) started_q |->
-      cfg_masked == cfg_masked_q);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> cfg_masked == cfg_masked_q);
   enable_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) enable_legal);
   bank_legal_m :
@@ -736,6 +779,8 @@ module mo_timeline_overlap
   assume property (@(posedge clk_i) disable iff (!rst_ni) bank_steady == 2'b11);
   swap_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) swap_legal);
+  boundary_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) boundary_legal);
   grant_legal_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_i |-> grant_legal);
   ack_legal_m :

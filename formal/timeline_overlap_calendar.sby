@@ -10,7 +10,7 @@ cover: depth 40
 multiclock off
 
 [engines]
-proof: abc bmc3
+proof: smtbmc yices
 cover: smtbmc yices
 
 [script]

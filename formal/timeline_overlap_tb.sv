@@ -17,35 +17,36 @@ module mo_timeline_overlap_tb #(
   // the wrapper's backlog limit of 2^25 TQ
   localparam int unsigned BACKLOG_STOP_TQ = RUNNING ? 1 << 13 : 1 << 20;
 
-  logic           clk;
-  logic           rst_n;
-  time_t          start_time;
-  cfg_t           cfg;
-  logic           grant_valid;
-  logic           grant_ready;
-  grant_req_t     grant;
-  logic           ack_valid;
-  logic           ack_ready;
-  grant_req_t     ack;
-  logic           disc_valid;
-  logic           disc_ready;
-  discovery_req_t disc;
-  logic           move_valid;
-  logic           move_ready;
-  gate_desc_t     move;
-  logic           move_pending;
-  logic           rtt_ready;
-  rtt_t           rtt_value;
-  logic           expect_ready;
-  logic           gate_ready;
-  logic           refund_ready;
-  exp_index_t     expect_index;
-  logic           watch;
+  logic                                          clk;
+  logic                                          rst_n;
+  time_t                                         start_time;
+  logic            [      TQ_W+7:0]               boundary_offset;
+  cfg_t                                          cfg;
+  logic                                          grant_valid;
+  logic                                          grant_ready;
+  grant_req_t                                    grant;
+  logic                                          ack_valid;
+  logic                                          ack_ready;
+  grant_req_t                                    ack;
+  logic                                          disc_valid;
+  logic                                          disc_ready;
+  discovery_req_t                                disc;
+  logic                                          move_valid;
+  logic                                          move_ready;
+  gate_desc_t                                    move;
+  logic                                          move_pending;
+  logic                                          rtt_ready;
+  rtt_t                                          rtt_value;
+  logic                                          expect_ready;
+  logic                                          gate_ready;
+  logic                                          refund_ready;
+  exp_index_t                                    expect_index;
+  logic                                          watch;
 
-  logic            [NUM_LLIDS-1:0]              active;
+  logic            [NUM_LLIDS-1:0]               active;
   calendar_entry_t [          1:0][CAL_USED-1:0] cal_entries;
-  cal_count_t      [          1:0]              cal_counts;
-  logic                                         cal_active_bank;
+  cal_count_t      [          1:0]               cal_counts;
+  logic                                          cal_active_bank;
 
   mo_timeline_overlap #(
     .NUM_LLIDS(NUM_LLIDS),
@@ -55,6 +56,7 @@ module mo_timeline_overlap_tb #(
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .start_time_i     (start_time),
+    .boundary_offset_i(boundary_offset),
     .cfg_i            (cfg),
     .active_i         (active),
     .cal_entries_i    (cal_entries),
@@ -232,6 +234,7 @@ module mo_timeline_overlap_tb #(
     end
     cal_active_bank = 1'b0;
     active = '1;
+    boundary_offset = (TQ_W + 8)'($urandom_range(32'(cfg.cycle_period) - 256));
     start_time.tq = chance(50) ? 32'hFFFF_F000 + $urandom_range(4_000) : $urandom();
     start_time.phase = phase_t'($urandom_range(32'(LAST_PHASE)));
   end
@@ -323,14 +326,18 @@ module mo_timeline_overlap_tb #(
         cfg.sched_enable = 1'b1;
       end
       if (u_props.boundary && u_props.release_bank_q == u_props.active_bank_q &&
-          cal_active_bank == u_props.active_bank_q && chance(50)) begin
+          cal_active_bank == u_props.active_bank_q && chance(
+          50
+        )) begin
         cal_active_bank = !cal_active_bank;
         swaps++;
       end else if (cal_active_bank == u_props.active_bank_q &&
-                   u_props.cal_release_bank == cal_active_bank && chance(1)) begin
+                   u_props.cal_release_bank == cal_active_bank && chance(
+          1
+        )) begin
         pick_bank(entries, count);
         cal_entries[!cal_active_bank] = entries;
-        cal_counts[!cal_active_bank] = count;
+        cal_counts[!cal_active_bank]  = count;
       end
     end
   end
@@ -343,7 +350,7 @@ module mo_timeline_overlap_tb #(
     grant_kind_e kind;
   } burst_t;
 
-  burst_t      bursts[$];
+  burst_t      bursts       [$];
   burst_t      pushed;
   int unsigned fixed_pushed;
   int unsigned trimmed;
@@ -368,8 +375,11 @@ module mo_timeline_overlap_tb #(
       foreach (bursts[index]) begin
         if (!((pushed.kind == GRANT_DISCOVERY && bursts[index].kind == GRANT_FIXED) ||
               (pushed.kind == GRANT_FIXED && bursts[index].kind == GRANT_DISCOVERY)) &&
-            time_before(pushed.arrival, bursts[index].finish) &&
-            time_before(bursts[index].arrival, pushed.finish)) begin
+            time_before(
+            pushed.arrival, bursts[index].finish
+          ) && time_before(
+            bursts[index].arrival, pushed.finish
+          )) begin
           if (clashes < 10) begin
             $display("%%Error: %s: %s at %0d.%0d clashes with %s at %0d.%0d", NAME,
                      pushed.kind.name(), pushed.arrival.tq, pushed.arrival.phase,
@@ -381,8 +391,9 @@ module mo_timeline_overlap_tb #(
       end
       bursts.push_back(pushed);
     end
-    while (bursts.size() != 0 && time_before(time_add(bursts[0].finish, tq_to_time(100_000)),
-                                             u_props.now_q)) begin
+    while (bursts.size() != 0 && time_before(
+      time_add(bursts[0].finish, tq_to_time(100_000)), u_props.now_q
+    )) begin
       void'(bursts.pop_front());
     end
   end
@@ -403,13 +414,13 @@ module mo_timeline_overlap_tb #(
 
   initial begin
     at_tail = 0;
-    at_now  = 0;
+    at_now = 0;
     fixed_pushed = 0;
     trimmed = 0;
     passed = 0;
     clashes = 0;
-    cycle   = 0;
-    rst_n   = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (CYCLES) begin
@@ -418,11 +429,13 @@ module mo_timeline_overlap_tb #(
     end
     if (at_tail == 0 || at_now == 0 || clashes != 0 ||
         (RUNNING && (fixed_pushed == 0 || trimmed == 0 || passed == 0))) begin
-      $display("FAIL %s: %0d clashes, %0d bursts after the last one, %0d after a lapse, %0d fixed, %0d trimmed, %0d passes",
-               NAME, clashes, at_tail, at_now, fixed_pushed, trimmed, passed);
+      $display(
+        "FAIL %s: %0d clashes, %0d bursts after the last one, %0d after a lapse, %0d fixed, %0d trimmed, %0d passes",
+        NAME, clashes, at_tail, at_now, fixed_pushed, trimmed, passed);
     end else if (RUNNING) begin
-      $display("PASS %s: %0d main bursts after the last one, %0d after a lapse, %0d fixed, %0d trimmed, %0d passes, %0d swaps",
-               NAME, at_tail, at_now, fixed_pushed, trimmed, passed, swaps);
+      $display(
+        "PASS %s: %0d main bursts after the last one, %0d after a lapse, %0d fixed, %0d trimmed, %0d passes, %0d swaps",
+        NAME, at_tail, at_now, fixed_pushed, trimmed, passed, swaps);
     end else begin
       $display("PASS %s: %0d bursts placed after the last one, %0d after a lapse", NAME, at_tail,
                at_now);
