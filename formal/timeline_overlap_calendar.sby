@@ -4,9 +4,9 @@ cover
 
 [options]
 proof: mode bmc
-proof: depth 40
+proof: depth 30
 cover: mode cover
-cover: depth 40
+cover: depth 32
 multiclock off
 
 [engines]

@@ -42,6 +42,7 @@ module mo_timeline_overlap_tb #(
   logic                                          refund_ready;
   exp_index_t                                    expect_index;
   logic                                          watch;
+  logic                                          watch_drawn;
 
   logic            [NUM_LLIDS-1:0]               active;
   calendar_entry_t [          1:0][CAL_USED-1:0] cal_entries;
@@ -293,6 +294,10 @@ module mo_timeline_overlap_tb #(
     end
   end
 
+  // The wrapper watches every trimmed grant, because it ends next to a block,
+  // and one in ten of the other bursts
+  assign watch = u_props.refund_valid || watch_drawn;
+
   // Receivers and the RTT table
   always_ff @(posedge clk) begin
     rtt_ready    <= chance(70);
@@ -301,7 +306,7 @@ module mo_timeline_overlap_tb #(
     gate_ready   <= chance(80);
     refund_ready <= chance(80);
     expect_index <= exp_index_t'($urandom());
-    watch        <= chance(3);
+    watch_drawn  <= chance(10);
     if (chance(1)) begin
       active[$urandom_range(NUM_LLIDS-1)] <= chance(80);
     end
