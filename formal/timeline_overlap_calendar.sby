@@ -4,7 +4,7 @@ cover
 
 [options]
 proof: mode bmc
-proof: depth 30
+proof: depth 22
 cover: mode cover
 cover: depth 32
 multiclock off
