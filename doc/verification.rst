@@ -598,14 +598,23 @@ CI targets
        every exclusion in ``dv/coverage/exclusions`` with its reason, and
        every ``MO_COVER`` point hit. Cover points of this plan that exist
        only as harness counts are not collected yet.
-   * - ``formal`` (planned)
-     - once every unit runs at the top
-     - SymbiYosys at ``NUM_LLIDS`` = 4: no overlap of expected bursts, no
-       grant beyond its tokens, at most one grant in service per LLID, no
-       GATE for a stale epoch, nothing lost or duplicated in the expected
-       lists and descriptor queues, and a REPORT granted within a bound.
-       Each property is also written as concurrent SVA and run in
-       Verilator, and a bounded proof states its depth.
+   * - ``formal``
+     - outside CI until every unit runs at the top
+     - SymbiYosys at ``NUM_LLIDS`` = 4 (``formal/README.rst``). Every pair
+       of expected bursts from the timeline is apart by the guard time,
+       across the main and reservation streams, a discovery window and a
+       reservation excepted. This is proved by k-induction at depth 16 with
+       the scheduler stopped, and checked to a bound of 17 cycles with the
+       scheduler running on a calendar of up to 3 entries per bank, which
+       reaches the walkers' start and bank swaps but no fixed burst, pass
+       or trim. The DBA's grant bound and one grant
+       in service per LLID are checked to a bound of 36 cycles. Each
+       property is also written as concurrent SVA and run in Verilator with
+       random legal inputs, the running timeline for 1,000,000 cycles with
+       trims and a check of every pair of bursts. Still planned: no grant
+       beyond its tokens, no GATE for a stale epoch, nothing lost or
+       duplicated in the expected lists and descriptor queues, a REPORT
+       granted within a bound, and an unbounded proof with the calendar.
    * - ``mutants``
      - every landing
      - 30 one-line RTL faults drawn once across the units, half in control

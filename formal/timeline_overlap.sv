@@ -81,8 +81,8 @@ module mo_timeline_overlap
   // Configuration seen by the unit
   // A stopped scheduler is tied off here, so the solver drops the walkers. The
   // check of a running one uses the 10G multiplier 0x0D33 and its exact bytes
-  // per TQ as constants, so every multiply becomes shifts and adds and the
-  // solver gets deeper. The Verilator run takes any multiplier.
+  // per TQ as constants, so every multiply becomes shifts and adds. Any
+  // legal multiplier runs in the Verilator testbench.
   localparam logic [17:0] PROOF_MULT = 18'h0_0D33;
   localparam logic [31:0] PROOF_BYTES_PER_TQ = 32'd1_271_076;
 
@@ -452,22 +452,18 @@ module mo_timeline_overlap
 
   always_comb begin
     logic            [DUR_TQ_W-1:0] length;
-    logic            [DUR_TQ_W-1:0] last_length;
     logic            [    TQ_W-1:0] space_point;
     logic            [    TQ_W-1:0] gap_point;
     logic            [ EXACT_W-1:0] wrap_point;
     logic                           gap_found;
     calendar_entry_t                entry;
     calendar_entry_t                first;
-    calendar_entry_t                last;
     for (int bank = 0; bank < 2; bank++) begin
       bank_legal[bank] = 32'(cal_counts_i[bank]) <= CAL_USED;
       gap_found = 1'b0;
       space_point = '0;
       gap_point = '0;
       first = cal_entries_i[bank][0];
-      last = cal_entries_i[bank][0];
-      last_length = '0;
       for (int index = 0; index < CAL_USED; index++) begin
         entry  = cal_entries_i[bank][index];
         length = burst_length(cfg, BYTES_W'(entry.length_bytes));
@@ -487,7 +483,6 @@ module mo_timeline_overlap
           space_point = TQ_W'(entry.phase_tq) + TQ_W'(length) + TQ_W'(cfg.guard_tq) + 1;
           gap_point = TQ_W'(entry.phase_tq) + TQ_W'(length) + TQ_W'(min_length) +
               2 * TQ_W'(cfg.guard_tq) + 2;
-          last = entry;
         end else if (entry != '0) begin
           bank_legal[bank] = 1'b0;
         end

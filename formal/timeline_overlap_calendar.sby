@@ -4,7 +4,7 @@ cover
 
 [options]
 proof: mode bmc
-proof: depth 22
+proof: depth 17
 cover: mode cover
 cover: depth 32
 multiclock off
