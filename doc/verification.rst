@@ -604,7 +604,7 @@ CI targets
        of expected bursts from the timeline is apart by the guard time,
        across the main and reservation streams, a discovery window and a
        reservation excepted. This is proved by k-induction at depth 16 with
-       the scheduler stopped, and checked to a bound of 17 cycles with the
+       the scheduler stopped, and checked to a bound of 16 cycles with the
        scheduler running on a calendar of up to 3 entries per bank, which
        reaches the walkers' start and bank swaps but no fixed burst, pass
        or trim. The DBA's grant bound and one grant
