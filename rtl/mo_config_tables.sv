@@ -101,7 +101,6 @@ module mo_config_tables
   logic                                            active_q;
   logic                                            shadow;
   swap_state_e                                     swap_state_q;
-  logic                                            swap_again_q;
   logic                                            swap_now;
   logic                                            refresh_done;
   logic                                            swap_refused_q;
@@ -343,7 +342,10 @@ module mo_config_tables
 
   // Swap
   // A boundary that finds a software access in flight is let pass, so that
-  // access always completes in the bank it was accepted for.
+  // access always completes in the bank it was accepted for. A command while
+  // a swap is pending, hand-over and refresh included, is merged with it and
+  // ignored. Software cannot have written the shadow banks since, and a
+  // second swap would bring back the old calendar.
   assign swap_now = swap_state_q == SWAP_WAIT && cycle_boundary_i && init_done_q &&
       access_state_q == ACCESS_IDLE;
   assign refresh_done = &copy_done && cal_copied_q;
@@ -351,7 +353,6 @@ module mo_config_tables
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swap_state_q   <= SWAP_IDLE;
-      swap_again_q   <= 1'b0;
       swap_refused_q <= 1'b0;
       active_q       <= 1'b0;
       cal_copied_q   <= 1'b0;
@@ -381,12 +382,8 @@ module mo_config_tables
           end
         end
         SWAP_REFRESH: begin
-          if (swap_request_i) begin
-            swap_again_q <= 1'b1;
-          end
           if (refresh_done) begin
-            swap_state_q <= (swap_again_q || swap_request_i) ? SWAP_CHECK : SWAP_IDLE;
-            swap_again_q <= 1'b0;
+            swap_state_q <= SWAP_IDLE;
           end
         end
         default: swap_state_q <= SWAP_IDLE;
@@ -564,6 +561,8 @@ module mo_config_tables
   `MO_ASSERT(no_calendar_write_while_swapping_a, cal_write |-> swap_state_q == SWAP_IDLE)
   `MO_ASSERT(old_calendar_left_before_swap_a, swap_now |-> cal_release_bank_i == active_q)
   `MO_ASSERT(calendar_copied_once_a, cal_copy |=> !cal_copy)
+  `MO_ASSERT(refresh_ends_swap_a,
+             swap_state_q == SWAP_REFRESH |=> swap_state_q inside {SWAP_REFRESH, SWAP_IDLE})
 
   `MO_COVER(swap_with_lookups_c, swap_now && dba_req_i && |lookup_valid_q)
   `MO_COVER(boundary_passed_for_access_c,
@@ -572,6 +571,7 @@ module mo_config_tables
   `MO_COVER(swap_refused_c, swap_refused_q)
   `MO_COVER(active_check_restarted_c, active_check_run && swap_now)
   `MO_COVER(both_checks_read_c, swap_check_read && active_check_read)
+  `MO_COVER(request_merged_c, swap_request_i && swap_state_q == SWAP_REFRESH)
   `MO_COVER(calendar_copy_waits_c,
             swap_state_q == SWAP_REFRESH && &copy_done && cal_release_bank_i != active_q)
 

@@ -128,7 +128,6 @@ module tb_config_tables;
   } model_swap_e;
 
   model_swap_e     model_swap;
-  bit              swap_again;
   calendar_entry_t cal_old          [CAL_ENTRIES];
   bit              cal_handed;
   int unsigned     hand_over_waits;
@@ -282,7 +281,6 @@ module tb_config_tables;
     cal_handed        = 1'b1;
     model_active      = 1'b0;
     model_swap        = MODEL_IDLE;
-    swap_again        = 1'b0;
     access_busy       = 1'b0;
     active_check_seen = 1'b0;
     lookups.delete();
@@ -291,10 +289,6 @@ module tb_config_tables;
   // Swap outcome, from the model banks and the limits now in force
   function automatic void swap_outcome(bit refused);
     bit expected_pass;
-    if (model_swap == MODEL_REFRESH && swap_again) begin
-      model_swap = MODEL_CHECKING;
-      swap_again = 1'b0;
-    end
     if (model_swap != MODEL_CHECKING) begin
       fail(refused ? "swap refused with none pending" : "banks swapped with no swap pending");
       return;
@@ -413,7 +407,7 @@ module tb_config_tables;
           end
         end
       end
-      if (model_swap == MODEL_REFRESH && !swap_again && !swap_pending) begin
+      if (model_swap == MODEL_REFRESH && !swap_pending) begin
         if (!cal_handed || cycle == release_seen) begin
           fail("swap completed without its calendar refresh");
         end
@@ -447,21 +441,11 @@ module tb_config_tables;
              ));
       end
 
-      // New swap requests, merged while one is pending
-      if (swap_request) begin
-        case (model_swap)
-          MODEL_IDLE: begin
-            model_swap   = MODEL_CHECKING;
-            swap_started = cycle;
-          end
-          MODEL_REFRESH: begin
-            if (!swap_again) begin
-              swap_started = cycle;
-            end
-            swap_again = 1'b1;
-          end
-          default: ;
-        endcase
+      // New swap requests, merged while one is pending, hand-over and
+      // refresh included
+      if (swap_request && model_swap == MODEL_IDLE) begin
+        model_swap   = MODEL_CHECKING;
+        swap_started = cycle;
       end
 
       // Software access: accepted only with no swap pending, applied to the shadow bank
@@ -821,7 +805,7 @@ module tb_config_tables;
     end
   endtask
 
-  // Second commands merged while checking or waiting, and one taken after a refresh
+  // Second commands merged while checking, waiting and refreshing
   task automatic merged_swaps();
     int unsigned start_done;
     start_done = swaps_done;
@@ -851,16 +835,22 @@ module tb_config_tables;
       fail("swap commanded while waiting for the boundary was not merged");
     end
 
-    // During the refresh: a second swap, with its own check, after it
+    // During the refresh
     start_done = swaps_done;
     request_swap();
     while (swaps_done == start_done) begin
       @(posedge clk);
     end
     request_swap();
+    wait_cycles(100);
+    if (model_swap != MODEL_REFRESH) begin
+      fail("refresh finished too soon for this case");
+    end
+    request_swap();
     wait_swap_idle();
-    if (swaps_done != start_done + 2) begin
-      fail("swap commanded during a refresh was lost");
+    wait_cycles(2 * BOUNDARY_PERIOD);
+    if (swaps_done != start_done + 1 || swap_pending) begin
+      fail("swap commanded during a refresh was not merged");
     end
   endtask
 
@@ -1137,8 +1127,8 @@ module tb_config_tables;
     finish_access();
     wait_swap_idle();
 
-    // A second swap during the hand-over, then a third at once: each swap
-    // waits for the walkers to take the bank before it
+    // Commands during the hand-over are merged, so SWAP_PENDING clears once
+    // and the walkers never see the old calendar come back
     write_calendar(packed_calendar(5));
     start_done = swaps_done;
     request_swap();
@@ -1150,8 +1140,9 @@ module tb_config_tables;
     wait_cycles(50);
     request_swap();
     wait_swap_idle();
-    if (swaps_done != start_done + 2) begin
-      fail($sformatf("%0d swaps where two were expected", swaps_done - start_done));
+    wait_cycles(3 * BOUNDARY_PERIOD);
+    if (swaps_done != start_done + 1 || swap_pending) begin
+      fail($sformatf("%0d swaps where one was expected", swaps_done - start_done));
     end
 
     release_lag = 1;
