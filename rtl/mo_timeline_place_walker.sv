@@ -3,9 +3,10 @@
 // and merges reservations closer than a minimum grant into blocks. The next
 // block that the tail has not passed is presented to the placement stage, and
 // when no block is ready the walker presents how far it has looked (the
-// frontier). A period behind the tail is skipped in one cycle. The walker
-// takes the active bank whenever it starts a period, and records the number of
-// the period at which the bank changed for the release walker.
+// frontier). A period behind the tail is skipped in one cycle, and the walker
+// stays within one period of the later of the tail and now + release_lead_tq.
+// It takes the active bank whenever it starts a period, and records the number
+// of the period at which the bank changed for the release walker.
 module mo_timeline_place_walker
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -108,6 +109,7 @@ module mo_timeline_place_walker
   time_t                                 next_first;
   logic                                  credit;
   logic                                  reached_next;
+  logic                                  reached_current;
   logic                                  step_empty;
   logic                                  step_skip;
   logic                                  emit_entry;
@@ -132,6 +134,11 @@ module mo_timeline_place_walker
   ) || (tail_valid_i && !time_before(
     tail_i, next_cycle_q
   ));
+  assign reached_current = !time_before(
+    horizon_i, period_cycle_q
+  ) || (tail_valid_i && !time_before(
+    tail_i, period_cycle_q
+  ));
   assign last_entry = 32'(index_q) + 1 >= 32'(count);
 
   assign step_empty   = run_i && started_q && count == '0 && credit &&
@@ -139,7 +146,12 @@ module mo_timeline_place_walker
   assign step_skip = run_i && started_q && count != '0 && credit && behind(
     next_first, tail_i, tail_valid_i, now_i
   );
-  assign emit_entry = run_i && started_q && count != '0 && credit && !step_skip;
+  // The last entry of a period, which starts the next one, waits until the
+  // tail or now + release_lead_tq has reached the period. Credit alone lets up
+  // to six items fly, which is six periods ahead on a one-entry calendar, and
+  // a swap would reach the release walker that many periods late.
+  assign emit_entry = run_i && started_q && count != '0 && credit && !step_skip &&
+                      (!last_entry || reached_current || frontier_wait_i);
   assign step = step_empty || step_skip || (emit_entry && last_entry);
   assign emit = step_empty || step_skip || emit_entry;
 

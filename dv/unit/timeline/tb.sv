@@ -255,6 +255,8 @@ module tb_timeline;
   // time while every receiver is ready. Under backpressure the timeline
   // stalls, and the 540 TQ margin of the release lead bounds the delay.
   localparam int unsigned RELEASE_SLACK = 500;
+  // Cycles from the release walker's step to cal_release_bank_o
+  localparam int unsigned HANDOVER_SLACK = 20;
   localparam int unsigned RELEASE_SLACK_LOADED = 2_700;
 
   typedef struct {
@@ -297,6 +299,8 @@ module tb_timeline;
   int unsigned far_ahead;
   int unsigned windows_over_fixed;
   int unsigned bank_switches;
+  longint unsigned handover_max;
+  longint unsigned handover_limit;
   int unsigned release_late_max;
   int unsigned release_late_loaded_max;
   bit backpressure_on;
@@ -1293,6 +1297,41 @@ module tb_timeline;
     run(1);
   endtask
 
+  // With the walkers left alone, the release walker must reach the new bank
+  // within two service cycles of the swap's boundary, plus however far the
+  // tail then stood beyond now + release_lead_tq. The tail is taken from the
+  // reservations released by then.
+  task automatic check_handover();
+    longint unsigned horizon;
+    longint unsigned late_end;
+    longint unsigned limit;
+    longint unsigned waited;
+    horizon = cycles_add(cycles_of(flip_now), 5 * longint'(cfg.release_lead_tq));
+    late_end = horizon;
+    if (model_tail_valid && cycles_before(late_end, model_tail)) late_end = model_tail;
+    foreach (reservations[i]) begin
+      if (!cycles_before(horizon, reservations[i].astar) &&
+          cycles_before(late_end, reservation_finish(reservations[i]))) begin
+        late_end = reservation_finish(reservations[i]);
+      end
+    end
+    limit = 2 * ((5 * longint'(cfg.cycle_period) + 255) / 256) + cycles_sub(late_end, horizon) +
+            HANDOVER_SLACK;
+    waited = cycles_sub(cycles_of(now), cycles_of(flip_now));
+    while (cal_release_bank !== cal_active_bank) begin
+      run(1);
+      waited = cycles_sub(cycles_of(now), cycles_of(flip_now));
+      if (waited > limit) begin
+        fail($sformatf("release walker still on the old bank %0d cycles after the swap (limit %0d)", waited,
+                       limit));
+      end
+    end
+    if (waited > handover_max) begin
+      handover_max = waited;
+      handover_limit = limit;
+    end
+  endtask
+
   task automatic calendar_runs();
 
     // Idle latency with a sparse calendar running
@@ -1362,6 +1401,36 @@ module tb_timeline;
       join
     end
     calendar_traffic(20_000, 400, 200, 0, 4_000, 1'b1);
+    calendar_stop();
+
+    // Hand-over on idle one-entry calendars, where the placement walker could
+    // otherwise read several periods ahead
+    phase_name = "hand-over bound";
+    for (int round = 0; round < 2; round++) begin
+      calendar_config(1'b0, round == 1);
+      calendar_llids();
+      make_calendar(cal_active_bank, 1, 1'b0);
+      calendar_start();
+      run($urandom_range(30_000, 60_000));
+      for (int flip = 0; flip < 4; flip++) begin
+        flip_bank(flip == 2 ? 0 : 1, 1'b0);
+        check_handover();
+        run($urandom_range(1_000, 20_000));
+      end
+      calendar_stop();
+    end
+    $display("timeline: hand-over took up to %0d cycles after the boundary (limit then %0d)", handover_max,
+             handover_limit);
+
+    // Light load, so that windows reach past now + release_lead_tq and the
+    // reservations under them are released while the windows are still in
+    // the overlap list
+    phase_name = "windows at light load";
+    calendar_config(1'b0, 1'b0);
+    calendar_llids();
+    make_calendar(cal_active_bank, 8, 1'b0);
+    calendar_start();
+    calendar_traffic(100_000, 20, 20, 2, 2_000, 1'b0);
     calendar_stop();
   endtask
 
