@@ -32,11 +32,17 @@ written yet. Which tests run and pass is stated in the README's results.
        period not yet scheduled. The placement walker takes the active bank
        at each period it starts and records the period of a change, the
        release walker takes the new bank at that period, and the release
-       walker never starts a period before the placement walker.
+       walker never starts a period before the placement walker. The
+       placement walker stays within one period of the later of the tail
+       and ``now + release_lead_tq``, so the hand-over ends within two
+       service cycles of the boundary plus the tail's distance beyond
+       ``now + release_lead_tq``.
      - ``config_tables`` unit test for the tables side (old bank held and
        unrefreshed while the release walker reads it), ``timeline`` unit
        test (bank changes at boundaries while the walkers run, each checked
-       against the recorded period), ``calendar_swap_mid_period``
+       against the recorded period, and the hand-over time on idle
+       one-entry and empty calendars), ``calendar_swap_mid_period``,
+       ``fixed_20km``
    * - DR-2
      - A GATE made late by a jumbo frame is moved. The cancelled entry
        completes and frees the grant, a pending REPORT is granted, and the
@@ -193,8 +199,9 @@ written yet. Which tests run and pass is stated in the README's results.
        calendar bank and every shadow bank is refreshed. A swap command
        while one is pending is merged.
      - ``config_tables`` unit test for the tables side (swap pending
-       through the hand-over, two more swaps during it taken one by one
-       after it). ``second_swap_calendar`` for the walkers (failing, see
+       through the hand-over, and commands during the hand-over and during
+       the refresh merged, so one swap each). ``second_swap_calendar`` for
+       the walkers (failing on a later poll check, see
        ``dv/known_issues.txt``)
    * - RD-1
      - A late GATE's cancel reaches its burst-monitor entry after the entry

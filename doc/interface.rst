@@ -836,8 +836,11 @@ Software and the block
    * - software write or read of a shadow table during a swap or a refresh
      - Waits (GO reads 1) until the swap and every refresh are done, then
        goes to the new shadow bank.
-   * - swap command while a swap is pending, its checks included
-     - Merged with the pending swap.
+   * - swap command while a swap is pending, its checks, calendar
+       hand-over and refresh included
+     - Merged with the pending swap, so it has no further effect.
+       ``STATUS.SWAP_PENDING`` clears once. Software that wants the later
+       shadow contents swapped in commands a new swap after it clears.
    * - swap command in the cycle of a service-cycle boundary
      - That boundary does not take it. The swap happens at the first
        boundary after its checks pass.
@@ -850,10 +853,9 @@ Software and the block
        periods. The old bank is refreshed only after the release walker
        has left it, and the swap stays pending until then.
    * - swap command while the release walker still reads the old calendar
-     - Held with ``STATUS.SWAP_PENDING`` set until the old bank is
-       refreshed, then checked and taken at the next boundary after that,
-       so the old calendar never becomes active again before the walkers
-       have used the new one.
+     - Merged with the pending swap like any other command while
+       ``STATUS.SWAP_PENDING`` is set, so the old calendar never becomes
+       active again before the walkers have used the new one.
    * - register read by an enable check written in the cycle before the
        decision
      - The checks and the derived values start again, and the decision

@@ -983,8 +983,10 @@ they are in.
   refreshed from the new active bank.
 * A swap request stays pending (``STATUS.SWAP_PENDING``) until the release
   walker has started a period on the active bank and every shadow bank has
-  been refreshed. Only then can another swap happen, and a swap command
-  while one is pending is merged with it.
+  been refreshed. Only then can another swap happen. A swap command while
+  one is pending, during the hand-over and refresh too, is merged with it
+  and has no further effect, so software commands a new swap once
+  ``STATUS.SWAP_PENDING`` has cleared.
 
 Without the last rule, a second swap could make the old calendar active
 again before the walkers had ever used the new one.
