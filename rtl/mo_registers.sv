@@ -884,8 +884,12 @@ module mo_registers
 
   // A swap is held back while an indirect table access is in flight, so an
   // access issued before the swap command always lands in the bank it swaps in.
-  assign swap_request_d = (swap_wait_q || swap_command) && !table_busy_q;
-  assign swap_wait_d    = (swap_wait_q || swap_command) && table_busy_q;
+  // A command while the tables still have a swap pending is merged with it.
+  logic swap_new;
+
+  assign swap_new       = swap_command && !swap_pending_i;
+  assign swap_request_d = (swap_wait_q || swap_new) && !table_busy_q;
+  assign swap_wait_d    = (swap_wait_q || swap_new) && table_busy_q;
 
   // State
   always_ff @(posedge clk_i or negedge rst_ni) begin

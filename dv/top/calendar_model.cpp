@@ -217,7 +217,9 @@ bool CalendarModel::on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle
         if (entry.llid == llid) return true;
       return false;
     };
-    if (holds(gate_time - 300) && holds(gate_time - 3000))
+    // The DBA's table look-up comes at least 10 cycles before the GATE's first
+    // beat, and a poll may wait up to 3,000 cycles in the builder
+    if (holds(gate_time - 10) && holds(gate_time - 3000))
       fail(format("GATE with an empty bitmap (force %02x, %u TQ) for LLID %d at cycle %lld, which has entries in the "
                   "active calendar",
                   message.force_report, message.length_tq, llid, (long long)sof));

@@ -349,7 +349,8 @@ bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next,
     env.table_read(MO_TABLE_CALENDAR, 0, first, 2);
     read_done = calendar.olt(env.now());
   }
-  int64_t cleared = wait_swap(env, calendar, 8 * 125 * MICROSECOND);
+  // The hand-over bound grows with the tail's distance beyond now + release lead
+  int64_t cleared = wait_swap(env, calendar, std::max<Cycle>(8 * 125 * MICROSECOND, env.swap_limit()));
   if (cleared < 0) return false;
   if (!calendar.shadow_reads(next, "in the refreshed shadow bank after " + label)) return false;
   if (next.empty()) return true;

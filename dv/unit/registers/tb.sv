@@ -947,7 +947,7 @@ module tb_registers;
           if (effective[COMMAND_TIME_LOAD] && !plain[REG_CTRL][CTRL_SCHED_ENABLE]) begin
             expected_time_load[cycle+PULSE_LATENCY] = plain[REG_TIME_LOAD];
           end
-          if (effective[COMMAND_TABLE_SWAP]) begin
+          if (effective[COMMAND_TABLE_SWAP] && !swap_pending) begin
             swap_activity = cycle;
             if (table_busy) begin
               swap_hold = 1'b1;
@@ -1433,7 +1433,8 @@ module tb_registers;
           cal_bank[!model_active][index] = cal_bank[model_active][index];
         end
       end
-      if (swap_request) begin
+      // A request while a swap is pending, its refresh included, is merged
+      if (swap_request && !swap_pending) begin
         swap_waiting = 1'b1;
       end
 
@@ -1892,7 +1893,8 @@ module tb_registers;
     end
 
     // A write waiting behind one swap, with a second swap commanded while it
-    // waits: the write lands in the shadow bank and the second swap brings it in
+    // waits: the command is merged, the write lands in the new shadow bank and
+    // a later swap brings it in
     start_swaps = swaps_done;
     axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
     entry = random_entry(TABLE_LLID);
@@ -1903,11 +1905,16 @@ module tb_registers;
       fail("write waiting behind a swap finished before it");
     end
     wait_swap_done();
-    if (swaps_done != start_swaps + 2) begin
-      fail("swap commanded during a pending write was lost");
+    if (swaps_done != start_swaps + 1) begin
+      fail("swap commanded while one was pending was not merged");
     end
+    if (llid_bank[!model_active][3] != llid_entry_t'(entry[63:0])) begin
+      fail("write behind the swap did not land in the new shadow bank");
+    end
+    axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
+    wait_swap_done();
     if (llid_bank[model_active][3] != llid_entry_t'(entry[63:0])) begin
-      fail("write ahead of the swap command did not reach the swapped-in bank");
+      fail("write behind the merged swap did not reach the swapped-in bank");
     end
 
     // The DBA takes every cycle during a refresh, which then waits
@@ -1943,8 +1950,7 @@ module tb_registers;
     axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
     wait_swap_done();
 
-    // A swap commanded during a refresh waits for the next boundary, and
-    // SWAP_PENDING stays set until that second swap is refreshed
+    // A swap commanded during a refresh is merged with the pending one
     lookups_on  = 1'b0;
     start_swaps = swaps_done;
     axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
@@ -1954,8 +1960,8 @@ module tb_registers;
     wait_cycles(20);
     axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
     wait_swap_done();
-    if (swaps_done != start_swaps + 2) begin
-      fail("swap commanded during a refresh was lost");
+    if (swaps_done != start_swaps + 1) begin
+      fail("swap commanded during a refresh was not merged");
     end
     lookups_on = 1'b1;
 

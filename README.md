@@ -57,7 +57,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | Same, 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,350 cycles over 76 REPORTs | `fast_grant_loaded` |
 | Gap between bursts, 64 backlogged LLIDs over 2 ms, with real token rates | guard within 1 TQ (5 cycles) | guard + 0 to 4 cycles, 380 bursts | `saturated_upstream` |
 | Granted time, same run | at least 97% of the guard-limited ideal | 99.88% | `saturated_upstream` |
-| Fixed grants at a 125 us period for 10 ms, every other LLID of 256 backlogged | start within 1 TQ of schedule | FIXED_LOADED | `fixed_grants_loaded` |
+| Fixed grants at a 125 us period for 10 ms, every other LLID of 256 backlogged | start within 1 TQ of schedule, and the 300-cycle bound for REPORT-driven GATEs | 80 periods, 429 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 41 cycles over 1,751 REPORTs | `fixed_grants_loaded` |
 | Fixed grant at 20 km beside 9,600-byte frames at the minimum release lead | no fixed GATE dropped | 67 fixed bursts, 0 dropped, within 1 cycle of schedule | `jumbo_fixed_release` |
 | Near and far fixed LLIDs on adjacent phases | start within 1 TQ of schedule | 130 fixed bursts within 1 cycle | `fixed_near_far` |
 | Grants longer than every calendar gap | trimmed to the room, refund seen in the tokens | 53 trims, 198,574 bytes refunded, both 60,000-byte LLIDs granted exactly 60,000 bytes | `trim_and_refund` |
@@ -70,12 +70,24 @@ TDMA build unless the test name starts with `ofdma_`:
 | Live reconfiguration, tables rewritten mid-cycle | no grant changes before the next cycle boundary, no REPORT lost | 16 grants on the old tables before the boundary, 60 on the new after it, no mismatch, 181 REPORTs all answered | `live_reconfiguration` |
 | REPORT flood, 256 LLIDs, downstream held 79.4% of 200,000 cycles | no MPCPDU lost, 300 cycles plus the holds | 12,148 REPORTs all accounted for, 0 cycles beyond the bound | `mpcpdu_flood_ds_stall` |
 | MPCPDUs back to back through parser, registration and ranging | one every 16 cycles without loss | 30,000 slots filled, none lost, every RTT exact | `us_path` (unit test) |
-| OFDMA three-ONU example (use case 5) | wait times equal the model's | OFDMA_THREE | `ofdma_three_onu` |
+| OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 221 frames | `ofdma_three_onu` |
+| OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 48 to 11,243 TQ) | `ofdma_equal_rtt` |
+| OFDMA member GATE made late by a 9,600-byte frame | other members complete, the moved grant is served in a later frame | 3 moves, 0 late drops, arrivals within 2 cycles | `ofdma_shared_frame_move` |
+| OFDMA REPORT to GATE, 256 LLIDs | at most 300 cycles | max 147 cycles over 68 REPORTs | `ofdma_fast_grant_256` |
 
-`make coverage`, `make formal` and `make model` were last run on the version
-before the fixed-grant calendar, the token buckets and the OFDMA build, except
-the DBA and timeline proofs noted below, and their figures are not repeated
-here. FORMAL_LINE
+`make formal` (outside CI) runs SymbiYosys at four LLIDs. Burst non-overlap
+in `mo_timeline`, every pair of bursts across the main and reservation
+streams, is proved by k-induction at depth 16 with the scheduler stopped.
+With the scheduler running and a small calendar it is a bounded check to
+depth 16 only, which reaches no reservation, trim or pass, so those are
+checked in the Verilator run of the same properties and in the unit and
+top-level tests. The DBA's grant bound, with the token bound, is a bounded
+check to depth 26 with refill rates of zero and narrowed widths.
+`formal/README.rst` has the run times and what each run leaves out.
+`make model` was run for the DBA pipeline model after the token-bucket
+change (two LLIDs, 2,577,384 states, cut down as `doc/protocol_models.rst`
+says). `make coverage` has not been run on this version, so its last figure
+(98.9% of the line and branch points) is not claimed for it.
 
 `make mutants` runs the deliberate faults of `dv/mutants/mutants.tsv`
 against their unit tests. MUTANT_LINE
@@ -84,7 +96,14 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
 without wire delay (`make synth`, `make synth LIST=ofdma` for the OFDMA
 build, and `TOP=<unit>` for one unit):
 
-SYNTH_TABLE
+| Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
+|---|---|---|---|
+| TDMA `mo_top` | 338,027 | 1,219.4 ps | 1,972.8 ps |
+| OFDMA `mo_top` | 376,055 | 1,055.4 ps | 1,939.6 ps |
+
+The worst path at the slow corner runs from an LLID picker in registration
+to the LLID pool's free count. `syn/README.rst` has the unit rows, measured
+before this version.
 
 Layout (`make pnr TOP=<unit>`) has been run for `mo_us_parser`, `mo_ds_mux`,
 `mo_time_base`, `mo_timeline`, `mo_statistics`, `mo_config_tables`,
@@ -95,7 +114,55 @@ registers have changed since.
 
 ## Known issues
 
-KNOWN_ISSUES
+Features of the specification that are not built yet:
+- Fixed reservations as OFDMA frames. In the OFDMA build the walkers keep
+  the reserved time free, but no reservation frame, member GATE or expected
+  entry is sent for it.
+- The area work on the largest units. The TDMA top grew from 186,333 to
+  338,027 cells with the calendar (banks and checks in flops), a 32-entry
+  timed GATE queue, the second expected-burst list and the token pipeline,
+  and no unit has been brought below the 40,000 cells a layout run fits.
+- Layout of the changed units and of the whole top, and the gate-level run
+  from X.
+
+Weaknesses found by the tests or by reading the design, not yet fixed:
+- A fixed release shares the timeline pipeline with dynamic requests and
+  can wait behind several trims or passes. The `timeline` unit test measured
+  up to 178 cycles from release time to push with every receiver ready,
+  against the 10 TQ that the minimum release lead allows for the timeline
+  and the builder. `jumbo_fixed_release` at the minimum release lead drops
+  no fixed GATE, so the margin elsewhere in the lead has covered it so far.
+- After a discovery window the placement walker reads up to 32
+  reservations one a cycle, so a REPORT can wait longer than the 20 cycles
+  the cycle budget allows for lower-priority work.
+- With the scheduler stopped, a request already in the timeline is placed
+  at the tail without looking at the reservations, so it could land over a
+  released reservation still in the pipeline. This was found by reading and
+  was not reproduced in simulation.
+- The calendar hand-over makes `STATUS.SWAP_PENDING`, and so software table
+  accesses, wait for the release walker. Under full load the tail can stand
+  several service cycles beyond `now + release_lead_tq`, and the wait grows
+  with it (about ten service cycles in `fixed_grants_loaded`).
+- The burst monitor flags damage to a fixed burst even when its entry turns
+  out stale at retirement.
+- OFDMA: a frame whose members were all cancelled keeps its expected entry
+  and is counted as a missing burst; a member slot is reused once its frame
+  completes, so a cancel after the frame's arrival would hit the wrong
+  member; a frame longer than 65,535 TQ is saturated and not refused at
+  enable; discovery GATEs carry no equalization margin; members send no
+  per-LLID burst counters.
+- `mo_timeline.sv` is past the 600-line split the house rules ask for.
+- The formal runs are shallow: the running timeline check and the DBA check
+  are bounded (depth 16 and 26) and the token bound runs with zero rates.
+  The two-LLID DBA pipeline model runs without refunds and with the old
+  read timing.
+- The random mix reaches a GATE move on its two committed seeds only; on
+  seeds 124 and 125 its move phase places no frame in time.
+- The macro path of `mo_ram_sp` has two read-select flops without reset, so
+  its read data is unknown until the first read after reset.
+
+Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
+The list is empty in this version.
 
 ## Building and testing
 
