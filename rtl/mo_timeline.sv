@@ -130,7 +130,6 @@ module mo_timeline
   endfunction
 
   localparam int unsigned EXACT_W = TQ_W + 8;
-  localparam int unsigned FRACTION_W = EXACT_W - TQ_W;
   localparam int unsigned PERIOD_NUMBER_W = 16;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
@@ -141,17 +140,6 @@ module mo_timeline
 
   typedef logic [EXACT_W-1:0] exact_t;
 
-  // Cycle of an exact period start, as the time base pulses it. The phase is
-  // floor(5 x fraction / 256), taken from the four thresholds.
-  function automatic time_t cycle_of(exact_t exact);
-    logic [FRACTION_W-1:0] fraction;
-    time_t result;
-    fraction = exact[FRACTION_W-1:0];
-    result.tq = exact[EXACT_W-1:FRACTION_W];
-    result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
-                   phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
-    return result;
-  endfunction
 
   function automatic logic llid_active(logic [NUM_LLIDS-1:0] active, llid_t llid);
     if (32'(llid) >= NUM_LLIDS) return 1'b0;
@@ -243,7 +231,7 @@ module mo_timeline
   logic   tail_valid_q;
 
   assign running       = cfg_i.sched_enable;
-  assign search_done   = searching_q && time_before(search_after_q, cycle_of(search_q));
+  assign search_done   = searching_q && time_before(search_after_q, exact_to_time(search_q));
   assign walkers_start = running && search_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1058,7 +1046,7 @@ module mo_timeline
   exact_t grid_next_q;
   time_t  grid_cycle;
 
-  assign grid_cycle = cycle_of(grid_next_q);
+  assign grid_cycle = exact_to_time(grid_next_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

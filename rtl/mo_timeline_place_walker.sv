@@ -47,7 +47,9 @@ module mo_timeline_place_walker
 
   `include "mo_assert.svh"
 
-  localparam int unsigned FRACTION_W = EXACT_W - TQ_W;
+  `MO_STATIC_ASSERT(EXACT_W == TQ_W + BOUNDARY_FRACTION_W,
+                    "mo_timeline_place_walker: exact times carry the boundary fraction bits")
+
   localparam int unsigned BLOCK_DEPTH = 8;
   localparam int unsigned BLOCK_INDEX_W = $clog2(BLOCK_DEPTH);
   localparam int unsigned BLOCK_COUNT_W = BLOCK_INDEX_W + 1;
@@ -67,17 +69,6 @@ module mo_timeline_place_walker
     time_t finish;
   } block_t;
 
-  // Cycle of an exact period start, as the time base pulses it. The phase is
-  // floor(5 x fraction / 256), taken from the four thresholds.
-  function automatic time_t cycle_of(exact_t exact);
-    logic [FRACTION_W-1:0] fraction;
-    time_t result;
-    fraction = exact[FRACTION_W-1:0];
-    result.tq = exact[EXACT_W-1:FRACTION_W];
-    result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
-                   phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
-    return result;
-  endfunction
 
   function automatic time_t plus_tq(time_t base, tq_t offset);
     time_t result;
@@ -184,8 +175,8 @@ module mo_timeline_place_walker
       bank_q         <= cal_active_bank_i;
       number_q       <= '0;
       next_q         <= start_period_i + EXACT_W'(cfg_i.cycle_period);
-      period_cycle_q <= cycle_of(start_period_i);
-      next_cycle_q   <= cycle_of(start_period_i + EXACT_W'(cfg_i.cycle_period));
+      period_cycle_q <= exact_to_time(start_period_i);
+      next_cycle_q   <= exact_to_time(start_period_i + EXACT_W'(cfg_i.cycle_period));
       index_q        <= '0;
       switch_valid_q <= 1'b0;
     end else begin
@@ -196,7 +187,7 @@ module mo_timeline_place_walker
         number_q       <= number_q + 1'b1;
         next_q         <= next_q + EXACT_W'(cfg_i.cycle_period);
         period_cycle_q <= next_cycle_q;
-        next_cycle_q   <= cycle_of(next_q + EXACT_W'(cfg_i.cycle_period));
+        next_cycle_q   <= exact_to_time(next_q + EXACT_W'(cfg_i.cycle_period));
         index_q        <= '0;
         bank_q         <= cal_active_bank_i;
         if (bank_changes) begin
@@ -350,7 +341,7 @@ module mo_timeline_place_walker
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      frontier_q <= cycle_of(start_period_i);
+      frontier_q <= exact_to_time(start_period_i);
     end else if (item_valid_q) begin
       frontier_q <= item_start_q;
     end

@@ -40,21 +40,12 @@ module mo_timeline_release_walker
 
   `include "mo_assert.svh"
 
-  localparam int unsigned FRACTION_W = EXACT_W - TQ_W;
+  `MO_STATIC_ASSERT(EXACT_W == TQ_W + BOUNDARY_FRACTION_W,
+                    "mo_timeline_release_walker: exact times carry the boundary fraction bits")
+
 
   typedef logic [EXACT_W-1:0] exact_t;
 
-  // Cycle of an exact period start, as the time base pulses it. The phase is
-  // floor(5 x fraction / 256), taken from the four thresholds.
-  function automatic time_t cycle_of(exact_t exact);
-    logic [FRACTION_W-1:0] fraction;
-    time_t result;
-    fraction = exact[FRACTION_W-1:0];
-    result.tq = exact[EXACT_W-1:FRACTION_W];
-    result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
-                   phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
-    return result;
-  endfunction
 
   // Cursor
   logic                                  started_q;
@@ -105,14 +96,14 @@ module mo_timeline_release_walker
       bank_q         <= cal_active_bank_i;
       number_q       <= '0;
       next_q         <= start_period_i + EXACT_W'(cfg_i.cycle_period);
-      period_cycle_q <= cycle_of(start_period_i);
-      next_cycle_q   <= cycle_of(start_period_i + EXACT_W'(cfg_i.cycle_period));
+      period_cycle_q <= exact_to_time(start_period_i);
+      next_cycle_q   <= exact_to_time(start_period_i + EXACT_W'(cfg_i.cycle_period));
       index_q        <= '0;
     end else if (step) begin
       number_q       <= number_q + 1'b1;
       next_q         <= next_q + EXACT_W'(cfg_i.cycle_period);
       period_cycle_q <= next_cycle_q;
-      next_cycle_q   <= cycle_of(next_q + EXACT_W'(cfg_i.cycle_period));
+      next_cycle_q   <= exact_to_time(next_q + EXACT_W'(cfg_i.cycle_period));
       index_q        <= '0;
       if (takes_switch) begin
         bank_q <= switch_bank_i;

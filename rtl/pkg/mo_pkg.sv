@@ -414,6 +414,21 @@ package mo_pkg;
     return result;
   endfunction
 
+  // Cycle of an exact boundary time (TQ with 8 fraction bits), as the time
+  // base pulses it. The phase is floor(5 x fraction / 256), taken from the
+  // four thresholds.
+  localparam int unsigned BOUNDARY_FRACTION_W = 8;
+
+  function automatic time_t exact_to_time(logic [TQ_W+BOUNDARY_FRACTION_W-1:0] exact);
+    logic [BOUNDARY_FRACTION_W-1:0] fraction;
+    time_t result;
+    fraction = exact[BOUNDARY_FRACTION_W-1:0];
+    result.tq = exact[TQ_W+BOUNDARY_FRACTION_W-1:BOUNDARY_FRACTION_W];
+    result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
+                   phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
+    return result;
+  endfunction
+
   function automatic time_t tq_to_time(tq_t tq);
     time_t result;
     result.tq = tq;
