@@ -92,8 +92,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``burst_monitor`` unit test (windows with reservations inside, bad
        frames and overlaps on reserved bursts), ``timeline`` unit test
        (windows over reservations, no dynamic burst inside a window),
-       ``discovery_fixed_collision`` (failing, see
-       ``dv/known_issues.txt``)
+       ``discovery_fixed_collision``
    * - DR-6
      - Timed GATEs released by ONU start time leave queue order. A near
        ONU's GATE ahead of a far ONU's is released later than the far one
@@ -131,7 +130,7 @@ written yet. Which tests run and pass is stated in the README's results.
        registration checks the declared pending grants against the LLID's
        calendar entries times ``ceil(release_lead_tq / period)`` plus one.
      - ``registration`` unit test (``test_pending_grants`` and random
-       traffic), ``fixed_20km`` (failing, see ``dv/known_issues.txt``)
+       traffic), ``fixed_20km``
    * - DR-9
      - The OLT deregisters an LLID while its GATEs are out, the ONU sends
        in them before it hears of it, and the unmatched bursts raise rogue
@@ -153,8 +152,7 @@ written yet. Which tests run and pass is stated in the README's results.
        and the reservation list hold only what lies within the release
        lead, and the swap check keeps that within the list.
      - ``timeline`` unit test (tail many periods ahead of ``now``),
-       ``fixed_grants_loaded`` (failing, see
-       ``dv/known_issues.txt``)
+       ``fixed_grants_loaded``
    * - R2-2
      - A 10 Mb/s assured LLID with an empty bucket is granted 312 bytes per
        REPORT, too little for a frame, spends them, and never sends data.
@@ -181,7 +179,7 @@ written yet. Which tests run and pass is stated in the README's results.
        Members complete and cancel one by one, a member cancel goes to the
        allocator and never to the monitor, and a moved grant goes back
        through the allocator to a later frame with its tag.
-     - ``ofdma_allocator`` (unit), ``ofdma_shared_frame_move`` (planned)
+     - ``ofdma_allocator`` (unit), ``ofdma_shared_frame_move``
    * - R2-5
      - At the plan's minimum release lead a 9,600-byte frame started just
        before a fixed GATE's release makes it late, and it is dropped.
@@ -201,8 +199,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``config_tables`` unit test for the tables side (swap pending
        through the hand-over, and commands during the hand-over and during
        the refresh merged, so one swap each). ``second_swap_calendar`` for
-       the walkers (failing on a later poll check, see
-       ``dv/known_issues.txt``)
+       the walkers
    * - RD-1
      - A late GATE's cancel reaches its burst-monitor entry after the entry
        has its result, because the late head waited for the move register

@@ -366,7 +366,7 @@ the requirements, and DR and R2 are the findings of the design review.
        within one round of every LLID's burst, so the buckets never hold
        the upstream idle.
      - UC2
-   * - ``fixed_grants_loaded`` (failing, see ``dv/known_issues.txt``)
+   * - ``fixed_grants_loaded``
      - Four fixed LLIDs at random distances, one calendar entry each at a
        125 us period, for 10 ms while the other 252 LLIDs report full
        queues. Every fixed burst arrives within 1 TQ of its calendar time,
@@ -493,7 +493,7 @@ the requirements, and DR and R2 are the findings of the design review.
        and its fixed grants come back with the new epoch once the ONU
        registers again.
      - corner case 4
-   * - ``discovery_fixed_collision`` (failing, see ``dv/known_issues.txt``)
+   * - ``discovery_fixed_collision``
      - Fixed LLIDs at 20 and 14 km on a 125 us calendar, then six ONUs at
        20 km that register through windows spanning the reservations. No
        overlap, no fixed grant lost, and every window opens within the
@@ -541,7 +541,7 @@ the requirements, and DR and R2 are the findings of the design review.
        than its depth. Passing at most one block per placement is not
        checked directly.
      - DR-7
-   * - ``fixed_20km`` (failing, see ``dv/known_issues.txt``)
+   * - ``fixed_20km``
      - A fixed LLID at 20 km with one entry at a 125 us period, whose ONU
        declares exactly ``ceil(release_lead_tq / period) + 1`` pending
        grants, for 2 ms. No period missed, and the ONU never holds more
@@ -571,7 +571,7 @@ the requirements, and DR and R2 are the findings of the design review.
        3 ms. No fixed GATE dropped or late, every period served. The
        refusal one TQ below the minimum is in ``enable_refused``.
      - R2-5
-   * - ``second_swap_calendar`` (failing, see ``dv/known_issues.txt``)
+   * - ``second_swap_calendar``
      - Two calendar swaps, one under load and one idle, each with a second
        command written after its boundary and a table read while it is
        pending. The second command is merged, so ``SWAP_PENDING`` clears
