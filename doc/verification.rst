@@ -133,8 +133,10 @@ Unit tests
        placement, trim and refund against a block model written from the
        specification, at most one pass per placement, grants longer than
        every gap served, placements far beyond ``now + release_lead_tq``,
-       bank changes taken from one recorded period by both walkers, and
-       idle latency with the calendar running
+       bank changes taken from one recorded period by both walkers, the
+       hand-over bound, idle latency with the calendar running, and a reset
+       with the scheduler left enabled (the release walker on the active
+       bank from the first cycle after it, and grants placed afterwards)
    * - ``ranging``
      - RTT in cycles, reference and current RTT, drift at and below the
        threshold, one alarm per registration, look-up latency and priority

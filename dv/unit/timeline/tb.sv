@@ -1432,6 +1432,46 @@ module tb_timeline;
     calendar_start();
     calendar_traffic(100_000, 20, 20, 2, 2_000, 1'b0);
     calendar_stop();
+
+    // A reset with the scheduler left enabled and bank 1 active. The release
+    // walker must read the active bank from the first cycle after the reset,
+    // before and after the walkers start. Both banks are empty, so nothing is
+    // released while the calendar model is off.
+    phase_name = "reset while enabled";
+    calendar_config(1'b0, 1'b0);
+    #1;
+    cal_counts = '0;
+    cal_active_bank = 1'b1;
+    cfg.sched_enable = 1'b1;
+    rst_n = 1'b0;
+    run(3);
+    #1;
+    rst_n = 1'b1;
+    for (int step = 0; step < 40; step++) begin
+      @(negedge clk);
+      if (cal_release_bank !== cal_active_bank) begin
+        fail("release walker off the active bank after a reset with the scheduler enabled");
+      end
+    end
+    begin
+      int unsigned placed_before;
+      placed_before = pushes;
+      for (int i = 0; i < 8; i++) begin
+        #1;
+        grant_valid = 1'b1;
+        grant = random_grant(1'b1);
+        grant.total_bytes = bytes_t'($urandom_range(200));
+        run(400);
+      end
+      drain();
+      if (pushes < placed_before + 8) fail("grants after a reset with the scheduler enabled not placed");
+    end
+    #1;
+    cfg.sched_enable = 1'b0;
+    run(20);
+    #1;
+    cal_active_bank = 1'b0;
+    run(2);
   endtask
 
   initial begin

@@ -89,8 +89,12 @@ change (two LLIDs, 2,577,384 states, cut down as `doc/protocol_models.rst`
 says). `make coverage` has not been run on this version, so its last figure
 (98.9% of the line and branch points) is not claimed for it.
 
-`make mutants` runs the deliberate faults of `dv/mutants/mutants.tsv`
-against their unit tests. MUTANT_LINE
+`make mutants` runs the 40 deliberate faults of `dv/mutants/mutants.tsv`
+against their unit tests: 37 are killed, one (m003) is proved equivalent by
+a SymbiYosys miter, and two (m026 and m031) survive, each waived with its
+reason in the table. Twelve rows were drawn for this version (eight across
+the units and four from the OFDMA allocator's files), and two rows left the
+table: m027, whose line is gone, and m044, which did not build.
 
 Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
 without wire delay (`make synth`, `make synth LIST=ofdma` for the OFDMA
