@@ -149,6 +149,12 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   with it (about ten service cycles in `fixed_grants_loaded`).
 - The burst monitor flags damage to a fixed burst even when its entry turns
   out stale at retirement.
+- `mo_timeline` starts its walkers from a horizon register that resets to
+  zero, so a unit whose `sched_enable` is already high in the first cycle
+  after reset starts them at the last boundary instead of after
+  `now + release_lead_tq`. At the top the enable checks keep the scheduler
+  stopped for hundreds of cycles after reset, so this was found by reading
+  and shows only at the unit's ports.
 - OFDMA: a frame whose members were all cancelled keeps its expected entry
   and is counted as a missing burst; a member slot is reused once its frame
   completes, so a cancel after the frame's arrival would hit the wrong
