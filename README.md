@@ -57,8 +57,8 @@ TDMA build unless the test name starts with `ofdma_`:
 | Same, 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,350 cycles over 76 REPORTs | `fast_grant_loaded` |
 | Gap between bursts, 64 backlogged LLIDs over 2 ms, with real token rates | guard within 1 TQ (5 cycles) | guard + 0 to 4 cycles, 380 bursts | `saturated_upstream` |
 | Granted time, same run | at least 97% of the guard-limited ideal | 99.88% | `saturated_upstream` |
-| Fixed grants at a 125 us period for 10 ms, every other LLID of 256 backlogged | start within 1 TQ of schedule, and the 300-cycle bound for REPORT-driven GATEs | 80 periods, 429 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 41 cycles over 1,751 REPORTs | `fixed_grants_loaded` |
-| Fixed grant at 20 km beside 9,600-byte frames at the minimum release lead | no fixed GATE dropped | 67 fixed bursts, 0 dropped, within 1 cycle of schedule | `jumbo_fixed_release` |
+| Fixed grants at a 125 us period for 10 ms, every other LLID of 256 backlogged | start within 1 TQ of schedule, and the 300-cycle bound for REPORT-driven GATEs | 80 periods, 447 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 42 cycles over 1,832 REPORTs | `fixed_grants_loaded` |
+| Fixed grant at 20 km beside 9,600-byte frames at the minimum release lead | no fixed GATE dropped | 65 fixed bursts, 0 dropped, within 1 cycle of schedule | `jumbo_fixed_release` |
 | Near and far fixed LLIDs on adjacent phases | start within 1 TQ of schedule | 130 fixed bursts within 1 cycle | `fixed_near_far` |
 | Grants longer than every calendar gap | trimmed to the room, refund seen in the tokens | 53 trims, 198,574 bytes refunded, both 60,000-byte LLIDs granted exactly 60,000 bytes | `trim_and_refund` |
 | Assured LLID at 10 Mb/s, 1,622-byte minimum grant | one frame per refill of the minimum grant (1.297 ms) | data grants 1.324 to 1.329 ms apart, 452 REPORT-only grants between them | `low_rate_tokens` |
