@@ -92,7 +92,12 @@ void OfdmaEnv::step() {
   top->eval();
 
   bool settling = now_ == 0;
-  if (!in_reset_) {
+  if (in_reset_) {
+    bool ready = top->ds_in_ready_o || top->s_axil_awready_o || top->s_axil_wready_o || top->s_axil_arready_o;
+    if (!settling && ready)
+      fail(format("ready high in reset at cycle %lld (ds_in %d, awready %d, wready %d, arready %d)", (long long)now_,
+                  top->ds_in_ready_o, top->s_axil_awready_o, top->s_axil_wready_o, top->s_axil_arready_o));
+  } else {
     ds_source.sample(top.get(), now_);
     ds_sink.sample(top.get(), now_);
     us_sink.sample(top.get(), now_);
