@@ -17,7 +17,7 @@ module mo_time_base
   input  tq_t                time_load_value_i,
   output time_t              now_o,
   output logic               cycle_boundary_o,
-  output logic  [TQ_W+8-1:0] last_boundary_o
+  output logic  [TQ_W+BOUNDARY_FRACTION_W-1:0] last_boundary_o
 );
 
   `include "mo_assert.svh"

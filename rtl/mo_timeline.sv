@@ -129,7 +129,7 @@ module mo_timeline
     return result;
   endfunction
 
-  localparam int unsigned EXACT_W = TQ_W + 8;
+  localparam int unsigned EXACT_W = TQ_W + BOUNDARY_FRACTION_W;
   localparam int unsigned PERIOD_NUMBER_W = 16;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};

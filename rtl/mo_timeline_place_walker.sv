@@ -12,7 +12,7 @@ module mo_timeline_place_walker
   import mo_reg_pkg::*;
 #(
   parameter int unsigned PERIOD_NUMBER_W = 16,
-  parameter int unsigned EXACT_W         = TQ_W + 8
+  parameter int unsigned EXACT_W         = TQ_W + BOUNDARY_FRACTION_W
 ) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,

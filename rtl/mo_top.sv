@@ -93,7 +93,7 @@ module mo_top
   cfg_t                                   cfg;
   time_t                                  now;
   logic                                   cycle_boundary;
-  logic              [        TQ_W+8-1:0] last_boundary;
+  logic              [TQ_W+BOUNDARY_FRACTION_W-1:0] last_boundary;
   logic                                   time_load;
   tq_t                                    time_load_value;
 
