@@ -2156,7 +2156,9 @@ The checks are:
 * A cycle period of at least 4,096 TQ and a nonzero ``coding_mult``.
 * The active tables pass the swap checks below. The reservation count is
   checked with the ``release_periods`` just computed.
-* OFDMA build: a nonzero symbol time, frame length and block reciprocal.
+* OFDMA build: a nonzero block reciprocal and a frame length
+  ``ofdma_frame_symbols x ofdma_symbol_tq`` from 1 to 65,535 TQ, the range
+  of a frame request's length.
 
 Registers that the running scheduler depends on are locked while
 ``STATUS.SCHED_RUNNING`` is set, and writes to them are ignored. They are

@@ -147,6 +147,8 @@ module mo_registers
   localparam int unsigned LEAD_SUM_W = 18;
   localparam int unsigned GUARD_CYCLES_W = 11;
   localparam int unsigned WINDOW_SUM_W = 17;
+  localparam int unsigned FRAME_TQ_W = 24;
+  localparam int unsigned MAX_FRAME_TQ = 2 ** DUR_TQ_W - 1;
   localparam int unsigned RESERVATION_W = 16;
   localparam int unsigned MAX_RESERVATIONS = EXP_DEPTH / 2;
 
@@ -293,6 +295,7 @@ module mo_registers
   logic                                                   lead_ok_q;
   logic                                                   others_ok_q;
   logic                                                   ofdma_ok_q;
+  logic                   [               FRAME_TQ_W-1:0] frame_tq_q;
 
   // Values computed at enable
   logic                                                   derive_run;
@@ -759,7 +762,7 @@ module mo_registers
   // Enable check pipeline
   // The stages run on every cycle from the current registers. A change to a
   // checked field restarts the table walk, which takes far longer than these
-  // three stages, so the result is settled whenever the walk is done.
+  // four stages, so the result is settled whenever the walk is done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lead_range_margin_q <= '0;
@@ -777,6 +780,7 @@ module mo_registers
       lead_ok_q           <= 1'b0;
       others_ok_q         <= 1'b0;
       ofdma_ok_q          <= 1'b0;
+      frame_tq_q          <= '0;
     end else begin
       lead_range_margin_q <= LEAD_SUM_W'(cfg_q.disc_rtt_range_tq) +
           LEAD_SUM_W'(cfg_q.proc_margin_tq);
@@ -796,8 +800,10 @@ module mo_registers
           cfg_q.on_time_tol_cycles <= cfg_q.late_window_cycles;
       period_ok_q <= cfg_q.cycle_period >= CYCLE_PERIOD_MIN;
       coding_ok_q <= cfg_q.coding_mult != '0;
-      ofdma_ok_q <= VARIANT != VARIANT_OFDMA || (cfg_q.ofdma_symbol_tq != '0 &&
-          cfg_q.ofdma_frame_symbols != '0 && cfg_q.ofdma_block_recip != '0);
+      // A frame must fit the 16-bit length of a frame request
+      frame_tq_q <= FRAME_TQ_W'(cfg_q.ofdma_symbol_tq) * FRAME_TQ_W'(cfg_q.ofdma_frame_symbols);
+      ofdma_ok_q <= VARIANT != VARIANT_OFDMA || (frame_tq_q != '0 &&
+          frame_tq_q <= FRAME_TQ_W'(MAX_FRAME_TQ) && cfg_q.ofdma_block_recip != '0);
 
       lead_sum_q <= lead_range_margin_q + lead_gate_q;
       brx_ok_q <= cfg_q.brx_lead_cycles < 16'(guard_cycles_q);
