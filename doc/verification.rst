@@ -650,6 +650,13 @@ the requirements, and DR and R2 are the findings of the design review.
        through colliding windows, with the backoff rising and falling, and
        then send in OFDMA frames.
      - UC4, UC5
+   * - ``ofdma_enable_refused``
+     - Each OFDMA enable rule broken once (zero symbol time, zero frame
+       symbols, zero block reciprocal, frames of 65,536 and 65,790 TQ, the
+       release lead 1 TQ below the OFDMA minimum) is refused with the
+       enable cleared, the configuration error raised and nothing sent.
+       A 65,535 TQ frame starts the scheduler.
+     - configuration, OFDMA
    * - ``ofdma_regression`` (planned)
      - The top-level tests that apply to both builds, run on the OFDMA
        build.

@@ -51,7 +51,8 @@ OFDMA_TESTS := \
   ofdma_shared_frame_move:203 \
   ofdma_saturated:204 \
   ofdma_fast_grant_256:205 \
-  ofdma_registration:206
+  ofdma_registration:206 \
+  ofdma_enable_refused:207
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

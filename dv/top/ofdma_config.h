@@ -40,6 +40,8 @@ struct OfdmaConfig : OltConfig {
     if (release_lead_tq < minimum)
       return format("release lead %u TQ below the OFDMA minimum of %lld TQ", release_lead_tq, (long long)minimum);
     if (symbol_tq == 0 || frame_symbols == 0 || block_recip == 0) return "zero symbol time, frame length or reciprocal";
+    if (static_cast<int>(symbol_tq) * frame_symbols > 0xFFFF)
+      return format("a frame of %d TQ, above the 65,535 TQ of a frame request", static_cast<int>(symbol_tq) * frame_symbols);
     return enable_violation();
   }
 };

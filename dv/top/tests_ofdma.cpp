@@ -1,6 +1,7 @@
 #include "tests_ofdma.h"
 
 #include <algorithm>
+#include <functional>
 #include <numeric>
 
 namespace tb {
@@ -427,6 +428,103 @@ void ofdma_registration(OfdmaEnv& env) {
   onu_figures(env);
 }
 
+// One enable attempt that the OFDMA checks must refuse, with nothing sent
+bool ofdma_refused(OfdmaEnv& env, const std::string& what) {
+  env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_CONFIG_ERROR);
+  int frames = env.control_frames();
+  env.write(MO_REG_CTRL, MO_FIELD_SET(MO_CTRL_SCHED_ENABLE, 1));
+  // The checks take at most 1,024 cycles
+  env.run(3100);
+  uint32_t control = env.read(MO_REG_CTRL);
+  uint32_t state = env.read(MO_REG_STATUS);
+  uint32_t cause = env.read(MO_REG_IRQ_CAUSE);
+  bool ok = !MO_FIELD_GET(MO_CTRL_SCHED_ENABLE, control) && !MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, state) &&
+            MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state) && (cause >> MO_IRQ_CONFIG_ERROR & 1) &&
+            env.control_frames() == frames;
+  if (!ok)
+    fail(format("enable with %s: CTRL 0x%x, STATUS 0x%x, IRQ_CAUSE 0x%03x, %d control frames sent; expected the "
+                "enable cleared, the configuration error raised and nothing sent",
+                what.c_str(), control, state, cause, env.control_frames() - frames));
+  env.write(MO_REG_CTRL, 0);
+  env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_CONFIG_ERROR);
+  return ok;
+}
+
+void write_ofdma_settings(OfdmaEnv& env, const OfdmaConfig& config) {
+  env.write(MO_REG_RELEASE_LEAD, config.release_lead_tq);
+  env.write(MO_REG_OFDMA_SYMBOL, config.symbol_tq);
+  env.write(MO_REG_OFDMA_BLOCK_RECIP, config.block_recip);
+  env.write(MO_REG_OFDMA_FRAME, config.frame_symbols);
+}
+
+// The OFDMA enable checks: each bad setting is refused, and the longest frame a request carries is taken
+void ofdma_enable_refused(OfdmaEnv& env) {
+  reference_settings(env.config);
+  ofdma_tables(env.config, 2);
+  env.reset(16);
+  if (!env.bring_up(false)) return;
+  env.write(MO_REG_CTRL, 0);
+
+  const OfdmaConfig good = env.config;
+  struct Case {
+    const char* what;
+    std::function<void(OfdmaConfig&)> change;
+  };
+  const Case cases[] = {
+      {"a symbol time of zero", [](OfdmaConfig& c) { c.symbol_tq = 0; }},
+      {"a frame of zero symbols", [](OfdmaConfig& c) { c.frame_symbols = 0; }},
+      {"a block reciprocal of zero", [](OfdmaConfig& c) { c.block_recip = 0; }},
+      {"a frame of 65,536 TQ",
+       [](OfdmaConfig& c) {
+         c.symbol_tq = 512;
+         c.frame_symbols = 128;
+       }},
+      {"a frame of 65,790 TQ",
+       [](OfdmaConfig& c) {
+         c.symbol_tq = 258;
+         c.frame_symbols = 255;
+       }},
+      {"the release lead 1 TQ below the OFDMA minimum",
+       [](OfdmaConfig& c) {
+         c.release_lead_tq = static_cast<uint32_t>(c.min_release_lead_tq() + c.eq_margin_tq - 1);
+       }},
+  };
+  int refusals = 0;
+  for (const Case& item : cases) {
+    OfdmaConfig bad = good;
+    item.change(bad);
+    if (bad.ofdma_violation().empty()) {
+      fail(format("testbench case %s breaks no enable rule", item.what));
+      return;
+    }
+    write_ofdma_settings(env, bad);
+    bool ok = ofdma_refused(env, item.what);
+    write_ofdma_settings(env, good);
+    if (!ok || env.stopped()) return;
+    refusals++;
+  }
+  status().figure(format("%d bad OFDMA configurations refused, each with SCHED_ENABLE cleared, CONFIG_ERROR raised "
+                         "and no GATE sent",
+                         refusals));
+
+  // 257 x 255 = 65,535 TQ is the longest frame a request carries
+  OfdmaConfig longest = good;
+  longest.symbol_tq = 257;
+  longest.frame_symbols = 255;
+  require(longest.ofdma_violation().empty(), "the longest frame breaks an enable rule in the testbench");
+  write_ofdma_settings(env, longest);
+  env.write(MO_REG_CTRL, MO_FIELD_SET(MO_CTRL_SCHED_ENABLE, 1));
+  Cycle enabled = env.now();
+  env.run_until([&] { return MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env.read(MO_REG_STATUS)) != 0; }, 1100,
+                "STATUS.SCHED_RUNNING with a 65,535 TQ frame");
+  if (env.stopped()) return;
+  require(!MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, env.read(MO_REG_STATUS)), "STATUS.CONFIG_ERROR after a good enable");
+  status().figure(format("a 65,535 TQ frame running %lld cycles after its enable", (long long)(env.now() - enabled)));
+  env.write(MO_REG_CTRL, 0);
+  write_ofdma_settings(env, good);
+  env.finish();
+}
+
 const std::vector<OfdmaTestCase>& ofdma_test_cases() {
   static const std::vector<OfdmaTestCase> cases = {
       {"ofdma_three_onu", 6000000, ofdma_three_onu},
@@ -435,6 +533,7 @@ const std::vector<OfdmaTestCase>& ofdma_test_cases() {
       {"ofdma_saturated", 6000000, ofdma_saturated},
       {"ofdma_fast_grant_256", 9000000, ofdma_fast_grant_256},
       {"ofdma_registration", 9000000, ofdma_registration},
+      {"ofdma_enable_refused", 3000000, ofdma_enable_refused},
   };
   return cases;
 }
