@@ -931,7 +931,9 @@ Release walker
    that. A reservation whose LLID is not active when it reaches the
    placement stage keeps its slot (the tail moves past it) but sends
    nothing. The release walker starts a period only after the placement
-   walker has started it.
+   walker has started it. In the OFDMA build the placement stage handles
+   each release as a member of its reservation frame instead, with the
+   arrival, start time, entry and tail that the OFDMA section gives.
 
 Because every reservation is released at its release time and not when a
 placement passes it, the timed GATE queue and the reservation list only hold
@@ -1792,10 +1794,11 @@ leave at different TQ, so their wait times differ by exactly the spacing of
 their GATEs.
 
 The member's RTT comes from ranging's RTT look-up, the one path to the RTT
-table. In the OFDMA build the allocator owns that look-up port, and the
-timeline makes no look-ups, because it places frames and discovery windows
-with an RTT of zero. The allocator issues the look-up when it takes a
-request, and the response comes two cycles later, as for the timeline.
+table. In the OFDMA build the allocator shares that look-up port with the
+timeline's releases of reservations, and it is served first (see the other
+units below). The allocator issues the look-up when it takes a request, and
+the response comes two cycles after the look-up is accepted, as for the
+timeline.
 The allocator reads neither ``active`` nor ``epoch``, because the builder
 drops the GATE of a stale member and the DBA ignores completions of another
 epoch.
@@ -1952,9 +1955,15 @@ it. The ports of ``mo_top`` are the same in both builds.
 In the OFDMA build ``mo_top`` places the allocator between the DBA and
 registration on one side and the timeline on the other. The allocator takes
 the DBA's grants, registration's REGISTER_ACK grants and the builder's
-moves, member cancels and ``move_pending``, owns ranging's RTT look-up
-port, sends the only refunds to the DBA, and carries every completion from
-the monitor to the DBA.
+moves, member cancels and ``move_pending``, sends the only refunds to the
+DBA, and carries every completion from the monitor to the DBA.
+
+The allocator and the timeline share ranging's RTT look-up port through
+``mo_ofdma_rtt_arbiter`` in ``mo_top``. The allocator goes first, because it
+carries the REPORT-driven grants. It asks at most every other cycle, so a
+look-up of the timeline waits at most one cycle. Ranging answers exactly two
+cycles after it accepts a look-up, so the arbiter keeps a two-entry record
+of who asked and sends each response back to that unit alone.
 
 The timeline works as follows in the OFDMA build.
 
@@ -1965,14 +1974,20 @@ The timeline works as follows in the OFDMA build.
   lead)``, adding 480 TQ to the lead when ``moved`` is set, with A = E
   rounded up to a whole TQ and the tail moved to ``A + L + guard + 1 TQ``.
   The ``now`` here is that of the cycle before the push, so at the push A
-  is at least ``now + frame lead`` less one cycle. Reservation blocks do
-  not hold a frame back.
+  is at least ``now + frame lead`` less one cycle.
+* While the scheduler runs, a frame is compared with the block of
+  reservations that the placement walker presents, like a TDMA request
+  that cannot be trimmed. It is placed when its new tail is at or before
+  the block's start, passes the block otherwise, and waits while the
+  walker has no block ready or only a frontier it does not fit before.
 * It pushes the frame's expected entry to the monitor's main list and no
   GATE descriptor, and pulses the answer to the allocator in the push cycle.
   Frames leave in request order, and a frame does not wait for the
   builder.
-* It makes no RTT look-ups. It trims no dynamic grant, so only the
-  allocator refunds.
+* It looks up RTTs only for releases, and it trims no dynamic grant, so
+  only the allocator refunds.
+* It sends every reservation as a member of a reservation frame, as
+  described under fixed reservations below.
 
 The GATE builder takes member descriptors from the allocator beside the
 discovery and fixed descriptors from the timeline. A member goes to the
@@ -1981,19 +1996,29 @@ queue in one cycle the timeline goes first and the member waits a cycle.
 The move rule treats a member the allocator cannot push like a GATE the
 timeline cannot push. The cancel of a member GATE (dynamic, poll or
 REGISTER_ACK) goes to the allocator, which answers in the next cycle as the
-monitor does, and cancels of discovery and fixed GATEs still go to the
-monitor. Moves go to the allocator, and their ``expect_index`` is the member
-slot the builder received.
+monitor does, and cancels of discovery GATEs still go to the monitor. Moves
+go to the allocator, and their ``expect_index`` is the member slot the
+builder received. A reservation member (``GRANT_FIXED``) that is stale or
+late is dropped as in TDMA but sends no cancel at all, because its frame's
+entry must stay for the other members. A late one still counts in
+``fixed_gate_drop``. The builder asks the mux to fill the wait time from
+``start_tq`` for every GATE it sends except discovery GATEs, so dynamic,
+poll, REGISTER_ACK and reservation members all carry a wait time.
 
-The burst monitor treats a ``GRANT_FRAME`` entry as follows.
+The burst monitor treats a ``GRANT_FRAME`` entry, and in the OFDMA build a
+reservation frame's ``GRANT_FIXED`` entry too, as follows.
 
-* It belongs to no LLID. It is never stale, and its completion carries the
-  frame record index in ``llid``.
+* It belongs to no LLID. It is never stale. The completion of a
+  ``GRANT_FRAME`` entry carries the frame record index in ``llid``, and
+  that of a reservation frame carries the LLID of the member that pushed
+  the entry.
 * It sends no per-LLID statistics event, so ``STAT_BURSTS_OK`` and
   ``STAT_BURSTS_BAD`` do not count frames. A missing, early or late frame
-  raises the missing-burst or early-or-late event like any other entry.
-* It never sees a member cancel, so a frame's entry is consumed by its
-  burst start or as missing.
+  raises the missing-burst or early-or-late event like any other entry,
+  and a reservation frame raises ``damaged_fixed_o`` once as well, as the
+  damaged fixed bursts section says for every reservation entry.
+* It never sees a cancel, so a frame's entry is consumed by its burst
+  start or as missing.
 
 At the ports an OFDMA frame is one burst. The PCS raises
 ``us_burst_start_i`` once at the frame's start and ``us_burst_end_i`` once
@@ -2013,15 +2038,116 @@ to 20 stamps its REPORT ``S + 120``.
 Fixed reservations
 ------------------
 
-Calendar entries with equal phases form one frame in the OFDMA build, with
-blocks given in entry order from block 0, and a calendar whose group needs
-more than 64 blocks is refused at swap. Dynamic grants do not join
-reservation frames. Each member's wait-time target is computed at release
-like a TDMA reservation's start time.
+In the OFDMA build every reservation is sent in an OFDMA frame. Calendar
+entries with equal phases form one reservation group, and because the
+calendar is sorted by phase a group is a run of consecutive entries. A
+group is one frame of length ``L = ofdma_frame_symbols x ofdma_symbol_tq``
+(held at 65,535 TQ), and its arrival A is the group's scheduled arrival A*
+rounded up to a whole TQ, as a dynamic frame's arrival is. Each entry gets
+a contiguous block range in entry order from block 0, with
+``ceil((length_bytes + 84) x ofdma_block_recip / 2^16)`` blocks, the count
+with which the swap check refuses a group past 64 blocks. An entry keeps its
+range when its LLID is not active, and the range then stays unused. Dynamic
+grants never join a reservation frame.
 
-The present OFDMA build does not send reservations yet. The walkers release
-every entry as in TDMA, and the timeline keeps the reserved time free but
-pushes no expected entry and sends no GATE for it.
+For example, with ``ofdma_block_recip`` of 365 a group of LLID 3 with 2,000
+bytes and LLID 4 with 500 bytes gives LLID 3 the 12 blocks 0 to 11
+(2,084 x 365 / 2^16 = 11.6) and LLID 4 the 4 blocks 12 to 15
+(584 x 365 / 2^16 = 3.3).
+
+The walkers run as in TDMA, with two differences in the placement walker.
+A reservation's length is L + 1 TQ whatever its bytes, and the extra TQ
+covers the rounding of A and of the members' start times. The minimum grant
+in the merge distance is one frame (L). The entries of a group have one
+scheduled arrival, so they always fall into one block. The release walker
+releases each entry on its own, and the members of a group go through the
+timeline one after the other.
+
+Each release looks up its LLID's RTT, and the multiply of the timeline's
+pipeline turns its bytes into its block count with ``ofdma_block_recip`` in
+place of ``coding_mult``. The placement stage then handles it as a member
+of its group's frame.
+
+1. A release whose A equals that of the release before it continues that
+   release's group at the next free block. Any other release starts a new
+   group at block 0. The stage keeps this running count for every release,
+   sent or not.
+2. The wait-time target is ``S = round_nearest(A - RTT)`` as for a dynamic
+   member, that is ``A - RTT.tq`` for an RTT phase of 0 to 2 and one TQ
+   less for a phase of 3 or 4, and the latest egress is
+   ``S - proc_margin_tq - eq_margin_tq - PCS_TX_LATENCY_TQ``.
+3. If the LLID is active, a GATE descriptor goes to the builder's timed
+   queue, which releases it at ``A - release_lead_tq`` like a TDMA fixed
+   GATE. Its fields are in the table below.
+4. The first member of the group that sends also pushes the group's one
+   expected entry to the reservation list, with kind ``GRANT_FIXED``, the
+   LLID and epoch of that member, tag zero, arrival A and length L. The
+   later members push only their GATE. A group none of whose members is
+   active sends nothing and pushes no entry, and its time stays reserved.
+5. The tail becomes ``A + L + guard_tq + 1`` TQ if it is not already past
+   that, as after a dynamic frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Reservation member value
+   * - ``kind``, ``llid``, ``epoch``, ``tag``
+     - ``GRANT_FIXED``, the entry's LLID, its epoch at release, zero
+   * - ``bitmap``, ``force_report``, ``lengths``, ``total_bytes``
+     - as for a TDMA fixed grant: 0x01, 0xFF, every byte in queue 0
+   * - ``start_tq``
+     - the wait-time target S, which the builder passes to the mux as
+       ``ctl_wait_target``
+   * - ``length_tq``
+     - the grant time L
+   * - ``arrival``
+     - the frame's arrival A
+   * - ``latest_egress_tq``
+     - ``S - proc_margin_tq - eq_margin_tq - PCS_TX_LATENCY_TQ``
+   * - ``expect_index``
+     - the index of the group's entry in the reservation list (bit 8 set),
+       the one the first sending member got
+   * - ``block_first``, ``block_last``
+     - SC-INI and SC-FIN of the entry's range
+   * - ``moved``
+     - zero
+
+For example, with the group above in a period whose boundary falls at TQ
+100,000 and phase 2, a phase of 1,000 gives ``A* = (101,000, 2)`` and A =
+101,001. An RTT of 6,250 TQ and 3 cycles for LLID 3 gives S = 94,750, and
+with ``proc_margin_tq`` of 2,188 and ``eq_margin_tq`` of 625 a latest
+egress of 91,929. LLID 3's symbols arrive at ``(101,000, 3)``, two cycles
+before A.
+
+The members arrive within two cycles of A, so a reservation frame starts
+between A* - 2 and A* + 6 cycles. Its entry is matched with the same
+windows as any other entry. A missing, early or late reservation frame
+raises ``damaged_fixed_o`` once, with the missing-burst or early-or-late
+event and no per-LLID statistics event. Its completion passes through the
+allocator to the DBA, which ignores it.
+
+A member GATE that the builder finds late is dropped and counted in
+``fixed_gate_drop`` as in TDMA, and it is never moved. It sends no cancel,
+because the other members still send in the frame and its entry must stay.
+A stale member is dropped without a cancel too. A frame whose members were
+all dropped is missing and raises the damaged-fixed pulse.
+
+A release makes one RTT look-up, which waits at most one cycle behind the
+allocator's, and otherwise goes through the pipeline as in TDMA, so the
+540 TQ margin of the release lead covers it as the fixed-grant calendar
+section describes. The release lead in the OFDMA build already includes
+``eq_margin_tq``, which the member's latest egress takes off.
+
+Two rules of the swap check are measured from A*, and the rounding of A
+takes up to 4 cycles of them. Two reservation frames at the smallest
+spacing the check allows (L + guard + 1 TQ) are therefore at least
+``5 x guard_tq - 3`` cycles apart at the receiver instead of
+``5 x guard_tq + 1``. A gap between two groups takes a dynamic frame only
+when their scheduled arrivals are at least ``2L + 2 x guard_tq + 3`` TQ and
+4 cycles apart, which is 1 TQ and 4 cycles more than the check's gap rule
+asks, so software should leave that much room in at least one gap.
 
 Discovery windows are placed as in TDMA. The discovery GATE carries a start
 time and no wait time, because an unregistered ONU's RTT is not known.
