@@ -1996,12 +1996,11 @@ queue in one cycle the timeline goes first and the member waits a cycle.
 The move rule treats a member the allocator cannot push like a GATE the
 timeline cannot push. The cancel of a member GATE (dynamic, poll or
 REGISTER_ACK) goes to the allocator, which answers in the next cycle as the
-monitor does, and cancels of discovery GATEs still go to the monitor. Moves
-go to the allocator, and their ``expect_index`` is the member slot the
-builder received. A reservation member (``GRANT_FIXED``) that is stale or
-late is dropped as in TDMA but sends no cancel at all, because its frame's
-entry must stay for the other members. A late one still counts in
-``fixed_gate_drop``. The builder asks the mux to fill the wait time from
+monitor does, and cancels of discovery and fixed GATEs still go to the
+monitor. Moves go to the allocator, and their ``expect_index`` is the member
+slot the builder received. A reservation member (``GRANT_FIXED``) that is
+stale or late is dropped with a drop cancel and counted exactly as in TDMA.
+The builder asks the mux to fill the wait time from
 ``start_tq`` for every GATE it sends except discovery GATEs, so dynamic,
 poll, REGISTER_ACK and reservation members all carry a wait time.
 
@@ -2017,8 +2016,10 @@ reservation frame's ``GRANT_FIXED`` entry too, as follows.
   raises the missing-burst or early-or-late event like any other entry,
   and a reservation frame raises ``damaged_fixed_o`` once as well, as the
   damaged fixed bursts section says for every reservation entry.
-* It never sees a cancel, so a frame's entry is consumed by its burst
-  start or as missing.
+* It takes no cancel, so a frame's entry is consumed by its burst start or
+  as missing. A ``GRANT_FRAME`` entry never sees one. A cancel of a
+  reservation frame's entry (bit 8 of the index set) is always refused with
+  ``cancel_refused``, because the frame's other members still send in it.
 
 At the ports an OFDMA frame is one burst. The PCS raises
 ``us_burst_start_i`` once at the frame's start and ``us_burst_end_i`` once
@@ -2129,10 +2130,12 @@ event and no per-LLID statistics event. Its completion passes through the
 allocator to the DBA, which ignores it.
 
 A member GATE that the builder finds late is dropped and counted in
-``fixed_gate_drop`` as in TDMA, and it is never moved. It sends no cancel,
-because the other members still send in the frame and its entry must stay.
-A stale member is dropped without a cancel too. A frame whose members were
-all dropped is missing and raises the damaged-fixed pulse.
+``fixed_gate_drop`` as in TDMA, and it is never moved. Its drop cancel names
+the frame's entry, and the monitor refuses it, because the other members
+still send in the frame and the entry must stay. The builder needs no answer
+to a drop cancel, so the refusal changes nothing there. A stale member is
+dropped in the same way. A frame whose members were all dropped is missing
+and raises the damaged-fixed pulse.
 
 A release makes one RTT look-up, which waits at most one cycle behind the
 allocator's, and otherwise goes through the pipeline as in TDMA, so the
