@@ -6,8 +6,9 @@
 // are resolved in place and retire in list order, which is when completions,
 // statistics and events go out. A cancel from the GATE builder and the
 // resolution of its entry meet in the slot update, and a cancel that finds its
-// entry already decided is refused in the next cycle. An OFDMA frame's entry
-// belongs to no LLID, so it is never stale and sends no statistics event.
+// entry already decided is refused in the next cycle. An OFDMA frame's entry,
+// a reservation frame's included, belongs to no LLID, so it is never stale and
+// sends no statistics event.
 module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -109,6 +110,14 @@ module mo_burst_monitor
   logic       [NUM_LISTS-1:0] slot_retire;
   logic                       window_retire;
 
+  // In the OFDMA build a cancel of a reservation frame's entry is refused,
+  // because the frame's other members still send in it
+  logic cancel_valid;
+  logic cancel_kept;
+
+  assign cancel_kept = OFDMA && cancel_i.index[EXP_INDEX_W-1];
+  assign cancel_valid = cancel_valid_i && !cancel_kept;
+
   assign offered_fixed = expect_i.kind == GRANT_FIXED;
   assign list_push[LIST_MAIN] = expect_valid_i && !offered_fixed;
   assign list_push[LIST_RESERVATION] = expect_valid_i && offered_fixed;
@@ -128,7 +137,7 @@ module mo_burst_monitor
       .expect_ready_o (list_ready[list]),
       .expect_i       (expect_i),
       .expect_index_o (list_index[list]),
-      .cancel_valid_i (cancel_valid_i),
+      .cancel_valid_i (cancel_valid),
       .cancel_i       (cancel_i),
       .cancel_listed_o(cancel_listed[list]),
       .landing_valid_o(landing_valid[list]),
@@ -164,7 +173,7 @@ module mo_burst_monitor
     .idle_o             (window_idle),
     .load_i             (window_load),
     .entry_i            (landing[LIST_MAIN]),
-    .cancel_valid_i     (cancel_valid_i),
+    .cancel_valid_i     (cancel_valid),
     .cancel_i           (cancel_i),
     .cancel_taken_o     (window_cancel),
     .us_burst_start_i   (us_burst_start_i),
@@ -209,7 +218,7 @@ module mo_burst_monitor
       .candidate_on_time_o(candidate_on_time[list]),
       .candidate_arrival_o(candidate_arrival[list]),
       .match_i            (match[list]),
-      .cancel_valid_i     (cancel_valid_i),
+      .cancel_valid_i     (cancel_valid),
       .cancel_i           (cancel_i),
       .cancel_taken_o     (slot_cancel[list]),
       .strobe_o           (slot_strobe[list]),
@@ -315,7 +324,7 @@ module mo_burst_monitor
     logic [LLID_INDEX_W-1:0] llid_index;
 
     assign llid_index = LLID_INDEX_W'(front[list].llid);
-    assign front_stale[list] = !(OFDMA && front[list].kind == GRANT_FRAME) &&
+    assign front_stale[list] = !(OFDMA && front[list].kind inside {GRANT_FRAME, GRANT_FIXED}) &&
                                (32'(front[list].llid) >= NUM_LLIDS ||
                                 epoch_i[llid_index] != front[list].epoch);
     assign front_damaging[list] = front[list].kind == GRANT_FIXED && !front[list].cancelled &&
@@ -402,7 +411,7 @@ module mo_burst_monitor
   // A dropped entry counts as a bad burst, and one cancelled for a move is not
   // counted because its grant completes again from the later entry
   assign counted = retire && !chosen_stale && (!chosen.cancelled || chosen.drop);
-  assign chosen_frame = OFDMA && chosen.kind == GRANT_FRAME;
+  assign chosen_frame = OFDMA && chosen.kind inside {GRANT_FRAME, GRANT_FIXED};
   assign chosen_bad = chosen.cancelled || chosen.result != BURST_ON_TIME;
   assign result_damage = counted && front_damaging[retire_reservation];
 
@@ -539,7 +548,7 @@ module mo_burst_monitor
     cancel_taken_open_a,
     cancel_valid_i && cancel_taken && !discovery_q[cancel_i.index] |-> open_q[cancel_i.index])
   `MO_ASSERT(cancel_refused_decided_a,
-             cancel_valid_i && !cancel_taken && !discovery_q[cancel_i.index] |=> !open_q[$past
+             cancel_valid && !cancel_taken && !discovery_q[cancel_i.index] |=> !open_q[$past
              (cancel_i.index)])
 `endif
 
