@@ -9,7 +9,9 @@
 // moves only into an empty stage, so the pipeline carries one request every 2
 // cycles, the rate of the placement recurrence on the tail. In the OFDMA build
 // the allocator's frame requests take the place of grants and moves, and a
-// frame is placed with an RTT of zero and pushed to the monitor only.
+// frame is placed with an RTT of zero and pushed to the monitor only. There a
+// release is a member of its reservation frame: its bytes become blocks, and
+// the first member that sends pushes the frame's one entry.
 module mo_timeline
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -100,6 +102,8 @@ module mo_timeline
   localparam logic [DUR_TQ_W-1:0] LENGTH_MAX = '1;
   localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
+  localparam int unsigned FRAME_PRODUCT_W = 24;
+  localparam int unsigned BLOCK_COUNT_W = BLOCK_W + 1;
 
   // Placement from one earliest time
   typedef struct packed {
@@ -137,6 +141,7 @@ module mo_timeline
   localparam qmask_t ALL_QUEUES = '1;
   localparam int unsigned TRIM_HOLD_CYCLES = 16;
   localparam int unsigned TRIM_HOLD_W = $clog2(TRIM_HOLD_CYCLES + 1);
+  localparam phase_t FIXED_END_PHASE = OFDMA ? '0 : TWO_CYCLES.phase;
 
   typedef logic [EXACT_W-1:0] exact_t;
 
@@ -149,6 +154,13 @@ module mo_timeline
   function automatic epoch_t llid_epoch(epoch_t [NUM_LLIDS-1:0] epoch, llid_t llid);
     if (32'(llid) >= NUM_LLIDS) return '0;
     return epoch[LLID_INDEX_W'(llid)];
+  endfunction
+
+  function automatic time_t ceil_to_tq(time_t value);
+    time_t result;
+    result.tq = value.tq + TQ_W'(value.phase != '0);
+    result.phase = '0;
+    return result;
   endfunction
 
   // Configuration terms
@@ -168,6 +180,10 @@ module mo_timeline
   logic  [  DUR_TQ_W-1:0] min_length_tq;
   logic                   min_length_valid;
   logic                   min_length_tag;
+  tq_t                    member_margin_q;
+  logic  [FRAME_PRODUCT_W-1:0] frame_product_q;
+  logic  [  DUR_TQ_W-1:0] frame_length_q;
+  logic  [  DUR_TQ_W-1:0] walker_min_length;
 
   assign overhead = OVERHEAD_W'(cfg_i.laser_on_tq) + OVERHEAD_W'(cfg_i.sync_tq) +
                     OVERHEAD_W'(cfg_i.laser_off_tq);
@@ -185,6 +201,9 @@ module mo_timeline
       overhead_q          <= '0;
       horizon_q           <= '0;
       trim_span_q         <= '0;
+      member_margin_q     <= '0;
+      frame_product_q     <= '0;
+      frame_length_q      <= '0;
     end else begin
       accepting_q         <= 1'b1;
       egress_margin_q     <= TQ_W'(cfg_i.proc_margin_tq) + PCS_TX_LATENCY_TQ;
@@ -199,8 +218,22 @@ module mo_timeline
       overhead_q          <= overhead;
       horizon_q           <= '{tq: now_i.tq + TQ_W'(cfg_i.release_lead_tq), phase: now_i.phase};
       trim_span_q         <= TQ_W'(min_length_tq) + TQ_W'(cfg_i.guard_tq);
+      // A reservation member's latest egress also leaves the equalization
+      // margin, and its frame is held at 16 bits like the allocator's
+      member_margin_q     <= egress_margin_q + TQ_W'(cfg_i.eq_margin_tq);
+      frame_product_q     <= FRAME_PRODUCT_W'(cfg_i.ofdma_frame_symbols) *
+                             FRAME_PRODUCT_W'(cfg_i.ofdma_symbol_tq);
+      if (frame_product_q > FRAME_PRODUCT_W'(LENGTH_MAX)) begin
+        frame_length_q <= LENGTH_MAX;
+      end else begin
+        frame_length_q <= DUR_TQ_W'(frame_product_q);
+      end
     end
   end
+
+  // An OFDMA reservation is a whole frame, and so is the smallest grant
+  // between blocks
+  assign walker_min_length = OFDMA ? frame_length_q : min_length_tq;
 
   // Burst length of the minimum grant
   mo_timeline_length u_min_length (
@@ -279,7 +312,8 @@ module mo_timeline
 
   mo_timeline_place_walker #(
     .PERIOD_NUMBER_W(PERIOD_NUMBER_W),
-    .EXACT_W        (EXACT_W)
+    .EXACT_W        (EXACT_W),
+    .VARIANT        (VARIANT)
   ) u_place_walker (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -295,7 +329,8 @@ module mo_timeline
     .tail_valid_i     (tail_valid_q),
     .horizon_i        (horizon_q),
     .frontier_wait_i  (frontier_wait_q),
-    .min_length_tq_i  (min_length_tq),
+    .min_length_tq_i  (walker_min_length),
+    .frame_length_tq_i(frame_length_q),
     .head_valid_o     (head_valid),
     .head_frontier_o  (head_frontier),
     .head_start_o     (head_start),
@@ -375,7 +410,8 @@ module mo_timeline
   assign taken_grant = grant_valid_i ? grant_i : ack_grant_i;
 
   // A fixed grant carries its scheduled arrival A* in the arrival field until
-  // the placement stage replaces it with the real one
+  // the placement stage replaces it with the real one. An OFDMA reservation
+  // frame arrives on the TQ edge at or after A*.
   always_comb begin
     taken_desc = '0;
     if (release_valid) begin
@@ -386,7 +422,7 @@ module mo_timeline
       taken_desc.force_report = ALL_QUEUES;
       taken_desc.lengths[0]   = release_bytes;
       taken_desc.total_bytes  = bytes_t'(release_bytes);
-      taken_desc.arrival      = release_arrival;
+      taken_desc.arrival      = OFDMA ? ceil_to_tq(release_arrival) : release_arrival;
     end else if (OFDMA && frame_req_valid_i) begin
       taken_desc.kind      = GRANT_FRAME;
       taken_desc.llid      = llid_t'(frame_req_i.frame);
@@ -427,7 +463,7 @@ module mo_timeline
   logic                          lookup_accept;
   logic                          s2_valid_q;
 
-  assign s1_needs_rtt = !OFDMA && s1_desc_q.kind != GRANT_DISCOVERY;
+  assign s1_needs_rtt = OFDMA ? s1_desc_q.kind == GRANT_FIXED : s1_desc_q.kind != GRANT_DISCOVERY;
   assign rtt_req_valid_o = s1_valid_q && s1_needs_rtt && !s1_lookup_done_q;
   assign rtt_req_llid_o = s1_desc_q.llid;
   assign lookup_accept = rtt_req_valid_o && rtt_req_ready_i;
@@ -457,7 +493,9 @@ module mo_timeline
   // Stages 2 to 4, wire bytes times TQ per byte
   // The multiply is split at bit 16 of both operands. Rounding the low
   // product up at bit 16 makes the sum of the upper pieces the ceiling of the
-  // whole product over 2^16.
+  // whole product over 2^16. An OFDMA release takes the block reciprocal
+  // instead, so its product is its block count.
+  logic       [   MULT_W-1:0] s1_mult;
   gate_desc_t                 s2_desc_q;
   logic       [    LOW_W-1:0] s2_low_q;
   logic       [CROSS_A_W-1:0] s2_cross_a_q;
@@ -474,6 +512,8 @@ module mo_timeline
   logic       [PAYLOAD_W-1:0] s4_payload_q;
   logic                       s4_go;
 
+  assign s1_mult = OFDMA && s1_desc_q.kind == GRANT_FIXED ? MULT_W'(cfg_i.ofdma_block_recip) :
+      cfg_i.coding_mult;
   assign s2_go = s2_valid_q && !s3_valid_q;
   assign s3_go = s3_valid_q && !s4_valid_q;
 
@@ -506,10 +546,10 @@ module mo_timeline
   always_ff @(posedge clk_i) begin
     if (s1_go) begin
       s2_desc_q    <= s1_desc_q;
-      s2_low_q     <= s1_wire_bytes_q[HALF_W-1:0] * cfg_i.coding_mult[HALF_W-1:0];
-      s2_cross_a_q <= s1_wire_bytes_q[HALF_W-1:0] * cfg_i.coding_mult[MULT_W-1:HALF_W];
-      s2_cross_b_q <= s1_wire_bytes_q[WIRE_BYTES_W-1:HALF_W] * cfg_i.coding_mult[HALF_W-1:0];
-      s2_high_q    <= s1_wire_bytes_q[WIRE_BYTES_W-1:HALF_W] * cfg_i.coding_mult[MULT_W-1:HALF_W];
+      s2_low_q     <= s1_wire_bytes_q[HALF_W-1:0] * s1_mult[HALF_W-1:0];
+      s2_cross_a_q <= s1_wire_bytes_q[HALF_W-1:0] * s1_mult[MULT_W-1:HALF_W];
+      s2_cross_b_q <= s1_wire_bytes_q[WIRE_BYTES_W-1:HALF_W] * s1_mult[HALF_W-1:0];
+      s2_high_q    <= s1_wire_bytes_q[WIRE_BYTES_W-1:HALF_W] * s1_mult[MULT_W-1:HALF_W];
     end
 
     if (s2_go) begin
@@ -561,9 +601,10 @@ module mo_timeline
   tq_t                           s5_start_offset_q;
   tq_t                           s5_egress_offset_q;
   time_t                         s5_fixed_delta_q;
+  logic       [ BLOCK_COUNT_W-1:0] s5_blocks_q;
   logic                          s5_go;
 
-  assign s4_needs_rtt  = !OFDMA && s4_desc_q.kind != GRANT_DISCOVERY;
+  assign s4_needs_rtt  = OFDMA ? s4_desc_q.kind == GRANT_FIXED : s4_desc_q.kind != GRANT_DISCOVERY;
   assign s4_go         = s4_valid_q && !s5_valid_q && (!s4_needs_rtt || response_valid);
   assign response_pop  = s4_go && s4_needs_rtt;
   assign s4_rtt        = s4_needs_rtt ? rtt_t'(response_data) : '0;
@@ -592,8 +633,10 @@ module mo_timeline
   always_ff @(posedge clk_i) begin
     if (s4_go) begin
       s5_desc_q <= s4_desc_q;
-      if (!s4_desc_q.moved && s4_desc_q.kind != GRANT_DISCOVERY &&
-          s4_desc_q.kind != GRANT_FRAME) begin
+      if (OFDMA && s4_desc_q.kind == GRANT_FIXED) begin
+        s5_desc_q.length_tq <= frame_length_q;
+      end else if (!s4_desc_q.moved && s4_desc_q.kind != GRANT_DISCOVERY &&
+                   s4_desc_q.kind != GRANT_FRAME) begin
         if (s4_length_sum > LENGTH_SUM_W'(LENGTH_MAX)) begin
           s5_desc_q.length_tq <= LENGTH_MAX;
         end else begin
@@ -613,6 +656,40 @@ module mo_timeline
       s5_start_offset_q  <= '0 - TQ_W'(s4_rtt.tq);
       s5_egress_offset_q <= ~TQ_W'(s4_rtt.tq) + egress_complement_q;
       s5_fixed_delta_q   <= time_sub(s4_desc_q.arrival, rtt_to_time(s4_rtt));
+      if (s4_payload_q > PAYLOAD_W'(NUM_BLOCKS)) begin
+        s5_blocks_q <= BLOCK_COUNT_W'(NUM_BLOCKS);
+      end else begin
+        s5_blocks_q <= BLOCK_COUNT_W'(s4_payload_q);
+      end
+    end
+  end
+
+  // Reservation groups
+  // The members of a group share their arrival and come one after the
+  // other, so a release with the arrival of the one before it takes the
+  // next blocks, and any other starts again at block 0.
+  logic                     group_valid_q;
+  time_t                    group_arrival_q;
+  logic [BLOCK_COUNT_W-1:0] group_next_q;
+  logic                     s5_member;
+  logic [BLOCK_COUNT_W-1:0] s5_block_first;
+  logic [BLOCK_COUNT_W-1:0] s5_block_end;
+
+  assign s5_member = OFDMA && s5_desc_q.kind == GRANT_FIXED;
+  assign s5_block_first = group_valid_q && s5_desc_q.arrival == group_arrival_q ? group_next_q : '0;
+  assign s5_block_end = s5_block_first + s5_blocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_q   <= 1'b0;
+      group_arrival_q <= '0;
+      group_next_q    <= '0;
+    end else if (walkers_start) begin
+      group_valid_q <= 1'b0;
+    end else if (s5_go && s5_member) begin
+      group_valid_q   <= 1'b1;
+      group_arrival_q <= s5_desc_q.arrival;
+      group_next_q    <= s5_block_end;
     end
   end
 
@@ -669,11 +746,14 @@ module mo_timeline
 
   // S = round_nearest(A* - RTT) for a fixed grant, so it arrives within two
   // cycles of A*. A frame's tail has one TQ more for the rounding of its
-  // members' start times. The OFDMA build does not send reservations yet, so
-  // a release there only keeps its time free.
+  // members' start times, and so has a reservation frame's.
   always_ff @(posedge clk_i) begin
     if (s5_go) begin
       place_desc_q <= s5_desc_q;
+      if (s5_member) begin
+        place_desc_q.block_first <= BLOCK_W'(s5_block_first);
+        place_desc_q.block_last  <= BLOCK_W'(s5_block_end - 1'b1);
+      end
       place_rtt_q <= s5_rtt_q;
       place_lead_q <= s5_lead_q;
       place_span_q          <= SPAN_W'(s5_desc_q.length_tq) + SPAN_W'(cfg_i.guard_tq) +
@@ -682,15 +762,15 @@ module mo_timeline
       place_egress_offset_q <= s5_egress_offset_q;
       place_fixed_q <= s5_desc_q.kind == GRANT_FIXED;
       place_silent_q        <= s5_desc_q.kind == GRANT_FIXED &&
-                               (OFDMA || !llid_active(active_i, s5_desc_q.llid));
-      place_blocks_q        <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY &&
-                               s5_desc_q.kind != GRANT_FRAME;
+                               !llid_active(active_i, s5_desc_q.llid);
+      place_blocks_q        <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY;
       place_trimmable_q     <= s5_desc_q.kind == GRANT_DYNAMIC &&
                                s5_desc_q.total_bytes > bytes_t'(cfg_i.min_grant_bytes);
       place_fixed_start_q <= s5_fixed_delta_q.tq + TQ_W'(s5_fixed_delta_q.phase >= ROUND_UP_PHASE);
       place_fixed_end_q <= time_add(
         s5_desc_q.arrival,
-        '{tq: TQ_W'(s5_desc_q.length_tq) + TQ_W'(cfg_i.guard_tq), phase: TWO_CYCLES.phase}
+        '{tq: TQ_W'(s5_desc_q.length_tq) + TQ_W'(cfg_i.guard_tq) + TQ_W'(OFDMA),
+          phase: FIXED_END_PHASE}
       );
     end
     earliest_now_q <= time_add(now_i, s5_go ? s5_lead_q : place_lead_q);
@@ -780,6 +860,11 @@ module mo_timeline
   logic                         push_plain;
   logic                         push_trim;
   logic                         out_frame;
+  logic                         out_member;
+  logic                         out_follows;
+  logic                         entry_valid_q;
+  time_t                        entry_arrival_q;
+  exp_index_t                   entry_index_q;
   gate_desc_t                   final_desc;
   qlens_t                       trim_lengths;
   qmask_t                       trim_bitmap;
@@ -793,8 +878,10 @@ module mo_timeline
                         trim_hold_q == TRIM_HOLD_W'(TRIM_HOLD_CYCLES);
   assign freeze = trim_start || (trimming_q && !push_trim && !trim_abandon);
   assign out_frame = OFDMA && out_desc_q.kind == GRANT_FRAME;
-  assign push_plain  = out_valid_q && out_decision_q == DECIDE_PUSH && expect_ready_i &&
-                       (gate_ready_i || out_frame);
+  assign out_member = OFDMA && out_desc_q.kind == GRANT_FIXED;
+  assign out_follows = out_member && entry_valid_q && entry_arrival_q == out_desc_q.arrival;
+  assign push_plain  = out_valid_q && out_decision_q == DECIDE_PUSH &&
+                       (expect_ready_i || out_follows) && (gate_ready_i || out_frame);
   assign push_trim   = out_valid_q && out_decision_q == DECIDE_TRIM && trimming_q && trim_result &&
                        expect_ready_i && gate_ready_i && refund_ready_i;
   assign push = push_plain || push_trim;
@@ -833,9 +920,14 @@ module mo_timeline
       out_decision_q   <= decision;
       out_head_start_q <= head_start;
       if (place_fixed_q) begin
-        out_desc_q.start_tq         <= place_fixed_start_q;
-        out_desc_q.arrival          <= fixed_arrival;
-        out_desc_q.latest_egress_tq <= place_fixed_start_q - egress_margin_q;
+        out_desc_q.start_tq <= place_fixed_start_q;
+        if (OFDMA) begin
+          out_desc_q.arrival          <= place_desc_q.arrival;
+          out_desc_q.latest_egress_tq <= place_fixed_start_q - member_margin_q;
+        end else begin
+          out_desc_q.arrival          <= fixed_arrival;
+          out_desc_q.latest_egress_tq <= place_fixed_start_q - egress_margin_q;
+        end
         out_tail_q                  <= fixed_tail;
         out_earliest_q              <= place_desc_q.arrival;
       end else begin
@@ -901,11 +993,29 @@ module mo_timeline
     end
   end
 
+  // Reservation frame entry
+  // The first member of a group that sends pushes the entry, and the later
+  // members carry its index in their GATEs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q   <= 1'b0;
+      entry_arrival_q <= '0;
+      entry_index_q   <= '0;
+    end else if (walkers_start) begin
+      entry_valid_q <= 1'b0;
+    end else if (push && out_member && !out_follows) begin
+      entry_valid_q   <= 1'b1;
+      entry_arrival_q <= out_desc_q.arrival;
+      entry_index_q   <= expect_index_i;
+    end
+  end
+
   // Expected burst and GATE descriptor
   // Both valids are raised only in the cycle both receivers are ready, so the
   // two pushes always happen together. A frame has no GATE of its own, and
-  // its answer to the allocator goes out in the push cycle.
-  assign expect_valid_o     = push;
+  // its answer to the allocator goes out in the push cycle. A later member of
+  // a reservation frame has a GATE and no entry.
+  assign expect_valid_o     = push && !out_follows;
   assign expect_o.kind      = final_desc.kind;
   assign expect_o.llid      = final_desc.llid;
   assign expect_o.epoch     = final_desc.epoch;
@@ -922,7 +1032,7 @@ module mo_timeline
 
   always_comb begin
     gate_o              = final_desc;
-    gate_o.expect_index = expect_index_i;
+    gate_o.expect_index = out_follows ? entry_index_q : expect_index_i;
   end
 
   // Trimmed bytes back to the DBA, pushed with the grant
@@ -1001,7 +1111,13 @@ module mo_timeline
   `MO_ASSERT(variant_inputs_a, OFDMA ? !(grant_valid_i || ack_grant_valid_i || move_valid_i ||
                                        move_pending_i) : !frame_req_valid_i)
   if (OFDMA) begin : g_ofdma_checks
-    `MO_ASSERT(no_lookup_a, !rtt_req_valid_o && !rtt_rsp_valid_i)
+    `MO_ASSERT(release_lookup_only_a, rtt_req_valid_o |-> s1_desc_q.kind == GRANT_FIXED)
+    `MO_ASSERT(member_on_tq_a, push && out_member |-> out_desc_q.arrival.phase == '0)
+    `MO_ASSERT(group_blocks_a, s5_go && s5_member |-> s5_block_end <= BLOCK_COUNT_W'(NUM_BLOCKS))
+    `MO_ASSERT(member_range_a, push && out_member |-> out_desc_q.block_first <= out_desc_q.block_last)
+    `MO_COVER(member_follows_c, push && out_follows)
+    `MO_COVER(member_silent_c, settle && out_member && out_decision_q == DECIDE_SILENT)
+    `MO_COVER(frame_passed_c, settle && out_frame && out_decision_q == DECIDE_PASS)
   end
   `MO_ASSERT(frame_on_tq_a, frame_placed_valid_o |-> frame_placed_o.arrival.phase == '0)
   `MO_ASSERT(ack_kind_a, ack_grant_valid_i |-> ack_grant_i.kind == GRANT_REG_ACK)
@@ -1009,8 +1125,10 @@ module mo_timeline
              grant_valid_i |-> grant_i.kind != GRANT_DISCOVERY && grant_i.kind != GRANT_FIXED)
   `MO_ASSERT(response_room_a, rtt_rsp_valid_i |-> response_ready)
   `MO_ASSERT(response_in_order_a, response_pop |-> response_valid)
-  `MO_ASSERT(push_together_a, expect_valid_o == (gate_valid_o || frame_placed_valid_o))
-  `MO_ASSERT(push_when_ready_a, push |-> expect_ready_i && (gate_ready_i || out_frame))
+  `MO_ASSERT(push_together_a, expect_valid_o == (gate_valid_o && !out_follows ||
+                                                frame_placed_valid_o))
+  `MO_ASSERT(push_when_ready_a, push |-> (expect_ready_i || out_follows) &&
+                                         (gate_ready_i || out_frame))
   `MO_ASSERT(refund_when_ready_a, refund_valid_o |-> refund_ready_i && push)
   `MO_ASSERT(tail_forward_a, settle && tail_valid_q |-> !time_before(out_tail_q, tail_q))
   `MO_ASSERT(after_tail_a, placed_dynamic && tail_valid_q |-> !time_before(out_desc_q.arrival,
@@ -1020,11 +1138,12 @@ module mo_timeline
   `MO_ASSERT(fixed_within_two_a, push && out_desc_q.kind == GRANT_FIXED |-> fixed_offset <= 4)
   `MO_ASSERT(start_on_arrival_a, push |-> start_to_arrival < tq_t'(1 << RTT_TQ_W))
   // Holds while proc_margin_tq is steady
-  `MO_ASSERT(egress_rule_a, push |-> egress_to_start == egress_margin_q)
+  `MO_ASSERT(egress_rule_a, push |-> egress_to_start == (out_member ? member_margin_q :
+                                                                      egress_margin_q))
   `MO_ASSERT(phase_range_a, place_valid_q |-> earliest_now_q.phase <= LAST_PHASE)
   `MO_ASSERT(
     before_block_a,
-    push_plain && running && head_valid && out_desc_q.kind != GRANT_FIXED && out_desc_q.kind != GRANT_DISCOVERY && !out_frame |-> !time_before(
+    push_plain && running && head_valid && out_desc_q.kind != GRANT_FIXED && out_desc_q.kind != GRANT_DISCOVERY |-> !time_before(
     head_start, out_tail_q) || !time_before(tail_q, head_start))
   `MO_ASSERT(trim_holds_a, trimming_q |-> out_valid_q && out_decision_q == DECIDE_TRIM)
   `MO_COVER(placed_at_tail_c, push && tail_valid_q && out_earliest_q == tail_q)

@@ -6,13 +6,15 @@
 // frontier). A period behind the tail is skipped in one cycle, and the walker
 // stays within one period of the later of the tail and now + release_lead_tq.
 // It takes the active bank whenever it starts a period, and records the number
-// of the period at which the bank changed for the release walker.
+// of the period at which the bank changed for the release walker. In the
+// OFDMA build every reservation is a frame, one TQ longer for rounding.
 module mo_timeline_place_walker
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
   parameter int unsigned PERIOD_NUMBER_W = 16,
-  parameter int unsigned EXACT_W         = TQ_W + BOUNDARY_FRACTION_W
+  parameter int unsigned EXACT_W         = TQ_W + BOUNDARY_FRACTION_W,
+  parameter variant_e    VARIANT         = VARIANT_TDMA
 ) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
@@ -32,6 +34,7 @@ module mo_timeline_place_walker
   input  time_t                                horizon_i,
   input  logic                                 frontier_wait_i,
   input  logic           [       DUR_TQ_W-1:0] min_length_tq_i,
+  input  logic           [       DUR_TQ_W-1:0] frame_length_tq_i,
   // next block
   output logic                                 head_valid_o,
   output logic                                 head_frontier_o,
@@ -56,6 +59,7 @@ module mo_timeline_place_walker
   localparam int unsigned BLOCK_TARGET = 2;
   localparam int unsigned IN_FLIGHT_W = 3;
   localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
+  localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
   typedef logic [EXACT_W-1:0] exact_t;
 
@@ -242,9 +246,12 @@ module mo_timeline_place_walker
   // Reservation extent
   // A reservation occupies A* - 2 to A* + L + 2 cycles. The next reservation
   // joins its block when it starts before the end plus a minimum grant, two
-  // guard times and 2 TQ.
+  // guard times and 2 TQ. An OFDMA frame arrives on the TQ edge at or after
+  // A*, so its extent takes one TQ more than the frame.
   tq_t   guard_q;
   tq_t   merge_span_q;
+  tq_t   frame_span_q;
+  tq_t   item_length;
   logic  item_valid_q;
   logic  item_marker_q;
   time_t item_start_q;
@@ -257,11 +264,13 @@ module mo_timeline_place_walker
     if (!rst_ni) begin
       guard_q      <= '0;
       merge_span_q <= '0;
+      frame_span_q <= '0;
       item_valid_q <= 1'b0;
       in_flight_q  <= '0;
     end else begin
       guard_q      <= TQ_W'(cfg_i.guard_tq);
       merge_span_q <= TQ_W'(min_length_tq_i) + (guard_q << 1) + 2;
+      frame_span_q <= TQ_W'(frame_length_tq_i) + 1;
       item_valid_q <= length_valid && run_i && !start_i;
       if (!run_i || start_i) begin
         in_flight_q <= '0;
@@ -271,6 +280,8 @@ module mo_timeline_place_walker
     end
   end
 
+  assign item_length = OFDMA ? frame_span_q : TQ_W'(length_tq);
+
   always_ff @(posedge clk_i) begin
     item_marker_q <= length_tag.marker;
     if (length_tag.marker) begin
@@ -278,10 +289,8 @@ module mo_timeline_place_walker
     end else begin
       item_start_q <= time_sub(length_tag.arrival, TWO_CYCLES);
     end
-    item_finish_q <= time_add(length_tag.arrival, '{tq: TQ_W'(length_tq) + guard_q, phase: 3'd2});
-    item_limit_q <= time_add(
-      length_tag.arrival, '{tq: TQ_W'(length_tq) + merge_span_q, phase: 3'd2}
-    );
+    item_finish_q <= time_add(length_tag.arrival, '{tq: item_length + guard_q, phase: 3'd2});
+    item_limit_q <= time_add(length_tag.arrival, '{tq: item_length + merge_span_q, phase: 3'd2});
   end
 
   // Block former and the queue of closed blocks
