@@ -54,4 +54,5 @@ rtl/mo_ofdma_pkg.sv
 rtl/mo_ofdma_sizer.sv
 rtl/mo_ofdma_members.sv
 rtl/mo_ofdma_allocator.sv
+rtl/mo_ofdma_rtt_arbiter.sv
 rtl/mo_top.sv

@@ -48,4 +48,5 @@ rtl/mo_registration_walk.sv
 rtl/mo_registration_state.sv
 rtl/mo_registration_outputs.sv
 rtl/mo_registration.sv
+rtl/mo_ofdma_rtt_arbiter.sv
 rtl/mo_top.sv

@@ -192,6 +192,7 @@ module mo_top
   logic                                   timeline_move_ready;
   logic                                   timeline_move_pending;
   logic                                   timeline_rtt_req_valid;
+  logic                                   timeline_rtt_req_ready;
   llid_t                                  timeline_rtt_req_llid;
   logic                                   timeline_rtt_rsp_valid;
   logic                                   timeline_refund_valid;
@@ -429,9 +430,15 @@ module mo_top
 
   // Grant path
   // The TDMA build feeds the timeline straight from the DBA, registration and
-  // the builder. In the OFDMA build the allocator sits in between, owns the
-  // RTT look-up and carries every completion from the monitor to the DBA.
+  // the builder. In the OFDMA build the allocator sits in between, shares the
+  // RTT look-up with the timeline's releases and carries every completion
+  // from the monitor to the DBA.
   if (VARIANT == VARIANT_OFDMA) begin : g_ofdma
+    logic  allocator_rtt_req_valid;
+    logic  allocator_rtt_req_ready;
+    llid_t allocator_rtt_req_llid;
+    logic  allocator_rtt_rsp_valid;
+
     mo_ofdma_allocator u_ofdma_allocator (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -450,10 +457,10 @@ module mo_top
       .cancel_valid_i      (member_cancel_valid),
       .cancel_i            (cancel),
       .cancel_refused_o    (member_cancel_refused),
-      .rtt_req_valid_o     (rtt_req_valid),
-      .rtt_req_ready_i     (rtt_req_ready),
-      .rtt_req_llid_o      (rtt_req_llid),
-      .rtt_rsp_valid_i     (rtt_rsp_valid),
+      .rtt_req_valid_o     (allocator_rtt_req_valid),
+      .rtt_req_ready_i     (allocator_rtt_req_ready),
+      .rtt_req_llid_o      (allocator_rtt_req_llid),
+      .rtt_rsp_valid_i     (allocator_rtt_rsp_valid),
       .rtt_rsp_i           (rtt_rsp),
       .frame_req_valid_o   (frame_req_valid),
       .frame_req_ready_i   (frame_req_ready),
@@ -475,16 +482,31 @@ module mo_top
       .completion_o        (completion)
     );
 
+    mo_ofdma_rtt_arbiter u_rtt_arbiter (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .allocator_req_valid_i(allocator_rtt_req_valid),
+      .allocator_req_ready_o(allocator_rtt_req_ready),
+      .allocator_req_llid_i (allocator_rtt_req_llid),
+      .allocator_rsp_valid_o(allocator_rtt_rsp_valid),
+      .timeline_req_valid_i (timeline_rtt_req_valid),
+      .timeline_req_ready_o (timeline_rtt_req_ready),
+      .timeline_req_llid_i  (timeline_rtt_req_llid),
+      .timeline_rsp_valid_o (timeline_rtt_rsp_valid),
+      .rtt_req_valid_o      (rtt_req_valid),
+      .rtt_req_ready_i      (rtt_req_ready),
+      .rtt_req_llid_o       (rtt_req_llid),
+      .rtt_rsp_valid_i      (rtt_rsp_valid)
+    );
+
     assign timeline_grant_valid  = 1'b0;
     assign timeline_ack_valid    = 1'b0;
     assign timeline_move_valid   = 1'b0;
     assign timeline_move_pending = 1'b0;
-    assign timeline_rtt_rsp_valid = 1'b0;
 
-    // The timeline makes no look-ups and trims nothing in this build
+    // The timeline trims nothing in this build
     logic unused_timeline;
     assign unused_timeline = ^{timeline_grant_ready, timeline_ack_ready, timeline_move_ready,
-                               timeline_rtt_req_valid, timeline_rtt_req_llid,
                                timeline_refund_valid, timeline_refund};
   end else begin : g_tdma
     assign timeline_grant_valid     = grant_valid;
@@ -495,6 +517,7 @@ module mo_top
     assign move_ready               = timeline_move_ready;
     assign timeline_move_pending    = move_pending;
     assign rtt_req_valid            = timeline_rtt_req_valid;
+    assign timeline_rtt_req_ready   = rtt_req_ready;
     assign rtt_req_llid             = timeline_rtt_req_llid;
     assign timeline_rtt_rsp_valid   = rtt_rsp_valid;
     assign refund_valid             = timeline_refund_valid;
@@ -551,7 +574,7 @@ module mo_top
     .disc_window_valid_o(disc_window_valid),
     .disc_window_o      (disc_window),
     .rtt_req_valid_o    (timeline_rtt_req_valid),
-    .rtt_req_ready_i    (rtt_req_ready),
+    .rtt_req_ready_i    (timeline_rtt_req_ready),
     .rtt_req_llid_o     (timeline_rtt_req_llid),
     .rtt_rsp_valid_i    (timeline_rtt_rsp_valid),
     .rtt_rsp_i          (rtt_rsp),
