@@ -1,10 +1,14 @@
-// Unit test of mo_burst_monitor in the OFDMA build: frame entries
+// Unit test of mo_burst_monitor in the OFDMA build: frame entries and
+// reservation frame entries
 module tb_burst_monitor_ofdma;
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
   localparam int unsigned NUM_LLIDS = MAX_LLIDS;
-  localparam int unsigned ENTRIES = 5;
+  localparam int unsigned ENTRIES = 10;
+  // A reservation frame whose member GATE was dropped late
+  localparam int unsigned DROPPED_MEMBER = 8;
+  localparam longint CANCEL_CYCLE = 5_900;
 
   // Signed, so that a negative start offset stays negative in the sums below.
   // With the unsigned package constant the offset would be zero-extended.
@@ -30,6 +34,9 @@ module tb_burst_monitor_ofdma;
   expect_t                expect_entry;
   exp_index_t             expect_index;
   logic                   cancel_refused;
+  logic                   cancel_valid;
+  cancel_t                cancel;
+  exp_index_t             dropped_index;
   logic [NUM_LLIDS-1:0]   active;
   epoch_t [NUM_LLIDS-1:0] epoch;
   logic                   completion_valid;
@@ -63,8 +70,8 @@ module tb_burst_monitor_ofdma;
     .expect_ready_o     (expect_ready),
     .expect_i           (expect_entry),
     .expect_index_o     (expect_index),
-    .cancel_valid_i     (1'b0),
-    .cancel_i           ('0),
+    .cancel_valid_i     (cancel_valid),
+    .cancel_i           (cancel),
     .cancel_refused_o   (cancel_refused),
     .active_i           (active),
     .epoch_i            (epoch),
@@ -91,6 +98,8 @@ module tb_burst_monitor_ofdma;
   int unsigned     missing;
   int unsigned     early_late;
   int unsigned     starts;
+  int unsigned     damaged;
+  int unsigned     refusals;
 
   function automatic void fail(string reason);
     $display("FAIL %s: cycle %0d: %s", name, cycle, reason);
@@ -120,16 +129,37 @@ module tb_burst_monitor_ofdma;
     end
   end
 
-  // Frames complete with their record index and no statistics event
+  // The drop cancel of a reservation member names its frame's entry
+  always @(negedge clk) begin
+    cancel_valid = cycle == CANCEL_CYCLE;
+    cancel.index = dropped_index;
+    cancel.drop  = 1'b1;
+  end
+
+  // Frames complete with their record index or first member's LLID and no
+  // statistics event, and a reservation frame that is not on time raises
+  // damaged-fixed once
   always @(negedge clk) begin
     if (rst_n) begin
-      if (rogue_burst || stale_burst || damaged_fixed || cancel_refused || disc_result_valid) begin
+      if (rogue_burst || stale_burst || disc_result_valid) begin
         fail("unexpected event");
+      end
+      if (cancel_refused) begin
+        if (cycle != CANCEL_CYCLE + 1) fail("refusal without a cancel");
+        refusals++;
+      end
+      if (damaged_fixed) begin
+        if (!(cycle inside {[5_000 + RX_LATENCY - 20 : 5_000 + RX_LATENCY + 40],
+                            [5_500 + RX_LATENCY - 20 : 5_500 + RX_LATENCY + 40],
+                            [6_500 + RX_LATENCY - 20 : 6_500 + RX_LATENCY + 40]})) begin
+          fail("damaged-fixed pulse for a frame that was on time");
+        end
+        damaged++;
       end
       if (missing_burst) missing++;
       if (early_late_burst) early_late++;
       if (stat_valid) begin
-        if (stat.llid != cases[ENTRIES-1].llid || stat.counter != STAT_BURSTS_OK) begin
+        if (stat.llid != cases[4].llid || stat.counter != STAT_BURSTS_OK) begin
           fail($sformatf("statistics event %p", stat));
         end
         stats++;
@@ -167,6 +197,11 @@ module tb_burst_monitor_ofdma;
     missing                 = 0;
     early_late              = 0;
     starts                  = 0;
+    damaged                 = 0;
+    refusals                = 0;
+    dropped_index           = '0;
+    cancel_valid            = 1'b0;
+    cancel                  = '0;
 
     // Frame records 7 and 200 have LLIDs whose epoch differs from the entry's,
     // so they would be stale if the monitor judged frames by LLID
@@ -178,6 +213,14 @@ module tb_burst_monitor_ofdma;
     cases[2] = '{GRANT_FRAME, 8'd200, 8'd0, 3_000, 6, BURST_LATE};
     cases[3] = '{GRANT_FRAME, 8'd201, 8'd0, 3_500, -5, BURST_EARLY};
     cases[4] = '{GRANT_DYNAMIC, 8'd3, 8'd2, 4_000, 0, BURST_ON_TIME};
+    // Reservation frames carry their first sending member's LLID and epoch.
+    // LLID 10's epoch has moved on, which would make a TDMA entry stale.
+    epoch[10] = 8'd4;
+    cases[5] = '{GRANT_FIXED, 8'd10, 8'd3, 4_500, 0, BURST_ON_TIME};
+    cases[6] = '{GRANT_FIXED, 8'd11, 8'd0, 5_000, 0, BURST_MISSING};
+    cases[7] = '{GRANT_FIXED, 8'd12, 8'd0, 5_500, 6, BURST_LATE};
+    cases[8] = '{GRANT_FIXED, 8'd13, 8'd0, 6_000, 1, BURST_ON_TIME};
+    cases[9] = '{GRANT_FIXED, 8'd14, 8'd0, 6_500, -5, BURST_EARLY};
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -195,14 +238,16 @@ module tb_burst_monitor_ofdma;
       expect_entry.length_tq = 16'd8;
       @(posedge clk);
       while (!expect_ready) @(posedge clk);
+      if (k == DROPPED_MEMBER) dropped_index = expect_index;
       #1 expect_valid = 1'b0;
     end
+    if (!dropped_index[EXP_INDEX_W-1]) fail("reservation frame not in the reservation list");
 
-    repeat (4_500) @(posedge clk);
-    $display("burst_monitor_ofdma: %0d starts, %0d completions, %0d statistics events, %0d missing, %0d early or late",
-             starts, completions, stats, missing, early_late);
-    if (starts != ENTRIES - 1 || completions != ENTRIES || stats != 1 || missing != 1 ||
-        early_late != 2) begin
+    repeat (7_000) @(posedge clk);
+    $display("burst_monitor_ofdma: %0d starts, %0d completions, %0d statistics events, %0d missing, %0d early or late, %0d damaged fixed, %0d refused cancels",
+             starts, completions, stats, missing, early_late, damaged, refusals);
+    if (starts != ENTRIES - 2 || completions != ENTRIES || stats != 1 || missing != 2 ||
+        early_late != 4 || damaged != 3 || refusals != 1) begin
       fail("wrong number of results");
     end
     $display("PASS %s", name);
