@@ -224,3 +224,16 @@ written yet. Which tests run and pass is stated in the README's results.
        while the timeline holds a GATE for another full queue, and a move
        waiting for the monitor's answer holds the timeline input.
      - ``gate_builder`` unit test (``test_stall_loop``)
+   * - RD-3
+     - In the OFDMA build a reservation group is one frame. A per-member
+       entry reports every member but one as missing, a late member's drop
+       cancel removes the entry the other members still send in, and a
+       dynamic frame placed at the tail lands on a reservation that the
+       release walker has not reached.
+     - critical
+     - One ``GRANT_FIXED`` entry per reservation frame, pushed by its first
+       sending member. The monitor refuses every cancel of a reservation
+       frame's entry and judges the entry like a frame (never stale, no
+       per-LLID event). Dynamic frames are held against the placement
+       walker's blocks like requests that cannot be trimmed.
+     - ``timeline_ofdma`` and ``burst_monitor_ofdma`` unit tests

@@ -1072,6 +1072,22 @@ DBA, timeline and builder
    * - OFDMA: frame answer arrives after the frame's close time
      - The grant that asked still joins the frame, and later grants open a
        new one.
+   * - OFDMA: allocator and a release look up an RTT in one cycle
+     - The allocator's look-up is taken and the release's waits one cycle.
+       Each response goes back to the unit that asked, two cycles after
+       its look-up was taken.
+   * - OFDMA: dynamic frame meets a reservation block
+     - The frame is placed if its tail is at or before the block's start,
+       and otherwise passes the block, which moves the tail to the block's
+       end. It never joins the reservation frame.
+   * - OFDMA: reservation member whose LLID is not active at release
+     - It sends no GATE and keeps its block range unused. The next member
+       of the group pushes the frame's entry if none is pushed yet, and a
+       group with no active member pushes nothing.
+   * - OFDMA: reservation member GATE late or stale
+     - The builder drops it, counts a late one in ``fixed_gate_drop`` and
+       sends its drop cancel, which the monitor refuses because the frame's
+       entry stays for the other members.
 
 Frame streams
 -------------

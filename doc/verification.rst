@@ -256,13 +256,30 @@ Unit tests
        on a TQ edge at ``max(tail, now + frame lead)`` rounded up, the tail
        at ``A + L + guard + 1 TQ``, the answer in the push cycle and no GATE,
        discovery windows behind frames, expected-list backpressure, and no
-       RTT look-up, refund or TDMA input ever ready
+       RTT look-up, refund or TDMA input ever ready. Then, after a reset,
+       eight service cycles of reservations with the scheduler running: a
+       group of two entries, a group of one, a group of three with an
+       inactive member and a group whose only member is inactive, beside
+       3,000 dynamic frames. Each member GATE is checked against the
+       specification's rules worked out in the testbench (A as A* rounded
+       up to a TQ, block ranges in entry order from ``ofdma_block_recip``,
+       ``S = round_nearest(A - RTT)`` over RTT phases 0 to 4, latest egress,
+       grant time, ``expect_index``), one ``GRANT_FIXED`` entry per group
+       from its first active member, nothing for inactive members, every
+       dynamic frame clear of every reservation's extent, RTT look-ups only
+       for releases with the port busy at random, and the release-to-push
+       wait is measured
    * - ``burst_monitor_ofdma``
      - frame entries in the OFDMA build: on time, missing, late and early
        frames whose record index names an LLID of another epoch complete
        with the frame index and are never stale, raise the missing and
        early-or-late events and no statistics event, and a dynamic entry
-       behind them still counts
+       behind them still counts. Reservation frame entries (``GRANT_FIXED``)
+       go to the reservation list, complete with their member's LLID and
+       epoch even when that epoch has moved on, send no statistics event,
+       and raise ``damaged_fixed_o`` exactly once when missing, late or
+       early. A drop cancel of a reservation frame's entry, as the builder
+       sends for a late member, is refused and the frame completes on time
 
 The ``dba_cases`` service-level cases check values worked out by hand from
 the specification.
