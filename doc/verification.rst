@@ -269,6 +269,13 @@ Unit tests
        dynamic frame clear of every reservation's extent, RTT look-ups only
        for releases with the port busy at random, and the release-to-push
        wait is measured
+   * - ``ofdma_rtt_arbiter``
+     - the RTT look-up arbiter of the OFDMA build: 200,000 cycles of
+       look-ups from the allocator (at most every other cycle) and the
+       timeline, with ranging answering two cycles after it accepts and not
+       ready during its reset walk. The allocator goes first, every response
+       reaches the unit that asked in order, and a timeline look-up waits
+       exactly one cycle at most while ranging is ready
    * - ``burst_monitor_ofdma``
      - frame entries in the OFDMA build: on time, missing, late and early
        frames whose record index names an LLID of another epoch complete
