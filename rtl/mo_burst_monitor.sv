@@ -112,8 +112,8 @@ module mo_burst_monitor
 
   // In the OFDMA build a cancel of a reservation frame's entry is refused,
   // because the frame's other members still send in it
-  logic cancel_valid;
-  logic cancel_kept;
+  logic                       cancel_valid;
+  logic                       cancel_kept;
 
   assign cancel_kept = OFDMA && cancel_i.index[EXP_INDEX_W-1];
   assign cancel_valid = cancel_valid_i && !cancel_kept;
