@@ -103,7 +103,7 @@ module mo_timeline
   localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
   localparam int unsigned FRAME_PRODUCT_W = 24;
-  localparam int unsigned BLOCK_COUNT_W = BLOCK_W + 1;
+  localparam int unsigned BLOCKS_W = BLOCK_W + 1;
 
   // Placement from one earliest time
   typedef struct packed {
@@ -180,10 +180,6 @@ module mo_timeline
   logic  [  DUR_TQ_W-1:0] min_length_tq;
   logic                   min_length_valid;
   logic                   min_length_tag;
-  tq_t                    member_margin_q;
-  logic  [FRAME_PRODUCT_W-1:0] frame_product_q;
-  logic  [  DUR_TQ_W-1:0] frame_length_q;
-  logic  [  DUR_TQ_W-1:0] walker_min_length;
 
   assign overhead = OVERHEAD_W'(cfg_i.laser_on_tq) + OVERHEAD_W'(cfg_i.sync_tq) +
                     OVERHEAD_W'(cfg_i.laser_off_tq);
@@ -201,9 +197,6 @@ module mo_timeline
       overhead_q          <= '0;
       horizon_q           <= '0;
       trim_span_q         <= '0;
-      member_margin_q     <= '0;
-      frame_product_q     <= '0;
-      frame_length_q      <= '0;
     end else begin
       accepting_q         <= 1'b1;
       egress_margin_q     <= TQ_W'(cfg_i.proc_margin_tq) + PCS_TX_LATENCY_TQ;
@@ -218,11 +211,26 @@ module mo_timeline
       overhead_q          <= overhead;
       horizon_q           <= '{tq: now_i.tq + TQ_W'(cfg_i.release_lead_tq), phase: now_i.phase};
       trim_span_q         <= TQ_W'(min_length_tq) + TQ_W'(cfg_i.guard_tq);
-      // A reservation member's latest egress also leaves the equalization
-      // margin, and its frame is held at 16 bits like the allocator's
-      member_margin_q     <= egress_margin_q + TQ_W'(cfg_i.eq_margin_tq);
-      frame_product_q     <= FRAME_PRODUCT_W'(cfg_i.ofdma_frame_symbols) *
-                             FRAME_PRODUCT_W'(cfg_i.ofdma_symbol_tq);
+    end
+  end
+
+  // Reservation frame terms
+  // A member's latest egress also leaves the equalization margin, and the
+  // frame is held at 16 bits like the allocator's.
+  tq_t                        member_margin_q;
+  logic [FRAME_PRODUCT_W-1:0] frame_product_q;
+  logic [       DUR_TQ_W-1:0] frame_length_q;
+  logic [       DUR_TQ_W-1:0] walker_min_length;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_margin_q <= '0;
+      frame_product_q <= '0;
+      frame_length_q  <= '0;
+    end else begin
+      member_margin_q <= egress_margin_q + TQ_W'(cfg_i.eq_margin_tq);
+      frame_product_q <= FRAME_PRODUCT_W'(cfg_i.ofdma_frame_symbols) *
+          FRAME_PRODUCT_W'(cfg_i.ofdma_symbol_tq);
       if (frame_product_q > FRAME_PRODUCT_W'(LENGTH_MAX)) begin
         frame_length_q <= LENGTH_MAX;
       end else begin
@@ -601,13 +609,13 @@ module mo_timeline
   tq_t                           s5_start_offset_q;
   tq_t                           s5_egress_offset_q;
   time_t                         s5_fixed_delta_q;
-  logic       [ BLOCK_COUNT_W-1:0] s5_blocks_q;
+  logic       [    BLOCKS_W-1:0] s5_blocks_q;
   logic                          s5_go;
 
-  assign s4_needs_rtt  = OFDMA ? s4_desc_q.kind == GRANT_FIXED : s4_desc_q.kind != GRANT_DISCOVERY;
-  assign s4_go         = s4_valid_q && !s5_valid_q && (!s4_needs_rtt || response_valid);
-  assign response_pop  = s4_go && s4_needs_rtt;
-  assign s4_rtt        = s4_needs_rtt ? rtt_t'(response_data) : '0;
+  assign s4_needs_rtt = OFDMA ? s4_desc_q.kind == GRANT_FIXED : s4_desc_q.kind != GRANT_DISCOVERY;
+  assign s4_go        = s4_valid_q && !s5_valid_q && (!s4_needs_rtt || response_valid);
+  assign response_pop = s4_go && s4_needs_rtt;
+  assign s4_rtt       = s4_needs_rtt ? rtt_t'(response_data) : '0;
   always_comb begin
     if (OFDMA && s4_desc_q.kind == GRANT_FRAME) begin
       s4_lead = s4_desc_q.moved ? frame_lead_move_q : frame_lead_q;
@@ -657,9 +665,9 @@ module mo_timeline
       s5_egress_offset_q <= ~TQ_W'(s4_rtt.tq) + egress_complement_q;
       s5_fixed_delta_q   <= time_sub(s4_desc_q.arrival, rtt_to_time(s4_rtt));
       if (s4_payload_q > PAYLOAD_W'(NUM_BLOCKS)) begin
-        s5_blocks_q <= BLOCK_COUNT_W'(NUM_BLOCKS);
+        s5_blocks_q <= BLOCKS_W'(NUM_BLOCKS);
       end else begin
-        s5_blocks_q <= BLOCK_COUNT_W'(s4_payload_q);
+        s5_blocks_q <= BLOCKS_W'(s4_payload_q);
       end
     end
   end
@@ -668,12 +676,12 @@ module mo_timeline
   // The members of a group share their arrival and come one after the
   // other, so a release with the arrival of the one before it takes the
   // next blocks, and any other starts again at block 0.
-  logic                     group_valid_q;
-  time_t                    group_arrival_q;
-  logic [BLOCK_COUNT_W-1:0] group_next_q;
-  logic                     s5_member;
-  logic [BLOCK_COUNT_W-1:0] s5_block_first;
-  logic [BLOCK_COUNT_W-1:0] s5_block_end;
+  logic                 group_valid_q;
+  time_t                group_arrival_q;
+  logic  [BLOCKS_W-1:0] group_next_q;
+  logic                 s5_member;
+  logic  [BLOCKS_W-1:0] s5_block_first;
+  logic  [BLOCKS_W-1:0] s5_block_end;
 
   assign s5_member = OFDMA && s5_desc_q.kind == GRANT_FIXED;
   assign s5_block_first = group_valid_q && s5_desc_q.arrival == group_arrival_q ? group_next_q : '0;
@@ -761,16 +769,17 @@ module mo_timeline
       place_start_offset_q <= s5_start_offset_q;
       place_egress_offset_q <= s5_egress_offset_q;
       place_fixed_q <= s5_desc_q.kind == GRANT_FIXED;
-      place_silent_q        <= s5_desc_q.kind == GRANT_FIXED &&
-                               !llid_active(active_i, s5_desc_q.llid);
-      place_blocks_q        <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY;
+      place_silent_q <= s5_desc_q.kind == GRANT_FIXED && !llid_active(active_i, s5_desc_q.llid);
+      place_blocks_q <= s5_desc_q.kind != GRANT_FIXED && s5_desc_q.kind != GRANT_DISCOVERY;
       place_trimmable_q     <= s5_desc_q.kind == GRANT_DYNAMIC &&
                                s5_desc_q.total_bytes > bytes_t'(cfg_i.min_grant_bytes);
       place_fixed_start_q <= s5_fixed_delta_q.tq + TQ_W'(s5_fixed_delta_q.phase >= ROUND_UP_PHASE);
       place_fixed_end_q <= time_add(
         s5_desc_q.arrival,
-        '{tq: TQ_W'(s5_desc_q.length_tq) + TQ_W'(cfg_i.guard_tq) + TQ_W'(OFDMA),
-          phase: FIXED_END_PHASE}
+        '{
+          tq: TQ_W'(s5_desc_q.length_tq) + TQ_W'(cfg_i.guard_tq) + TQ_W'(OFDMA),
+          phase: FIXED_END_PHASE
+        }
       );
     end
     earliest_now_q <= time_add(now_i, s5_go ? s5_lead_q : place_lead_q);
@@ -928,8 +937,8 @@ module mo_timeline
           out_desc_q.arrival          <= fixed_arrival;
           out_desc_q.latest_egress_tq <= place_fixed_start_q - egress_margin_q;
         end
-        out_tail_q                  <= fixed_tail;
-        out_earliest_q              <= place_desc_q.arrival;
+        out_tail_q     <= fixed_tail;
+        out_earliest_q <= place_desc_q.arrival;
       end else begin
         out_desc_q.start_tq <= chosen.start;
         out_desc_q.arrival <= chosen.arrival;
@@ -1113,8 +1122,9 @@ module mo_timeline
   if (OFDMA) begin : g_ofdma_checks
     `MO_ASSERT(release_lookup_only_a, rtt_req_valid_o |-> s1_desc_q.kind == GRANT_FIXED)
     `MO_ASSERT(member_on_tq_a, push && out_member |-> out_desc_q.arrival.phase == '0)
-    `MO_ASSERT(group_blocks_a, s5_go && s5_member |-> s5_block_end <= BLOCK_COUNT_W'(NUM_BLOCKS))
-    `MO_ASSERT(member_range_a, push && out_member |-> out_desc_q.block_first <= out_desc_q.block_last)
+    `MO_ASSERT(group_blocks_a, s5_go && s5_member |-> s5_block_end <= BLOCKS_W'(NUM_BLOCKS))
+    `MO_ASSERT(member_range_a,
+               push && out_member |-> out_desc_q.block_first <= out_desc_q.block_last)
     `MO_COVER(member_follows_c, push && out_follows)
     `MO_COVER(member_silent_c, settle && out_member && out_decision_q == DECIDE_SILENT)
     `MO_COVER(frame_passed_c, settle && out_frame && out_decision_q == DECIDE_PASS)
@@ -1125,10 +1135,10 @@ module mo_timeline
              grant_valid_i |-> grant_i.kind != GRANT_DISCOVERY && grant_i.kind != GRANT_FIXED)
   `MO_ASSERT(response_room_a, rtt_rsp_valid_i |-> response_ready)
   `MO_ASSERT(response_in_order_a, response_pop |-> response_valid)
-  `MO_ASSERT(push_together_a, expect_valid_o == (gate_valid_o && !out_follows ||
-                                                frame_placed_valid_o))
-  `MO_ASSERT(push_when_ready_a, push |-> (expect_ready_i || out_follows) &&
-                                         (gate_ready_i || out_frame))
+  `MO_ASSERT(push_together_a,
+             expect_valid_o == (gate_valid_o && !out_follows || frame_placed_valid_o))
+  `MO_ASSERT(push_when_ready_a,
+             push |-> (expect_ready_i || out_follows) && (gate_ready_i || out_frame))
   `MO_ASSERT(refund_when_ready_a, refund_valid_o |-> refund_ready_i && push)
   `MO_ASSERT(tail_forward_a, settle && tail_valid_q |-> !time_before(out_tail_q, tail_q))
   `MO_ASSERT(after_tail_a, placed_dynamic && tail_valid_q |-> !time_before(out_desc_q.arrival,
@@ -1138,8 +1148,8 @@ module mo_timeline
   `MO_ASSERT(fixed_within_two_a, push && out_desc_q.kind == GRANT_FIXED |-> fixed_offset <= 4)
   `MO_ASSERT(start_on_arrival_a, push |-> start_to_arrival < tq_t'(1 << RTT_TQ_W))
   // Holds while proc_margin_tq is steady
-  `MO_ASSERT(egress_rule_a, push |-> egress_to_start == (out_member ? member_margin_q :
-                                                                      egress_margin_q))
+  `MO_ASSERT(egress_rule_a,
+             push |-> egress_to_start == (out_member ? member_margin_q : egress_margin_q))
   `MO_ASSERT(phase_range_a, place_valid_q |-> earliest_now_q.phase <= LAST_PHASE)
   `MO_ASSERT(
     before_block_a,

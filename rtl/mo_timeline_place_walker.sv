@@ -290,7 +290,7 @@ module mo_timeline_place_walker
       item_start_q <= time_sub(length_tag.arrival, TWO_CYCLES);
     end
     item_finish_q <= time_add(length_tag.arrival, '{tq: item_length + guard_q, phase: 3'd2});
-    item_limit_q <= time_add(length_tag.arrival, '{tq: item_length + merge_span_q, phase: 3'd2});
+    item_limit_q  <= time_add(length_tag.arrival, '{tq: item_length + merge_span_q, phase: 3'd2});
   end
 
   // Block former and the queue of closed blocks
