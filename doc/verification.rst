@@ -555,6 +555,7 @@ the requirements, and DR and R2 are the findings of the design review.
        plus the guard and 1 TQ apart, so they form one block), the near one
        first in one block and last in the other, with four loaded dynamic
        LLIDs for 2 ms. Both within 1 TQ every period, none missed.
+     - UC3, DR-6
    * - ``trim_and_refund``
      - 20 evenly spread fixed entries of 200 bytes (gaps of about 360 TQ)
        and saturated dynamic LLIDs with 8,000-byte windows. Every grant below
@@ -572,6 +573,7 @@ the requirements, and DR and R2 are the findings of the design review.
        declares exactly ``ceil(release_lead_tq / period) + 1`` pending
        grants, for 2 ms. No period missed, and the ONU never holds more
        grants than it declared.
+     - UC3, DR-8
    * - ``low_rate_tokens``
      - An assured LLID at 10 Mb/s (rate 1,311) and a best-effort LLID at a
        20 Mb/s peak (rate 2,621), both backlogged with 1,518-byte frames,
