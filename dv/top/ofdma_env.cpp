@@ -50,6 +50,7 @@ OfdmaEnv::OfdmaEnv(VerilatedContext* context, uint64_t seed, Cycle watchdog_cycl
       fprintf(stderr, "%lld burst start ONU %d, arrival %lld\n", (long long)(now + offset_), burst.onu,
               (long long)(now + offset_ - PCS_RX_LATENCY_CYCLES));
     if (burst.onu == FRAME_BURST) model.on_frame_start(now);
+    if (burst_hook) burst_hook(burst, now);
   });
   upstream.on_frame = [this](const ReceivedFrame& frame) {
     if (trace_)
@@ -104,6 +105,7 @@ void OfdmaEnv::step() {
     us_source.sample(top.get(), now_);
     axi.sample(top.get(), now_);
     irq.sample(top.get());
+    if (cycle_hook) cycle_hook(now_);
   }
 
   top->clk_i = 1;
@@ -142,7 +144,7 @@ bool OfdmaEnv::run_until(const std::function<bool()>& done, Cycle timeout, const
   return false;
 }
 
-void OfdmaEnv::reset(int cycles) {
+void OfdmaEnv::reset(int cycles, const std::function<void()>& first_cycle) {
   in_reset_ = true;
   ds_sink.clear();
   ds_source.clear();
@@ -158,6 +160,7 @@ void OfdmaEnv::reset(int cycles) {
   data_spans_.clear();
   for (int cycle = 0; cycle < cycles && !stopped(); cycle++) step();
   in_reset_ = false;
+  if (first_cycle) first_cycle();
 }
 
 // Software access
@@ -184,6 +187,17 @@ void OfdmaEnv::table_write(uint32_t select, uint32_t index, const uint32_t* word
   for (int poll = 0; poll < 200000 && !stopped(); poll++)
     if (!MO_FIELD_GET(MO_TABLE_CTRL_GO, read(MO_REG_TABLE_CTRL))) return;
   fail(format("table write to select %u index %u never finished", select, index));
+}
+
+void OfdmaEnv::table_read(uint32_t select, uint32_t index, uint32_t* words, int count) {
+  write(MO_REG_TABLE_CTRL, MO_FIELD_SET(MO_TABLE_CTRL_GO, 1) | MO_FIELD_SET(MO_TABLE_CTRL_SELECT, select) |
+                               MO_FIELD_SET(MO_TABLE_CTRL_INDEX, index));
+  for (int poll = 0; poll < 200000 && !stopped(); poll++)
+    if (!MO_FIELD_GET(MO_TABLE_CTRL_GO, read(MO_REG_TABLE_CTRL))) {
+      for (int word = 0; word < count; word++) words[word] = read(MO_REG_TABLE_DATA(word));
+      return;
+    }
+  fail(format("table read of select %u index %u never finished", select, index));
 }
 
 uint32_t OfdmaEnv::counter_read(uint32_t llid, uint32_t counter) {
@@ -230,21 +244,23 @@ bool OfdmaEnv::swap_tables() {
 
 void OfdmaEnv::enable(bool discovery) { write(MO_REG_CTRL, control(discovery)); }
 
-bool OfdmaEnv::bring_up(bool discovery) {
-  std::string violation = config.ofdma_violation();
-  if (!violation.empty()) {
-    fail("the test configuration would be refused at enable: " + violation);
-    return false;
-  }
+bool OfdmaEnv::wait_init() {
   bool ready = false;
   for (int poll = 0; poll < 400 && !stopped() && !ready; poll++) {
     ready = read(MO_REG_STATUS) & MO_FIELD_MASK(MO_STATUS_INIT_DONE);
     if (!ready) run(20);
   }
-  if (!ready) {
-    fail("STATUS.INIT_DONE never set after reset");
+  if (!ready) fail("STATUS.INIT_DONE never set after reset");
+  return ready;
+}
+
+bool OfdmaEnv::bring_up(bool discovery, const std::function<void()>& extra_tables) {
+  std::string violation = config.ofdma_violation();
+  if (!violation.empty()) {
+    fail("the test configuration would be refused at enable: " + violation);
     return false;
   }
+  if (!wait_init()) return false;
   if (!check_build()) return false;
 
   write(MO_REG_CYCLE_PERIOD, config.cycle_period);
@@ -296,10 +312,12 @@ bool OfdmaEnv::bring_up(bool discovery) {
     pack_llid(config.llid[index], words);
     table_write(MO_TABLE_LLID, static_cast<uint32_t>(index), words, 2);
   }
+  if (extra_tables) extra_tables();
   if (!swap_tables()) return false;
 
   write(MO_REG_TIME_LOAD, config.time_load);
   write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TIME_LOAD, 1));
+  loaded_at_ = now_;
   estimate_offset_ = static_cast<int64_t>(config.time_load) * CYCLES_PER_TQ - now_;
   estimate_valid_ = true;
   enable(discovery);
@@ -390,6 +408,14 @@ void OfdmaEnv::check_interrupts() {
   if (counts.global[MO_COUNT_MISSING_BURSTS]) expected |= 1u << MO_IRQ_MISSING_BURST;
   for (int reason = 0; reason < NUM_DROP_REASONS; reason++)
     if (counts.global[reason]) expected |= 1u << MO_IRQ_MALFORMED;
+  const struct {
+    int counter, cause;
+  } causes[] = {{MO_COUNT_ROGUE_BURSTS, MO_IRQ_ROGUE_BURST},     {MO_COUNT_STALE_BURSTS, MO_IRQ_STALE_BURST},
+                {MO_COUNT_DEREGISTRATIONS, MO_IRQ_DEREGISTERED}, {MO_COUNT_DRIFT_ALARMS, MO_IRQ_DRIFT},
+                {MO_COUNT_GATE_MOVES, MO_IRQ_GATE_LATE},         {MO_COUNT_LATE_GATE_DROPS, MO_IRQ_GATE_LATE},
+                {MO_COUNT_FIXED_GATE_DROPS, MO_IRQ_GATE_LATE}};
+  for (const auto& item : causes)
+    if (counts.global[item.counter]) expected |= 1u << item.cause;
   uint32_t loose = 1u << MO_IRQ_POOL_EMPTY;
   for (int counter : free_globals_)
     if (counter == MO_COUNT_GATE_MOVES || counter == MO_COUNT_LATE_GATE_DROPS) loose |= 1u << MO_IRQ_GATE_LATE;

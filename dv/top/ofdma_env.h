@@ -30,7 +30,8 @@ class OfdmaEnv {
   bool run_until(const std::function<bool()>& done, Cycle timeout, const std::string& what);
   bool stopped() const { return status().failed(); }
   Cycle now() const { return now_; }
-  void reset(int cycles);
+  // Reset, with an optional hook that runs before the first cycle out of reset
+  void reset(int cycles, const std::function<void()>& first_cycle = nullptr);
 
   uint32_t read(uint32_t address, int expect_response = AXI_OKAY);
   void write(uint32_t address, uint32_t data, int expect_response = AXI_OKAY);
@@ -39,7 +40,9 @@ class OfdmaEnv {
 
   // Bring-up as software does it, after a check that the model is the OFDMA build
   bool check_build();
-  bool bring_up(bool discovery = true);
+  // The extra step writes more shadow tables, such as the calendar, before the bring-up swap
+  bool bring_up(bool discovery = true, const std::function<void()>& extra_tables = nullptr);
+  bool wait_init();
   bool register_onus(Cycle timeout);
   void enable(bool discovery);
   bool swap_tables();
@@ -50,6 +53,10 @@ class OfdmaEnv {
   void free_llid_counter(int counter) { free_llid_counters_.push_back(counter); }
 
   int64_t olt_time(Cycle cycle) const { return cycle + offset_; }
+  bool anchored() const { return anchored_; }
+  // Cycle by which the clock load had been written, from the last bring-up
+  Cycle loaded_at() const { return loaded_at_; }
+  void table_read(uint32_t select, uint32_t index, uint32_t* words, int count);
   int control_frames() const { return control_frames_; }
   int data_frames() const { return data_frames_; }
 
@@ -68,6 +75,9 @@ class OfdmaEnv {
 
   std::function<void(const UpstreamFrame&)> upstream_hook;
   std::function<void(const DownstreamFrame&, const DownstreamMpcp&)> downstream_hook;
+  std::function<void(const UpstreamBurst&, Cycle)> burst_hook;
+  // Runs every cycle out of reset with the outputs of that cycle
+  std::function<void(Cycle)> cycle_hook;
 
  private:
   void on_downstream_frame(const DownstreamFrame& frame);
@@ -85,6 +95,7 @@ class OfdmaEnv {
   bool trace_ = false;
   int64_t offset_ = 0;
   int64_t estimate_offset_ = 0;
+  Cycle loaded_at_ = 0;
   bool estimate_valid_ = false;
   int control_frames_ = 0;
   int data_frames_ = 0;

@@ -23,6 +23,7 @@ void OfdmaModel::reset() {
   windows_.clear();
   exponent_ = 0;
   registers_.clear();
+  retired_.clear();
   counts_ = ModelCounts();
   tokens_.reset();
   offset_ = 0;
@@ -98,9 +99,11 @@ void OfdmaModel::on_register(const DownstreamFrame& frame, const DownstreamMpcp&
   }
   ExpectedRegister expected = registers_.front();
   registers_.pop_front();
+  // The pending-grant echo and the sync time are given for an accept only
+  bool accept = expected.flag == REG_FLAG_ACCEPT;
   if (message.destination != expected.mac || message.llid != expected.llid || message.register_flag != expected.flag ||
-      message.epoch != expected.epoch || message.pending_grants != expected.pending ||
-      message.sync_time != config_.sync_tq)
+      message.epoch != expected.epoch || (accept && message.pending_grants != expected.pending) ||
+      (accept && message.sync_time != config_.sync_tq))
     fail(format("REGISTER at cycle %lld: DA %012llx LLID %d flag %d epoch %d pending %d, expected %012llx %d %d %d %d",
                 (long long)frame.sof_cycle, (unsigned long long)message.destination, message.llid,
                 message.register_flag, message.epoch, message.pending_grants, (unsigned long long)expected.mac,
@@ -115,15 +118,30 @@ OfdmaModel::Frame* OfdmaModel::frame_near(int64_t arrival) {
   return nullptr;
 }
 
+// A dynamic frame holds the receiver from A to its tail, which has the guard and the TQ of member rounding. A
+// reservation frame holds it from A* - 2 to A* + L + 2 cycles and the guard after that.
+void OfdmaModel::check_overlap(const Frame& frame) {
+  auto after = frames_.upper_bound(frame.arrival);
+  auto before = frames_.lower_bound(frame.arrival);
+  if (before != frames_.begin() && std::prev(before)->second.end > frame.begin)
+    fail(format("%s frame at %lld starts %lld cycles before the end of the %s frame at %lld, guard included",
+                frame.reserved ? "reservation" : "dynamic", (long long)frame.arrival,
+                (long long)(std::prev(before)->second.end - frame.begin),
+                std::prev(before)->second.reserved ? "reservation" : "dynamic", (long long)std::prev(before)->first));
+  if (after != frames_.end() && after->second.begin < frame.end)
+    fail(format("%s frame at %lld overlaps the %s frame at %lld, guard included",
+                frame.reserved ? "reservation" : "dynamic", (long long)frame.arrival,
+                after->second.reserved ? "reservation" : "dynamic", (long long)after->first));
+}
+
 OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival) {
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
   int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
-  auto after = frames_.lower_bound(arrival);
-  if (after != frames_.begin() && arrival < std::prev(after)->first + spacing)
-    fail(format("frame at %lld starts %lld cycles before the end of the frame ahead of it, guard included",
-                (long long)arrival, (long long)(std::prev(after)->first + spacing - arrival)));
-  if (after != frames_.end() && after->first < arrival + spacing)
-    fail(format("frame at %lld overlaps the frame at %lld, guard included", (long long)arrival, (long long)after->first));
+  Frame placed;
+  placed.arrival = arrival;
+  placed.begin = arrival;
+  placed.end = arrival + spacing;
+  check_overlap(placed);
   for (const auto& span : window_spans_)
     if (arrival < span.second && span.first < arrival + spacing)
       fail(format("frame at %lld overlaps the discovery window at %lld, guard included", (long long)arrival,
@@ -131,27 +149,102 @@ OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival) {
   tail_ = std::max(tail_, arrival + spacing);
 
   Frame& frame = frames_[arrival];
-  frame.arrival = arrival;
+  frame = placed;
   figures_.frames++;
   if (expect_strobe) expect_strobe(arrival - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
   return frame;
 }
 
+void OfdmaModel::reserve_member(int64_t arrival, int llid, int block_first, int block_last, Cycle gate_cycle) {
+  auto known = frames_.find(arrival);
+  if (known == frames_.end()) {
+    int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+    Frame placed;
+    placed.arrival = arrival;
+    placed.reserved = true;
+    placed.begin = arrival - 2;
+    placed.end = arrival + config_.frame_cycles() + guard + 2;
+    Frame* near = frame_near(arrival);
+    if (near)
+      fail(format("reservation frame at %lld lands on the %s frame at %lld", (long long)arrival,
+                  near->reserved ? "reservation" : "dynamic", (long long)near->arrival));
+    check_overlap(placed);
+    known = frames_.emplace(arrival, placed).first;
+    figures_.frames++;
+  }
+  Frame& frame = known->second;
+  if (!frame.reserved) {
+    fail(format("LLID %d reservation member in the dynamic frame at %lld", llid, (long long)arrival));
+    return;
+  }
+  if (frame.started) fail(format("LLID %d reservation GATE at cycle %lld for a frame that has started", llid,
+                                 (long long)gate_cycle));
+  for (const auto& other : frame.members)
+    if (!(block_last < other.block_first || other.block_last < block_first))
+      fail(format("LLID %d gets blocks %d to %d in the reservation frame at %lld, LLID %d already has %d to %d", llid,
+                  block_first, block_last, (long long)arrival, other.llid, other.block_first, other.block_last));
+  frame.members.push_back({Kind::FIXED, llid, block_first, block_last, gate_cycle});
+  frame.first_gate = std::min(frame.first_gate, gate_cycle);
+  figures_.blocks_used += block_last - block_first + 1;
+  figures_.members_checked++;
+}
+
+bool OfdmaModel::reserved_frame_at(int64_t arrival) const {
+  auto known = frames_.find(arrival);
+  return known != frames_.end() && known->second.reserved;
+}
+
+bool OfdmaModel::clear_of_frames(int64_t from, int64_t length) const {
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+  for (const auto& entry : frames_)
+    if (from < entry.second.end + guard && entry.second.begin - guard < from + length) return false;
+  for (const auto& span : window_spans_)
+    if (from < span.second + guard && span.first - guard < from + length) return false;
+  return true;
+}
+
+void OfdmaModel::deregister(int index, Cycle now) {
+  Llid& llid = llids_[index];
+  if (llid.state == Llid::State::FREE) return;
+  retired_.push_back({index, llid.epoch, now});
+  while (retired_.size() > 16) retired_.pop_front();
+  tokens_.deactivate(index, olt(now));
+  llid.state = Llid::State::FREE;
+  llid.epoch++;
+  llid.expected.reset();
+  if (llid.has_pending) report_counts_.dropped++;
+  llid.has_pending = false;
+  counts_.global[MO_COUNT_DEREGISTRATIONS]++;
+  registers_.push_back({llid.mac, index, llid.epoch, REG_FLAG_DEREGISTER, 0, now + 4000});
+}
+
 // Placed at max(tail, now + frame lead), and asked for no later than its first GATE left. This is judged at the
 // frame's start, when the GATEs of every frame ahead of it have been seen.
 void OfdmaModel::check_placement(const Frame& frame) {
-  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
-  int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
   int64_t previous_end = INT64_MIN;
+  if (frame.reserved) return;
   figures_.frames_started++;
   auto position = frames_.find(frame.arrival);
-  if (position != frames_.begin() && position != frames_.end()) previous_end = std::prev(position)->first + spacing;
+  if (position != frames_.begin() && position != frames_.end()) previous_end = std::prev(position)->second.end;
   for (const auto& span : window_spans_)
     if (span.first < frame.arrival) previous_end = std::max(previous_end, span.second);
 
   int64_t move_lead = moves_allowed_ ? CYCLES_PER_TQ * static_cast<int64_t>(MOVE_LEAD_TQ) : 0;
   int64_t latest = olt(frame.first_gate) + lead_cycles() + move_lead + CYCLES_PER_TQ;
   if (previous_end != INT64_MIN) latest = std::max(latest, previous_end);
+
+  // A frame that does not fit before a reservation of the calendar goes after it, whether or not that was sent
+  if (reserved_spans) {
+    int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+    int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
+    for (const auto& span : reserved_spans(frame.arrival - 2 * spacing, frame.arrival + spacing)) {
+      if (frame.arrival < span.second && span.first < frame.arrival + spacing)
+        fail(format("dynamic frame at %lld overlaps the reservation at %lld, guard included", (long long)frame.arrival,
+                    (long long)span.first));
+      if (span.first < latest + spacing && span.second > latest)
+        latest = CYCLES_PER_TQ * ceil_div(span.second, CYCLES_PER_TQ);
+    }
+  }
   if (frame.arrival > latest) {
     if (moves_allowed_)
       figures_.late_placed++;
@@ -178,6 +271,12 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
     return;
   }
   Llid& llid = llids_[index];
+  // A GATE the builder had already selected leaves just after its LLID is deregistered
+  for (const auto& retired : retired_)
+    if (retired.llid == index && retired.epoch == message.epoch && now - retired.at < 300) {
+      counts_.llid[index][MO_STAT_TX_GATES]++;
+      return;
+    }
   if (llid.state == Llid::State::FREE || message.epoch != llid.epoch) {
     fail(format("GATE at cycle %lld for LLID %d epoch %d, which is %s with epoch %d", (long long)frame.sof_cycle, index,
                 message.epoch, llid.state == Llid::State::FREE ? "free" : "registered", llid.epoch));
@@ -192,6 +291,12 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
   for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
   bool pad = true;
   for (int offset = 50; offset < OFS_FCS; offset++) pad = pad && frame.bytes[offset] == 0;
+
+  if (llid.state == Llid::State::ACTIVE && fixed_gate && fixed_gate(index, frame, message, timestamp, wait)) {
+    counts_.llid[index][MO_STAT_TX_GATES]++;
+    llid.last_gate = now;
+    return;
+  }
 
   if (wait < config_.wait_minimum_tq())
     fail(format("GATE for LLID %d at cycle %lld waits %lld TQ, below proc_margin_tq + eq_margin_tq = %d TQ", index,
@@ -228,6 +333,8 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
     llid.last_grant = llid.expected->previous_grant;
     llid.expected.reset();
     figures_.grants_from_reports--;
+    report_counts_.granted--;
+    report_counts_.pended++;
     figures_.polls++;
   } else if (llid.expected) {
     kind = Kind::DYNAMIC;
@@ -279,6 +386,13 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
                 (long long)shared->arrival, (long long)llid.rtt));
     arrival = shared->arrival;
   }
+  if (shared && shared->reserved) {
+    fail(format("GATE for LLID %d at cycle %lld puts a %s grant into the reservation frame at %lld", index,
+                (long long)frame.sof_cycle, kind == Kind::POLL ? "poll" : kind == Kind::REG_ACK ? "REGISTER_ACK" : "dynamic",
+                (long long)shared->arrival));
+    return;
+  }
+  if (!shared && on_dynamic_frame) on_dynamic_frame(arrival, index);
   Frame& member_frame = shared ? *shared : place_frame(arrival);
   member_frame.first_gate = std::min(member_frame.first_gate, frame.sof_cycle);
 
@@ -321,6 +435,28 @@ bool OfdmaModel::check_size(int index, const DownstreamMpcp& message, const Down
   Grant& grant = *llid.expected;
   int64_t gate_time = olt(frame.sof_cycle);
   TokenBounds bounds = tokens_.bounds(index, grant.pool_handle, grant.sla, grant.report, gate_time);
+  uint8_t force = grant.force;
+  int tables = grant.era;
+  if (grant.era < 0) {
+    // Sized near the boundary: the tables that explain the GATE are the ones the DBA used
+    TokenBounds other = tokens_.bounds(index, grant.pool_handle, grant.other_sla, grant.report, gate_time);
+    bool old_fits = bounds.allows(std::min<int64_t>(total, config_.trim_limit())) && message.force_report == force;
+    if (!old_fits && other.allows(std::min<int64_t>(total, config_.trim_limit())) &&
+        message.force_report == grant.other_force) {
+      bounds = other;
+      grant.sla = grant.other_sla;
+      force = grant.other_force;
+      tables = 1;
+    } else {
+      tables = 0;
+    }
+  }
+  if (swap_boundary_ != INT64_MAX) {
+    if (grant.era == 0) swap_counts_.before++;
+    else if (grant.era == 1) swap_counts_.after++;
+    else if (tables == 0) swap_counts_.either_old++;
+    else swap_counts_.either_new++;
+  }
 
   // A grant beyond 64 blocks arrives cut to what 64 blocks hold, and the DBA counted its full size
   int64_t limit = config_.trim_limit();
@@ -337,7 +473,6 @@ bool OfdmaModel::check_size(int index, const DownstreamMpcp& message, const Down
     fine = false;
   }
   GrantSplit split = split_grant(grant.report, total);
-  uint8_t force = config_.llid[index].force_report ? config_.llid[index].force_report : 0xFF;
   bool same = message.bitmap == split.bitmap && message.force_report == force;
   for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == split.lengths[queue];
   if (fine && !same) {
@@ -451,7 +586,7 @@ void OfdmaModel::on_ack(const UpstreamFrame& frame, Cycle now) {
     return;
   }
   llid.state = Llid::State::ACTIVE;
-  const SlaEntry& sla = config_.sla[config_.llid[index].sla_index % config_.sla.size()];
+  const SlaEntry& sla = sla_entry(index, era(olt(frame.end_cycle)) == 1);
   tokens_.activate(index, sla, olt(frame.end_cycle));
   llid.poll_due = true;
   llid.last_gate = now;
@@ -477,18 +612,40 @@ void OfdmaModel::on_report(const UpstreamFrame& frame, Cycle now) {
   for (int queue = 0; queue < NUM_QUEUES; queue++)
     report.lengths[queue] = get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue);
   ranging(index, frame);
+  report_counts_.accepted++;
   if (in_service(llid)) {
+    if (llid.has_pending) report_counts_.replaced++;
+    report_counts_.pended++;
     llid.pending = report;
     llid.has_pending = true;
     return;
   }
-  if (issue(index, report, now, true, frame.end_cycle)) figures_.grants_from_reports++;
+  if (issue(index, report, now, true, frame.end_cycle)) {
+    figures_.grants_from_reports++;
+    report_counts_.granted++;
+  } else {
+    report_counts_.idle++;
+  }
+}
+
+// The DBA looks its tables up a few cycles after the REPORT's last beat, so a REPORT that close to the boundary may
+// be sized on either bank
+int OfdmaModel::era(int64_t olt_time) const {
+  if (swap_boundary_ == INT64_MAX || olt_time < swap_boundary_ - 200) return 0;
+  return olt_time < swap_boundary_ + 200 ? -1 : 1;
+}
+
+int OfdmaModel::pending_requests() const {
+  int count = 0;
+  for (const auto& llid : llids_) count += llid.has_pending;
+  return count;
 }
 
 bool OfdmaModel::issue(int index, const ReportFields& report, Cycle now, bool from_report, Cycle trigger) {
   Llid& llid = llids_[index];
-  const LlidEntry& entry = config_.llid[index];
-  const SlaEntry& sla = config_.sla[entry.sla_index % config_.sla.size()];
+  int tables = era(olt(trigger));
+  const LlidEntry& entry = llid_entry(index, tables == 1);
+  const SlaEntry& sla = sla_entry(index, tables == 1);
   bool sized_class = sla.sla_class == MO_CLASS_ASSURED || sla.sla_class == MO_CLASS_BEST_EFFORT;
   if (!entry.enable || !sized_class) return false;
   int64_t requested = requested_bytes(report);
@@ -502,6 +659,13 @@ bool OfdmaModel::issue(int index, const ReportFields& report, Cycle now, bool fr
   Grant grant;
   grant.report = report;
   grant.sla = sla;
+  grant.force = entry.force_report ? entry.force_report : 0xFF;
+  grant.era = tables;
+  if (tables < 0) {
+    const LlidEntry& other = llid_entry(index, true);
+    grant.other_sla = sla_entry(index, true);
+    grant.other_force = other.force_report ? other.force_report : 0xFF;
+  }
   grant.issued = now;
   grant.trigger = trigger;
   grant.from_report = from_report;
@@ -558,6 +722,7 @@ void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
   check_placement(frame);
   if (missing) counts_.global[MO_COUNT_MISSING_BURSTS]++;
   for (const auto& member : frame.members) {
+    if (member.kind == Kind::FIXED) continue;
     Llid& llid = llids_[member.llid];
     auto position = std::find(llid.outstanding.begin(), llid.outstanding.end(), frame.arrival);
     if (position == llid.outstanding.end()) continue;
@@ -565,6 +730,7 @@ void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
     if (member.kind == Kind::REG_ACK || llid.state != Llid::State::ACTIVE) continue;
     if (!in_service(llid) && llid.has_pending) {
       llid.has_pending = false;
+      report_counts_.served++;
       if (issue(member.llid, llid.pending, now, false, now)) figures_.grants_from_pending++;
     }
   }
@@ -597,7 +763,10 @@ void OfdmaModel::tick(Cycle now) {
   for (auto& entry : frames_) {
     Frame& frame = entry.second;
     if (frame.started || frame.arrival + config_.late_window_cycles + 200 >= olt_now - PCS_RX_LATENCY_CYCLES) continue;
-    fail(format("no burst start for the frame at %lld", (long long)frame.arrival));
+    bool excused = missing_allowed_;
+    for (const auto& member : frame.members) excused = excused && llids_[member.llid].state != Llid::State::ACTIVE;
+    if (!excused) fail(format("no burst start for the %s frame at %lld", frame.reserved ? "reservation" : "dynamic",
+                                       (long long)frame.arrival));
     complete(frame, now, true);
   }
   while (frames_.size() > 64 && frames_.begin()->second.started) frames_.erase(frames_.begin());

@@ -26,6 +26,14 @@ class OfdmaModel {
   std::function<Cycle(Cycle from, Cycle to)> data_blocking;
   std::function<void(Cycle strobe)> expect_strobe;
   std::function<int64_t(uint64_t mac)> rtt_of_mac;
+  // A GATE the calendar explains, given its timestamp and wait time in TQ. True when it was a reservation member.
+  std::function<bool(int llid, const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t timestamp,
+                     int64_t wait)>
+      fixed_gate;
+  // Receiver spans of the calendar's reservation frames that start in [from, to), in time order, OLT cycles
+  std::function<std::vector<std::pair<int64_t, int64_t>>(int64_t from, int64_t to)> reserved_spans;
+  // The first GATE of every frame a dynamic grant placed, by arrival in OLT cycles
+  std::function<void(int64_t arrival, int llid)> on_dynamic_frame;
 
   void set_time_offset(int64_t offset) { offset_ = offset; }
   void reset();
@@ -47,6 +55,41 @@ class OfdmaModel {
   void set_service_check(bool enable) { service_check_ = enable; }
   // Late member GATEs may be moved: the latency bound then does not apply, and frames may be placed with the longer lead
   void allow_moves(bool allow) { moves_allowed_ = allow; }
+  // Tables that a swap makes active at this boundary (OLT cycles). Grants sized near it may use either.
+  void swap_tables_at(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid) {
+    swap_boundary_ = boundary;
+    swap_sla_ = sla;
+    swap_llid_ = llid;
+  }
+  struct SwapCounts {
+    int before = 0, after = 0, either_old = 0, either_new = 0;
+  };
+  const SwapCounts& swap_counts() const { return swap_counts_; }
+  // What became of every REPORT accepted from an active LLID
+  struct ReportCounts {
+    int accepted = 0, granted = 0, idle = 0, pended = 0, replaced = 0, served = 0, dropped = 0;
+  };
+  const ReportCounts& report_counts() const { return report_counts_; }
+  int pending_requests() const;
+
+  // Frames the test knows will have no burst start, such as one whose only member moved
+  void allow_missing_frames(bool allow) { missing_allowed_ = allow; }
+
+  // Reservation frames, at their scheduled arrival in OLT cycles
+  void reserve_member(int64_t arrival, int llid, int block_first, int block_last, Cycle gate_cycle);
+  bool reserved_frame_at(int64_t arrival) const;
+  // A count the test has seen happen, which the model cannot predict by itself
+  void count(int counter) { counts_.global[counter]++; }
+  // Software deregistration, with the REGISTER it owes
+  void deregister(int llid, Cycle now);
+  bool active(int llid) const { return llids_[llid].state == Llid::State::ACTIVE; }
+  uint8_t epoch(int llid) const { return llids_[llid].epoch; }
+  // Arrival of the oldest frame the LLID holds a member in, or -1
+  int64_t next_member_arrival(int llid) const {
+    return llids_[llid].outstanding.empty() ? -1 : llids_[llid].outstanding.front();
+  }
+  // The frames an interval at the receiver meets, guard times included, or the windows
+  bool clear_of_frames(int64_t from, int64_t length) const;
 
   struct Figures {
     int frames = 0;
@@ -93,11 +136,15 @@ class OfdmaModel {
   const std::map<int64_t, std::vector<MemberGate>>& frame_gates() const { return frame_gates_; }
 
  private:
-  enum class Kind { DYNAMIC, POLL, REG_ACK };
+  enum class Kind { DYNAMIC, POLL, REG_ACK, FIXED };
 
   struct Grant {
     ReportFields report;
     SlaEntry sla;
+    uint8_t force = 0xFF;
+    int era = 0;  // tables of the swap: 0 old, 1 new, -1 either
+    SlaEntry other_sla;
+    uint8_t other_force = 0xFF;
     Cycle issued = 0;
     Cycle trigger = 0;
     bool from_report = false;
@@ -111,7 +158,10 @@ class OfdmaModel {
     Cycle gate_cycle;
   };
   struct Frame {
-    int64_t arrival;  // OLT cycles, on a TQ edge
+    int64_t arrival;  // OLT cycles, on a TQ edge unless reserved
+    int64_t begin;    // receiver occupancy, and the tail it leaves with the guard
+    int64_t end;
+    bool reserved = false;
     std::vector<Member> members;
     Cycle first_gate = INT64_MAX;
     bool started = false;
@@ -159,6 +209,7 @@ class OfdmaModel {
   bool check_size(int llid, const DownstreamMpcp& message, const DownstreamFrame& frame, int64_t total);
   Frame* frame_near(int64_t arrival);
   Frame& place_frame(int64_t arrival);
+  void check_overlap(const Frame& frame);
   void check_placement(const Frame& frame);
   void complete(Frame& frame, Cycle now, bool missing);
   void close_windows(int64_t before);
@@ -185,6 +236,26 @@ class OfdmaModel {
   int gate_timeout_ = 3000;
   bool service_check_ = true;
   bool moves_allowed_ = false;
+  int64_t swap_boundary_ = INT64_MAX;
+  std::vector<SlaEntry> swap_sla_;
+  std::vector<LlidEntry> swap_llid_;
+  SwapCounts swap_counts_;
+  ReportCounts report_counts_;
+  int era(int64_t olt_time) const;
+  const LlidEntry& llid_entry(int index, bool fresh) const {
+    return fresh ? swap_llid_[index] : config_.llid[index];
+  }
+  const SlaEntry& sla_entry(int index, bool fresh) const {
+    const std::vector<SlaEntry>& table = fresh ? swap_sla_ : config_.sla;
+    return table[llid_entry(index, fresh).sla_index % table.size()];
+  }
+  bool missing_allowed_ = false;
+  struct Retired {
+    int llid;
+    uint8_t epoch;
+    Cycle at;
+  };
+  std::deque<Retired> retired_;
   Cycle next_service_check_ = 0;
 };
 

@@ -252,6 +252,17 @@ void OfdmaOnu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
     }
     request_tq_ = rng_.range(ready_tq, start + spread);
   }
+  if (request_filter_) {
+    int64_t low = std::max(start, ready_tq);
+    int64_t span = start + spread - low;
+    int64_t drawn = rng_.range(0, span);
+    bool found = false;
+    for (int64_t step = 0; step <= span && !found; step++) {
+      request_tq_ = low + (drawn + step) % (span + 1);
+      found = request_filter_(request_tq_ * CYCLES_PER_TQ - offset_ + up_cycles_, CYCLES_PER_TQ * config_.burst_tq(0));
+    }
+    if (!found) return;
+  }
   request_pending_ = true;
   state_ = State::REQUESTED;
   attempts_++;

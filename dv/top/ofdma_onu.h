@@ -81,6 +81,8 @@ class OfdmaOnu {
   void set_load(double bytes_per_cycle, Cycle now);
   void flush_queues();
   void set_discovery(bool enable) { discovery_enabled_ = enable; }
+  // A REGISTER_REQ is sent only where the filter accepts its arrival and length at the receiver, in testbench cycles
+  void set_request_filter(std::function<bool(Cycle arrival, Cycle length)> filter) { request_filter_ = std::move(filter); }
 
   int index() const { return index_; }
   uint64_t mac() const { return mac_; }
@@ -128,6 +130,7 @@ class OfdmaOnu {
   uint64_t mac_;
   Cycle down_cycles_;
   Cycle up_cycles_;
+  std::function<bool(Cycle arrival, Cycle length)> request_filter_;
 
   bool clock_valid_ = false;
   int64_t offset_ = 0;  // ONU time in cycles = testbench cycle + offset
