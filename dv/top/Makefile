@@ -51,7 +51,16 @@ OFDMA_TESTS := \
   ofdma_shared_frame_move:203 \
   ofdma_saturated:204 \
   ofdma_fast_grant_256:205 \
-  ofdma_registration:206
+  ofdma_registration:206 \
+  ofdma_fixed_frames:207 \
+  ofdma_discovery_reservations:208 \
+  ofdma_timestamp_wrap_frame:209 \
+  ofdma_report_all_bits_zero:210 \
+  ofdma_jumbo_move_tag:211 \
+  ofdma_deregistration_outstanding:212 \
+  ofdma_reset_mid_traffic:213 \
+  ofdma_live_reconfiguration:214 \
+  ofdma_rogue_burst:215
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

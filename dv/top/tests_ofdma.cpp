@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <numeric>
 
+#include "ofdma_calendar.h"
+
 namespace tb {
 
 namespace {
@@ -74,9 +76,7 @@ void add_background(OfdmaEnv& env, int watched) {
   }
 }
 
-bool start_watched_first(OfdmaEnv& env, int watched) {
-  env.reset(16);
-  if (!env.bring_up(true)) return false;
+bool register_watched_first(OfdmaEnv& env, int watched) {
   for (int index = 0; index < watched; index++) env.onus[index].set_discovery(true);
   env.run_until([&] { return env.model.active_llids() == watched; }, 3000000, "the watched ONUs to register");
   for (int index = 0; index < watched; index++)
@@ -86,6 +86,12 @@ bool start_watched_first(OfdmaEnv& env, int watched) {
   for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
   for (size_t index = watched; index < env.onus.size(); index++) env.onus[index].set_load(1.0, env.now());
   return !env.stopped();
+}
+
+bool start_watched_first(OfdmaEnv& env, int watched) {
+  env.reset(16);
+  if (!env.bring_up(true)) return false;
+  return register_watched_first(env, watched);
 }
 
 void start_load(OfdmaEnv& env, double load) {
@@ -427,6 +433,710 @@ void ofdma_registration(OfdmaEnv& env) {
   onu_figures(env);
 }
 
+// Reservation frames
+
+constexpr uint8_t FIXED_SLA = 3;
+
+void fixed_class(OfdmaConfig& config, int fixed) {
+  config.sla[FIXED_SLA] = SlaEntry();
+  config.sla[FIXED_SLA].sla_class = MO_CLASS_FIXED;
+  for (int index = 0; index < fixed; index++) config.llid[index].sla_index = FIXED_SLA;
+}
+
+bool calendar_bring_up(OfdmaEnv& env, OfdmaCalendar& calendar, const CalendarBank& bank) {
+  std::string violation = OfdmaCalendar::violation(env.config, bank);
+  if (!violation.empty()) {
+    fail("the test calendar would be refused at swap: " + violation);
+    return false;
+  }
+  env.reset(16);
+  if (!env.bring_up(true, [&] { calendar.write_shadow(bank); })) return false;
+  calendar.start(bank, env.loaded_at(), env.now());
+  return !env.stopped();
+}
+
+// Runs to the middle of a service cycle, so that a swap commanded then takes the boundary after it
+void run_to_mid_period(OfdmaEnv& env, OfdmaCalendar& calendar) {
+  int64_t now = calendar.olt(env.now());
+  int64_t period = calendar.period_of(now);
+  int64_t middle = (calendar.boundary(period) + calendar.boundary(period + 1)) / 2;
+  if (middle < now + 200) middle = (calendar.boundary(period + 1) + calendar.boundary(period + 2)) / 2;
+  env.run(middle - now);
+}
+
+// An empty calendar ends the reservations, so that the OLT can go quiet for the counter checks
+void calendar_finish(OfdmaEnv& env, OfdmaCalendar& calendar) {
+  if (env.stopped()) return;
+  calendar.write_shadow(CalendarBank());
+  run_to_mid_period(env, calendar);
+  calendar.stop(env.now());
+  if (!env.swap_tables()) return;
+  env.run(CYCLES_PER_TQ * static_cast<Cycle>(env.config.release_lead_tq) + 4 * MAX_FRAME_CYCLES);
+  env.finish();
+  calendar.finish();
+}
+
+void calendar_figures(OfdmaCalendar& calendar) {
+  status().figure(format("reservation GATEs %d in %d frames, %d frames received, reservations owed %d, not sent for an "
+                         "inactive LLID %d, brx_reset_o strobes for reservation frames %d",
+                         calendar.gates(), calendar.frames(), calendar.frames_checked(), calendar.required(),
+                         calendar.unsent(), calendar.strobes()));
+  if (calendar.deviation_low() <= calendar.deviation_high())
+    status().figure(format("member arrival minus reservation time from %lld to %lld cycles, at most %.2f cycles from "
+                           "the exact schedule",
+                           (long long)calendar.deviation_low(), (long long)calendar.deviation_high(),
+                           calendar.exact_error_x256() / 256.0));
+  if (calendar.wait_low() <= calendar.wait_high())
+    status().figure(format("reservation wait times %lld to %lld TQ, longest release to GATE %lld cycles",
+                           (long long)calendar.wait_low(), (long long)calendar.wait_high(),
+                           (long long)calendar.longest_release_to_gate()));
+}
+
+void ofdma_fixed_frames(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int fixed = 4;
+  // One reservation alone at 20 km and a group of three at 0, 9 and 17 km, whose RTT phases round both ways
+  const Cycle rtts[] = {12500 * CYCLES_PER_TQ, 0, 5625 * CYCLES_PER_TQ + 2, 10625 * CYCLES_PER_TQ + 4};
+  for (Cycle rtt : rtts) add_onu(env, rtt, 0.01, 8);
+  add_background(env, fixed);
+  fixed_class(config, fixed);
+  env.model.set_latency_limit(300, false);
+  CalendarBank bank = {{0, 1000, 1500}, {1, 4500, 3000}, {2, 4500, 800}, {3, 4500, 2000}};
+
+  // The group's blocks from the allocation rule, before the design is involved
+  std::vector<OfdmaCalendar::Group> groups = OfdmaCalendar::groups(config, bank);
+  std::string ranges;
+  for (const auto& group : groups) {
+    ranges += format(" phase %u:", group.phase_tq);
+    for (const auto& member : group.members)
+      ranges += format(" LLID %d blocks %d-%d", member.entry.llid, member.block_first, member.block_last);
+  }
+  status().figure("reservation frames from the calendar:" + ranges);
+  require(groups.size() == 2 && groups[1].members.size() == 3 && groups[0].members[0].block_last == 8 &&
+              groups[1].members[2].block_first == 23 && groups[1].members[2].block_last == 34,
+          "the model's block ranges differ from the hand calculation (0-8, and 0-17, 18-22, 23-34)");
+
+  OfdmaCalendar calendar(env);
+  if (!calendar_bring_up(env, calendar, bank)) return;
+  if (!register_watched_first(env, fixed)) return;
+  for (int index = 0; index < fixed; index++)
+    if (env.onus[index].llid() != index)
+      fail(format("test error: fixed ONU %d registered as LLID %d", index, env.onus[index].llid()));
+
+  Cycle begin = env.now();
+  int gates_before = calendar.gates();
+  env.run(10000 * MICROSECOND);
+  if (env.stopped()) return;
+  int periods = static_cast<int>((env.now() - begin) / (125 * MICROSECOND));
+  int gates = calendar.gates() - gates_before;
+  status().figure(format("10 ms with %d backlogged LLIDs: %d periods, %d reservation GATEs", BACKGROUND_ONUS, periods,
+                         gates));
+  require(gates >= fixed * (periods - 3),
+          format("only %d reservation GATEs in %d periods of %d entries", gates, periods, fixed));
+  calendar_finish(env, calendar);
+  calendar_figures(calendar);
+  frame_figures(env);
+  latency_figures(env);
+  onu_figures(env);
+}
+
+void ofdma_discovery_reservations(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int fixed = 2;
+  ofdma_tables(config, 8);
+  fixed_class(config, fixed);
+  config.disc_period_tq = 20000;
+  config.disc_random_base_tq = 4096;
+  config.disc_max_exponent = 4;
+  const Cycle rtts[] = {12500 * CYCLES_PER_TQ, 8750 * CYCLES_PER_TQ + 3};
+  for (int index = 0; index < 8; index++)
+    add_onu(env, index < fixed ? rtts[index] : 12500 * CYCLES_PER_TQ - index, index < fixed ? 0.01 : 0.02, 8);
+  CalendarBank bank = {{0, 1000, 800}, {1, 1000, 1200}, {0, 5000, 800}};
+  OfdmaCalendar calendar(env);
+
+  // Windows that hold reservation frames, and how far each opens after its discovery GATE
+  int64_t latest_open = 0;
+  int spanning = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (!message.discovery()) return;
+    int64_t egress = calendar.olt(frame.sof_cycle);
+    int64_t open = unwrap_tq(message.start, egress / CYCLES_PER_TQ) * CYCLES_PER_TQ;
+    int64_t close = open + CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq);
+    latest_open = std::max(latest_open, open - egress);
+    int64_t period = calendar.period_of(open);
+    bool inside = false;
+    for (int64_t candidate = period; candidate <= period + 9; candidate++)
+      for (const auto& group : calendar.active_groups()) {
+        int64_t time = calendar.scheduled(candidate, group);
+        inside = inside || (time >= open && time < close);
+      }
+    if (inside) spanning++;
+  };
+  for (int index = 0; index < 8; index++)
+    env.onus[index].set_request_filter([&](Cycle arrival, Cycle length) {
+      return calendar.clear_of_reservations(calendar.olt(arrival), length);
+    });
+
+  if (!calendar_bring_up(env, calendar, bank)) return;
+  if (!register_watched_first(env, fixed)) return;
+  for (int index = 0; index < fixed; index++)
+    if (env.onus[index].llid() != index)
+      fail(format("test error: fixed ONU %d registered as LLID %d", index, env.onus[index].llid()));
+  // Discovery again with the reservations running, for ONUs that the first windows did not take
+  for (int index = fixed; index < 8; index++) env.onus[index].set_load(0.02, env.now());
+  int windows_before = env.model.discovery_windows();
+  int spanning_before = spanning;
+  env.enable(true);
+  env.run(2000 * MICROSECOND);
+  env.enable(false);
+  if (env.stopped()) return;
+
+  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(config.release_lead_tq);
+  int64_t bound = lead + CYCLES_PER_TQ * static_cast<int64_t>(config.cycle_period) / 256;
+  status().figure(format("%d discovery windows, %d of them over reservation frames (%d while every ONU was registered), "
+                         "latest window open %lld cycles after its GATE, bound %lld cycles",
+                         env.model.discovery_windows(), spanning, spanning - spanning_before, (long long)latest_open,
+                         (long long)bound));
+  require(latest_open <= bound, format("a discovery window opens %lld cycles after its GATE, beyond the %lld the "
+                                       "reservations allow",
+                                       (long long)latest_open, (long long)bound));
+  require(spanning >= 2, format("only %d discovery windows held reservation frames", spanning));
+  require(env.model.discovery_windows() > windows_before, "no discovery window while the reservations ran");
+  const ModelCounts& counts = env.model.counts();
+  status().figure(format("collisions %llu, damaged fixed bursts %llu", (unsigned long long)counts.global[MO_COUNT_COLLISIONS],
+                         (unsigned long long)counts.global[MO_COUNT_DAMAGED_FIXED]));
+  calendar_finish(env, calendar);
+  calendar_figures(calendar);
+  frame_figures(env);
+  onu_figures(env);
+}
+
+// Corner cases of the requirements
+
+void ofdma_timestamp_wrap_frame(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  ofdma_tables(config, 8);
+  config.sla[0].max_window = 16000;
+  config.sla[1].max_window = 16000;
+  for (int index = 0; index < 8; index++) config.llid[index].poll_interval = 16;
+  // One RTT for every ONU, so that each ONU clock wraps at the same place in the frames. A short RTT range keeps the
+  // frame lead below what eight trimmed grants fill, so the frames stay back to back across the wrap.
+  config.disc_rtt_range_tq = 2000;
+  for (int index = 0; index < 8; index++) add_onu(env, 900 * CYCLES_PER_TQ + 2, 0.0, 3);
+  // The wrap comes after registration, with every ONU backlogged and the frames back to back
+  config.time_load = 0u - 200000u;
+  int64_t wrap = (int64_t(1) << 32) * CYCLES_PER_TQ;
+
+  int frames_across = 0, onu_spans = 0, gates_across = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
+    uint32_t target = message.timestamp + message.start;
+    if (static_cast<uint64_t>(target) + message.length_tq > (uint64_t(1) << 32)) onu_spans++;
+    if (target < message.timestamp) gates_across++;
+  };
+  env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) {
+    if (burst.onu != FRAME_BURST) return;
+    int64_t arrival = env.olt_time(now) - PCS_RX_LATENCY_CYCLES;
+    if (arrival < wrap && arrival + config.frame_cycles() > wrap) frames_across++;
+  };
+  env.model.set_latency_limit(300, false);
+  if (!start(env)) return;
+  Cycle wrap_cycle = wrap - env.olt_time(0);
+  status().figure(format("registered by cycle %lld, the MPCP clock wraps at cycle %lld", (long long)env.now(),
+                         (long long)wrap_cycle));
+  require(env.now() + 100 * MICROSECOND < wrap_cycle, "registration ran past the clock wrap");
+  start_load(env, 1.0);
+  env.run_until([&] { return env.now() > wrap_cycle + 300 * MICROSECOND; }, 4000000, "the clock wrap");
+  if (env.stopped()) return;
+  status().figure(format("frames across the wrap at the receiver %d, member grants across the wrap of the ONU clock "
+                         "%d, GATEs sent before the wrap for a target after it %d",
+                         frames_across, onu_spans, gates_across));
+  require(frames_across > 0, "no frame spans the wrap of the MPCP clock at the receiver");
+  require(onu_spans > 0, "no member grant spans the wrap of its ONU clock");
+  require(gates_across > 0, "no GATE was sent before the wrap for a target after it");
+  env.finish();
+  frame_figures(env);
+  latency_figures(env);
+  onu_figures(env);
+}
+
+void ofdma_report_all_bits_zero(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  ofdma_tables(config, 2);
+  // A poll interval well beyond the frame lead, so the poll is not due as soon as the REPORT arrives
+  config.llid[0].poll_interval = 400;
+  config.llid[0].service_interval = 1000;
+  add_onu(env, 3000 * CYCLES_PER_TQ + 1, 0.4);
+  env.model.set_latency_limit(300, false);
+  int llid = -1;
+  int zero_reports = 0;
+  Cycle next_gate = 0, last_gate = 0;
+  bool next_is_poll = false;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid != llid || next_gate) return;
+    if (!zero_reports) {
+      last_gate = frame.sof_cycle;
+      return;
+    }
+    next_gate = frame.sof_cycle;
+    int64_t total = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
+    next_is_poll = message.bitmap == 0 && total == 0 && message.force_report == 0xFF;
+  };
+  if (!start(env)) return;
+  llid = env.onus[0].llid();
+  env.run(100 * MICROSECOND);
+
+  // The ONU's REPORTs carry every bitmap bit, as its GATEs force them, so an empty queue gives eight zero lengths
+  Cycle zero_at = 0;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (!frame.type.good || frame.type.opcode != OPCODE_REPORT || frame.llid != llid) return;
+    bool zero = frame.bytes[REPORT_OFS_BITMAP] == 0xFF && frame.bytes[REPORT_OFS_QUEUE_COUNT] == 8;
+    for (int queue = 0; queue < NUM_QUEUES; queue++)
+      zero = zero && get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue) == 0;
+    if (zero && !zero_reports++) zero_at = frame.end_cycle;
+  };
+  env.onus[0].set_load(0, env.now());
+  env.onus[0].flush_queues();
+  env.run_until([&] { return next_gate != 0; }, 1000 * MICROSECOND, "a GATE after the all-zero REPORT");
+  if (env.stopped()) return;
+
+  // The interval counts from the last grant, whose GATE came shortly after it. The poll may come up to 63 TQ early.
+  Cycle interval = static_cast<Cycle>(config.llid[0].poll_interval) * 64 * CYCLES_PER_TQ;
+  status().figure(format("all-zero REPORT at cycle %lld, next GATE %lld cycles later (%s) and %lld cycles after the "
+                         "GATE before the REPORT, poll interval %lld cycles",
+                         (long long)zero_at, (long long)(next_gate - zero_at), next_is_poll ? "a poll" : "not a poll",
+                         (long long)(next_gate - last_gate), (long long)interval));
+  require(next_is_poll, "the GATE after the all-zero REPORT is not a poll, so the REPORT sized a grant");
+  require(next_gate - last_gate >= interval - 63 * CYCLES_PER_TQ - 300,
+          format("the poll came %lld cycles after the last GATE, inside the poll interval of %lld",
+                 (long long)(next_gate - last_gate), (long long)interval));
+
+  env.onus[0].set_load(0.4, env.now());
+  int grants = env.model.figures().grants_from_reports;
+  env.run(300 * MICROSECOND);
+  require(env.model.figures().grants_from_reports > grants, "no grant after traffic came back");
+  env.finish();
+  frame_figures(env);
+  latency_figures(env);
+}
+
+void ofdma_jumbo_move_tag(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  reference_settings(config);
+  ofdma_tables(config, 2);
+  // Far enough that the GATE has about 110 TQ before its latest egress, less than a 9,600-byte frame
+  OfdmaOnu& onu = add_onu(env, 12450 * CYCLES_PER_TQ + 2, 0.1);
+  env.model.allow_moves(true);
+  env.model.set_gate_timeout(8000);
+  env.model.set_latency_limit(300, true);
+  env.us_source.allow_stray_strobes(true);
+  std::vector<Cycle> strobes;
+  env.cycle_hook = [&](Cycle now) {
+    if (env.top->brx_reset_o) strobes.push_back(now);
+  };
+  if (!start(env)) return;
+  env.run(100 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // A jumbo frame right after a REPORT that asks for data, so the member GATE cannot leave in time
+  int llid = onu.llid();
+  Cycle report_end = -1;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (report_end >= 0 || !frame.type.good || frame.type.opcode != OPCODE_REPORT || frame.llid != llid) return;
+    bool data = false;
+    for (int queue = 0; queue < NUM_QUEUES; queue++)
+      data = data || get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue) != 0;
+    if (!data) return;
+    report_end = frame.end_cycle;
+    env.ds_source.queue_frame(MAX_FRAME_BYTES);
+  };
+  int64_t moved_arrival = -1;
+  Cycle moved_gate = -1, after_gate = -1;
+  bool after_data = false;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (report_end < 0 || message.opcode != OPCODE_GATE || message.discovery() || frame.llid != llid) return;
+    int64_t timestamp = unwrap_tq(message.timestamp, env.olt_time(env.now()) / CYCLES_PER_TQ);
+    int64_t target = timestamp + static_cast<int32_t>(message.start);
+    if (moved_gate < 0) {
+      moved_gate = frame.sof_cycle;
+      moved_arrival = CYCLES_PER_TQ * implied_arrival_tq(target, env.model.rtt(llid));
+    } else if (after_gate < 0) {
+      after_gate = frame.sof_cycle;
+      after_data = message.bitmap != 0;
+    }
+  };
+  // The REPORT the ONU sends in the moved grant, which the completion with the grant's own tag must let through
+  Cycle moved_report = -1;
+  env.run_until([&] { return moved_gate >= 0; }, 2000 * MICROSECOND, "the GATE of the grant behind the jumbo frame");
+  if (env.stopped()) return;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (moved_report >= 0 || !frame.type.good || frame.type.opcode != OPCODE_REPORT || frame.llid != llid) return;
+    if (env.olt_time(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES < moved_arrival - 2) return;
+    moved_report = frame.end_cycle;
+  };
+  env.run_until([&] { return after_gate >= 0; }, 600 * MICROSECOND, "the GATE after the moved grant");
+  if (env.stopped()) return;
+  env.run(200 * MICROSECOND);
+
+  // The frame the grant left keeps its entry and strobe, and no member GATE names it
+  int64_t plain = env.olt_time(report_end) + CYCLES_PER_TQ * config.frame_lead_tq();
+  int64_t move_lead = CYCLES_PER_TQ * static_cast<int64_t>(config.frame_lead_tq() + MOVE_LEAD_TQ);
+  std::vector<int64_t> left;
+  for (Cycle strobe : strobes) {
+    if (strobe < report_end) continue;
+    int64_t arrival = env.olt_time(strobe) - PCS_RX_LATENCY_CYCLES + config.brx_lead_cycles;
+    if (!env.model.frame_gates().count(arrival)) left.push_back(arrival);
+  }
+  status().figure(format("REPORT end at cycle %lld, GATE of the moved grant at %lld for the frame at %lld (%lld cycles "
+                         "after the unmoved frame lead), frames left without a member %zu",
+                         (long long)report_end, (long long)moved_gate, (long long)moved_arrival,
+                         (long long)(moved_arrival - plain), left.size()));
+  require(left.size() == 1, format("%zu frames with a strobe and no member GATE, expected the one the grant left",
+                                   left.size()));
+  require(env.us_source.stray_strobes() == static_cast<int>(left.size()),
+          format("%d strobes for no frame the GATEs placed", env.us_source.stray_strobes()));
+  if (left.size() == 1) {
+    status().figure(format("frame left at %lld, moved grant in the frame at %lld", (long long)left[0],
+                           (long long)moved_arrival));
+    require(moved_arrival != left[0], "the moved grant rejoined the frame it left");
+    require(left[0] < moved_arrival, "the frame the grant left is after its new frame");
+  }
+  require(moved_arrival >= env.olt_time(report_end) + move_lead,
+          format("the moved grant's frame at %lld is less than the frame lead and 480 TQ after the REPORT at %lld",
+                 (long long)moved_arrival, (long long)env.olt_time(report_end)));
+
+  // A completion of the moved member with another tag would leave the LLID in service, and the REPORT sent in the
+  // moved frame would wait as the pending request for a completion that never comes
+  require(moved_report >= 0, "no REPORT from the moved grant's frame");
+  if (moved_report >= 0 && after_gate >= 0) {
+    status().figure(format("REPORT in the moved frame at cycle %lld, next GATE %lld cycles later, %s", (long long)moved_report,
+                           (long long)(after_gate - moved_report), after_data ? "a data grant" : "a poll"));
+    require(after_gate > moved_report && after_gate - moved_report <= 300,
+            format("the GATE after the moved grant came %lld cycles after the REPORT in its frame, so the moved "
+                   "member's completion did not end the grant",
+                   (long long)(after_gate - moved_report)));
+  }
+  // The move and the missing frame it left are what the counters must show
+  env.model.count(MO_COUNT_GATE_MOVES);
+  env.model.count(MO_COUNT_MISSING_BURSTS);
+  env.finish();
+  frame_figures(env);
+  latency_figures(env);
+}
+
+void ofdma_deregistration_outstanding(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  ofdma_tables(config, 6);
+  for (int index = 0; index < 6; index++) add_onu(env, (1000 + 1500 * index) * CYCLES_PER_TQ + index % 5, 0.3);
+  env.model.set_latency_limit(300, false);
+  env.model.allow_missing_frames(true);
+  if (!start(env)) return;
+  env.run(100 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // Members of deregistered LLIDs in the frames, and what reached the receiver from them
+  struct Event {
+    int onu, llid;
+    Cycle at;
+    int64_t frame;
+    bool sent = false;
+  };
+  std::vector<Event> events;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    for (auto& event : events)
+      if (frame.llid == event.llid && frame.type.opcode == OPCODE_REPORT &&
+          std::llabs(env.olt_time(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES - event.frame) < config.frame_cycles())
+        event.sent = true;
+  };
+
+  // The first ONU has sent in its grant before it hears of the deregistration, the second has not
+  Cycle windows[][2] = {{150, 2000}, {0, 0}};
+  for (int pick = 0; pick < 2 && !env.stopped(); pick++) {
+    OfdmaOnu& onu = env.onus[pick];
+    int llid = onu.llid();
+    Cycle up = onu.rtt_cycles() - onu.rtt_cycles() / 2;
+    Cycle hears = onu.rtt_cycles() / 2 + CYCLES_PER_TQ * (PCS_TX_LATENCY_TQ + config.proc_margin_tq +
+                                                          config.eq_margin_tq) + 2000;
+    Cycle low = pick == 0 ? windows[0][0] : hears;
+    Cycle high = pick == 0 ? windows[0][1] : hears + 40000;
+    int64_t frame = -1;
+    env.run_until(
+        [&] {
+          int64_t arrival = env.model.next_member_arrival(llid);
+          if (arrival < 0) return false;
+          Cycle transmit = arrival - env.olt_time(0) - up;
+          frame = arrival;
+          return transmit - env.now() > low && transmit - env.now() < high;
+        },
+        2000 * MICROSECOND, format("a member of LLID %d with its frame still to come", llid));
+    if (env.stopped()) return;
+    env.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
+    env.model.deregister(llid, env.now());
+    events.push_back({pick, llid, env.now(), frame});
+    env.run(100 * MICROSECOND);
+  }
+  env.run(200 * MICROSECOND);
+  if (env.stopped()) return;
+
+  for (const auto& event : events)
+    status().figure(format("LLID %d deregistered at cycle %lld with its member in the frame at %lld, %s", event.llid,
+                           (long long)event.at, (long long)event.frame,
+                           event.sent ? "which its ONU still used" : "which its ONU left empty"));
+  require(events.size() == 2 && events[0].sent && !events[1].sent,
+          "the deregistrations did not meet one member that was still used and one that was not");
+  for (const auto& event : events) {
+    require(env.onus[event.onu].state() == OfdmaOnu::State::UNREGISTERED,
+            format("ONU %d still registered after the deregistering REGISTER", event.onu));
+    require(!env.model.active(event.llid), format("LLID %d active in the model", event.llid));
+  }
+  const ModelCounts& counts = env.model.counts();
+  status().figure(format("deregistrations %llu, REPORTs from the freed LLIDs dropped as unregistered %llu, frames "
+                         "missing %llu, frames with unused blocks %d",
+                         (unsigned long long)counts.global[MO_COUNT_DEREGISTRATIONS],
+                         (unsigned long long)counts.global[MO_COUNT_UNREGISTERED],
+                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS], env.upstream.frames_with_holes()));
+  env.finish();
+  frame_figures(env);
+  latency_figures(env);
+}
+
+void ofdma_reset_mid_traffic(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  ofdma_tables(config, 4);
+  for (int index = 0; index < 4; index++) add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.3);
+  env.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.004);
+  env.model.set_latency_limit(300, true);
+  if (!start(env)) return;
+  env.run(200 * MICROSECOND);
+  if (env.stopped()) return;
+  status().figure(format("reset asserted at cycle %lld with %d member GATEs so far", (long long)env.now(),
+                         env.model.figures().members_checked));
+
+  // Reset in the middle of frames and data, then an access in the first cycle after it
+  AxiDriver::Handle read_id, write_mask;
+  Cycle released = 0;
+  env.axi.set_max_delay(0);
+  env.reset(12, [&] {
+    released = env.now();
+    read_id = env.axi.read(MO_REG_ID, env.now());
+    write_mask = env.axi.write(MO_REG_IRQ_MASK, 0x5A5, env.now());
+  });
+  env.run_until([&] { return read_id->done && write_mask->done; }, 64, "the AXI accesses made as reset ended");
+  if (env.stopped()) return;
+  // The internal reset ends on the second clock edge after rst_ni rises, and the access is taken in the next cycle
+  status().figure(format("AXI read and write presented as rst_ni rose were taken %lld and %lld cycles later",
+                         (long long)(read_id->address_cycle - released),
+                         (long long)(write_mask->address_cycle - released)));
+  require(read_id->address_cycle - released == 2 && write_mask->address_cycle - released == 2,
+          "the AXI access was not taken in the first cycle after reset");
+  require(read_id->response == AXI_OKAY && read_id->read_data == MO_ID_RESET,
+          format("ID read in the first cycle after reset returned 0x%08x (response %d)", read_id->read_data,
+                 read_id->response));
+  require(write_mask->response == AXI_OKAY, "IRQ_MASK write in the first cycle after reset was not OKAY");
+  env.axi.set_max_delay(2);
+  uint32_t mask = env.read(MO_REG_IRQ_MASK);
+  require(mask == 0x5A5, format("IRQ_MASK reads 0x%03x after the first-cycle write of 0x5a5", mask));
+  require(env.read(MO_REG_CTRL) == 0, "CTRL is not at its reset value after reset");
+  require(env.read(MO_REG_OFDMA_SYMBOL) == MO_OFDMA_SYMBOL_RESET && env.read(MO_REG_OFDMA_FRAME) == MO_OFDMA_FRAME_RESET,
+          "the OFDMA settings are not at their reset values after reset");
+  for (int counter = 0; counter < MO_NUM_GLOBAL_COUNTERS && !env.stopped(); counter++)
+    require(env.read(MO_REG_COUNT(counter)) == 0, format("global counter %d not zero after reset", counter));
+
+  // Everything again from reset values
+  if (!env.bring_up(true)) return;
+  if (!env.register_onus(3000000)) return;
+  env.enable(false);
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
+  env.run(500 * MICROSECOND);
+  env.finish();
+  frame_figures(env);
+  latency_figures(env);
+  onu_figures(env);
+}
+
+// Service-cycle boundaries in OLT cycles, counted from the clock load
+int64_t boundary_after(const OfdmaConfig& config, int64_t olt_cycle) {
+  int64_t origin = static_cast<int64_t>(config.time_load) * CYCLES_PER_TQ;
+  int64_t step = CYCLES_PER_TQ * static_cast<int64_t>(config.cycle_period);
+  int64_t k = std::max<int64_t>(0, (olt_cycle - origin) * 256 / step);
+  while (origin + k * step / 256 <= olt_cycle) k++;
+  return origin + k * step / 256;
+}
+
+void run_to_olt(OfdmaEnv& env, int64_t olt_cycle) {
+  Cycle target = olt_cycle - env.olt_time(0);
+  if (target > env.now()) env.run(target - env.now());
+}
+
+void ofdma_live_reconfiguration(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int llids = 32;
+  ofdma_tables(config, llids);
+  config.sla[0].max_window = 3000;
+  config.sla[1].max_window = 2400;
+  config.disc_random_base_tq = 0x4000;
+  for (int index = 0; index < llids; index++) add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.4);
+  env.model.set_latency_limit(300, false);
+  if (!start(env, 4000000)) return;
+  env.run(300 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // New windows on both classes and a new entry 2, new force-report flags, and a quarter of the LLIDs on entry 2
+  std::vector<SlaEntry> sla = config.sla;
+  sla[0].max_window = 2000;
+  sla[1].max_window = 1700;
+  sla[2] = SlaEntry();
+  sla[2].max_window = 2600;
+  std::vector<LlidEntry> llid = config.llid;
+  for (int index = 0; index < llids; index++) {
+    llid[index].force_report = index % 2 ? 0x0F : 0x30;
+    if (index % 4 == 1) llid[index].sla_index = 2;
+  }
+  std::string violation = config.table_violation(sla, llid, llids);
+  require(violation.empty(), "the new tables would be refused: " + violation);
+
+  // Shadow writes just after a boundary, so that the swap command falls in the middle of the next cycle
+  int64_t previous = boundary_after(config, env.olt_time(env.now()));
+  run_to_olt(env, previous + 100);
+  int64_t boundary = boundary_after(config, previous + 15000);
+  Cycle boundary_cycle = boundary - env.olt_time(0);
+  env.model.swap_tables_at(boundary, sla, llid);
+  uint32_t words[MO_TABLE_DATA_WORDS];
+  for (int index = 0; index < 3; index++) {
+    pack_sla(sla[index], words);
+    env.table_write(MO_TABLE_SLA, static_cast<uint32_t>(index), words, 4);
+  }
+  for (int index = 0; index < llids; index++) {
+    pack_llid(llid[index], words);
+    env.table_write(MO_TABLE_LLID, static_cast<uint32_t>(index), words, 2);
+  }
+  run_to_olt(env, previous + 15000);
+  if (env.stopped()) return;
+  require(boundary_after(config, env.olt_time(env.now()) + 4) == boundary, "the swap command missed its service cycle");
+  env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+  Cycle commanded = env.now();
+  // A second command while the first is pending merges with it
+  env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+  require(MO_FIELD_GET(MO_STATUS_SWAP_PENDING, env.read(MO_REG_STATUS)),
+          "STATUS.SWAP_PENDING is clear right after COMMAND.TABLE_SWAP");
+  Cycle period_cycles = CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8);
+  Cycle cleared = -1;
+  while (!env.stopped() && env.now() < boundary_cycle + 3 * period_cycles + 20000) {
+    uint32_t state = env.read(MO_REG_STATUS);
+    if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) fail("the table swap was refused with a configuration error");
+    if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, state)) {
+      cleared = env.now();
+      break;
+    }
+    env.run(100);
+  }
+  if (env.stopped()) return;
+  require(cleared > boundary_cycle, format("STATUS.SWAP_PENDING cleared at cycle %lld, not after the boundary at %lld",
+                                           (long long)cleared, (long long)boundary_cycle));
+  status().figure(format("TABLE_SWAP at cycle %lld, boundary at cycle %lld (MPCP time 0x%08x), SWAP_PENDING clear by "
+                         "cycle %lld",
+                         (long long)commanded, (long long)boundary_cycle, static_cast<uint32_t>(boundary / CYCLES_PER_TQ),
+                         (long long)cleared));
+
+  // The new shadow bank is the refreshed copy of the new active bank
+  uint32_t read_back[MO_TABLE_DATA_WORDS] = {};
+  pack_llid(llid[5], words);
+  env.table_read(MO_TABLE_LLID, 5, read_back, 2);
+  require(read_back[0] == words[0] && read_back[1] == words[1],
+          format("shadow LLID 5 reads %08x %08x after the refresh, the new active entry is %08x %08x", read_back[0],
+                 read_back[1], words[0], words[1]));
+
+  // Two more boundaries with the new tables, which the merged second command leaves as they are
+  run_to_olt(env, boundary_after(config, boundary_after(config, boundary)) + 20000);
+  if (env.stopped()) return;
+  config.sla = sla;
+  config.llid = llid;
+  const auto& swaps = env.model.swap_counts();
+  status().figure(format("grants sized before the boundary %d, after it %d, within 200 cycles of it %d (%d on the old "
+                         "tables, %d on the new), none on the wrong tables",
+                         swaps.before, swaps.after, swaps.either_old + swaps.either_new, swaps.either_old,
+                         swaps.either_new));
+  require(swaps.before >= 10 && swaps.after >= 10,
+          format("only %d grants before and %d after the boundary", swaps.before, swaps.after));
+  env.finish();
+  const auto& reports = env.model.report_counts();
+  status().figure(format("REPORTs accepted %d: %d granted at once, %d idle, %d pending, of which %d replaced by a "
+                         "newer one and %d served; %d left pending",
+                         reports.accepted, reports.granted, reports.idle, reports.pended, reports.replaced,
+                         reports.served, env.model.pending_requests()));
+  require(reports.granted + reports.idle + reports.pended == reports.accepted &&
+              reports.replaced + reports.served + reports.dropped + env.model.pending_requests() == reports.pended &&
+              env.model.pending_requests() == 0,
+          "a REPORT was lost: the REPORT accounting does not add up");
+  frame_figures(env);
+  latency_figures(env);
+}
+
+void ofdma_rogue_burst(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  ofdma_tables(config, 2);
+  add_onu(env, 1500 * CYCLES_PER_TQ, 0.05);
+  if (!start(env)) return;
+  // Discovery windows are longer than their period, so the last ones close well after discovery stops
+  env.run(500 * MICROSECOND);
+
+  // irq_o on the rogue cause alone
+  config.irq_mask = 1u << MO_IRQ_ROGUE_BURST;
+  env.write(MO_REG_IRQ_MASK, config.irq_mask);
+  env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_ROGUE_BURST);
+  env.run(8);
+  require(!env.irq.level(), "irq_o high with the rogue cause clear");
+
+  const Cycle length = 60 * CYCLES_PER_TQ;
+  for (int attempt = 0; attempt < 2 && !env.stopped(); attempt++) {
+    // A start well inside the frame lead, where every frame is already placed and known, clear of them all
+    Cycle start = env.now() + 1000;
+    while (!env.model.clear_of_frames(env.olt_time(start) - PCS_RX_LATENCY_CYCLES, length)) start += 200;
+    require(start < env.now() + 20000, "no gap for the rogue burst among the frames");
+    UpstreamBurst burst;
+    burst.onu = -1;
+    burst.llid = 0x0123;
+    burst.start = start;
+    burst.laser_end = start + length;
+    burst.end = start + length - 10;
+    env.us_source.add_burst(burst, env.now());
+    Cycle seen = -1;
+    env.burst_hook = [&](const UpstreamBurst& item, Cycle now) {
+      if (item.onu == -1) seen = now;
+    };
+    env.run_until([&] { return seen >= 0; }, start - env.now() + 10, "the rogue burst");
+
+    // irq_o follows the event by three cycles, and the event comes the cycle after the start
+    Cycle rise = -1;
+    if (attempt == 0) {
+      env.run_until(
+          [&] {
+            if (rise < 0 && env.irq.level()) rise = env.now() - 1;
+            return rise >= 0;
+          },
+          40, "irq_o after the rogue burst");
+      if (env.stopped()) return;
+      status().figure(format("rogue burst start at cycle %lld, irq_o high from cycle %lld (%lld cycles, 1 to the rogue "
+                             "event and 3 to irq_o)",
+                             (long long)seen, (long long)rise, (long long)(rise - seen)));
+      require(rise - seen == 4,
+              format("irq_o rose %lld cycles after the rogue burst start, expected 4", (long long)(rise - seen)));
+      require(env.read(MO_REG_IRQ_CAUSE) >> MO_IRQ_ROGUE_BURST & 1, "IRQ_CAUSE.ROGUE_BURST not set");
+    }
+    env.model.count(MO_COUNT_ROGUE_BURSTS);
+    env.run(200);
+    uint32_t count = env.read(MO_REG_COUNT(MO_COUNT_ROGUE_BURSTS));
+    status().figure(format("COUNT_ROGUE_BURSTS %u after rogue burst %d", count, attempt + 1));
+    require(count == static_cast<uint32_t>(attempt + 1),
+            format("COUNT_ROGUE_BURSTS is %u after %d rogue bursts", count, attempt + 1));
+  }
+  env.burst_hook = nullptr;
+  env.run(100 * MICROSECOND);
+  env.finish();
+  frame_figures(env);
+}
+
 const std::vector<OfdmaTestCase>& ofdma_test_cases() {
   static const std::vector<OfdmaTestCase> cases = {
       {"ofdma_three_onu", 6000000, ofdma_three_onu},
@@ -435,6 +1145,15 @@ const std::vector<OfdmaTestCase>& ofdma_test_cases() {
       {"ofdma_saturated", 6000000, ofdma_saturated},
       {"ofdma_fast_grant_256", 9000000, ofdma_fast_grant_256},
       {"ofdma_registration", 9000000, ofdma_registration},
+      {"ofdma_fixed_frames", 12000000, ofdma_fixed_frames},
+      {"ofdma_discovery_reservations", 9000000, ofdma_discovery_reservations},
+      {"ofdma_timestamp_wrap_frame", 9000000, ofdma_timestamp_wrap_frame},
+      {"ofdma_report_all_bits_zero", 6000000, ofdma_report_all_bits_zero},
+      {"ofdma_jumbo_move_tag", 6000000, ofdma_jumbo_move_tag},
+      {"ofdma_deregistration_outstanding", 9000000, ofdma_deregistration_outstanding},
+      {"ofdma_reset_mid_traffic", 9000000, ofdma_reset_mid_traffic},
+      {"ofdma_live_reconfiguration", 9000000, ofdma_live_reconfiguration},
+      {"ofdma_rogue_burst", 6000000, ofdma_rogue_burst},
   };
   return cases;
 }

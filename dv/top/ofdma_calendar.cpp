@@ -1,0 +1,362 @@
+#include "ofdma_calendar.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace tb {
+
+namespace {
+
+constexpr int64_t NO_PERIOD = INT64_MAX / 4;
+
+// Margin around an activation within which a reservation may or may not be served
+constexpr int64_t ACTIVE_MARGIN = 2000;
+
+// Time the enable checks may take before the walkers start
+constexpr int64_t CHECK_CYCLES = 2000;
+
+// A reservation GATE leaves at its release, behind at most a few control frames and a downstream frame
+constexpr int64_t GATE_SLACK = 3000 + MAX_FRAME_CYCLES;
+
+int64_t round_nearest_tq(int64_t cycles) {
+  int64_t whole = cycles >= 0 ? cycles / CYCLES_PER_TQ : -((-cycles + CYCLES_PER_TQ - 1) / CYCLES_PER_TQ);
+  int64_t rest = cycles - whole * CYCLES_PER_TQ;
+  return whole + (rest >= 3 ? 1 : 0);
+}
+
+}  // namespace
+
+OfdmaCalendar::OfdmaCalendar(OfdmaEnv& env)
+    : env_(env), active_since_(NUM_LLIDS, NO_PERIOD), epoch_seen_(NUM_LLIDS, 0) {
+  env_.model.fixed_gate = [this](int llid, const DownstreamFrame& frame, const DownstreamMpcp& message,
+                                 int64_t timestamp, int64_t wait) {
+    return on_gate(llid, frame, message, timestamp, wait);
+  };
+  auto received = env_.upstream.on_frame;
+  env_.upstream.on_frame = [this, received](const ReceivedFrame& frame) {
+    if (received) received(frame);
+    on_frame(frame);
+  };
+  env_.cycle_hook = [this](Cycle now) { tick(now); };
+  env_.model.reserved_spans = [this](int64_t from, int64_t to) {
+    std::vector<std::pair<int64_t, int64_t>> spans;
+    int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
+    for (int64_t period = period_of(from) - 1; boundary(period) < to; period++) {
+      // Only the periods the walkers surely serve, because a frame sent in another one is known by its GATEs
+      if (period < first_high_ || period >= stop_low_) continue;
+      for (const Group& group : groups_) {
+        int64_t begin = scheduled(period, group) - 2;
+        if (begin + env_.config.frame_cycles() + guard + 4 >= from && begin < to)
+          spans.push_back({begin, begin + env_.config.frame_cycles() + guard + 4});
+      }
+    }
+    return spans;
+  };
+  // Reservation frames have strobes of their own, which are checked here within the two cycles of member rounding
+  env_.us_source.allow_stray_strobes(true);
+}
+
+std::vector<OfdmaCalendar::Group> OfdmaCalendar::groups(const OfdmaConfig& config, const CalendarBank& bank) {
+  std::vector<Group> result;
+  int next_block = 0;
+  for (const CalendarEntry& entry : bank) {
+    if (result.empty() || result.back().phase_tq != entry.phase_tq) {
+      result.push_back({entry.phase_tq, {}});
+      next_block = 0;
+    }
+    int blocks = config.blocks_for(entry.length_bytes);
+    result.back().members.push_back({entry, next_block, next_block + blocks - 1});
+    next_block += blocks;
+  }
+  return result;
+}
+
+std::string OfdmaCalendar::violation(const OfdmaConfig& config, const CalendarBank& bank) {
+  double period = config.cycle_period / 256.0;
+  int release_periods = static_cast<int>(std::ceil(config.release_lead_tq / period));
+  std::vector<Group> list = groups(config, bank);
+  int frame = config.frame_tq();
+  bool room = false;
+  for (size_t index = 0; index < list.size(); index++) {
+    const Group& group = list[index];
+    if (group.phase_tq >= period) return format("group %zu phase %u beyond the period", index, group.phase_tq);
+    if (index && group.phase_tq < list[index - 1].phase_tq) return format("group %zu out of phase order", index);
+    if (group.members.back().block_last >= OFDMA_BLOCKS) return format("group %zu needs more than 64 blocks", index);
+    const Group& next = list[(index + 1) % list.size()];
+    double gap = next.phase_tq - group.phase_tq + (index + 1 == list.size() ? period : 0);
+    if (list.size() > 1 && gap < frame + config.guard_tq + 1)
+      return format("groups %zu and %zu too close", index, (index + 1) % list.size());
+    if (gap - frame >= frame + 2 * config.guard_tq + 2) room = true;
+  }
+  if (!list.empty() && !room) return "no gap holds a minimum grant";
+  if (bank.size() * (release_periods + 1) > 256) return "more reservations within the release lead than the list";
+  return "";
+}
+
+void OfdmaCalendar::write_shadow(const CalendarBank& bank) {
+  for (int index = 0; index < CAL_ENTRIES && !env_.stopped(); index++) {
+    uint32_t words[MO_TABLE_DATA_WORDS];
+    pack_calendar(index < static_cast<int>(bank.size()) ? &bank[index] : nullptr, words);
+    env_.table_write(MO_TABLE_CALENDAR, static_cast<uint32_t>(index), words, 2);
+  }
+}
+
+int64_t OfdmaCalendar::olt(Cycle cycle) const { return env_.anchored() ? env_.olt_time(cycle) : cycle + anchor_; }
+
+int64_t OfdmaCalendar::boundary(int64_t period) const {
+  int64_t origin = static_cast<int64_t>(env_.config.time_load) * CYCLES_PER_TQ;
+  int64_t step = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.cycle_period);
+  return origin + period * step / 256;
+}
+
+int64_t OfdmaCalendar::exact_x256(int64_t period, const Group& group) const {
+  int64_t origin = static_cast<int64_t>(env_.config.time_load) * CYCLES_PER_TQ;
+  int64_t step = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.cycle_period);
+  return origin * 256 + period * step + 256 * CYCLES_PER_TQ * static_cast<int64_t>(group.phase_tq);
+}
+
+int64_t OfdmaCalendar::period_of(int64_t olt_cycle) const {
+  int64_t origin = static_cast<int64_t>(env_.config.time_load) * CYCLES_PER_TQ;
+  int64_t step = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.cycle_period);
+  int64_t period = (olt_cycle - origin) * 256 / step;
+  while (boundary(period) > olt_cycle) period--;
+  while (boundary(period + 1) <= olt_cycle) period++;
+  return period;
+}
+
+void OfdmaCalendar::start(const CalendarBank& bank, Cycle enable_from, Cycle enable_to) {
+  bank_ = bank;
+  groups_ = groups(env_.config, bank);
+  anchor_ = static_cast<int64_t>(env_.config.time_load) * CYCLES_PER_TQ - env_.loaded_at();
+  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
+  first_low_ = period_of(olt(enable_from) + lead) + 1;
+  first_high_ = period_of(olt(enable_to) + CHECK_CYCLES + lead) + 1;
+  checked_period_ = first_low_ - 1;
+}
+
+void OfdmaCalendar::stop(Cycle commanded) {
+  int64_t at = olt(commanded);
+  int64_t next = boundary(period_of(at) + 1);
+  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
+  stop_low_ = period_of(next + lead) + 1;
+  // The placement walker reads ahead of the tail, so the old bank may serve a few periods more
+  stop_high_ = period_of(std::max(next + lead, env_.model.tail())) + 8;
+}
+
+bool OfdmaCalendar::clear_of_reservations(int64_t from, int64_t length) const {
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
+  int64_t period = period_of(from);
+  for (int64_t candidate = period - 1; candidate <= period + 1; candidate++)
+    for (const Group& group : groups_) {
+      int64_t begin = scheduled(candidate, group) - 2 - guard;
+      int64_t end = scheduled(candidate, group) + 2 + guard + env_.config.frame_cycles();
+      if (from < end && begin < from + length) return false;
+    }
+  return true;
+}
+
+bool OfdmaCalendar::owed(const Member& member, int64_t released) const {
+  int llid = member.entry.llid;
+  return env_.model.active(llid) && active_since_[llid] != NO_PERIOD &&
+         active_since_[llid] + ACTIVE_MARGIN <= released;
+}
+
+// GATEs
+
+bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t timestamp,
+                            int64_t wait) {
+  bool listed = false;
+  for (const CalendarEntry& entry : bank_) listed = listed || entry.llid == llid;
+  if (!listed) return false;
+  if (message.bitmap != 0x01) {
+    fail(format("GATE for LLID %d at cycle %lld with bitmap %02x, %u TQ: the LLID has calendar entries and is never "
+                "polled or sized",
+                llid, (long long)frame.sof_cycle, message.bitmap, message.length_tq));
+    return true;
+  }
+
+  int64_t target = timestamp + wait;
+  int64_t rtt = env_.model.rtt(llid);
+  int64_t center = period_of(target * CYCLES_PER_TQ + rtt);
+  int block_first = frame.bytes[48], block_last = frame.bytes[49];
+  struct Match {
+    int64_t period;
+    int group, member;
+  };
+  std::vector<Match> matches;
+  std::string nearest;
+  int64_t nearest_distance = INT64_MAX;
+  for (int64_t period = center - 1; period <= center + 1; period++)
+    for (int group = 0; group < static_cast<int>(groups_.size()); group++) {
+      int64_t expected = round_nearest_tq(scheduled(period, groups_[group]) - rtt);
+      for (int member = 0; member < static_cast<int>(groups_[group].members.size()); member++) {
+        const Member& item = groups_[group].members[member];
+        if (item.entry.llid != llid) continue;
+        if (expected == target) matches.push_back({period, group, member});
+        if (std::llabs(expected - target) < nearest_distance) {
+          nearest_distance = std::llabs(expected - target);
+          nearest = format("target %lld TQ (wait %lld) for period %lld, phase %u", (long long)expected,
+                           (long long)(expected - timestamp), (long long)period, groups_[group].phase_tq);
+        }
+      }
+    }
+  if (matches.size() > 1) {
+    // The same LLID twice in one group: the blocks tell the entries apart
+    auto by_blocks = std::find_if(matches.begin(), matches.end(), [&](const Match& match) {
+      const Member& item = groups_[match.group].members[match.member];
+      return item.block_first == block_first && item.block_last == block_last;
+    });
+    if (by_blocks != matches.end()) matches = {*by_blocks};
+  }
+  if (matches.empty()) {
+    fail(format("reservation GATE for LLID %d at cycle %lld has target %lld TQ (wait %lld, RTT %lld cycles), which no "
+                "reservation gives; nearest is %s",
+                llid, (long long)frame.sof_cycle, (long long)target, (long long)wait, (long long)rtt, nearest.c_str()));
+    return true;
+  }
+
+  const Match& match = matches.front();
+  const Group& group = groups_[match.group];
+  const Member& member = group.members[match.member];
+  int64_t arrival = scheduled(match.period, group);
+  Key key{match.period, match.group, match.member};
+  gates_++;
+  if (matched_.count(key))
+    fail(format("second reservation GATE for LLID %d in period %lld (cycle %lld, the first at %lld)", llid,
+                (long long)match.period, (long long)frame.sof_cycle, (long long)matched_[key]));
+  matched_[key] = frame.sof_cycle;
+  if (match.period < first_low_ || match.period >= stop_high_)
+    fail(format("reservation GATE for LLID %d at cycle %lld serves period %lld, outside the periods %lld to %lld the "
+                "calendar runs",
+                llid, (long long)frame.sof_cycle, (long long)match.period, (long long)first_low_,
+                (long long)stop_high_ - 1));
+
+  // Fields of a reservation member
+  bool shape = message.count == 1 && message.lengths[0] == member.entry.length_bytes && message.force_report == 0xFF &&
+               message.flags == 0 && message.length_tq == env_.config.frame_tq();
+  for (int queue = 1; queue < NUM_QUEUES; queue++) shape = shape && message.lengths[queue] == 0;
+  if (!shape)
+    fail(format("reservation GATE for LLID %d at cycle %lld: count %d, queue 0 %u bytes, force %02x, flags %02x, %u "
+                "TQ, expected 1, %u bytes, ff, 00 and %d TQ",
+                llid, (long long)frame.sof_cycle, message.count, message.lengths[0], message.force_report, message.flags,
+                message.length_tq, member.entry.length_bytes, env_.config.frame_tq()));
+  if (block_first != member.block_first || block_last != member.block_last)
+    fail(format("reservation GATE for LLID %d at cycle %lld gives blocks %d to %d, entry %d of the group at phase %u "
+                "has blocks %d to %d",
+                llid, (long long)frame.sof_cycle, block_first, block_last, match.member, group.phase_tq,
+                member.block_first, member.block_last));
+
+  // Sent at its release and no later than its latest egress
+  int64_t gate_time = olt(frame.sof_cycle);
+  int64_t released = release(match.period, group);
+  int64_t latest = target - env_.config.proc_margin_tq - env_.config.eq_margin_tq - PCS_TX_LATENCY_TQ;
+  if (gate_time + CYCLES_PER_TQ < released)
+    fail(format("reservation GATE for LLID %d left at OLT cycle %lld, %lld cycles before its release", llid,
+                (long long)gate_time, (long long)(released - gate_time)));
+  if (gate_time / CYCLES_PER_TQ > latest)
+    fail(format("reservation GATE for LLID %d left at TQ %lld, after its latest egress at TQ %lld", llid,
+                (long long)(gate_time / CYCLES_PER_TQ), (long long)latest));
+  max_wait_ = std::max(max_wait_, gate_time - released);
+  wait_low_ = std::min(wait_low_, wait);
+  wait_high_ = std::max(wait_high_, wait);
+
+  if (!frame_arrivals_.count(arrival)) {
+    frame_arrivals_.insert(arrival);
+    frames_++;
+    strobes_due_.push_back({arrival, arrival - env_.olt_time(0) + PCS_RX_LATENCY_CYCLES - env_.config.brx_lead_cycles});
+  }
+  env_.model.reserve_member(arrival, llid, block_first, block_last, frame.sof_cycle);
+  return true;
+}
+
+// Symbols of a reservation frame, against the exact schedule
+
+void OfdmaCalendar::on_frame(const ReceivedFrame& frame) {
+  bool counted = false;
+  for (const MemberSymbols& member : frame.members) {
+    int64_t arrival = env_.olt_time(member.arrival);
+    auto near = frame_arrivals_.lower_bound(arrival - 10);
+    if (near == frame_arrivals_.end() || *near > arrival + 10) continue;
+    int64_t deviation = arrival - *near;
+    deviation_low_ = std::min(deviation_low_, deviation);
+    deviation_high_ = std::max(deviation_high_, deviation);
+    int64_t period = period_of(*near);
+    int64_t exact = INT64_MAX;
+    for (const Group& group : groups_)
+      if (scheduled(period, group) == *near) exact = exact_x256(period, group);
+    int64_t error = arrival * 256 - exact;
+    exact_error_ = std::max<int64_t>(exact_error_, std::llabs(error));
+    if (std::llabs(deviation) > 2 || std::llabs(error) >= 256 * CYCLES_PER_TQ)
+      fail(format("LLID %d symbols of the reservation frame at %lld arrive %lld cycles from it, %.2f cycles from the "
+                  "exact schedule",
+                  member.llid, (long long)*near, (long long)deviation, error / 256.0));
+    if (!counted) frames_checked_++;
+    counted = true;
+  }
+}
+
+// Strobes, activations and periods due
+
+void OfdmaCalendar::tick(Cycle now) {
+  if (env_.top->brx_reset_o) strobes_.push_back(now);
+  if ((now & 63) != 0) return;
+
+  while (!strobes_due_.empty() && strobes_due_.front().second + 2 < now) {
+    Cycle due = strobes_due_.front().second;
+    bool found = false;
+    for (Cycle strobe : strobes_) found = found || std::llabs(strobe - due) <= 2;
+    if (found)
+      strobes_found_++;
+    else
+      fail(format("no brx_reset_o within two cycles of %lld for the reservation frame at %lld", (long long)due,
+                  (long long)strobes_due_.front().first));
+    strobes_due_.pop_front();
+  }
+  while (!strobes_.empty() && strobes_.front() < now - 4000) strobes_.pop_front();
+
+  int64_t time = olt(now);
+  for (int llid = 0; llid < NUM_LLIDS; llid++) {
+    bool active = env_.model.active(llid);
+    uint8_t epoch = env_.model.epoch(llid);
+    if (!active)
+      active_since_[llid] = NO_PERIOD;
+    else if (active_since_[llid] == NO_PERIOD || epoch != epoch_seen_[llid])
+      active_since_[llid] = time;
+    epoch_seen_[llid] = epoch;
+  }
+
+  if (groups_.empty() || checked_period_ == INT64_MAX || !env_.anchored()) return;
+  while (!env_.stopped() && time >= release(checked_period_ + 1, groups_.back()) + GATE_SLACK) {
+    checked_period_++;
+    check_period(checked_period_);
+  }
+}
+
+void OfdmaCalendar::check_period(int64_t period) {
+  bool optional = period < first_high_ || period >= stop_low_;
+  if (period < first_low_ || period >= stop_high_) return;
+  for (int group = 0; group < static_cast<int>(groups_.size()); group++)
+    for (int member = 0; member < static_cast<int>(groups_[group].members.size()); member++) {
+      const Member& item = groups_[group].members[member];
+      bool sent = matched_.count({period, group, member}) > 0;
+      if (optional) continue;
+      if (!owed(item, release(period, groups_[group]))) {
+        if (!sent) unsent_++;
+        continue;
+      }
+      required_++;
+      if (!sent)
+        fail(format("no reservation GATE for LLID %d in period %lld (group at phase %u, entry %d, frame at %lld, "
+                    "released at %lld)",
+                    item.entry.llid, (long long)period, groups_[group].phase_tq, member,
+                    (long long)scheduled(period, groups_[group]), (long long)release(period, groups_[group])));
+    }
+}
+
+void OfdmaCalendar::finish() {
+  if (env_.us_source.stray_strobes() != strobes_found_)
+    fail(format("%d brx_reset_o strobes for no dynamic frame, %d of them for reservation frames",
+                env_.us_source.stray_strobes(), strobes_found_));
+}
+
+}  // namespace tb
