@@ -650,10 +650,96 @@ the requirements, and DR and R2 are the findings of the design review.
        through colliding windows, with the backoff rising and falling, and
        then send in OFDMA frames.
      - UC4, UC5
-   * - ``ofdma_regression`` (planned)
-     - The top-level tests that apply to both builds, run on the OFDMA
-       build.
-     - OFDMA
+   * - ``ofdma_fixed_frames``
+     - A calendar of two equal-phase groups at a 125 us period, one entry
+       for an ONU at 20 km and three for ONUs at 0, 9 and 17 km whose RTTs
+       have phases of 0, 2 and 4 cycles, for 10 ms while 29 other LLIDs
+       report full queues. The reservation model gives each group one frame
+       at ``A* = boundary k + 5 x phase`` cycles, with blocks in entry order
+       from block 0 (0 to 8, then 0 to 17, 18 to 22 and 23 to 34 with a
+       reciprocal of 365). Every owed reservation has exactly one member
+       GATE, with queue 0 holding the entry's bytes, force-report 0xFF, the
+       frame's grant time, the model's blocks and a wait time equal to
+       ``round_nearest(A* - RTT) - T``, sent at its release and before its
+       latest egress. Every member's symbols arrive within two cycles of
+       ``A*`` and within 1 TQ of the exact schedule, every reservation frame
+       has its strobe within two cycles, no dynamic, poll or REGISTER_ACK
+       member joins a reservation frame, and no dynamic frame overlaps a
+       scheduled reservation frame or is placed later than the frame lead,
+       the tail and the reservations allow. The model's checks of every
+       other OFDMA test apply too. Fails on this version, which sends no
+       reservation frame (listed in the known issues).
+     - UC3, UC5
+   * - ``ofdma_discovery_reservations``
+     - Two fixed LLIDs at 20 and 14 km in a calendar with a two-member
+       group and a single entry, and six ONUs at 20 km registering through
+       windows of 20,000 TQ period that span reservation frames. The ONUs
+       keep their REGISTER_REQs clear of the reservation frames. Every
+       reservation frame inside a window is served as in
+       ``ofdma_fixed_frames``, at least two windows hold reservation
+       frames, windows still run once every ONU is registered, and no
+       window opens later than the release lead and one period after its
+       GATE. Fails on this version for the same reason as
+       ``ofdma_fixed_frames``.
+     - corner case 5, UC4
+   * - ``ofdma_timestamp_wrap_frame``
+     - Eight backlogged ONUs with one RTT of 900 TQ and 2 cycles and an RTT
+       range of 2,000 TQ, so that trimmed 64-block grants keep the frames
+       back to back, with the MPCP clock loaded to wrap 200,000 TQ later.
+       At least one frame spans the wrap at the receiver, one member grant
+       spans the wrap of its ONU's clock, and one GATE leaves before the
+       wrap for a target after it. Every frame, wait time and counter is
+       checked by the model across the wrap.
+     - corner case 1
+   * - ``ofdma_report_all_bits_zero``
+     - One ONU whose GATEs force every bitmap bit empties its queues, so its
+       REPORT has all eight bits set and zero lengths. The next GATE is a
+       poll, no earlier than the poll interval (25,600 TQ, beyond the
+       frame lead) less 63 TQ after the GATE before the REPORT, and grants
+       return with the traffic.
+     - corner case 2
+   * - ``ofdma_jumbo_move_tag``
+     - One ONU at 12,450 TQ, whose member GATE has about 110 TQ before its
+       latest egress, and a 9,600-byte frame queued at the end of its
+       REPORT. The grant moves once, and the frame it left keeps its entry
+       and strobe (found as the one strobe with no member GATE) and goes
+       missing. The moved grant's frame is a different, later one, at least
+       the frame lead plus 480 TQ after the REPORT. The REPORT the ONU sends
+       in the moved frame gets its GATE within 300 cycles, which needs the
+       moved member's completion to carry the grant's own tag. The move and
+       the missing frame are counted.
+     - corner case 3, R2-4
+   * - ``ofdma_deregistration_outstanding``
+     - Six loaded ONUs. Software deregisters one LLID whose member GATE is
+       out and whose ONU sends in it before hearing the deregistering
+       REGISTER, and another whose ONU hears it first and leaves its blocks
+       empty. Both REGISTERs are checked, the REPORT sent in the first
+       frame is dropped as unregistered, a frame left with no member that
+       sent is counted as missing, no GATE of the old epoch leaves more
+       than 300 cycles after the command, and the other LLIDs are served
+       within their service interval.
+     - corner case 4
+   * - ``ofdma_reset_mid_traffic``
+     - Reset asserted with frames and downstream data in flight, then an
+       AXI read and write in the first cycle after reset ends, both taken
+       then. Registers, OFDMA settings and global counters read their reset
+       values, and the ONUs register and send in frames again.
+     - reset
+   * - ``ofdma_live_reconfiguration``
+     - 32 loaded ONUs. New windows, a new service level for a quarter of the
+       LLIDs and new force-report flags are written to the shadow tables
+       and swapped in the middle of a service cycle, with a second command
+       merged. Every grant sized more than 200 cycles before the boundary
+       uses the old tables and every one after it the new ones, with at
+       least 10 of each, ``SWAP_PENDING`` clears after the boundary, the
+       refreshed shadow reads back, and every REPORT is granted, found idle
+       or kept as pending and served, with none left.
+     - UC6
+   * - ``ofdma_rogue_burst``
+     - Two bursts with no expected entry, placed clear of every known frame
+       and window. ``irq_o`` rises 4 cycles after the first start with only
+       the rogue cause enabled, and ``COUNT_ROGUE_BURSTS`` counts both.
+     - UC4
 
 Each counterexample of the protocol models is a directed case in the
 ``registration`` or ``dba_cases`` unit test, listed with the models in the
