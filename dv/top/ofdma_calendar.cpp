@@ -39,7 +39,7 @@ OfdmaCalendar::OfdmaCalendar(OfdmaEnv& env)
   };
   env_.cycle_hook = [this](Cycle now) { tick(now); };
   env_.model.reserved_spans = [this](int64_t from, int64_t to) {
-    std::vector<std::pair<int64_t, int64_t>> spans;
+    std::vector<OfdmaModel::ReservedSpan> spans;
     int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
     for (int64_t period = period_of(from) - 1; boundary(period) < to; period++) {
       // Only the periods the walkers surely serve, because a frame sent in another one is known by its GATEs
@@ -47,7 +47,7 @@ OfdmaCalendar::OfdmaCalendar(OfdmaEnv& env)
       for (const Group& group : groups_) {
         int64_t begin = scheduled(period, group) - 2;
         if (begin + env_.config.frame_cycles() + guard + 4 >= from && begin < to)
-          spans.push_back({begin, begin + env_.config.frame_cycles() + guard + 4});
+          spans.push_back({begin, begin + env_.config.frame_cycles() + guard + 4, release(period, group)});
       }
     }
     return spans;

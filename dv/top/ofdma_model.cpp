@@ -233,16 +233,19 @@ void OfdmaModel::check_placement(const Frame& frame) {
   int64_t latest = olt(frame.first_gate) + lead_cycles() + move_lead + CYCLES_PER_TQ;
   if (previous_end != INT64_MIN) latest = std::max(latest, previous_end);
 
-  // A frame that does not fit before a reservation of the calendar goes after it, whether or not that was sent
+  // A reservation released before the frame was placed has moved the tail past it, and one the frame does not fit
+  // before is passed. This holds whether or not the reservation was sent.
   if (reserved_spans) {
     int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
     int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
-    for (const auto& span : reserved_spans(frame.arrival - 2 * spacing, frame.arrival + spacing)) {
-      if (frame.arrival < span.second && span.first < frame.arrival + spacing)
+    int64_t placed_by = olt(frame.first_gate);
+    for (const auto& span : reserved_spans(latest - lead_cycles() - 4 * spacing, frame.arrival + spacing)) {
+      if (frame.arrival < span.end && span.begin < frame.arrival + spacing)
         fail(format("dynamic frame at %lld overlaps the reservation at %lld, guard included", (long long)frame.arrival,
-                    (long long)span.first));
-      if (span.first < latest + spacing && span.second > latest)
-        latest = CYCLES_PER_TQ * ceil_div(span.second, CYCLES_PER_TQ);
+                    (long long)span.begin + 2));
+      bool behind = span.release <= placed_by && span.end > latest;
+      bool in_the_way = span.begin < latest + spacing && span.end > latest;
+      if (behind || in_the_way) latest = CYCLES_PER_TQ * ceil_div(span.end, CYCLES_PER_TQ);
     }
   }
   if (frame.arrival > latest) {

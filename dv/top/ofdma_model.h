@@ -30,8 +30,11 @@ class OfdmaModel {
   std::function<bool(int llid, const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t timestamp,
                      int64_t wait)>
       fixed_gate;
-  // Receiver spans of the calendar's reservation frames that start in [from, to), in time order, OLT cycles
-  std::function<std::vector<std::pair<int64_t, int64_t>>(int64_t from, int64_t to)> reserved_spans;
+  // Reservation frames of the calendar near [from, to), in time order: receiver span with the guard, and release
+  struct ReservedSpan {
+    int64_t begin, end, release;
+  };
+  std::function<std::vector<ReservedSpan>(int64_t from, int64_t to)> reserved_spans;
   // The first GATE of every frame a dynamic grant placed, by arrival in OLT cycles
   std::function<void(int64_t arrival, int llid)> on_dynamic_frame;
 
