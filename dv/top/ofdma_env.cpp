@@ -2,38 +2,13 @@
 
 #include <algorithm>
 
-#include "crc32.h"
-#include "env.h"
-
 namespace tb {
 
-namespace {
-
-uint32_t burst_overhead(const OltConfig& config) {
-  return MO_FIELD_SET(MO_BURST_OVERHEAD_LASER_ON, config.laser_on_tq) |
-         MO_FIELD_SET(MO_BURST_OVERHEAD_LASER_OFF, config.laser_off_tq) |
-         MO_FIELD_SET(MO_BURST_OVERHEAD_SYNC, config.sync_tq) | MO_FIELD_SET(MO_BURST_OVERHEAD_GUARD, config.guard_tq);
-}
-
-uint32_t control(bool discovery) {
-  return MO_FIELD_SET(MO_CTRL_SCHED_ENABLE, 1) | MO_FIELD_SET(MO_CTRL_DISCOVERY_ENABLE, discovery ? 1 : 0);
-}
-
-}  // namespace
-
 OfdmaEnv::OfdmaEnv(VerilatedContext* context, uint64_t seed, Cycle watchdog_cycles)
-    : rng(seed),
-      top(new Vmo_top(context)),
-      ds_sink(rng),
-      ds_source(rng),
-      us_source(rng),
+    : EnvBase(context, seed, watchdog_cycles),
       upstream(config, us_source),
-      axi(rng),
       onus(config, rng, upstream),
-      model(config),
-      context_(context),
-      watchdog_(watchdog_cycles) {
-  ds_sink.on_frame([this](const DownstreamFrame& frame) { on_downstream_frame(frame); });
+      model(config) {
   // +trace prints every GATE, member and burst start on stderr, in OLT cycles
   trace_ = context->commandArgsPlusMatch("trace")[0] != 0;
 
@@ -66,147 +41,18 @@ OfdmaEnv::OfdmaEnv(VerilatedContext* context, uint64_t seed, Cycle watchdog_cycl
   };
   model.data_blocking = [this](Cycle from, Cycle to) { return data_blocking(from, to); };
   model.expect_strobe = [this](Cycle cycle) { us_source.expect_strobe(cycle); };
-
-  top->clk_i = 0;
-  top->rst_ni = 1;
-  top->ds_in_valid_i = 0;
-  top->us_in_valid_i = 0;
-  top->us_burst_start_i = 0;
-  top->us_burst_end_i = 0;
-  top->ds_out_ready_i = 0;
-  top->eval();
-  top->rst_ni = 0;
-  top->eval();
-  if (context_->gotError()) fail("RTL assertion or $error at power-on");
 }
 
-OfdmaEnv::~OfdmaEnv() { top->final(); }
-
-void OfdmaEnv::step() {
-  if (stopped()) return;
-  top->rst_ni = !in_reset_;
-  ds_sink.drive(top.get());
-  ds_source.drive(top.get());
-  us_source.drive(top.get(), now_);
-  axi.drive(top.get());
-  top->clk_i = 0;
-  top->eval();
-
-  bool settling = now_ == 0;
-  if (in_reset_) {
-    bool ready = top->ds_in_ready_o || top->s_axil_awready_o || top->s_axil_wready_o || top->s_axil_arready_o;
-    if (!settling && ready)
-      fail(format("ready high in reset at cycle %lld (ds_in %d, awready %d, wready %d, arready %d)", (long long)now_,
-                  top->ds_in_ready_o, top->s_axil_awready_o, top->s_axil_wready_o, top->s_axil_arready_o));
-  } else {
-    ds_source.sample(top.get(), now_);
-    ds_sink.sample(top.get(), now_);
-    us_sink.sample(top.get(), now_);
-    us_source.sample(top.get(), now_);
-    axi.sample(top.get(), now_);
-    irq.sample(top.get());
-    if (cycle_hook) cycle_hook(now_);
-  }
-
-  top->clk_i = 1;
-  top->eval();
-  if (settling && context_->gotError()) {
-    context_->gotError(false);
-    context_->gotFinish(false);
-    context_->errorCount(0);
-  }
-  if (context_->gotError()) fail(format("RTL assertion or $error at cycle %lld", (long long)now_));
-  now_++;
-
-  if (!in_reset_) {
-    onus.tick(now_);
-    upstream.tick(now_);
-    if (anchored_) model.tick(now_);
-  }
-  if (now_ > watchdog_) fail(format("watchdog: test still running at cycle %lld", (long long)now_));
+void OfdmaEnv::tick_models() {
+  onus.tick(now_);
+  upstream.tick(now_);
+  if (anchored_) model.tick(now_);
 }
 
-void OfdmaEnv::run(Cycle cycles) {
-  Cycle end = now_ + cycles;
-  while (now_ < end && !stopped()) step();
-}
-
-bool OfdmaEnv::run_until(const std::function<bool()>& done, Cycle timeout, const std::string& what) {
-  Cycle end = now_ + timeout;
-  while (!stopped()) {
-    if (done()) return true;
-    if (now_ >= end) {
-      fail(format("timed out after %lld cycles waiting for %s", (long long)timeout, what.c_str()));
-      return false;
-    }
-    step();
-  }
-  return false;
-}
-
-void OfdmaEnv::reset(int cycles, const std::function<void()>& first_cycle) {
-  in_reset_ = true;
-  ds_sink.clear();
-  ds_source.clear();
-  us_source.clear();
+void OfdmaEnv::reset_models() {
   upstream.clear();
-  us_sink.clear();
-  axi.clear();
-  irq.clear();
   onus.reset();
   model.reset();
-  anchored_ = false;
-  estimate_valid_ = false;
-  data_spans_.clear();
-  for (int cycle = 0; cycle < cycles && !stopped(); cycle++) step();
-  in_reset_ = false;
-  if (first_cycle) first_cycle();
-}
-
-// Software access
-
-uint32_t OfdmaEnv::read(uint32_t address, int expect_response) {
-  auto transfer = axi.read(address, now_);
-  run_until([&] { return transfer->done; }, 2000, format("AXI read of 0x%03x", address));
-  if (transfer->done && transfer->response != expect_response)
-    fail(format("AXI read of 0x%03x answered %d, expected %d", address, transfer->response, expect_response));
-  return transfer->read_data;
-}
-
-void OfdmaEnv::write(uint32_t address, uint32_t data, int expect_response) {
-  auto transfer = axi.write(address, data, now_);
-  run_until([&] { return transfer->done; }, 2000, format("AXI write of 0x%03x", address));
-  if (transfer->done && transfer->response != expect_response)
-    fail(format("AXI write of 0x%03x answered %d, expected %d", address, transfer->response, expect_response));
-}
-
-void OfdmaEnv::table_write(uint32_t select, uint32_t index, const uint32_t* words, int count) {
-  for (int word = 0; word < count; word++) write(MO_REG_TABLE_DATA(word), words[word]);
-  write(MO_REG_TABLE_CTRL, MO_FIELD_SET(MO_TABLE_CTRL_GO, 1) | MO_FIELD_SET(MO_TABLE_CTRL_WRITE, 1) |
-                               MO_FIELD_SET(MO_TABLE_CTRL_SELECT, select) | MO_FIELD_SET(MO_TABLE_CTRL_INDEX, index));
-  for (int poll = 0; poll < 200000 && !stopped(); poll++)
-    if (!MO_FIELD_GET(MO_TABLE_CTRL_GO, read(MO_REG_TABLE_CTRL))) return;
-  fail(format("table write to select %u index %u never finished", select, index));
-}
-
-void OfdmaEnv::table_read(uint32_t select, uint32_t index, uint32_t* words, int count) {
-  write(MO_REG_TABLE_CTRL, MO_FIELD_SET(MO_TABLE_CTRL_GO, 1) | MO_FIELD_SET(MO_TABLE_CTRL_SELECT, select) |
-                               MO_FIELD_SET(MO_TABLE_CTRL_INDEX, index));
-  for (int poll = 0; poll < 200000 && !stopped(); poll++)
-    if (!MO_FIELD_GET(MO_TABLE_CTRL_GO, read(MO_REG_TABLE_CTRL))) {
-      for (int word = 0; word < count; word++) words[word] = read(MO_REG_TABLE_DATA(word));
-      return;
-    }
-  fail(format("table read of select %u index %u never finished", select, index));
-}
-
-uint32_t OfdmaEnv::counter_read(uint32_t llid, uint32_t counter) {
-  write(MO_REG_STAT_CTRL, MO_FIELD_SET(MO_STAT_CTRL_GO, 1) | MO_FIELD_SET(MO_STAT_CTRL_COUNTER, counter) |
-                              MO_FIELD_SET(MO_STAT_CTRL_LLID, llid));
-  for (int poll = 0; poll < 1000 && !stopped(); poll++)
-    if (!MO_FIELD_GET(MO_STAT_CTRL_GO, read(MO_REG_STAT_CTRL))) return read(MO_REG_STAT_DATA);
-  fail(format("counter read of LLID %u counter %u never finished", llid, counter));
-  return 0;
 }
 
 // Bring-up
@@ -220,38 +66,15 @@ bool OfdmaEnv::check_build() {
   return true;
 }
 
-bool OfdmaEnv::swap_tables() {
-  write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
-  Cycle end = now_ + CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8) * 3 + 20000;
-
-  // A tail beyond now + release lead delays the calendar hand-over by its distance
+// Three service cycles and the refresh, and a tail beyond now + release lead delays the calendar hand-over by its
+// distance
+Cycle OfdmaEnv::swap_limit() const {
+  Cycle limit = CYCLES_PER_TQ * (static_cast<Cycle>(config.cycle_period) >> 8) * 3 + 20000;
   if (anchored_ && model.tail() != INT64_MIN) {
     int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(config.release_lead_tq);
-    end += std::max<int64_t>(0, model.tail() - (now_ + offset_ + lead));
+    limit += std::max<int64_t>(0, model.tail() - (now_ + offset_ + lead));
   }
-  while (!stopped() && now_ < end) {
-    uint32_t state = read(MO_REG_STATUS);
-    if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, state)) {
-      fail("the table swap was refused with a configuration error");
-      return false;
-    }
-    if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, state)) return true;
-    run(200);
-  }
-  fail("STATUS.SWAP_PENDING never cleared after a table swap");
-  return false;
-}
-
-void OfdmaEnv::enable(bool discovery) { write(MO_REG_CTRL, control(discovery)); }
-
-bool OfdmaEnv::wait_init() {
-  bool ready = false;
-  for (int poll = 0; poll < 400 && !stopped() && !ready; poll++) {
-    ready = read(MO_REG_STATUS) & MO_FIELD_MASK(MO_STATUS_INIT_DONE);
-    if (!ready) run(20);
-  }
-  if (!ready) fail("STATUS.INIT_DONE never set after reset");
-  return ready;
+  return limit;
 }
 
 bool OfdmaEnv::bring_up(bool discovery, const std::function<void()>& extra_tables) {
@@ -263,28 +86,7 @@ bool OfdmaEnv::bring_up(bool discovery, const std::function<void()>& extra_table
   if (!wait_init()) return false;
   if (!check_build()) return false;
 
-  write(MO_REG_CYCLE_PERIOD, config.cycle_period);
-  write(MO_REG_BURST_OVERHEAD, burst_overhead(config));
-  write(MO_REG_PROC_MARGIN, config.proc_margin_tq);
-  write(MO_REG_GATE_LEAD, config.gate_lead_tq);
-  write(MO_REG_CODING_MULT, config.coding_mult);
-  write(MO_REG_RELEASE_LEAD, config.release_lead_tq);
-  write(MO_REG_MIN_GRANT, config.min_grant_bytes);
-  write(MO_REG_BRX_LEAD, config.brx_lead_cycles);
-  write(MO_REG_ON_TIME_TOL, config.on_time_tol_cycles);
-  write(MO_REG_EARLY_WINDOW, config.early_window_cycles);
-  write(MO_REG_LATE_WINDOW, config.late_window_cycles);
-  write(MO_REG_DRIFT_THRESHOLD, config.drift_threshold_cycles);
-  write(MO_REG_DISC_PERIOD, config.disc_period_tq);
-  write(MO_REG_DISC_RTT_RANGE, config.disc_rtt_range_tq);
-  write(MO_REG_DISC_RANDOM, MO_FIELD_SET(MO_DISC_RANDOM_BASE, config.disc_random_base_tq) |
-                                MO_FIELD_SET(MO_DISC_RANDOM_MAX_EXPONENT, config.disc_max_exponent));
-  write(MO_REG_DISC_REQ_LENGTH, config.disc_req_length_tq);
-  write(MO_REG_WATCHDOG_TIMEOUT, config.watchdog_timeout_tq);
-  write(MO_REG_ACK_TIMEOUT, config.ack_timeout_tq);
-  write(MO_REG_OLT_MAC_LOW, static_cast<uint32_t>(config.olt_mac));
-  write(MO_REG_OLT_MAC_HIGH, static_cast<uint32_t>(config.olt_mac >> 32));
-  write(MO_REG_SWEEP_STEP, config.sweep_step_cycles);
+  write_common_registers(config);
   write(MO_REG_OFDMA_SYMBOL, config.symbol_tq);
   write(MO_REG_OFDMA_BLOCK_RECIP, config.block_recip);
   write(MO_REG_EQ_MARGIN, config.eq_margin_tq);
@@ -302,28 +104,16 @@ bool OfdmaEnv::bring_up(bool discovery, const std::function<void()>& extra_table
       fail(format("register 0x%03x reads 0x%08x after writing 0x%08x", check.address, value, check.value));
   }
 
-  for (size_t index = 0; index < config.sla.size(); index++) {
-    uint32_t words[MO_TABLE_DATA_WORDS];
-    pack_sla(config.sla[index], words);
-    table_write(MO_TABLE_SLA, static_cast<uint32_t>(index), words, 4);
-  }
-  for (int index = 0; index < config.configured_llids; index++) {
-    uint32_t words[MO_TABLE_DATA_WORDS];
-    pack_llid(config.llid[index], words);
-    table_write(MO_TABLE_LLID, static_cast<uint32_t>(index), words, 2);
-  }
+  write_table_entries(config);
   if (extra_tables) extra_tables();
   if (!swap_tables()) return false;
 
-  write(MO_REG_TIME_LOAD, config.time_load);
-  write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TIME_LOAD, 1));
+  load_clock(config.time_load);
   loaded_at_ = now_;
-  estimate_offset_ = static_cast<int64_t>(config.time_load) * CYCLES_PER_TQ - now_;
-  estimate_valid_ = true;
   enable(discovery);
   if (read(MO_REG_STATUS) & MO_FIELD_MASK(MO_STATUS_CONFIG_ERROR))
     fail("STATUS.CONFIG_ERROR set after enabling the scheduler");
-  if (read(MO_REG_CTRL) != control(discovery)) fail("CTRL does not read back as written, the scheduler refused to start");
+  if (read(MO_REG_CTRL) != control_word(discovery)) fail("CTRL does not read back as written, the scheduler refused to start");
   return !stopped();
 }
 
@@ -444,58 +234,10 @@ void OfdmaEnv::finish() {
 
 // Downstream control frames
 
-void OfdmaEnv::on_downstream_frame(const DownstreamFrame& frame) {
-  bool control_frame = is_mac_control(frame.bytes);
-  uint16_t opcode = control_frame ? get16(frame.bytes, OFS_OPCODE) : 0;
-  if (!control_frame || opcode < OPCODE_GATE || opcode > OPCODE_REGISTER_ACK) {
-    data_frames_++;
-    data_spans_.push_back({frame.sof_cycle, frame.eof_cycle});
-    while (data_spans_.size() > 64) data_spans_.pop_front();
-    ds_source.check(frame);
-    return;
-  }
-
-  control_frames_++;
-  bool full = frame.bytes.size() == MPCPDU_BYTES && frame.keeps.size() == MPCPDU_BEATS;
-  for (uint8_t keep : frame.keeps) full = full && keep == 0xF;
-  if (!full) {
-    fail(format("control frame at cycle %lld is %zu bytes in %zu beats", (long long)frame.sof_cycle, frame.bytes.size(),
-                frame.keeps.size()));
-    return;
-  }
-  if (!fcs_ok(frame.bytes)) fail(format("control frame at cycle %lld has a bad FCS", (long long)frame.sof_cycle));
-  DownstreamMpcp message = decode_downstream(frame.bytes);
-
-  // The first timestamp fixes our copy of the OLT clock, and every later one must agree
-  if (!anchored_) {
-    if (!estimate_valid_) {
-      fail(format("control frame at cycle %lld before the MPCP clock was loaded", (long long)frame.sof_cycle));
-      return;
-    }
-    int64_t estimate_tq = (frame.sof_cycle + estimate_offset_) / CYCLES_PER_TQ;
-    int64_t stamp = unwrap_tq(message.timestamp, estimate_tq);
-    offset_ = (stamp - PCS_TX_LATENCY_TQ) * CYCLES_PER_TQ - frame.sof_cycle;
-    if (std::abs(offset_ - estimate_offset_) > 40)
-      fail(format("first timestamp puts the MPCP clock %lld cycles away from the loaded time",
-                  (long long)(offset_ - estimate_offset_)));
-    anchored_ = true;
-    model.set_time_offset(offset_);
-  } else {
-    int64_t olt_now = frame.sof_cycle + offset_;
-    uint32_t expected = static_cast<uint32_t>(olt_now / CYCLES_PER_TQ + PCS_TX_LATENCY_TQ);
-    if (olt_now % CYCLES_PER_TQ != 0)
-      fail(format("control frame accepted at cycle %lld, phase %lld", (long long)frame.sof_cycle,
-                  (long long)(olt_now % CYCLES_PER_TQ)));
-    else if (message.timestamp != expected)
-      fail(format("control frame at cycle %lld carries timestamp %08x, expected %08x", (long long)frame.sof_cycle,
-                  message.timestamp, expected));
-  }
-
+void OfdmaEnv::on_control_frame(const DownstreamFrame& frame, const DownstreamMpcp& message) {
   if (trace_) trace_gate(frame, message);
   model.on_downstream(frame, message, now_);
-  int64_t reference = (now_ + offset_) / CYCLES_PER_TQ;
-  onus.deliver(frame, message, reference);
-  if (downstream_hook) downstream_hook(frame, message);
+  onus.deliver(frame, message, (now_ + offset_) / CYCLES_PER_TQ);
 }
 
 void OfdmaEnv::trace_gate(const DownstreamFrame& frame, const DownstreamMpcp& message) {
@@ -509,16 +251,6 @@ void OfdmaEnv::trace_gate(const DownstreamFrame& frame, const DownstreamMpcp& me
   fprintf(stderr, "%lld GATE LLID %d epoch %d, SC-INI %d SC-FIN %d, grant %d TQ, timestamp %08x, wait %d, target %08x\n",
           (long long)egress, frame.llid, message.epoch, frame.bytes[48], frame.bytes[49], message.length_tq,
           message.timestamp, wait, message.timestamp + static_cast<uint32_t>(wait));
-}
-
-Cycle OfdmaEnv::data_blocking(Cycle from, Cycle to) const {
-  for (auto span = data_spans_.rbegin(); span != data_spans_.rend(); ++span) {
-    if (span->first >= to) continue;
-    Cycle begin = std::max(span->first, from);
-    Cycle end = std::min(span->second + 1, to);
-    return std::max<Cycle>(0, end - begin);
-  }
-  return 0;
 }
 
 }  // namespace tb
