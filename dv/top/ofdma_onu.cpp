@@ -8,21 +8,12 @@ namespace tb {
 
 namespace {
 
-constexpr double BATCH_FRAMES = 3.0;
-constexpr double MEAN_WIRE_BYTES = 534.0;
 // Arrivals of two members of one frame differ by at most four cycles when both are within two of the frame
 constexpr Cycle MEMBER_SPREAD = 10;
 // Room left at the end of a member's share, for a neighbour that arrives up to four cycles earlier
 constexpr Cycle WINDOW_SLACK = 5;
 
 int round_up4(int value) { return (value + 3) & ~3; }
-
-int frame_length(Rng& rng) {
-  double pick = rng.uniform();
-  if (pick < 0.5) return 64;
-  if (pick < 0.8) return 594;
-  return 1518;
-}
 
 }  // namespace
 
@@ -102,58 +93,21 @@ void OfdmaUpstream::deliver(ReceivedFrame& frame, Cycle now) {
 
 OfdmaOnu::OfdmaOnu(int index, const OfdmaOnuSettings& settings, const OfdmaConfig& config, Rng& rng,
                    OfdmaUpstream& upstream)
-    : index_(index), settings_(settings), config_(config), rng_(rng), upstream_(upstream) {
-  mac_ = 0x02005F000000ull | static_cast<uint64_t>(index + 1);
-  down_cycles_ = settings.rtt_cycles / 2;
-  up_cycles_ = settings.rtt_cycles - down_cycles_;
-}
-
-void OfdmaOnu::reset() {
-  state_ = State::UNREGISTERED;
-  clock_valid_ = false;
-  llid_ = -1;
-  failures_ = 0;
-  windows_to_skip_ = 0;
-  request_pending_ = false;
-  received_.clear();
-  grants_.clear();
-  flush_queues();
-  for (auto& next : next_arrival_) next = 0;
-}
-
-void OfdmaOnu::flush_queues() {
-  for (int queue = 0; queue < NUM_QUEUES; queue++) {
-    queues_[queue].clear();
-    queue_bytes_[queue] = 0;
-  }
+    : OnuBase(index, 0x02005F000000ull | static_cast<uint64_t>(index + 1), settings.rtt_cycles / 2,
+              settings.rtt_cycles - settings.rtt_cycles / 2, config, rng),
+      settings_(settings),
+      config_(config),
+      upstream_(upstream) {
+  load_ = settings.load_bytes_per_cycle;
+  queue_limit_bytes_ = settings.queue_limit_bytes;
+  pending_depth_ = settings.pending_depth;
+  discovery_enabled_ = false;
 }
 
 void OfdmaOnu::set_load(double bytes_per_cycle, Cycle now) {
-  settings_.load_bytes_per_cycle = bytes_per_cycle;
+  load_ = bytes_per_cycle;
   for (auto& next : next_arrival_) next = 0;
   arrivals(now);
-}
-
-void OfdmaOnu::arrivals(Cycle now) {
-  for (int queue = 0; queue < NUM_QUEUES; queue++) {
-    if (settings_.load_bytes_per_cycle <= 0) {
-      next_arrival_[queue] = 0;
-      continue;
-    }
-    double mean_gap = BATCH_FRAMES * MEAN_WIRE_BYTES / (settings_.load_bytes_per_cycle / NUM_QUEUES);
-    if (next_arrival_[queue] == 0) next_arrival_[queue] = now + static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
-    while (next_arrival_[queue] <= now) {
-      int frames = 1;
-      while (rng_.chance(1.0 - 1.0 / BATCH_FRAMES)) frames++;
-      for (int count = 0; count < frames; count++) {
-        int length = frame_length(rng_);
-        if (queue_bytes_[queue] + length + FRAME_GAP_BYTES > settings_.queue_limit_bytes) break;
-        queues_[queue].push_back(length);
-        queue_bytes_[queue] += length + FRAME_GAP_BYTES;
-      }
-      next_arrival_[queue] += static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
-    }
-  }
 }
 
 void OfdmaOnu::deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq) {
@@ -169,13 +123,7 @@ void OfdmaOnu::deliver(const DownstreamFrame& frame, const DownstreamMpcp& messa
   received_.push_back(received);
 }
 
-void OfdmaOnu::tick(Cycle now) {
-  while (!received_.empty() && received_.front().process_at <= now) {
-    Received received = received_.front();
-    received_.pop_front();
-    process(received, now);
-  }
-
+void OfdmaOnu::transmit_due(Cycle now) {
   while (!grants_.empty() && grants_.front().transmit_at <= now) {
     Grant grant = grants_.front();
     grants_.erase(grants_.begin());
@@ -185,51 +133,16 @@ void OfdmaOnu::tick(Cycle now) {
     }
     transmit(grant, now);
   }
-
-  if (request_pending_ && request_tq_ * CYCLES_PER_TQ - offset_ <= now) {
-    request_pending_ = false;
-    transmit_request(now);
-  }
-
-  // No REGISTER for our request: back off for a few windows. A REGISTER that has arrived but is still being
-  // processed counts as received, because at the reference 35 us the processing outlasts the 6,000 cycles.
-  if (state_ == State::REQUESTED && !request_pending_ &&
-      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ && !register_arrived(now)) {
-    failures_++;
-    windows_to_skip_ = static_cast<int>(rng_.range(0, (1 << std::min(failures_, 3)) - 1));
-    state_ = State::UNREGISTERED;
-  }
 }
 
-bool OfdmaOnu::register_arrived(Cycle now) const {
+// At the reference 35 us the processing of a REGISTER outlasts the 6,000 cycles the backoff waits, so one that has
+// arrived counts as received
+bool OfdmaOnu::register_on_its_way(Cycle now) const {
   for (const auto& received : received_)
     if (received.arrive_sof <= now && received.message.opcode == OPCODE_REGISTER &&
         received.message.destination == mac_)
       return true;
   return false;
-}
-
-void OfdmaOnu::process(const Received& received, Cycle now) {
-  const DownstreamMpcp& message = received.message;
-  int64_t reference = clock_valid_ ? (received.arrive_sof + offset_) / CYCLES_PER_TQ : received.reference_tq;
-  int64_t timestamp = unwrap_tq(message.timestamp, reference);
-  int64_t offset = timestamp * CYCLES_PER_TQ - received.arrive_sof;
-  if (clock_valid_ && offset != offset_)
-    fail(format("ONU %d: timestamp of the frame sent at cycle %lld moves its clock by %lld cycles", index_,
-                (long long)received.frame.sof_cycle, (long long)(offset - offset_)));
-  offset_ = offset;
-  clock_valid_ = true;
-
-  if (message.opcode == OPCODE_GATE && message.discovery()) {
-    on_discovery_gate(message, now);
-  } else if (message.opcode == OPCODE_GATE) {
-    if (received.frame.llid != llid_ || message.epoch != epoch_ ||
-        (state_ != State::REGISTERED && state_ != State::ACTIVE))
-      return;
-    on_gate(received, now);
-  } else if (message.opcode == OPCODE_REGISTER) {
-    on_register(message, now);
-  }
 }
 
 void OfdmaOnu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
@@ -268,44 +181,6 @@ void OfdmaOnu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
   attempts_++;
 }
 
-void OfdmaOnu::transmit_request(Cycle now) {
-  UpstreamBurst burst;
-  burst.onu = index_;
-  burst.discovery = true;
-  burst.llid = LLID_BROADCAST;
-  burst.start = now + up_cycles_ + PCS_RX_LATENCY_CYCLES;
-  burst.rtt = rtt_cycles();
-  PortFrame frame;
-  frame.sof = burst.start + CYCLES_PER_TQ * (config_.laser_on_tq + config_.sync_tq);
-  frame.llid = LLID_BROADCAST;
-  uint32_t timestamp = static_cast<uint32_t>(request_tq_ + config_.laser_on_tq + config_.sync_tq);
-  frame.bytes = encode_register_req(mac_, timestamp, REQ_FLAG_REGISTER, static_cast<uint8_t>(settings_.pending_depth));
-  burst.frames.push_back(frame);
-  burst.end = frame.sof + MPCPDU_BEATS;
-  burst.laser_end = burst.start + CYCLES_PER_TQ * config_.burst_tq(0);
-  request_port_cycle_ = burst.start;
-  upstream_.add_burst(burst, now);
-}
-
-void OfdmaOnu::on_register(const DownstreamMpcp& message, Cycle now) {
-  if (message.destination != mac_) return;
-  if (message.register_flag == REG_FLAG_ACCEPT && state_ == State::REQUESTED) {
-    llid_ = message.llid;
-    epoch_ = message.epoch;
-    sync_time_ = message.sync_time;
-    state_ = State::REGISTERED;
-    failures_ = 0;
-    arrivals(now);
-  } else if (message.register_flag == REG_FLAG_DEREGISTER && message.llid == llid_) {
-    state_ = State::UNREGISTERED;
-    llid_ = -1;
-    grants_.clear();
-  } else if (message.register_flag == REG_FLAG_REFUSE && state_ == State::REQUESTED) {
-    state_ = State::UNREGISTERED;
-    failures_++;
-  }
-}
-
 void OfdmaOnu::on_gate(const Received& received, Cycle now) {
   const DownstreamMpcp& message = received.message;
   int64_t timestamp = unwrap_tq(message.timestamp, (received.arrive_sof + offset_) / CYCLES_PER_TQ);
@@ -334,9 +209,9 @@ void OfdmaOnu::on_gate(const Received& received, Cycle now) {
     fail(format("ONU %d: GATE for LLID %d gives blocks %d to %d", index_, llid_, grant.block_first, grant.block_last));
     return;
   }
-  if (static_cast<int>(grants_.size()) >= settings_.pending_depth)
+  if (static_cast<int>(grants_.size()) >= pending_depth_)
     fail(format("ONU %d: GATE received with %zu grants pending, more than the %d declared", index_, grants_.size(),
-                settings_.pending_depth));
+                pending_depth_));
   if (grant.ack_grant) state_ = State::ACTIVE;
   auto position = std::upper_bound(grants_.begin(), grants_.end(), grant,
                                    [](const Grant& a, const Grant& b) { return a.transmit_at < b.transmit_at; });

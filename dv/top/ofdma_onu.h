@@ -6,11 +6,8 @@
 #include <memory>
 #include <vector>
 
-#include "mpcp_codec.h"
 #include "ofdma_config.h"
-#include "pcs_ds_sink.h"
-#include "pcs_us_source.h"
-#include "tb_common.h"
+#include "onu_base.h"
 
 namespace tb {
 
@@ -68,41 +65,20 @@ struct OfdmaOnuSettings {
   int jitter_tq = 625;
 };
 
-class OfdmaOnu {
+class OfdmaOnu : public OnuBase {
  public:
-  enum class State { UNREGISTERED, REQUESTED, REGISTERED, ACTIVE };
-
   OfdmaOnu(int index, const OfdmaOnuSettings& settings, const OfdmaConfig& config, Rng& rng, OfdmaUpstream& upstream);
 
   void deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq);
-  void tick(Cycle now);
-  void reset();
-
+  void reset() { clear_registration(); }
+  // New load whose arrivals begin now
   void set_load(double bytes_per_cycle, Cycle now);
-  void flush_queues();
-  void set_discovery(bool enable) { discovery_enabled_ = enable; }
-  // A REGISTER_REQ is sent only where the filter accepts its arrival and length at the receiver, in testbench cycles
-  void set_request_filter(std::function<bool(Cycle arrival, Cycle length)> filter) { request_filter_ = std::move(filter); }
 
-  int index() const { return index_; }
-  uint64_t mac() const { return mac_; }
-  Cycle rtt_cycles() const { return down_cycles_ + up_cycles_; }
-  State state() const { return state_; }
-  int llid() const { return llid_; }
   int frames_sent() const { return frames_sent_; }
-  int reports_sent() const { return reports_sent_; }
-  int attempts() const { return attempts_; }
   int windows_missed() const { return windows_missed_; }
   Cycle shortest_slack() const { return shortest_slack_; }
 
  private:
-  struct Received {
-    Cycle arrive_sof;
-    Cycle process_at;
-    DownstreamFrame frame;
-    DownstreamMpcp message;
-    int64_t reference_tq;
-  };
   struct Grant {
     int64_t start_tq;
     int block_first;
@@ -113,48 +89,21 @@ class OfdmaOnu {
     Cycle transmit_at;
   };
 
-  void process(const Received& received, Cycle now);
-  void on_discovery_gate(const DownstreamMpcp& message, Cycle now);
-  void on_register(const DownstreamMpcp& message, Cycle now);
-  void on_gate(const Received& received, Cycle now);
+  void on_discovery_gate(const DownstreamMpcp& message, Cycle now) override;
+  void on_gate(const Received& received, Cycle now) override;
+  void transmit_due(Cycle now) override;
+  void drop_grants() override { grants_.clear(); }
+  void send_burst(const UpstreamBurst& burst, Cycle now) override { upstream_.add_burst(burst, now); }
+  bool register_on_its_way(Cycle now) const override;
   void transmit(const Grant& grant, Cycle now);
-  void transmit_request(Cycle now);
-  void arrivals(Cycle now);
-  bool register_arrived(Cycle now) const;
 
-  int index_;
   OfdmaOnuSettings settings_;
   const OfdmaConfig& config_;
-  Rng& rng_;
   OfdmaUpstream& upstream_;
-  uint64_t mac_;
-  Cycle down_cycles_;
-  Cycle up_cycles_;
-  std::function<bool(Cycle arrival, Cycle length)> request_filter_;
 
-  bool clock_valid_ = false;
-  int64_t offset_ = 0;  // ONU time in cycles = testbench cycle + offset
-  State state_ = State::UNREGISTERED;
-  bool discovery_enabled_ = false;
-  int llid_ = -1;
-  uint8_t epoch_ = 0;
-  uint16_t sync_time_ = 0;
-  int failures_ = 0;
-  int windows_to_skip_ = 0;
-  int attempts_ = 0;
-  int windows_missed_ = 0;
-  int64_t request_tq_ = 0;
-  bool request_pending_ = false;
-  Cycle request_port_cycle_ = 0;
-
-  std::deque<Received> received_;
   std::vector<Grant> grants_;
-  std::deque<int> queues_[NUM_QUEUES];
-  int64_t queue_bytes_[NUM_QUEUES] = {};
-  Cycle next_arrival_[NUM_QUEUES] = {};
-
   int frames_sent_ = 0;
-  int reports_sent_ = 0;
+  int windows_missed_ = 0;
   Cycle shortest_slack_ = INT64_MAX;
 };
 

@@ -11,41 +11,30 @@ namespace {
 
 constexpr double FIBER_NS_PER_KM = 4900.0;
 constexpr double CYCLE_NS = 3.2;
-constexpr double BATCH_FRAMES = 3.0;
-constexpr double MEAN_WIRE_BYTES = 534.0;
 
 int round_up4(int value) { return (value + 3) & ~3; }
 
+double one_way_cycles(const OnuSettings& settings) { return settings.distance_km * FIBER_NS_PER_KM / CYCLE_NS; }
+
 }  // namespace
 
+// The upstream wavelength is a little slower than the downstream one
 Onu::Onu(int index, const OnuSettings& settings, const OltConfig& config, Rng& rng, PcsUpstreamSource& upstream)
-    : index_(index), settings_(settings), config_(config), rng_(rng), upstream_(upstream) {
-  mac_ = 0x02005E000000ull | static_cast<uint64_t>(index + 1);
-  double one_way = settings.distance_km * FIBER_NS_PER_KM / CYCLE_NS;
-  down_cycles_ = static_cast<Cycle>(std::llround(one_way));
-  // The upstream wavelength is a little slower than the downstream one
-  up_cycles_ = static_cast<Cycle>(std::llround(one_way * 1.0002));
-}
-
-void Onu::flush_queues() {
-  for (int queue = 0; queue < NUM_QUEUES; queue++) {
-    queues_[queue].clear();
-    queue_bytes_[queue] = 0;
-  }
+    : OnuBase(index, 0x02005E000000ull | static_cast<uint64_t>(index + 1),
+              static_cast<Cycle>(std::llround(one_way_cycles(settings))),
+              static_cast<Cycle>(std::llround(one_way_cycles(settings) * 1.0002)), config, rng),
+      settings_(settings),
+      config_(config),
+      upstream_(upstream) {
+  load_ = settings.load_bytes_per_cycle;
+  queue_limit_bytes_ = settings.queue_limit_bytes;
+  frame_bytes_ = settings.frame_bytes;
+  pending_depth_ = settings.pending_depth;
 }
 
 void Onu::reset() {
-  state_ = State::UNREGISTERED;
-  clock_valid_ = false;
-  llid_ = -1;
-  failures_ = 0;
-  windows_to_skip_ = 0;
-  request_pending_ = false;
-  received_.clear();
-  grants_.clear();
+  clear_registration();
   injected_.clear();
-  flush_queues();
-  for (auto& next : next_arrival_) next = 0;
 }
 
 void Onu::deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq) {
@@ -62,13 +51,7 @@ void Onu::deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, i
   received_.push_back(received);
 }
 
-void Onu::tick(Cycle now) {
-  while (!received_.empty() && received_.front().process_at <= now) {
-    Received received = received_.front();
-    received_.pop_front();
-    process(received, now);
-  }
-
+void Onu::transmit_due(Cycle now) {
   while (!grants_.empty() && grants_.front().transmit_at <= now) {
     Grant grant = grants_.front();
     grants_.erase(grants_.begin());
@@ -77,45 +60,6 @@ void Onu::tick(Cycle now) {
       continue;
     }
     transmit_grant(grant, now);
-  }
-
-  if (request_pending_ && request_tq_ * CYCLES_PER_TQ - offset_ <= now) {
-    request_pending_ = false;
-    transmit_request(now);
-  }
-
-  // No REGISTER for our request: back off for a few windows
-  if (state_ == State::REQUESTED && !request_pending_ &&
-      now > request_port_cycle_ + 6000 + down_cycles_ + CYCLES_PER_TQ * PCS_TX_LATENCY_TQ) {
-    failures_++;
-    int spread = 1 << std::min(failures_, 3);
-    windows_to_skip_ = static_cast<int>(rng_.range(0, spread - 1));
-    state_ = State::UNREGISTERED;
-  }
-}
-
-void Onu::process(const Received& received, Cycle now) {
-  const DownstreamMpcp& message = received.message;
-  int64_t reference = clock_valid_ ? (received.arrive_sof + offset_) / CYCLES_PER_TQ : received.reference_tq;
-  int64_t timestamp = unwrap_tq(message.timestamp, reference);
-  int64_t offset = timestamp * CYCLES_PER_TQ - received.arrive_sof;
-  if (clock_valid_ && offset != offset_)
-    fail(format("ONU %d: timestamp of the frame sent at cycle %lld moves its clock by %lld cycles", index_,
-                (long long)received.frame.sof_cycle, (long long)(offset - offset_)));
-  offset_ = offset;
-  clock_valid_ = true;
-
-  if (message.opcode == OPCODE_GATE && message.discovery()) {
-    on_discovery_gate(message, now);
-  } else if (message.opcode == OPCODE_GATE) {
-    if (received.frame.llid != llid_ || message.epoch != epoch_ ||
-        (state_ != State::REGISTERED && state_ != State::ACTIVE)) {
-      gates_ignored_++;
-      return;
-    }
-    on_gate(message, now);
-  } else if (message.opcode == OPCODE_REGISTER) {
-    on_register(message, now);
   }
 }
 
@@ -149,57 +93,17 @@ void Onu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
   attempts_++;
 }
 
-void Onu::transmit_request(Cycle now) {
-  UpstreamBurst burst;
-  burst.onu = index_;
-  burst.discovery = true;
-  burst.llid = LLID_BROADCAST;
-  burst.start = now + up_cycles_ + PCS_RX_LATENCY_CYCLES;
-  burst.rtt = rtt_cycles();
-  PortFrame frame;
-  frame.sof = burst.start + CYCLES_PER_TQ * (config_.laser_on_tq + config_.sync_tq);
-  frame.llid = LLID_BROADCAST;
-  uint32_t timestamp = static_cast<uint32_t>(request_tq_ + config_.laser_on_tq + config_.sync_tq);
-  frame.bytes = encode_register_req(mac_, timestamp, REQ_FLAG_REGISTER, static_cast<uint8_t>(settings_.pending_depth));
-  burst.frames.push_back(frame);
-  burst.end = frame.sof + MPCPDU_BEATS;
-  burst.laser_end = burst.start + CYCLES_PER_TQ * config_.burst_tq(0);
-  request_port_cycle_ = burst.start;
-  upstream_.add_burst(burst, now);
-}
-
-void Onu::on_register(const DownstreamMpcp& message, Cycle now) {
-  if (message.destination != mac_) return;
-  if (message.register_flag == REG_FLAG_ACCEPT && state_ == State::REQUESTED) {
-    llid_ = message.llid;
-    epoch_ = message.epoch;
-    sync_time_ = message.sync_time;
-    state_ = State::REGISTERED;
-    failures_ = 0;
-    arrivals(now);
-    if (message.pending_grants != settings_.pending_depth)
-      fail(format("ONU %d: REGISTER echoes %d pending grants, the request declared %d", index_,
-                  message.pending_grants, settings_.pending_depth));
-  } else if (message.register_flag == REG_FLAG_DEREGISTER && message.llid == llid_) {
-    state_ = State::UNREGISTERED;
-    llid_ = -1;
-    grants_.clear();
-  } else if (message.register_flag == REG_FLAG_REFUSE && state_ == State::REQUESTED) {
-    state_ = State::UNREGISTERED;
-    failures_++;
-  }
-}
-
-void Onu::on_gate(const DownstreamMpcp& message, Cycle now) {
+void Onu::on_gate(const Received& received, Cycle now) {
+  const DownstreamMpcp& message = received.message;
   int64_t local_tq = (now + offset_) / CYCLES_PER_TQ;
   int64_t timestamp = unwrap_tq(message.timestamp, local_tq);
   int64_t start = unwrap_tq(message.start, timestamp);
   if (start - timestamp < config_.proc_margin_tq)
     fail(format("ONU %d: GATE for LLID %d arrived %lld TQ before its start, the processing margin is %d TQ", index_,
                 llid_, (long long)(start - timestamp), config_.proc_margin_tq));
-  if (static_cast<int>(grants_.size()) >= settings_.pending_depth)
+  if (static_cast<int>(grants_.size()) >= pending_depth_)
     fail(format("ONU %d: GATE received with %zu grants pending, more than the %d declared", index_, grants_.size(),
-                settings_.pending_depth));
+                pending_depth_));
 
   Grant grant;
   grant.start_tq = start;
@@ -217,38 +121,6 @@ void Onu::on_gate(const DownstreamMpcp& message, Cycle now) {
   auto position = std::upper_bound(grants_.begin(), grants_.end(), grant,
                                    [](const Grant& a, const Grant& b) { return a.transmit_at < b.transmit_at; });
   grants_.insert(position, grant);
-}
-
-int Onu::frame_length() {
-  if (settings_.frame_bytes > 0) return settings_.frame_bytes;
-  double pick = rng_.uniform();
-  if (pick < 0.5) return 64;
-  if (pick < 0.8) return 594;
-  return 1518;
-}
-
-void Onu::arrivals(Cycle now) {
-  int queues = settings_.frame_bytes > 0 ? 1 : NUM_QUEUES;
-  double wire_bytes = settings_.frame_bytes > 0 ? settings_.frame_bytes + FRAME_GAP_BYTES : MEAN_WIRE_BYTES;
-  for (int queue = 0; queue < NUM_QUEUES; queue++) {
-    if (settings_.load_bytes_per_cycle <= 0 || queue >= queues) {
-      next_arrival_[queue] = 0;
-      continue;
-    }
-    double mean_gap = BATCH_FRAMES * wire_bytes / (settings_.load_bytes_per_cycle / queues);
-    if (next_arrival_[queue] == 0) next_arrival_[queue] = now + static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
-    while (next_arrival_[queue] <= now) {
-      int frames = 1;
-      while (rng_.chance(1.0 - 1.0 / BATCH_FRAMES)) frames++;
-      for (int count = 0; count < frames; count++) {
-        int length = frame_length();
-        if (queue_bytes_[queue] + length + FRAME_GAP_BYTES > settings_.queue_limit_bytes) break;
-        queues_[queue].push_back({length});
-        queue_bytes_[queue] += length + FRAME_GAP_BYTES;
-      }
-      next_arrival_[queue] += static_cast<Cycle>(rng_.exponential(mean_gap)) + 1;
-    }
-  }
 }
 
 void Onu::transmit_grant(const Grant& grant, Cycle now) {
@@ -285,8 +157,8 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
   std::vector<Sending> sending;
   for (int queue = 0; queue < NUM_QUEUES && !settings_.report_flood; queue++) {
     int budget = grant.lengths[queue];
-    while (!queues_[queue].empty() && round_up4(queues_[queue].front().length + FRAME_GAP_BYTES) <= budget) {
-      int length = queues_[queue].front().length;
+    while (!queues_[queue].empty() && round_up4(queues_[queue].front() + FRAME_GAP_BYTES) <= budget) {
+      int length = queues_[queue].front();
       budget -= round_up4(length + FRAME_GAP_BYTES);
       queues_[queue].pop_front();
       queue_bytes_[queue] -= length + FRAME_GAP_BYTES;
@@ -324,7 +196,7 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
   while (!sending.empty() && layout_end(sending) >= capacity_end) {
     Sending item = sending.back();
     sending.pop_back();
-    queues_[item.queue].push_front({item.length});
+    queues_[item.queue].push_front(item.length);
     queue_bytes_[item.queue] += item.length + FRAME_GAP_BYTES;
   }
   if (second_reports && layout_end(sending) >= capacity_end) second_reports = 0;
