@@ -62,6 +62,17 @@ Reference model
    Where the specification leaves an order free, the model accepts every
    outcome it lists.
 
+Calendar
+   The calendar model turns the active calendar into a scheduled arrival
+   ``A* = boundary k + 5 x phase`` cycles for every reservation of every
+   period the walkers serve, and checks that each owed reservation gets
+   exactly one GATE with the start time ``round_nearest(A* - RTT)``. In the
+   OFDMA build each equal-phase group is one frame at ``A*``, its members
+   take blocks in entry order from block 0, each member GATE carries the
+   wait-time target ``round_nearest(A* - RTT)``, and the frame must keep
+   every dynamic frame out of its receiver time. The TDMA and OFDMA builds
+   have a model each (``calendar_model`` and ``ofdma_calendar``).
+
 Checks in every top-level test
 ------------------------------
 
