@@ -189,11 +189,6 @@ void OfdmaModel::reserve_member(int64_t arrival, int llid, int block_first, int 
   figures_.members_checked++;
 }
 
-bool OfdmaModel::reserved_frame_at(int64_t arrival) const {
-  auto known = frames_.find(arrival);
-  return known != frames_.end() && known->second.reserved;
-}
-
 bool OfdmaModel::clear_of_frames(int64_t from, int64_t length) const {
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
   for (const auto& entry : frames_)
@@ -395,7 +390,6 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
                 (long long)shared->arrival));
     return;
   }
-  if (!shared && on_dynamic_frame) on_dynamic_frame(arrival, index);
   Frame& member_frame = shared ? *shared : place_frame(arrival);
   member_frame.first_gate = std::min(member_frame.first_gate, frame.sof_cycle);
 

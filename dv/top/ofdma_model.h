@@ -35,8 +35,6 @@ class OfdmaModel {
     int64_t begin, end, release;
   };
   std::function<std::vector<ReservedSpan>(int64_t from, int64_t to)> reserved_spans;
-  // The first GATE of every frame a dynamic grant placed, by arrival in OLT cycles
-  std::function<void(int64_t arrival, int llid)> on_dynamic_frame;
 
   void set_time_offset(int64_t offset) { offset_ = offset; }
   void reset();
@@ -80,7 +78,6 @@ class OfdmaModel {
 
   // Reservation frames, at their scheduled arrival in OLT cycles
   void reserve_member(int64_t arrival, int llid, int block_first, int block_last, Cycle gate_cycle);
-  bool reserved_frame_at(int64_t arrival) const;
   // A count the test has seen happen, which the model cannot predict by itself
   void count(int counter) { counts_.global[counter]++; }
   // Software deregistration, with the REGISTER it owes
