@@ -678,7 +678,8 @@ the requirements, and DR and R2 are the findings of the design review.
        member joins a reservation frame, and no dynamic frame overlaps a
        scheduled reservation frame or is placed later than the frame lead,
        the tail and the reservations allow. The model's checks of every
-       other OFDMA test apply too. Fails on this version, which sends no
+       other OFDMA test apply too. REGISTER_REQs keep clear of the
+       reservation frames. Fails on this version, which sends no
        reservation frame (listed in the known issues).
      - UC3, UC5
    * - ``ofdma_discovery_reservations``

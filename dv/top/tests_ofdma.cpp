@@ -449,6 +449,11 @@ bool calendar_bring_up(OfdmaEnv& env, OfdmaCalendar& calendar, const CalendarBan
     fail("the test calendar would be refused at swap: " + violation);
     return false;
   }
+  // REGISTER_REQs keep off the reservation frames that discovery windows span
+  for (size_t index = 0; index < env.onus.size(); index++)
+    env.onus[index].set_request_filter([&calendar](Cycle arrival, Cycle length) {
+      return calendar.clear_of_reservations(calendar.olt(arrival), length);
+    });
   env.reset(16);
   if (!env.bring_up(true, [&] { calendar.write_shadow(bank); })) return false;
   calendar.start(bank, env.loaded_at(), env.now());
@@ -572,11 +577,6 @@ void ofdma_discovery_reservations(OfdmaEnv& env) {
       }
     if (inside) spanning++;
   };
-  for (int index = 0; index < 8; index++)
-    env.onus[index].set_request_filter([&](Cycle arrival, Cycle length) {
-      return calendar.clear_of_reservations(calendar.olt(arrival), length);
-    });
-
   if (!calendar_bring_up(env, calendar, bank)) return;
   if (!register_watched_first(env, fixed)) return;
   for (int index = 0; index < fixed; index++)
