@@ -95,6 +95,28 @@ module mo_burst_monitor
     end
   end
 
+  // Window edges
+  // Registered from the next cycle, so each holds for the cycle it is used in.
+  // The window registers are locked while the scheduler runs.
+  localparam int unsigned LEAD_W = $bits(cfg_i.brx_lead_cycles) + 1;
+
+  edges_t              edges_q;
+  logic   [LEAD_W-1:0] lead_after_next;
+
+  assign lead_after_next = LEAD_W'(cfg_i.brx_lead_cycles) + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_q <= '0;
+    end else begin
+      edges_q.early_open <= next_cycle_q + CYCLE_W'(cfg_i.early_window_cycles);
+      edges_q.on_time_open <= next_cycle_q + CYCLE_W'(cfg_i.on_time_tol_cycles);
+      edges_q.on_time_close <= next_cycle_q - CYCLE_W'(cfg_i.on_time_tol_cycles);
+      edges_q.late_close <= next_cycle_q - CYCLE_W'(cfg_i.late_window_cycles);
+      edges_q.strobe <= next_cycle_q + CYCLE_W'(lead_after_next);
+    end
+  end
+
   // Expected lists
   // Index 0 is the main list and index 1 the reservation list, as bit 8 of
   // an expected-burst index.
@@ -197,12 +219,12 @@ module mo_burst_monitor
     assign land[list] = landing_valid[list] && landing[list].kind != GRANT_DISCOVERY;
 
     mo_burst_monitor_slots #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .LIST (1'(list))
     ) u_slots (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .now_cycle_i        (now_cycle_q),
-      .next_cycle_i       (next_cycle_q),
+      .edges_i            (edges_q),
       .land_i             (land[list]),
       .landing_i          (landing[list]),
       .candidate_o        (candidate[list]),
@@ -297,43 +319,41 @@ module mo_burst_monitor
 
   // Retirement
   // One entry retires per cycle, the earlier of the two fronts when both are
-  // done. Staleness is judged in the cycle an entry retires. A reservation
-  // front whose result raises the damaged-fixed event waits while a burst
-  // pulse is on its way, so the two never share a pulse.
-  logic  [NUM_LISTS-1:0] front_stale;
-  logic  [NUM_LISTS-1:0] front_damaging;
-  logic  [NUM_LISTS-1:0] front_ready;
-  logic                  retire_reservation;
-  slot_t                 chosen;
-  logic                  chosen_stale;
-  logic                  chosen_done;
-  logic                  needs_completion;
-  logic                  completion_push_ready;
-  logic                  retire;
+  // done. Staleness is judged in the cycle an entry retires, with one epoch
+  // look-up for the front that goes. A reservation front whose result raises
+  // the damaged-fixed event waits while a burst pulse is on its way, so the
+  // two never share a pulse. The order is picked before the look-up, so the
+  // main front waits with an earlier reservation front held this way.
+  logic  [   NUM_LISTS-1:0] front_damaging;
+  logic                     retire_reservation;
+  slot_t                    chosen;
+  logic  [LLID_INDEX_W-1:0] chosen_llid_index;
+  logic                     chosen_stale;
+  logic                     chosen_held;
+  logic                     chosen_done;
+  logic                     needs_completion;
+  logic                     completion_push_ready;
+  logic                     retire;
 
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_front
-    logic [LLID_INDEX_W-1:0] llid_index;
-
-    assign llid_index = LLID_INDEX_W'(front[list].llid);
-    assign front_stale[list] = !(OFDMA && front[list].kind == GRANT_FRAME) &&
-                               (32'(front[list].llid) >= NUM_LLIDS ||
-                                epoch_i[llid_index] != front[list].epoch);
     assign front_damaging[list] = front[list].kind == GRANT_FIXED && !front[list].cancelled &&
                                   front[list].result != BURST_ON_TIME;
-    assign front_ready[list] = front_done[list] &&
-                               !(front_damaging[list] && !front_stale[list] && burst_damage);
   end
 
   always_comb begin
-    retire_reservation = front_ready[LIST_RESERVATION];
-    if (front_ready[LIST_RESERVATION] && front_ready[LIST_MAIN]) begin
+    retire_reservation = front_done[LIST_RESERVATION];
+    if (front_done[LIST_RESERVATION] && front_done[LIST_MAIN]) begin
       retire_reservation = cycle_before(front[LIST_RESERVATION].arrival, front[LIST_MAIN].arrival);
     end
   end
 
   assign chosen = front[retire_reservation];
-  assign chosen_stale = front_stale[retire_reservation];
-  assign chosen_done = front_ready[retire_reservation];
+  assign chosen_llid_index = LLID_INDEX_W'(chosen.llid);
+  assign chosen_stale = !(OFDMA && chosen.kind == GRANT_FRAME) &&
+                        (32'(chosen.llid) >= NUM_LLIDS ||
+                         epoch_i[chosen_llid_index] != chosen.epoch);
+  assign chosen_held = front_damaging[retire_reservation] && !chosen_stale && burst_damage;
+  assign chosen_done = front_done[retire_reservation] && !chosen_held;
   assign needs_completion = chosen.cancelled ? chosen.drop : !chosen_stale;
   assign retire = chosen_done && (!needs_completion || completion_push_ready);
   assign slot_retire[LIST_MAIN] = retire && !retire_reservation;
@@ -450,9 +470,8 @@ module mo_burst_monitor
   logic unused_completion_count;
   logic unused_bookkeeping;
   assign unused_active = ^active_i;
-  assign unused_chosen = ^{chosen.valid, chosen.index, chosen.arrival, chosen.early_open,
-                           chosen.on_time_open, chosen.on_time_close, chosen.late_close,
-                           chosen.strobe, chosen.strobe_done, chosen.resolved};
+  assign unused_chosen = ^{chosen.valid, chosen.entry, chosen.arrival, chosen.strobe_done,
+                           chosen.resolved};
   assign unused_completion_count = ^completion_count;
   assign unused_bookkeeping = ^{slot_index, resolving};
 
@@ -489,9 +508,6 @@ module mo_burst_monitor
   tag_t                      completed_tag_q   [NUM_LLIDS];
   logic                      grant_completion;
   logic                      repeated_tag;
-  logic   [LLID_INDEX_W-1:0] chosen_llid_index;
-
-  assign chosen_llid_index = LLID_INDEX_W'(chosen.llid);
   assign grant_completion = retire && needs_completion &&
                             chosen.kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
                             32'(chosen.llid) < NUM_LLIDS;
@@ -513,7 +529,7 @@ module mo_burst_monitor
         end
       end
       if (retire) begin
-        open_q[chosen.index] <= 1'b0;
+        open_q[{retire_reservation, chosen.entry}] <= 1'b0;
       end
       if (expect_valid_i && expect_ready_o) begin
         open_q[expect_index_o] <= 1'b1;
@@ -549,9 +565,9 @@ module mo_burst_monitor
   `MO_COVER(
     both_heads_on_time_pick_c,
     us_burst_start_i && &candidate && candidate_on_time[LIST_MAIN] != candidate_on_time[LIST_RESERVATION])
-  `MO_COVER(both_fronts_done_c, &front_ready)
-  `MO_COVER(retire_waits_for_damage_c,
-            front_done[LIST_RESERVATION] && !front_ready[LIST_RESERVATION])
+  `MO_COVER(both_fronts_done_c, &front_done)
+  `MO_COVER(retire_waits_for_damage_c, chosen_held && retire_reservation)
+  `MO_COVER(main_waits_for_damage_c, chosen_held && front_done[LIST_MAIN])
   `MO_COVER(fixed_in_window_c, matched_fixed && window_open)
   `MO_COVER(overlap_c, overlap)
   `MO_COVER(overlap_after_bad_frame_c,

@@ -161,16 +161,17 @@ module mo_burst_monitor_list
   );
 
   // Read-ahead pipeline
+  // The index of the entry in the last stage is land_ptr_q, so it is not
+  // carried. The reservation list holds fixed entries only, and only discovery
+  // entries use the length, so both are constants there.
   typedef struct packed {
     grant_kind_e kind;
     llid_t       llid;
     epoch_t      epoch;
     tag_t        tag;
-    exp_index_t  index;
   } fields_t;
 
   logic                               read_valid_q;
-  list_index_t                        read_index_q;
   logic                               rebuilt_valid_q;
   fields_t                            rebuilt_fields_q;
   tq_t                                rebuilt_tq_q;
@@ -186,7 +187,10 @@ module mo_burst_monitor_list
   cycle_t                             port_arrival_q;
   logic        [ LENGTH_CYCLES_W-1:0] port_length_q;
   logic                               landing_valid_q;
-  landing_t                           landing_q;
+  fields_t                            landing_fields_q;
+  cycle_t                             landing_arrival_q;
+  cycle_t                             landing_close_q;
+  cycle_t                             landing_strobe_q;
 
   // Upper TQ bits rebuilt from now (stage 1)
   logic        [       STORED_TQ_W:0] low_difference;
@@ -194,6 +198,7 @@ module mo_burst_monitor_list
   logic                               wrapped_back;
   logic        [TQ_W-STORED_TQ_W-1:0] upper_tq;
   fields_t                            read_fields;
+  logic        [        DUR_TQ_W-1:0] read_length;
 
   always_comb begin
     low_difference = {1'b0, read_word.arrival_tq} - {1'b0, now_i.tq[STORED_TQ_W-1:0]};
@@ -206,40 +211,11 @@ module mo_burst_monitor_list
     end else if (wrapped_back) begin
       upper_tq = upper_tq - 1'b1;
     end
-    read_fields.kind  = read_word.kind;
+    read_fields.kind  = LIST == LIST_RESERVATION ? GRANT_FIXED : read_word.kind;
     read_fields.llid  = read_word.llid;
     read_fields.epoch = read_word.epoch;
     read_fields.tag   = read_word.tag;
-    read_fields.index = {LIST, read_index_q};
-  end
-
-  // Window edges (stage 4)
-  cycle_t   lead_cycles;
-  cycle_t   tolerance_cycles;
-  cycle_t   early_cycles;
-  cycle_t   late_cycles;
-  landing_t port_entry;
-
-  assign lead_cycles = CYCLE_W'(cfg_i.brx_lead_cycles);
-  assign tolerance_cycles = CYCLE_W'(cfg_i.on_time_tol_cycles);
-  assign early_cycles = CYCLE_W'(cfg_i.early_window_cycles);
-  assign late_cycles = CYCLE_W'(cfg_i.late_window_cycles);
-
-  always_comb begin
-    port_entry.kind = port_fields_q.kind;
-    port_entry.llid = port_fields_q.llid;
-    port_entry.epoch = port_fields_q.epoch;
-    port_entry.tag = port_fields_q.tag;
-    port_entry.index = port_fields_q.index;
-    port_entry.arrival = port_arrival_q;
-    port_entry.early_open = port_arrival_q - early_cycles;
-    port_entry.on_time_open = port_arrival_q - tolerance_cycles;
-    port_entry.on_time_close = port_arrival_q + tolerance_cycles;
-    port_entry.late_close = port_arrival_q + late_cycles;
-    port_entry.window_close = port_arrival_q + CYCLE_W'(port_length_q);
-    port_entry.strobe = port_arrival_q - lead_cycles;
-    port_entry.cancelled = 1'b0;
-    port_entry.drop = 1'b0;
+    read_length = LIST == LIST_RESERVATION ? '0 : read_word.length_tq;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,14 +236,10 @@ module mo_burst_monitor_list
 
   always_ff @(posedge clk_i) begin
     if (!hold) begin
-      if (read) begin
-        read_index_q <= read_ptr_q;
-      end
-
       rebuilt_fields_q <= read_fields;
       rebuilt_tq_q <= {upper_tq, read_word.arrival_tq};
       rebuilt_phase_q <= read_word.arrival_phase;
-      rebuilt_length_q <= read_word.length_tq;
+      rebuilt_length_q <= read_length;
 
       // TQ and length in cycles (stage 2)
       scaled_fields_q <= rebuilt_fields_q;
@@ -280,16 +252,31 @@ module mo_burst_monitor_list
       port_arrival_q <= scaled_tq_q + CYCLE_W'(scaled_offset_q);
       port_length_q <= scaled_length_q;
 
-      landing_q <= port_entry;
+      // Discovery window close and strobe (stage 4)
+      landing_fields_q <= port_fields_q;
+      landing_arrival_q <= port_arrival_q;
+      landing_close_q <= port_arrival_q + CYCLE_W'(port_length_q);
+      landing_strobe_q <= port_arrival_q - CYCLE_W'(cfg_i.brx_lead_cycles);
     end
   end
 
   // Cancels that reached the bits before the entry landed, or land with it
+  list_index_t landing_entry;
+
+  assign landing_entry = land_ptr_q;
+
   always_comb begin
-    landing_o = landing_q;
-    landing_o.cancelled = cancelled_q[landing_q.index[LIST_INDEX_W-1:0]];
-    landing_o.drop = drop_q[landing_q.index[LIST_INDEX_W-1:0]];
-    if (cancel_valid_i && cancel_i.index == landing_q.index) begin
+    landing_o.kind = landing_fields_q.kind;
+    landing_o.llid = landing_fields_q.llid;
+    landing_o.epoch = landing_fields_q.epoch;
+    landing_o.tag = landing_fields_q.tag;
+    landing_o.index = {LIST, landing_entry};
+    landing_o.arrival = landing_arrival_q;
+    landing_o.window_close = LIST == LIST_MAIN ? landing_close_q : '0;
+    landing_o.strobe = LIST == LIST_MAIN ? landing_strobe_q : '0;
+    landing_o.cancelled = cancelled_q[landing_entry];
+    landing_o.drop = drop_q[landing_entry];
+    if (cancel_valid_i && cancel_i.index == landing_o.index) begin
       landing_o.cancelled = 1'b1;
       landing_o.drop = cancel_i.drop;
     end
@@ -338,7 +325,6 @@ module mo_burst_monitor_list
   `MO_ASSERT_HANDSHAKE(expect_handshake_a, expect_valid_i, expect_ready_o, expect_i)
   `MO_ASSERT(live_in_range_a, live_q <= FULL_COUNT && stored_q <= live_q)
   `MO_ASSERT(queued_in_range_a, stored_q <= queued_q && queued_q <= live_q)
-  `MO_ASSERT(landing_in_sequence_a, landing_valid_o |-> landing_q.index == {LIST, land_ptr_q})
   `MO_ASSERT(push_kind_a, push |-> (expect_i.kind == GRANT_FIXED) == (LIST == LIST_RESERVATION))
   `MO_ASSERT(push_not_full_a, push |-> live_q != FULL_COUNT)
   `MO_ASSERT(push_every_other_cycle_a, push |=> !expect_ready_o)

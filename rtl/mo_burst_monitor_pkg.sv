@@ -31,7 +31,8 @@ package mo_burst_monitor_pkg;
     logic [DUR_TQ_W-1:0]    length_tq;
   } list_word_t;
 
-  // Entry leaving the read-ahead pipeline, with its windows in port cycles
+  // Entry leaving the read-ahead pipeline. Only a discovery entry uses its
+  // window close and strobe, so only the main list fills them in.
   typedef struct packed {
     grant_kind_e kind;
     llid_t       llid;
@@ -39,15 +40,22 @@ package mo_burst_monitor_pkg;
     tag_t        tag;
     exp_index_t  index;
     cycle_t      arrival;
-    cycle_t      early_open;
-    cycle_t      on_time_open;
-    cycle_t      on_time_close;
-    cycle_t      late_close;
     cycle_t      window_close;
     cycle_t      strobe;
     logic        cancelled;
     logic        drop;
   } landing_t;
+
+  // Window edges of the current cycle, shared by every slot. Each one is the
+  // arrival at which an entry crosses that edge now, so a slot keeps only its
+  // arrival and compares it with these.
+  typedef struct packed {
+    cycle_t early_open;
+    cycle_t on_time_open;
+    cycle_t on_time_close;
+    cycle_t late_close;
+    cycle_t strobe;
+  } edges_t;
 
   // Entry in a slot, waiting for its burst, its expiry or its strobe
   typedef struct packed {
@@ -56,13 +64,8 @@ package mo_burst_monitor_pkg;
     llid_t         llid;
     epoch_t        epoch;
     tag_t          tag;
-    exp_index_t    index;
+    list_index_t   entry;
     cycle_t        arrival;
-    cycle_t        early_open;
-    cycle_t        on_time_open;
-    cycle_t        on_time_close;
-    cycle_t        late_close;
-    cycle_t        strobe;
     logic          strobe_done;
     logic          resolved;
     burst_result_e result;

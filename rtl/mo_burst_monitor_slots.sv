@@ -1,18 +1,20 @@
 // The oldest entries of one expected-burst list, held in a few slots with
-// their windows in port cycles. Each cycle we offer the oldest entry that is
-// still waiting as the candidate for a burst start, and the monitor tells us
-// whether the start went to it. Entries are resolved in place, fire their
-// receiver strobe, and leave from the front when the monitor retires them.
+// their arrivals in port cycles. The monitor gives us the window edges of the
+// current cycle as arrivals, so every check is one compare of a slot's
+// arrival. Each cycle we offer the oldest entry that is still waiting as the
+// candidate for a burst start, and the monitor tells us whether the start went
+// to it. Entries are resolved in place, fire their receiver strobe, and leave
+// from the front when the monitor retires them.
 module mo_burst_monitor_slots
   import mo_pkg::*;
   import mo_burst_monitor_pkg::*;
 #(
-  parameter int unsigned SLOTS = 4
+  parameter int unsigned SLOTS = 4,
+  parameter logic        LIST  = LIST_MAIN
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
-  input  cycle_t                 now_cycle_i,
-  input  cycle_t                 next_cycle_i,
+  input  edges_t                 edges_i,
   // entries from the list
   input  logic                   land_i,
   input  landing_t               landing_i,
@@ -41,25 +43,17 @@ module mo_burst_monitor_slots
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
 
-  // Slot state against now
-  slot_t                    slot_q         [SLOTS];
+  // Slot state
+  slot_t                    slot_q        [SLOTS];
   logic  [SLOT_COUNT_W-1:0] slot_count_q;
   logic  [       SLOTS-1:0] pending;
   logic  [       SLOTS-1:0] expired;
-  logic  [       SLOTS-1:0] too_early;
-  logic  [       SLOTS-1:0] early;
-  logic  [       SLOTS-1:0] late;
-  logic  [       SLOTS-1:0] strobe_due;
   logic  [       SLOTS-1:0] strobe_waiting;
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
       pending[k] = slot_q[k].valid && !slot_q[k].resolved && !slot_q[k].cancelled;
-      expired[k] = cycle_before(slot_q[k].late_close, now_cycle_i);
-      too_early[k] = cycle_before(now_cycle_i, slot_q[k].early_open);
-      early[k] = cycle_before(now_cycle_i, slot_q[k].on_time_open);
-      late[k] = cycle_before(slot_q[k].on_time_close, now_cycle_i);
-      strobe_due[k] = !cycle_before(next_cycle_i, slot_q[k].strobe);
+      expired[k] = cycle_before(slot_q[k].arrival, edges_i.late_close);
       strobe_waiting[k] = slot_q[k].valid && !slot_q[k].strobe_done && !slot_q[k].cancelled;
     end
   end
@@ -67,11 +61,17 @@ module mo_burst_monitor_slots
   // Candidate for a burst start
   // The oldest entry that is neither resolved nor past its late window, which
   // skips heads that expire in this same cycle. It is offered once its early
-  // window has opened.
+  // window has opened. Only the candidate and the oldest entry waiting for its
+  // strobe are compared with the other edges.
   logic                             target_found;
   logic          [SLOT_INDEX_W-1:0] target;
   logic                             strobe_found;
   logic          [SLOT_INDEX_W-1:0] strobe_slot;
+  cycle_t                           target_arrival;
+  cycle_t                           strobe_arrival;
+  logic                             too_early;
+  logic                             early;
+  logic                             late;
   logic                             matched;
   burst_result_e                    target_result;
 
@@ -92,21 +92,27 @@ module mo_burst_monitor_slots
     end
   end
 
+  assign target_arrival = slot_q[target].arrival;
+  assign strobe_arrival = slot_q[strobe_slot].arrival;
+  assign too_early = cycle_before(edges_i.early_open, target_arrival);
+  assign early = cycle_before(edges_i.on_time_open, target_arrival);
+  assign late = cycle_before(target_arrival, edges_i.on_time_close);
+
   always_comb begin
-    if (early[target]) begin
+    if (early) begin
       target_result = BURST_EARLY;
-    end else if (late[target]) begin
+    end else if (late) begin
       target_result = BURST_LATE;
     end else begin
       target_result = BURST_ON_TIME;
     end
   end
 
-  assign candidate_o = target_found && !too_early[target];
-  assign candidate_on_time_o = !early[target] && !late[target];
-  assign candidate_arrival_o = slot_q[target].arrival;
+  assign candidate_o = target_found && !too_early;
+  assign candidate_on_time_o = !early && !late;
+  assign candidate_arrival_o = target_arrival;
   assign matched = match_i && candidate_o;
-  assign strobe_o = strobe_found && strobe_due[strobe_slot];
+  assign strobe_o = strobe_found && !cycle_before(edges_i.strobe, strobe_arrival);
 
   // Cancels
   // A slot takes a cancel only while it has no result and none arrives in this
@@ -118,8 +124,8 @@ module mo_burst_monitor_slots
     for (int k = 0; k < SLOTS; k++) begin
       slot_decided[k] = slot_q[k].resolved || (pending[k] && expired[k]) ||
                         (matched && target == SLOT_INDEX_W'(k));
-      slot_cancel[k] = cancel_valid_i && slot_q[k].valid && cancel_i.index == slot_q[k].index &&
-                       !slot_decided[k];
+      slot_cancel[k] = cancel_valid_i && slot_q[k].valid &&
+                       cancel_i.index == {LIST, slot_q[k].entry} && !slot_decided[k];
     end
   end
 
@@ -156,13 +162,8 @@ module mo_burst_monitor_slots
     landed.llid = landing_i.llid;
     landed.epoch = landing_i.epoch;
     landed.tag = landing_i.tag;
-    landed.index = landing_i.index;
+    landed.entry = landing_i.index[LIST_INDEX_W-1:0];
     landed.arrival = landing_i.arrival;
-    landed.early_open = landing_i.early_open;
-    landed.on_time_open = landing_i.on_time_open;
-    landed.on_time_close = landing_i.on_time_close;
-    landed.late_close = landing_i.late_close;
-    landed.strobe = landing_i.strobe;
     landed.strobe_done = 1'b0;
     landed.resolved = 1'b0;
     landed.result = BURST_ON_TIME;
@@ -210,17 +211,19 @@ module mo_burst_monitor_slots
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      slot_index_o[k] = slot_q[k].index;
+      slot_index_o[k] = {LIST, slot_q[k].entry};
       resolving_o[k]  = slot_q[k].valid && !slot_q[k].resolved && slot_updated[k].resolved;
     end
   end
 
-  // Fields kept for the monitor only
+  // Fields kept for the discovery window only
   logic unused_landing;
-  assign unused_landing = ^{landing_i.window_close};
+  assign unused_landing = ^{landing_i.index[LIST_INDEX_W], landing_i.window_close,
+                            landing_i.strobe};
 
   // Assertions
-  `MO_ASSERT(strobe_exact_a, strobe_o |-> next_cycle_i == slot_q[strobe_slot].strobe)
+  `MO_ASSERT(strobe_exact_a, strobe_o |-> edges_i.strobe == strobe_arrival)
+  `MO_ASSERT(landing_list_a, land_i |-> landing_i.index[LIST_INDEX_W] == LIST)
   `MO_ASSERT(slot_room_a, land_i |-> land_position < SLOT_COUNT_W'(SLOTS))
   `MO_ASSERT(slot_count_a, slot_count_q <= SLOT_COUNT_W'(SLOTS))
   `MO_ASSERT(retire_front_done_a, retire_i |-> front_done_o)
@@ -230,11 +233,11 @@ module mo_burst_monitor_slots
   for (genvar k = 1; k < SLOTS; k++) begin : g_slot_order
     `MO_ASSERT(slots_packed_a, slot_q[k].valid |-> slot_q[k-1].valid)
     `MO_ASSERT(slots_in_order_a,
-               slot_q[k].valid |-> !cycle_before(slot_q[k].strobe, slot_q[k-1].strobe))
+               slot_q[k].valid |-> !cycle_before(slot_q[k].arrival, slot_q[k-1].arrival))
   end
 
   `MO_COVER(cancel_meets_burst_c,
-            cancel_valid_i && matched && slot_q[target].index == cancel_i.index)
+            cancel_valid_i && matched && {LIST, slot_q[target].entry} == cancel_i.index)
   `MO_COVER(cancel_meets_expiry_c, cancel_valid_i && |(pending & expired) && !cancel_taken_o)
   `MO_COVER(early_before_strobe_c, slot_q[0].resolved && !slot_q[0].strobe_done)
   `MO_COVER(expire_and_match_c, matched && |(pending & expired))

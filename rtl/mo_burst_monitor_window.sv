@@ -198,9 +198,8 @@ module mo_burst_monitor_window
 
   // Fields of the entry a window does not use
   logic unused_entry;
-  assign unused_entry = ^{entry_i.kind, entry_i.llid, entry_i.epoch, entry_i.tag,
-                          entry_i.early_open, entry_i.on_time_open, entry_i.on_time_close,
-                          entry_i.late_close, entry_i.drop, frame_i.mpcpdu, cancel_i.drop};
+  assign unused_entry = ^{entry_i.kind, entry_i.llid, entry_i.epoch, entry_i.tag, entry_i.drop,
+                          frame_i.mpcpdu, cancel_i.drop};
 
   // Assertions
   `MO_ASSERT_KNOWN(start_known_a, {us_burst_start_i, us_burst_end_i, frame_valid_i})
