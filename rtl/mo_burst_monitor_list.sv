@@ -45,45 +45,69 @@ module mo_burst_monitor_list
   localparam logic [OFFSET_W-1:0] RX_LATENCY = OFFSET_W'(PCS_RX_LATENCY_CYCLES);
 
   // Pointers and counts
-  list_index_t write_ptr_q;
-  list_index_t read_ptr_q;
-  logic [COUNT_W-1:0] stored_q;
-  logic [COUNT_W-1:0] live_q;
-  logic [COUNT_W-1:0] live_d;
-  logic [CREDIT_W-1:0] credits_q;
-  logic ready_q;
-  logic push;
-  logic read;
-  logic hold;
-  logic discovery_landed;
-  logic landed;
+  // Cancels for entries still in the list RAM go to the cancel RAM and take
+  // its port first. The list RAM and the cancel RAM are read together.
+  list_index_t                 write_ptr_q;
+  list_index_t                 read_ptr_q;
+  logic        [  COUNT_W-1:0] stored_q;
+  logic        [  COUNT_W-1:0] stored_d;
+  logic        [  COUNT_W-1:0] live_q;
+  logic        [  COUNT_W-1:0] live_d;
+  logic        [  COUNT_W-1:0] dirty_q;
+  logic        [  COUNT_W-1:0] dirty_d;
+  logic        [   COUNT_W:0] taken_words;
+  logic        [ CREDIT_W-1:0] credits_q;
+  logic                        ready_q;
+  logic                        push;
+  logic                        read;
+  logic                        hold;
+  logic                        discovery_landed;
+  logic                        landed;
+  logic                        cancel_here;
+  list_index_t                 cancel_entry;
+  list_index_t                 unread_offset;
+  logic                        cancel_write;
+  logic                        clear;
+
+  assign cancel_here = cancel_valid_i && cancel_i.index[LIST_INDEX_W] == LIST;
+  assign cancel_entry = cancel_i.index[LIST_INDEX_W-1:0];
+  assign unread_offset = cancel_entry - read_ptr_q;
+  assign cancel_write = cancel_here && COUNT_W'(unread_offset) < stored_q;
 
   assign push = expect_valid_i && ready_q;
   assign hold = landing_valid_o && !landing_ready_i;
-  assign read = !push && !hold && stored_q != '0 && credits_q != '0;
+  assign read = !push && !hold && stored_q != '0 && credits_q != '0 && !cancel_write;
+  assign clear = dirty_q != '0 && !cancel_write && !read;
   assign landed = landing_valid_o && landing_ready_i;
   assign discovery_landed = landed && landing_o.kind == GRANT_DISCOVERY;
 
   always_comb begin
     live_d = live_q + COUNT_W'(push) - COUNT_W'(slot_retire_i) - COUNT_W'(window_retire_i);
+    stored_d = stored_q + COUNT_W'(push) - COUNT_W'(read);
+    dirty_d = dirty_q + COUNT_W'(read) - COUNT_W'(clear);
+    taken_words = {1'b0, stored_d} + {1'b0, dirty_d};
   end
 
+  // Every cancel word starts dirty, so the list takes its first entries as
+  // the clears after reset make room, which they do one word ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       stored_q <= '0;
       live_q <= '0;
+      dirty_q <= FULL_COUNT;
       credits_q <= CREDIT_W'(SLOTS);
       ready_q <= 1'b0;
     end else begin
       write_ptr_q <= write_ptr_q + LIST_INDEX_W'(push);
       read_ptr_q <= read_ptr_q + LIST_INDEX_W'(read);
-      stored_q <= stored_q + COUNT_W'(push) - COUNT_W'(read);
+      stored_q <= stored_d;
       live_q <= live_d;
+      dirty_q <= dirty_d;
       credits_q <= credits_q - CREDIT_W'(read) + CREDIT_W'(slot_retire_i) +
                    CREDIT_W'(discovery_landed);
-      ready_q <= !push && live_d != FULL_COUNT;
+      ready_q <= !push && live_d != FULL_COUNT && taken_words < (COUNT_W + 1)'(LIST_DEPTH);
     end
   end
 
@@ -96,8 +120,6 @@ module mo_burst_monitor_list
   list_index_t               land_ptr_q;
   logic        [COUNT_W-1:0] queued_q;
   list_index_t               cancel_offset;
-  logic                      cancel_here;
-  list_index_t               cancel_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,30 +131,8 @@ module mo_burst_monitor_list
     end
   end
 
-  assign cancel_here = cancel_valid_i && cancel_i.index[LIST_INDEX_W] == LIST;
-  assign cancel_entry = cancel_i.index[LIST_INDEX_W-1:0];
   assign cancel_offset = cancel_entry - land_ptr_q;
   assign cancel_listed_o = cancel_here && COUNT_W'(cancel_offset) < queued_q;
-
-  // Cancel bits, cleared when the index is pushed again
-  logic [LIST_DEPTH-1:0] cancelled_q;
-  logic [LIST_DEPTH-1:0] drop_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancelled_q <= '0;
-      drop_q <= '0;
-    end else begin
-      if (cancel_here) begin
-        cancelled_q[cancel_entry] <= 1'b1;
-        drop_q[cancel_entry] <= cancel_i.drop;
-      end
-      if (push) begin
-        cancelled_q[write_ptr_q] <= 1'b0;
-        drop_q[write_ptr_q] <= 1'b0;
-      end
-    end
-  end
 
   // List RAM
   list_word_t push_word;
@@ -160,6 +160,40 @@ module mo_burst_monitor_list
     .rdata_o(read_word)
   );
 
+  // Cancel RAM
+  // A word holds the cancel of the entry at its index until the entry is
+  // read, and is cleared after the read in a cycle the port is free. The
+  // words read and not cleared yet lie just behind read_ptr_q, and they count
+  // against the room of the list, so an entry is always pushed onto a clear
+  // word. Two bits would do, but 32 is the narrowest macro.
+  cancel_word_t cancel_word;
+  cancel_word_t read_cancel_word;
+  list_index_t  cancel_address;
+
+  always_comb begin
+    cancel_word = '0;
+    cancel_address = read_ptr_q;
+    if (cancel_write) begin
+      cancel_word.cancelled = 1'b1;
+      cancel_word.drop = cancel_i.drop;
+      cancel_address = cancel_entry;
+    end else if (clear) begin
+      cancel_address = read_ptr_q - LIST_INDEX_W'(dirty_q);
+    end
+  end
+
+  mo_ram_sp #(
+    .DEPTH(LIST_DEPTH),
+    .WIDTH(CANCEL_WORD_W)
+  ) u_cancel_ram (
+    .clk_i  (clk_i),
+    .req_i  (cancel_write || clear || read),
+    .we_i   (cancel_write || clear),
+    .addr_i (cancel_address),
+    .wdata_i(cancel_word),
+    .rdata_o(read_cancel_word)
+  );
+
   // Read-ahead pipeline
   // The index of the entry in the last stage is land_ptr_q, so it is not
   // carried. The reservation list holds fixed entries only, and only discovery
@@ -172,25 +206,95 @@ module mo_burst_monitor_list
   } fields_t;
 
   logic                               read_valid_q;
+  list_index_t                        read_index_q;
+  mark_t                              read_mark_q;
   logic                               rebuilt_valid_q;
   fields_t                            rebuilt_fields_q;
+  mark_t                              rebuilt_mark_q;
   tq_t                                rebuilt_tq_q;
   phase_t                             rebuilt_phase_q;
   logic        [        DUR_TQ_W-1:0] rebuilt_length_q;
   logic                               scaled_valid_q;
   fields_t                            scaled_fields_q;
+  mark_t                              scaled_mark_q;
   cycle_t                             scaled_tq_q;
   logic        [        OFFSET_W-1:0] scaled_offset_q;
   logic        [ LENGTH_CYCLES_W-1:0] scaled_length_q;
   logic                               port_valid_q;
   fields_t                            port_fields_q;
+  mark_t                              port_mark_q;
   cycle_t                             port_arrival_q;
   logic        [ LENGTH_CYCLES_W-1:0] port_length_q;
   logic                               landing_valid_q;
   fields_t                            landing_fields_q;
+  mark_t                              landing_mark_q;
   cycle_t                             landing_arrival_q;
   cycle_t                             landing_close_q;
   cycle_t                             landing_strobe_q;
+
+  // Cancels of entries in the pipeline
+  // An entry read from the RAM takes its cancel word with it. A cancel that
+  // comes later is marked in the stage that holds the entry, and the latest
+  // cancel of an entry wins, as in the slots.
+  mark_t                              read_mark;
+  mark_t                              rebuilt_mark;
+  mark_t                              scaled_mark;
+  mark_t                              port_mark;
+  mark_t                              landing_mark;
+
+  function automatic mark_t cancel_mark(mark_t mark, logic valid, logic hit, logic drop);
+    mark_t marked;
+    marked = mark;
+    if (valid && hit) begin
+      marked.cancelled = 1'b1;
+      marked.drop = drop;
+    end
+    return marked;
+  endfunction
+
+  always_comb begin
+    read_mark.entry = read_index_q;
+    read_mark.cancelled = read_cancel_word.cancelled || read_mark_q.cancelled;
+    read_mark.drop = read_mark_q.cancelled ? read_mark_q.drop : read_cancel_word.drop;
+    read_mark = cancel_mark(read_mark, read_valid_q, cancel_here && cancel_entry == read_index_q,
+                            cancel_i.drop);
+    rebuilt_mark = cancel_mark(rebuilt_mark_q, rebuilt_valid_q,
+                               cancel_here && cancel_entry == rebuilt_mark_q.entry, cancel_i.drop);
+    scaled_mark = cancel_mark(scaled_mark_q, scaled_valid_q,
+                              cancel_here && cancel_entry == scaled_mark_q.entry, cancel_i.drop);
+    port_mark = cancel_mark(port_mark_q, port_valid_q,
+                            cancel_here && cancel_entry == port_mark_q.entry, cancel_i.drop);
+    landing_mark = cancel_mark(landing_mark_q, landing_valid_q,
+                               cancel_here && cancel_entry == landing_mark_q.entry, cancel_i.drop);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_mark_q <= '0;
+    end else if (!hold) begin
+      read_mark_q <= '0;
+    end else begin
+      read_mark_q.cancelled <= read_mark.cancelled && read_valid_q;
+      read_mark_q.drop <= read_mark.drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!hold) begin
+      if (read) begin
+        read_index_q <= read_ptr_q;
+      end
+      rebuilt_mark_q <= read_mark;
+      scaled_mark_q <= rebuilt_mark;
+      port_mark_q <= scaled_mark;
+      landing_mark_q <= port_mark;
+    end else begin
+      rebuilt_mark_q <= rebuilt_mark;
+      scaled_mark_q <= scaled_mark;
+      port_mark_q <= port_mark;
+      landing_mark_q <= landing_mark;
+    end
+  end
 
   // Upper TQ bits rebuilt from now (stage 1)
   logic        [       STORED_TQ_W:0] low_difference;
@@ -260,7 +364,7 @@ module mo_burst_monitor_list
     end
   end
 
-  // Cancels that reached the bits before the entry landed, or land with it
+  // Landing entry, with a cancel that comes in its last cycle
   list_index_t landing_entry;
 
   assign landing_entry = land_ptr_q;
@@ -274,12 +378,8 @@ module mo_burst_monitor_list
     landing_o.arrival = landing_arrival_q;
     landing_o.window_close = LIST == LIST_MAIN ? landing_close_q : '0;
     landing_o.strobe = LIST == LIST_MAIN ? landing_strobe_q : '0;
-    landing_o.cancelled = cancelled_q[landing_entry];
-    landing_o.drop = drop_q[landing_entry];
-    if (cancel_valid_i && cancel_i.index == landing_o.index) begin
-      landing_o.cancelled = 1'b1;
-      landing_o.drop = cancel_i.drop;
-    end
+    landing_o.cancelled = landing_mark.cancelled;
+    landing_o.drop = landing_mark.drop;
   end
 
   assign landing_valid_o = landing_valid_q;
@@ -287,8 +387,10 @@ module mo_burst_monitor_list
   // Fields the list does not use
   logic unused_cfg;
   logic unused_phase;
+  logic unused_marks;
   assign unused_cfg   = ^cfg_i;
   assign unused_phase = ^now_i.phase;
+  assign unused_marks = ^{read_mark_q.entry, read_cancel_word.spare};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -329,6 +431,17 @@ module mo_burst_monitor_list
   `MO_ASSERT(push_not_full_a, push |-> live_q != FULL_COUNT)
   `MO_ASSERT(push_every_other_cycle_a, push |=> !expect_ready_o)
   `MO_ASSERT(credits_in_range_a, credits_q <= CREDIT_W'(SLOTS))
+  `MO_ASSERT(dirty_in_range_a, {1'b0, stored_q} + {1'b0, dirty_q} <= (COUNT_W + 1)'(LIST_DEPTH))
+  `MO_ASSERT(cancel_write_listed_a, cancel_write |-> cancel_listed_o)
+  `MO_ASSERT(
+    cancel_marked_once_a,
+    cancel_listed_o && !cancel_write |-> $onehot(
+      {read_valid_q && cancel_entry == read_index_q,
+       rebuilt_valid_q && cancel_entry == rebuilt_mark_q.entry,
+       scaled_valid_q && cancel_entry == scaled_mark_q.entry,
+       port_valid_q && cancel_entry == port_mark_q.entry,
+       landing_valid_q && cancel_entry == landing_mark_q.entry}))
+  `MO_ASSERT(landing_mark_entry_a, landing_valid_o |-> landing_mark_q.entry == land_ptr_q)
   `MO_ASSERT(retire_has_entries_a,
              live_q >= COUNT_W'(slot_retire_i) + COUNT_W'(window_retire_i) + stored_q)
 
@@ -338,5 +451,8 @@ module mo_burst_monitor_list
 
   `MO_COVER(list_full_c, live_q == FULL_COUNT)
   `MO_COVER(landing_held_c, hold)
+  `MO_COVER(cancel_in_ram_c, cancel_write)
+  `MO_COVER(cancel_in_pipeline_c, cancel_listed_o && !cancel_write)
+  `MO_COVER(clear_waits_c, dirty_q != '0 && !clear && !read)
 
 endmodule

@@ -31,6 +31,22 @@ package mo_burst_monitor_pkg;
     logic [DUR_TQ_W-1:0]    length_tq;
   } list_word_t;
 
+  // Cancel word as stored in the cancel RAM
+  localparam int unsigned CANCEL_WORD_W = 32;
+
+  typedef struct packed {
+    logic [CANCEL_WORD_W-3:0] spare;
+    logic                     drop;
+    logic                     cancelled;
+  } cancel_word_t;
+
+  // Cancel state of an entry in the read-ahead pipeline
+  typedef struct packed {
+    list_index_t entry;
+    logic        cancelled;
+    logic        drop;
+  } mark_t;
+
   // Entry leaving the read-ahead pipeline. Only a discovery entry uses its
   // window close and strobe, so only the main list fills them in.
   typedef struct packed {

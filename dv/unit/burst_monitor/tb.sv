@@ -275,6 +275,8 @@ module tb_burst_monitor;
   int             count_full_lists;
   bit             both_full;
   int             count_race_refused;
+  int             count_cancel_ram;
+  int             count_cancel_read_ahead;
 
   function automatic void clear_schedule();
     entries.delete();
@@ -1372,6 +1374,17 @@ module tb_burst_monitor;
       end
     end
     if (u_dut.window_retire) retires[MAIN]++;
+
+    // Where the monitor kept the cancels of entries not landed yet
+    if (u_dut.g_list[MAIN].u_list.cancel_write ||
+        u_dut.g_list[RESERVATION].u_list.cancel_write) begin
+      count_cancel_ram++;
+    end
+    if ((u_dut.g_list[MAIN].u_list.cancel_listed_o && !u_dut.g_list[MAIN].u_list.cancel_write) ||
+        (u_dut.g_list[RESERVATION].u_list.cancel_listed_o &&
+         !u_dut.g_list[RESERVATION].u_list.cancel_write)) begin
+      count_cancel_read_ahead++;
+    end
   endfunction
 
   task automatic wait_done(longint limit);
@@ -1547,6 +1560,8 @@ module tb_burst_monitor;
     $display("race cancels: %0d refused, %0d taken", count_race_refused, count_race_taken);
     $display("fixed results damaged %0d, overlaps %0d, both heads %0d, held for epoch %0d",
              count_fixed_damaged, count_overlaps, count_both_heads, count_epoch_held);
+    $display("cancels kept in the cancel RAM %0d, in the read-ahead %0d", count_cancel_ram,
+             count_cancel_read_ahead);
     $display("both lists full: %0b", both_full);
     if (count_on_time == 0 || count_early == 0 || count_late == 0 || count_missing == 0 ||
         count_rogue == 0 || count_stale == 0 || count_cancel_silent == 0 ||
@@ -1554,7 +1569,8 @@ module tb_burst_monitor;
         count_damaged == 0 || count_resets < int'(NUM_SEEDS) || count_dropped_stats == 0 ||
         count_held < int'(NUM_SEEDS) || count_race_refused == 0 || count_race_taken == 0 ||
         count_fixed_damaged == 0 || count_overlaps == 0 || count_both_heads == 0 ||
-        count_epoch_held < int'(NUM_SEEDS) || !both_full) begin
+        count_epoch_held < int'(NUM_SEEDS) || !both_full || count_cancel_ram == 0 ||
+        count_cancel_read_ahead == 0) begin
       fail("a case was never exercised");
     end
     $display("PASS %s", name);
