@@ -1417,23 +1417,51 @@ Expected-burst lists
 --------------------
 
 The monitor keeps two expected-burst lists, each a FIFO of 256 entries in
-one 256 x 64 RAM, with a cancel bit and a drop bit per entry in flops. The
-main list holds the timeline's dynamic, poll, REGISTER_ACK and discovery
-entries, and the reservation list holds the release walker's fixed entries
-(``GRANT_FIXED``). Each list is written in arrival order. Bit 8 of an
-expected-burst index selects the list (1 for the reservation list) and bits
-7:0 the entry. ``expect_index_o`` is the index that the entry offered on
-``expect_i`` will get, so the timeline can put it in the GATE descriptor
-before the GATE exists, and ``expect_ready_o`` is the room of the list that
-the offered entry's kind selects. A list writes its RAM in the cycle of a
-push and reads ahead in the others, so its ready is low for one cycle after
-each push. Pushes to the two lists can come in consecutive cycles.
+one 256 x 64 RAM. The main list holds the timeline's dynamic, poll,
+REGISTER_ACK and discovery entries, and the reservation list holds the
+release walker's fixed entries (``GRANT_FIXED``). Each list is written in
+arrival order. Bit 8 of an expected-burst index selects the list (1 for the
+reservation list) and bits 7:0 the entry. ``expect_index_o`` is the index
+that the entry offered on ``expect_i`` will get, so the timeline can put it
+in the GATE descriptor before the GATE exists, and ``expect_ready_o`` is the
+room of the list that the offered entry's kind selects. A list writes its
+RAM in the cycle of a push and reads ahead in the others, so its ready is
+low for one cycle after each push. Pushes to the two lists can come in
+consecutive cycles.
 
-Each list feeds four slots that hold its oldest entries with their windows
-already in port cycles. The head of a list is its oldest slot entry that is
-neither resolved nor past its late window. Because both heads are in
-registers, the monitor classifies a burst start in the cycle after
-``us_burst_start_i``.
+Each list also has a cancel RAM of 256 words, one per entry, that holds the
+cancel and drop bits of entries not read yet. It is a 256 x 32 RAM because
+no narrower macro exists, and only two bits of each word are used. The list
+RAM cannot take these bits, because a cancel can come in the cycle of a push
+and the macros have no bit write enables. A cancel for an entry still in
+the list RAM writes its word and has the cancel RAM's port first. A read
+takes the entry from both RAMs in the same cycle, so the cancel RAM adds no
+cycle to the read-ahead. A cancel that comes after the read is marked in the
+read-ahead stage that holds the entry. A word that has been read is cleared
+in a later cycle in which the port is free, oldest first. The words read and
+not yet cleared count against the room of the list, so an entry is always
+pushed onto a clear word. Every word counts as read after reset and the
+clears start in the first cycle, so ready rises in the first cycle after
+reset as before and the clears stay ahead of the pushes. In normal operation
+a word is cleared within a few cycles of its read, so this never lowers
+ready.
+
+The read-ahead has four stages after the RAM read. They rebuild the upper
+TQ bits of the arrival against ``now``, convert it to port cycles, add the
+receive latency, and for the main list work out the close and strobe of a
+discovery window. Each list then feeds four slots that hold its oldest
+entries with their arrivals in port cycles. The monitor registers the
+window edges once per cycle for both lists (``now + early_window``,
+``now + on_time_tol``, ``now - on_time_tol``, ``now - late_window`` and
+``now + 1 + brx_lead``), and each check compares an arrival with one edge.
+For example, an entry has passed its late window once its arrival is before
+``now - late_window``. Every slot is checked for expiry, while only the head
+is checked for its early, on-time and late windows and only the oldest slot
+waiting for its strobe is checked for it. The edges follow the window
+registers one cycle late, and those registers are locked while the
+scheduler runs. The head of a list is its oldest slot entry that is neither
+resolved nor past its late window. Because both heads are in registers, the
+monitor classifies a burst start in the cycle after ``us_burst_start_i``.
 
 Entries leave each list from its front, once they have a result and their
 strobe has gone out. One entry retires per cycle, and when both fronts are
@@ -1441,6 +1469,8 @@ ready the one with the earlier arrival goes first. Completions, statistics
 events and the events below therefore keep the order of each list, while
 the two lists interleave. Completions wait for the DBA in an eight-entry
 FIFO, and a front that needs a completion waits while the FIFO is full.
+The front that goes is picked before its epoch is looked up, so there is a
+single look-up of ``epoch_i`` for both lists.
 
 Classification
 --------------
@@ -1522,7 +1552,10 @@ because the monitor keeps the first result of an entry everywhere, and the
 damage is counted in ``COUNT_DAMAGED_FIXED`` and as a collision.
 
 A retirement that would pulse waits one cycle while a pulse of the second
-kind is due in the next cycle, so every pulse counts one event. An early
+kind is due in the next cycle, so every pulse counts one event. When that
+reservation front is the earlier of two ready fronts, the main front waits
+the same cycle with it, because the order is picked before the look-up that
+tells whether the reservation front is stale. An early
 fixed burst that also carries a bad frame in a window therefore gives two
 pulses. The overlapping start itself is classified as usual, mostly as a
 rogue or a discovery burst.

@@ -501,13 +501,13 @@ module mo_burst_monitor
 `ifndef SYNTHESIS
   // Entry and grant bookkeeping for the checks below
   // open_q marks entries pushed and neither resolved nor retired.
-  logic   [   EXP_DEPTH-1:0] open_q;
-  logic   [   EXP_DEPTH-1:0] discovery_q;
-  logic   [   NUM_LLIDS-1:0] completed_q;
-  epoch_t                    completed_epoch_q [NUM_LLIDS];
-  tag_t                      completed_tag_q   [NUM_LLIDS];
-  logic                      grant_completion;
-  logic                      repeated_tag;
+  logic   [EXP_DEPTH-1:0] open_q;
+  logic   [EXP_DEPTH-1:0] discovery_q;
+  logic   [NUM_LLIDS-1:0] completed_q;
+  epoch_t                 completed_epoch_q[NUM_LLIDS];
+  tag_t                   completed_tag_q  [NUM_LLIDS];
+  logic                   grant_completion;
+  logic                   repeated_tag;
   assign grant_completion = retire && needs_completion &&
                             chosen.kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
                             32'(chosen.llid) < NUM_LLIDS;

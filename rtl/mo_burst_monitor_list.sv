@@ -1,10 +1,10 @@
-// One expected-burst list, a FIFO in a one-port RAM with one cancel bit and one
-// drop bit per entry in flops. The monitor has two of them, and the LIST
-// parameter is bit 8 of every index this one hands out or answers to. Entries are read ahead into a short pipeline
-// that rebuilds the arrival against now and works out every window edge in
-// port cycles, one add per stage. A push owns the RAM port in its cycle and
-// reads take the cycles between pushes, so ready drops for one cycle after
-// every push.
+// One expected-burst list, a FIFO in a one-port RAM. The monitor has two of
+// them, and the LIST parameter is bit 8 of every index this one hands out or
+// answers to. Cancels of entries not read yet wait in a cancel RAM beside it.
+// Entries are read ahead into a short pipeline that rebuilds the arrival
+// against now in port cycles, one add per stage. A push owns the list RAM port
+// in its cycle and reads take the cycles between pushes, so ready drops for
+// one cycle after every push.
 module mo_burst_monitor_list
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -47,27 +47,27 @@ module mo_burst_monitor_list
   // Pointers and counts
   // Cancels for entries still in the list RAM go to the cancel RAM and take
   // its port first. The list RAM and the cancel RAM are read together.
-  list_index_t                 write_ptr_q;
-  list_index_t                 read_ptr_q;
-  logic        [  COUNT_W-1:0] stored_q;
-  logic        [  COUNT_W-1:0] stored_d;
-  logic        [  COUNT_W-1:0] live_q;
-  logic        [  COUNT_W-1:0] live_d;
-  logic        [  COUNT_W-1:0] dirty_q;
-  logic        [  COUNT_W-1:0] dirty_d;
+  list_index_t                write_ptr_q;
+  list_index_t                read_ptr_q;
+  logic        [ COUNT_W-1:0] stored_q;
+  logic        [ COUNT_W-1:0] stored_d;
+  logic        [ COUNT_W-1:0] live_q;
+  logic        [ COUNT_W-1:0] live_d;
+  logic        [ COUNT_W-1:0] dirty_q;
+  logic        [ COUNT_W-1:0] dirty_d;
   logic        [   COUNT_W:0] taken_words;
-  logic        [ CREDIT_W-1:0] credits_q;
-  logic                        ready_q;
-  logic                        push;
-  logic                        read;
-  logic                        hold;
-  logic                        discovery_landed;
-  logic                        landed;
-  logic                        cancel_here;
-  list_index_t                 cancel_entry;
-  list_index_t                 unread_offset;
-  logic                        cancel_write;
-  logic                        clear;
+  logic        [CREDIT_W-1:0] credits_q;
+  logic                       ready_q;
+  logic                       push;
+  logic                       read;
+  logic                       hold;
+  logic                       discovery_landed;
+  logic                       landed;
+  logic                       cancel_here;
+  list_index_t                cancel_entry;
+  list_index_t                unread_offset;
+  logic                       cancel_write;
+  logic                       clear;
 
   assign cancel_here = cancel_valid_i && cancel_i.index[LIST_INDEX_W] == LIST;
   assign cancel_entry = cancel_i.index[LIST_INDEX_W-1:0];
@@ -131,7 +131,7 @@ module mo_burst_monitor_list
     end
   end
 
-  assign cancel_offset = cancel_entry - land_ptr_q;
+  assign cancel_offset   = cancel_entry - land_ptr_q;
   assign cancel_listed_o = cancel_here && COUNT_W'(cancel_offset) < queued_q;
 
   // List RAM
@@ -205,47 +205,48 @@ module mo_burst_monitor_list
     tag_t        tag;
   } fields_t;
 
-  logic                               read_valid_q;
-  list_index_t                        read_index_q;
-  mark_t                              read_mark_q;
-  logic                               rebuilt_valid_q;
-  fields_t                            rebuilt_fields_q;
-  mark_t                              rebuilt_mark_q;
-  tq_t                                rebuilt_tq_q;
-  phase_t                             rebuilt_phase_q;
-  logic        [        DUR_TQ_W-1:0] rebuilt_length_q;
-  logic                               scaled_valid_q;
-  fields_t                            scaled_fields_q;
-  mark_t                              scaled_mark_q;
-  cycle_t                             scaled_tq_q;
-  logic        [        OFFSET_W-1:0] scaled_offset_q;
-  logic        [ LENGTH_CYCLES_W-1:0] scaled_length_q;
-  logic                               port_valid_q;
-  fields_t                            port_fields_q;
-  mark_t                              port_mark_q;
-  cycle_t                             port_arrival_q;
-  logic        [ LENGTH_CYCLES_W-1:0] port_length_q;
-  logic                               landing_valid_q;
-  fields_t                            landing_fields_q;
-  mark_t                              landing_mark_q;
-  cycle_t                             landing_arrival_q;
-  cycle_t                             landing_close_q;
-  cycle_t                             landing_strobe_q;
+  logic                              read_valid_q;
+  list_index_t                       read_index_q;
+  mark_t                             read_mark_q;
+  logic                              rebuilt_valid_q;
+  fields_t                           rebuilt_fields_q;
+  mark_t                             rebuilt_mark_q;
+  tq_t                               rebuilt_tq_q;
+  phase_t                            rebuilt_phase_q;
+  logic        [       DUR_TQ_W-1:0] rebuilt_length_q;
+  logic                              scaled_valid_q;
+  fields_t                           scaled_fields_q;
+  mark_t                             scaled_mark_q;
+  cycle_t                            scaled_tq_q;
+  logic        [       OFFSET_W-1:0] scaled_offset_q;
+  logic        [LENGTH_CYCLES_W-1:0] scaled_length_q;
+  logic                              port_valid_q;
+  fields_t                           port_fields_q;
+  mark_t                             port_mark_q;
+  cycle_t                            port_arrival_q;
+  logic        [LENGTH_CYCLES_W-1:0] port_length_q;
+  logic                              landing_valid_q;
+  fields_t                           landing_fields_q;
+  mark_t                             landing_mark_q;
+  cycle_t                            landing_arrival_q;
+  cycle_t                            landing_close_q;
+  cycle_t                            landing_strobe_q;
 
   // Cancels of entries in the pipeline
   // An entry read from the RAM takes its cancel word with it. A cancel that
   // comes later is marked in the stage that holds the entry, and the latest
   // cancel of an entry wins, as in the slots.
-  mark_t                              read_mark;
-  mark_t                              rebuilt_mark;
-  mark_t                              scaled_mark;
-  mark_t                              port_mark;
-  mark_t                              landing_mark;
+  mark_t                             read_mark;
+  mark_t                             rebuilt_mark;
+  mark_t                             scaled_mark;
+  mark_t                             port_mark;
+  mark_t                             landing_mark;
 
-  function automatic mark_t cancel_mark(mark_t mark, logic valid, logic hit, logic drop);
+  function automatic mark_t cancel_mark(mark_t mark, logic valid, logic here, list_index_t entry,
+                                        logic drop);
     mark_t marked;
     marked = mark;
-    if (valid && hit) begin
+    if (valid && here && entry == mark.entry) begin
       marked.cancelled = 1'b1;
       marked.drop = drop;
     end
@@ -256,16 +257,14 @@ module mo_burst_monitor_list
     read_mark.entry = read_index_q;
     read_mark.cancelled = read_cancel_word.cancelled || read_mark_q.cancelled;
     read_mark.drop = read_mark_q.cancelled ? read_mark_q.drop : read_cancel_word.drop;
-    read_mark = cancel_mark(read_mark, read_valid_q, cancel_here && cancel_entry == read_index_q,
-                            cancel_i.drop);
-    rebuilt_mark = cancel_mark(rebuilt_mark_q, rebuilt_valid_q,
-                               cancel_here && cancel_entry == rebuilt_mark_q.entry, cancel_i.drop);
-    scaled_mark = cancel_mark(scaled_mark_q, scaled_valid_q,
-                              cancel_here && cancel_entry == scaled_mark_q.entry, cancel_i.drop);
-    port_mark = cancel_mark(port_mark_q, port_valid_q,
-                            cancel_here && cancel_entry == port_mark_q.entry, cancel_i.drop);
-    landing_mark = cancel_mark(landing_mark_q, landing_valid_q,
-                               cancel_here && cancel_entry == landing_mark_q.entry, cancel_i.drop);
+    read_mark = cancel_mark(read_mark, read_valid_q, cancel_here, cancel_entry, cancel_i.drop);
+    rebuilt_mark =
+      cancel_mark(rebuilt_mark_q, rebuilt_valid_q, cancel_here, cancel_entry, cancel_i.drop);
+    scaled_mark =
+      cancel_mark(scaled_mark_q, scaled_valid_q, cancel_here, cancel_entry, cancel_i.drop);
+    port_mark = cancel_mark(port_mark_q, port_valid_q, cancel_here, cancel_entry, cancel_i.drop);
+    landing_mark =
+      cancel_mark(landing_mark_q, landing_valid_q, cancel_here, cancel_entry, cancel_i.drop);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,12 +296,12 @@ module mo_burst_monitor_list
   end
 
   // Upper TQ bits rebuilt from now (stage 1)
-  logic        [       STORED_TQ_W:0] low_difference;
-  logic                               wrapped_forward;
-  logic                               wrapped_back;
-  logic        [TQ_W-STORED_TQ_W-1:0] upper_tq;
-  fields_t                            read_fields;
-  logic        [        DUR_TQ_W-1:0] read_length;
+  logic    [       STORED_TQ_W:0] low_difference;
+  logic                           wrapped_forward;
+  logic                           wrapped_back;
+  logic    [TQ_W-STORED_TQ_W-1:0] upper_tq;
+  fields_t                        read_fields;
+  logic    [        DUR_TQ_W-1:0] read_length;
 
   always_comb begin
     low_difference = {1'b0, read_word.arrival_tq} - {1'b0, now_i.tq[STORED_TQ_W-1:0]};
@@ -315,10 +314,10 @@ module mo_burst_monitor_list
     end else if (wrapped_back) begin
       upper_tq = upper_tq - 1'b1;
     end
-    read_fields.kind  = LIST == LIST_RESERVATION ? GRANT_FIXED : read_word.kind;
-    read_fields.llid  = read_word.llid;
+    read_fields.kind = LIST == LIST_RESERVATION ? GRANT_FIXED : read_word.kind;
+    read_fields.llid = read_word.llid;
     read_fields.epoch = read_word.epoch;
-    read_fields.tag   = read_word.tag;
+    read_fields.tag = read_word.tag;
     read_length = LIST == LIST_RESERVATION ? '0 : read_word.length_tq;
   end
 
@@ -433,14 +432,12 @@ module mo_burst_monitor_list
   `MO_ASSERT(credits_in_range_a, credits_q <= CREDIT_W'(SLOTS))
   `MO_ASSERT(dirty_in_range_a, {1'b0, stored_q} + {1'b0, dirty_q} <= (COUNT_W + 1)'(LIST_DEPTH))
   `MO_ASSERT(cancel_write_listed_a, cancel_write |-> cancel_listed_o)
-  `MO_ASSERT(
-    cancel_marked_once_a,
-    cancel_listed_o && !cancel_write |-> $onehot(
-      {read_valid_q && cancel_entry == read_index_q,
-       rebuilt_valid_q && cancel_entry == rebuilt_mark_q.entry,
-       scaled_valid_q && cancel_entry == scaled_mark_q.entry,
-       port_valid_q && cancel_entry == port_mark_q.entry,
-       landing_valid_q && cancel_entry == landing_mark_q.entry}))
+  `MO_ASSERT(cancel_marked_once_a, cancel_listed_o && !cancel_write |-> $onehot
+                                   ({read_valid_q && cancel_entry == read_index_q,
+                                     rebuilt_valid_q && cancel_entry == rebuilt_mark_q.entry,
+                                     scaled_valid_q && cancel_entry == scaled_mark_q.entry,
+                                     port_valid_q && cancel_entry == port_mark_q.entry,
+                                     landing_valid_q && cancel_entry == landing_mark_q.entry}))
   `MO_ASSERT(landing_mark_entry_a, landing_valid_o |-> landing_mark_q.entry == land_ptr_q)
   `MO_ASSERT(retire_has_entries_a,
              live_q >= COUNT_W'(slot_retire_i) + COUNT_W'(window_retire_i) + stored_q)

@@ -44,7 +44,7 @@ module mo_burst_monitor_slots
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
 
   // Slot state
-  slot_t                    slot_q        [SLOTS];
+  slot_t                    slot_q         [SLOTS];
   logic  [SLOT_COUNT_W-1:0] slot_count_q;
   logic  [       SLOTS-1:0] pending;
   logic  [       SLOTS-1:0] expired;
