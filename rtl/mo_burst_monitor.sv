@@ -1,6 +1,6 @@
 // The burst monitor checks the bursts seen at the receiver against two
 // expected-burst lists, the main list and the reservation list for fixed
-// grants. The oldest entries of each list sit in slots with their windows in
+// grants. The oldest entries of each list sit in slots with their arrivals in
 // port cycles, so a burst start is matched in the cycle it is seen, to one
 // head or the other, and the outcome is registered for the next one. Entries
 // are resolved in place and retire in list order, which is when completions,
@@ -96,8 +96,9 @@ module mo_burst_monitor
   end
 
   // Window edges
-  // Registered from the next cycle, so each holds for the cycle it is used in.
-  // The window registers are locked while the scheduler runs.
+  // Worked out from next_cycle_q, so each is exact in the cycle it is used.
+  // They follow the window registers a cycle late, which is safe because
+  // those are locked while the scheduler runs.
   localparam int unsigned LEAD_W = $bits(cfg_i.brx_lead_cycles) + 1;
 
   edges_t              edges_q;
