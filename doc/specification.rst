@@ -1430,38 +1430,39 @@ low for one cycle after each push. Pushes to the two lists can come in
 consecutive cycles.
 
 Each list also has a cancel RAM of 256 words, one per entry, that holds the
-cancel and drop bits of entries not read yet. It is a 256 x 32 RAM because
-no narrower macro exists, and only two bits of each word are used. The list
-RAM cannot take these bits, because a cancel can come in the cycle of a push
-and the macros have no bit write enables. A cancel for an entry still in
-the list RAM writes its word and has the cancel RAM's port first. A read
-takes the entry from both RAMs in the same cycle, so the cancel RAM adds no
-cycle to the read-ahead. A cancel that comes after the read is marked in the
-read-ahead stage that holds the entry. A word that has been read is cleared
-in a later cycle in which the port is free, oldest first. The words read and
-not yet cleared count against the room of the list, so an entry is always
-pushed onto a clear word. Every word counts as read after reset and the
-clears start in the first cycle, so ready rises in the first cycle after
-reset as before and the clears stay ahead of the pushes. In normal operation
-a word is cleared within a few cycles of its read, so this never lowers
-ready.
+cancel and drop bits of entries not read yet. It is a 256 x 32 RAM, because
+the flow has no narrower macro of 256 words, and only two bits of each word
+are used. The list RAM cannot take these bits, because a cancel can come in
+the cycle of a push and the macros have no bit write enables. A cancel for
+an entry still in the list RAM writes its word and has the cancel RAM's port
+first. A read takes the entry from both RAMs in the same cycle, so the
+cancel RAM adds no cycle to the read-ahead. A cancel that comes after the
+read is marked in the read-ahead stage that holds the entry. A word that
+has been read is cleared in a later cycle in which the port is free, oldest
+first. The words read and not yet cleared count against the room of the
+list, so an entry is always pushed onto a clear word. After reset every
+word counts as read and the clears start in the first cycle, so ready still
+rises in the first cycle after reset and the clears stay ahead of the
+pushes. In normal operation a word is cleared within a few cycles of its
+read, so this never lowers ready.
 
 The read-ahead has four stages after the RAM read. They rebuild the upper
-TQ bits of the arrival against ``now``, convert it to port cycles, add the
-receive latency, and for the main list work out the close and strobe of a
-discovery window. Each list then feeds four slots that hold its oldest
-entries with their arrivals in port cycles. The monitor registers the
-window edges once per cycle for both lists (``now + early_window``,
+TQ bits of the arrival against ``now``, convert it to cycles at the port
+(A plus the receive latency), and for the main list work out the close and
+strobe of a discovery window. Each list then feeds four slots that hold its
+oldest entries with these arrivals. The monitor registers the window edges
+once per cycle for both lists (``now + early_window``,
 ``now + on_time_tol``, ``now - on_time_tol``, ``now - late_window`` and
-``now + 1 + brx_lead``), and each check compares an arrival with one edge.
-For example, an entry has passed its late window once its arrival is before
-``now - late_window``. Every slot is checked for expiry, while only the head
-is checked for its early, on-time and late windows and only the oldest slot
-waiting for its strobe is checked for it. The edges follow the window
-registers one cycle late, and those registers are locked while the
-scheduler runs. The head of a list is its oldest slot entry that is neither
-resolved nor past its late window. Because both heads are in registers, the
-monitor classifies a burst start in the cycle after ``us_burst_start_i``.
+``now + 1 + brx_lead``, with ``now`` in port cycles), and each check
+compares an arrival with one edge. For example, an entry has passed its
+late window once its arrival is before ``now - late_window``. Every slot is
+checked for expiry, while only the head is checked for its early, on-time
+and late windows and only the oldest slot waiting for its strobe is checked
+for it. The edges follow the window registers one cycle late, and those
+registers are locked while the scheduler runs. The head of a list is its
+oldest slot entry that is neither resolved nor past its late window.
+Because both heads are in registers, the monitor classifies a burst start
+in the cycle after ``us_burst_start_i``.
 
 Entries leave each list from its front, once they have a result and their
 strobe has gone out. One entry retires per cycle, and when both fronts are
