@@ -31,7 +31,24 @@ package mo_burst_monitor_pkg;
     logic [DUR_TQ_W-1:0]    length_tq;
   } list_word_t;
 
-  // Entry leaving the read-ahead pipeline, with its windows in port cycles
+  // Cancel word as stored in the cancel RAM
+  localparam int unsigned CANCEL_WORD_W = 32;
+
+  typedef struct packed {
+    logic [CANCEL_WORD_W-3:0] spare;
+    logic                     drop;
+    logic                     cancelled;
+  } cancel_word_t;
+
+  // Cancel state of an entry in the read-ahead pipeline
+  typedef struct packed {
+    list_index_t entry;
+    logic        cancelled;
+    logic        drop;
+  } mark_t;
+
+  // Entry leaving the read-ahead pipeline. Only a discovery entry uses its
+  // window close and strobe, so only the main list fills them in.
   typedef struct packed {
     grant_kind_e kind;
     llid_t       llid;
@@ -39,15 +56,22 @@ package mo_burst_monitor_pkg;
     tag_t        tag;
     exp_index_t  index;
     cycle_t      arrival;
-    cycle_t      early_open;
-    cycle_t      on_time_open;
-    cycle_t      on_time_close;
-    cycle_t      late_close;
     cycle_t      window_close;
     cycle_t      strobe;
     logic        cancelled;
     logic        drop;
   } landing_t;
+
+  // Window edges of the current cycle, shared by every slot. Each one is the
+  // arrival at which an entry crosses that edge now, so a slot keeps only its
+  // arrival and compares it with these.
+  typedef struct packed {
+    cycle_t early_open;
+    cycle_t on_time_open;
+    cycle_t on_time_close;
+    cycle_t late_close;
+    cycle_t strobe;
+  } edges_t;
 
   // Entry in a slot, waiting for its burst, its expiry or its strobe
   typedef struct packed {
@@ -56,13 +80,8 @@ package mo_burst_monitor_pkg;
     llid_t         llid;
     epoch_t        epoch;
     tag_t          tag;
-    exp_index_t    index;
+    list_index_t   entry;
     cycle_t        arrival;
-    cycle_t        early_open;
-    cycle_t        on_time_open;
-    cycle_t        on_time_close;
-    cycle_t        late_close;
-    cycle_t        strobe;
     logic          strobe_done;
     logic          resolved;
     burst_result_e result;
