@@ -77,143 +77,144 @@ module mo_dba
   endfunction
 
   // Init walk and RAM slots
-  logic                           init_done_q;
-  addr_t                          walk_q;
-  logic                           write_slot_q;
-  logic                           ram_req;
-  logic                           ram_we;
-  addr_t                          ram_addr;
-  context_t                       ram_wdata;
-  logic         [  CONTEXT_W-1:0] ram_rdata;
+  logic                             init_done_q;
+  addr_t                            walk_q;
+  logic                             write_slot_q;
+  logic                             ram_req;
+  logic                             ram_we;
+  addr_t                            ram_addr;
+  context_t                         ram_wdata;
+  logic           [  CONTEXT_W-1:0] ram_rdata;
 
   // Input registers
-  logic                           control_held_q;
-  llid_ctrl_t                     control_q;
-  logic                           report_held_q;
-  report_t                        report_q;
-  logic                           completion_held_q;
-  completion_t                    completion_q;
-  logic                           refund_held_q;
-  refund_t                        refund_q;
-  logic                           report_wanted;
-  logic                           completion_kind;
-  logic                           completion_wanted;
-  logic                           control_keep;
-  logic                           report_keep;
-  logic                           completion_keep;
-  logic                           refund_keep;
+  logic                             control_held_q;
+  llid_ctrl_t                       control_q;
+  logic                             report_held_q;
+  report_t                          report_q;
+  logic                             completion_held_q;
+  completion_t                      completion_q;
+  logic                             refund_held_q;
+  refund_t                          refund_q;
+  logic                             report_wanted;
+  logic                             completion_kind;
+  logic                             completion_wanted;
+  logic                             control_keep;
+  logic                             report_keep;
+  logic                             completion_keep;
+  logic                             refund_keep;
 
   // Issue
-  logic                           sweep_valid;
-  llid_t                          sweep_llid;
-  logic                           sweep_restart;
-  logic         [  NUM_LLIDS-1:0] waiting_q;
-  logic                           waiting_found;
-  llid_t                          waiting_llid;
-  logic         [            5:0] claims;
-  logic         [            2:0] claim_count;
-  logic                           spare_credit;
-  logic                           select_valid;
-  op_t                            select_op;
-  logic                           select_busy;
-  logic                           issue;
-  logic                           poll_in_path_q;
-  logic         [OUT_COUNT_W-1:0] credits_q;
-  logic                           popped;
-  logic         [OUT_COUNT_W-1:0] out_count;
+  logic                             sweep_valid;
+  llid_t                            sweep_llid;
+  logic                             sweep_restart;
+  logic           [  NUM_LLIDS-1:0] waiting_q;
+  logic                             waiting_found;
+  llid_t                            waiting_llid;
+  logic           [            5:0] claims;
+  logic           [            2:0] claim_count;
+  logic                             spare_credit;
+  logic                             held_valid;
+  op_t                              held_op;
+  logic                             held_busy;
+  op_t                              sweep_op;
+  logic                             sweep_wanted;
+  logic                             sweep_busy;
+  logic                             select_valid;
+  op_t                              select_op;
+  logic                             select_busy;
+  logic                             issue;
+  logic                             poll_in_path_q;
+  logic           [OUT_COUNT_W-1:0] credits_q;
+  logic                             popped;
+  logic           [OUT_COUNT_W-1:0] out_count;
 
   // Look-up, read and RAM data
-  logic                           look_valid_q;
-  op_t                            look_op_q;
-  qlens_t                         look_lengths_q;
-  logic                           read_valid_q;
-  op_t                            read_op_q;
-  qlens_t                         read_lengths_q;
-  logic                           fetch_valid_q;
-  op_t                            fetch_op_q;
-  qlens_t                         fetch_lengths_q;
-  context_t                       read_context;
-  qlens_t                         fetch_request;
-  refill_time_t                   fetch_elapsed;
+  logic                             look_valid_q;
+  op_t                              look_op_q;
+  logic                             read_valid_q;
+  logic                             fetch_valid_q;
+  op_t                              fetch_op_q;
+  qlens_t                           fetch_lengths_q;
+  context_t                         read_context;
+  logic                             context_match;
+  qlens_t                           fetch_request;
+  refill_time_t                     fetch_elapsed;
+  qlens_t                           request_q;
 
   // Refill multiply, with the table entries
-  logic                           multiply_valid_q;
-  op_t                            multiply_op_q;
-  context_t                       multiply_context_q;
-  qlens_t                         multiply_request_q;
-  refill_time_t                   multiply_elapsed_q;
-  logic                           multiply_epoch_match;
-  logic                           multiply_fill;
-  bytes_t                         cir_refund;
-  bytes_t                         pir_refund;
+  logic                             multiply_valid_q;
+  refill_time_t                     multiply_elapsed_q;
+  logic                             multiply_fill;
+  bytes_t                           cir_refund;
+  bytes_t                           pir_refund;
 
   // Refill sum and clamp
-  logic                           refill_valid_q;
-  op_t                            refill_op_q;
-  context_t                       refill_context_q;
-  qlens_t                         refill_request_q;
-  sla_entry_t                     refill_sla_q;
-  llid_entry_t                    refill_entry_q;
-  cal_count_t                     refill_cal_count_q;
-  tokens_t                        cir_refilled;
-  tokens_t                        pir_refilled;
+  logic                             refill_valid_q;
+  op_t                              refill_op_q;
+  context_state_t                   refill_state_q;
+  sla_entry_t                       refill_sla_q;
+  llid_entry_t                      refill_entry_q;
+  cal_count_t                       refill_cal_count_q;
+  tokens_t                          cir_refilled;
+  tokens_t                          pir_refilled;
 
   // Sizing and decision
-  logic                           decide_valid_q;
-  op_t                            decide_op_q;
-  context_t                       decide_context_q;
-  qlens_t                         decide_request_q;
-  sla_entry_t                     decide_sla_q;
-  llid_entry_t                    decide_entry_q;
-  cal_count_t                     decide_cal_count_q;
-  tokens_t                        decide_cir_q;
-  tokens_t                        decide_pir_q;
-  grant_time_t                    decide_elapsed_q;
-  bytes_t                         decide_total;
-  prefixes_t                      decide_prefix;
-  bytes_t                         decide_window_part;
-  bytes_t                         decide_minimum_part;
-  logic         [     QLEN_W-1:0] decide_unused;
-  addr_t                          decide_addr;
-  pool_t                          pool;
-  bytes_t                         size_total;
-  bytes_t                         size_committed;
-  logic                           size_sufficient;
-  logic                           live;
-  logic                           decide_grant;
-  context_t                       next_context;
-  context_t                       ungranted_context;
-  logic                           next_waiting;
-  grant_req_t                     decide_request;
-  charge_t                        decide_charge;
+  logic                             decide_valid_q;
+  qlens_t                           decide_request_q;
+  tokens_t                          decide_cir_q;
+  tokens_t                          decide_pir_q;
+  grant_time_t                      decide_elapsed_q;
+  bytes_t                           decide_total;
+  prefixes_t                        decide_prefix;
+  bytes_t                           decide_window_part;
+  bytes_t                           decide_minimum_part;
+  logic           [     QLEN_W-1:0] decide_unused;
+  addr_t                            decide_addr;
+  pool_t                            pool;
+  bytes_t                           size_total;
+  bytes_t                           size_committed;
+  logic                             size_sufficient;
+  logic                             live;
+  logic                             decide_grant;
+  context_state_t                   next_state;
+  context_state_t                   ungranted_state;
+  logic                             next_waiting;
+  grant_head_t                      decide_request;
+  charge_t                          decide_charge;
+
+  // Registration's view of the LLID at the decision and the write
+  addr_t                            check_addr;
+  epoch_t                           check_epoch;
+  logic                             check_live;
 
   // Write, charge and split
-  logic                           write_valid_q;
-  llid_t                          write_llid_q;
-  context_t                       write_context_q;
-  context_t                       write_ungranted_q;
-  charge_t                        write_charge_q;
-  context_t                       charged_context;
-  addr_t                          write_addr;
-  logic                           write_live;
-  logic                           pool_update;
-  logic                           ungranted_busy;
-  logic                           charge_fits;
-  logic                           charged_right;
-  bytes_t                         charged_total;
-  bytes_t                         pool_take;
-  logic                           split_valid_q;
-  grant_req_t                     split_request_q;
-  prefixes_t                      split_prefix_q;
-  logic                           split_voided_q;
-  logic                           split_done;
-  logic                           dropped;
-  logic                           push;
-  grant_req_t                     push_grant;
-  logic                           out_push_ready;
-  logic         [    GRANT_W-1:0] out_data;
-  logic                           stat_valid_q;
-  stat_event_t                    stat_q;
+  logic                             write_valid_q;
+  llid_t                            write_llid_q;
+  refill_time_t                     write_now_q;
+  context_state_t                   write_state_q;
+  context_state_t                   write_ungranted_q;
+  charge_t                          write_charge_q;
+  context_state_t                   written_state;
+  context_t                         write_word;
+  addr_t                            write_addr;
+  logic                             write_live;
+  logic                             pool_update;
+  logic                             ungranted_busy;
+  logic                             charge_fits;
+  logic                             charged_right;
+  bytes_t                           charged_total;
+  bytes_t                           pool_take;
+  logic                             split_valid_q;
+  grant_head_t                      split_head_q;
+  logic                             split_voided_q;
+  logic                             split_done;
+  logic                             dropped;
+  logic                             push;
+  grant_req_t                       push_grant;
+  logic                             out_push_ready;
+  logic           [    GRANT_W-1:0] out_data;
+  logic                             stat_valid_q;
+  stat_event_t                      stat_q;
 
   // Init walk, every context inactive with epoch 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -359,65 +360,70 @@ module mo_dba
   end
 
   assign claims[0] = look_valid_q && may_grant(look_op_q.kind);
-  assign claims[1] = read_valid_q && may_grant(read_op_q.kind);
+  assign claims[1] = read_valid_q && may_grant(look_op_q.kind);
   assign claims[2] = fetch_valid_q && may_grant(fetch_op_q.kind);
-  assign claims[3] = multiply_valid_q && may_grant(multiply_op_q.kind);
+  assign claims[3] = multiply_valid_q && may_grant(fetch_op_q.kind);
   assign claims[4] = refill_valid_q && may_grant(refill_op_q.kind);
-  assign claims[5] = decide_valid_q && may_grant(decide_op_q.kind);
+  assign claims[5] = decide_valid_q && may_grant(refill_op_q.kind);
   assign claim_count = 3'($countones(claims));
   assign spare_credit = 32'(credits_q) > 32'(claim_count);
 
   // Issue by fixed priority
+  // The sweep comes last, and its step compare arrives late from the
+  // registers, so its same-LLID stall is worked out apart and picked at the
+  // end.
   always_comb begin
-    select_valid     = 1'b1;
-    select_op        = '0;
-    select_op.now_tq = now_i.tq[REFILL_TIME_W-1:0];
+    held_valid     = 1'b1;
+    held_op        = '0;
+    held_op.now_tq = now_i.tq[REFILL_TIME_W-1:0];
     if (control_held_q) begin
-      select_op.kind  = (control_q.op == LLID_ACTIVATE) ? OP_ACTIVATE : OP_DEREGISTER;
-      select_op.llid  = control_q.llid;
-      select_op.epoch = control_q.epoch;
+      held_op.kind  = (control_q.op == LLID_ACTIVATE) ? OP_ACTIVATE : OP_DEREGISTER;
+      held_op.llid  = control_q.llid;
+      held_op.epoch = control_q.epoch;
     end else if (report_held_q) begin
-      select_op.kind  = OP_REPORT;
-      select_op.llid  = report_q.llid;
-      select_op.epoch = report_q.epoch;
+      held_op.kind  = OP_REPORT;
+      held_op.llid  = report_q.llid;
+      held_op.epoch = report_q.epoch;
     end else if (completion_held_q) begin
-      select_op.kind  = OP_COMPLETION;
-      select_op.llid  = completion_q.llid;
-      select_op.epoch = completion_q.epoch;
-      select_op.tag   = completion_q.tag;
+      held_op.kind  = OP_COMPLETION;
+      held_op.llid  = completion_q.llid;
+      held_op.epoch = completion_q.epoch;
+      held_op.tag   = completion_q.tag;
     end else if (refund_held_q) begin
-      select_op.kind  = OP_REFUND;
-      select_op.llid  = refund_q.llid;
-      select_op.epoch = refund_q.epoch;
-      select_op.bytes = refund_q.bytes;
+      held_op.kind  = OP_REFUND;
+      held_op.llid  = refund_q.llid;
+      held_op.epoch = refund_q.epoch;
+      held_op.bytes = refund_q.bytes;
     end else if (waiting_found && spare_credit) begin
-      select_op.kind = OP_ISSUE;
-      select_op.llid = waiting_llid;
-    end else if (sweep_valid && spare_credit && !poll_in_path_q) begin
-      select_op.kind         = OP_SWEEP;
-      select_op.llid         = sweep_llid;
-      select_op.restart_poll = sweep_restart;
+      held_op.kind = OP_ISSUE;
+      held_op.llid = waiting_llid;
     end else begin
-      select_valid = 1'b0;
+      held_valid = 1'b0;
     end
   end
+
+  always_comb begin
+    sweep_op              = '0;
+    sweep_op.kind         = OP_SWEEP;
+    sweep_op.llid         = sweep_llid;
+    sweep_op.restart_poll = sweep_restart;
+    sweep_op.now_tq       = now_i.tq[REFILL_TIME_W-1:0];
+  end
+
+  assign sweep_wanted = sweep_valid && spare_credit && !poll_in_path_q;
+  assign select_valid = held_valid || sweep_wanted;
+  assign select_op = held_valid ? held_op : sweep_op;
 
   // Same-LLID stall
   // Operations issue in even cycles only, so then they sit in even stages. An
   // operation in the sizing stage writes before a new one reads, and holds back
   // only an issue operation, whose finder mark the decision may still change.
-  always_comb begin
-    select_busy = 1'b0;
-    if (read_valid_q && read_op_q.llid == select_op.llid) begin
-      select_busy = 1'b1;
-    end
-    if (multiply_valid_q && multiply_op_q.llid == select_op.llid) begin
-      select_busy = 1'b1;
-    end
-    if (select_op.kind == OP_ISSUE && decide_valid_q && decide_op_q.llid == select_op.llid) begin
-      select_busy = 1'b1;
-    end
-  end
+  assign held_busy = (read_valid_q && look_op_q.llid == held_op.llid) ||
+      (multiply_valid_q && fetch_op_q.llid == held_op.llid) ||
+      (held_op.kind == OP_ISSUE && decide_valid_q && refill_op_q.llid == held_op.llid);
+  assign sweep_busy = (read_valid_q && look_op_q.llid == sweep_llid) ||
+      (multiply_valid_q && fetch_op_q.llid == sweep_llid);
+  assign select_busy = held_valid ? held_busy : sweep_busy;
 
   assign issue = init_done_q && !write_slot_q && select_valid && !select_busy;
 
@@ -431,7 +437,7 @@ module mo_dba
       poll_in_path_q <= 1'b0;
     end else if (issue && select_op.kind == OP_SWEEP) begin
       poll_in_path_q <= 1'b1;
-    end else if (decide_valid_q && decide_op_q.kind == OP_SWEEP && !decide_grant) begin
+    end else if (decide_valid_q && refill_op_q.kind == OP_SWEEP && !decide_grant) begin
       poll_in_path_q <= 1'b0;
     end else if (popped && grant_o.kind == GRANT_POLL) begin
       poll_in_path_q <= 1'b0;
@@ -454,10 +460,10 @@ module mo_dba
       ram_req   = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = write_addr;
-      ram_wdata = write_live ? charged_context : write_ungranted_q;
+      ram_wdata = write_word;
     end else if (read_valid_q) begin
       ram_req  = 1'b1;
-      ram_addr = address(read_op_q.llid);
+      ram_addr = address(look_op_q.llid);
     end
   end
 
@@ -473,6 +479,9 @@ module mo_dba
     .rdata_o(ram_rdata)
   );
 
+  // The read data holds until the next read, which comes two cycles later at
+  // the earliest, so the multiply stage takes the context straight from the
+  // RAM.
   assign read_context = context_t'(ram_rdata);
 
   // Pipeline valids
@@ -496,33 +505,38 @@ module mo_dba
     end
   end
 
-  // Look-up and read. The REPORT brings its own lengths, every other request
-  // the pending ones.
+  // Operation registers
+  // Operations are at least two cycles apart, so a register loaded as an
+  // operation leaves one stage holds it through the next two. Each one
+  // serves a pair of stages: look_op_q the look-up and read, fetch_op_q the
+  // RAM data and multiply, refill_op_q the refill and decision. The REPORT
+  // lengths are taken from report_q in the cycle after the issue, the last
+  // one before a new REPORT can replace them.
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      look_op_q      <= select_op;
-      look_lengths_q <= report_q.lengths;
+      look_op_q <= select_op;
     end
     if (look_valid_q) begin
-      read_op_q      <= look_op_q;
-      read_lengths_q <= look_lengths_q;
+      fetch_lengths_q <= report_q.lengths;
     end
     if (read_valid_q) begin
-      fetch_op_q      <= read_op_q;
-      fetch_lengths_q <= read_lengths_q;
+      fetch_op_q <= look_op_q;
     end
   end
 
   // RAM data
-  assign fetch_request = (fetch_op_q.kind == OP_REPORT) ? fetch_lengths_q :
+  // A REPORT for the context's epoch brings its own lengths, and every other
+  // operation carries the pending ones. The request is also what the write
+  // stores as the pending lengths, which keeps them whenever they do not
+  // change.
+  assign context_match = read_context.active && read_context.epoch == fetch_op_q.epoch;
+  assign fetch_request = (fetch_op_q.kind == OP_REPORT && context_match) ? fetch_lengths_q :
       read_context.pending_lengths;
   assign fetch_elapsed = read_context.active ? fetch_op_q.now_tq - read_context.last_refill : '0;
 
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin
-      multiply_op_q      <= fetch_op_q;
-      multiply_context_q <= read_context;
-      multiply_request_q <= fetch_request;
+      request_q          <= fetch_request;
       multiply_elapsed_q <= fetch_elapsed;
     end
   end
@@ -530,21 +544,19 @@ module mo_dba
   // Table entries and refill
   // A refund goes into the refill sum, to the committed bucket of an assured
   // or best-effort LLID and to the peak bucket of a best-effort one.
-  assign multiply_epoch_match = multiply_context_q.active &&
-      multiply_context_q.epoch == multiply_op_q.epoch;
-  assign cir_refund = (multiply_op_q.kind == OP_REFUND && multiply_epoch_match &&
+  assign cir_refund = (fetch_op_q.kind == OP_REFUND && context_match &&
                        table_sla_i.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) ?
-      multiply_op_q.bytes : '0;
-  assign pir_refund = (multiply_op_q.kind == OP_REFUND && multiply_epoch_match &&
-                       table_sla_i.sla_class == CLASS_BEST_EFFORT) ? multiply_op_q.bytes : '0;
-  assign multiply_fill = multiply_op_q.kind == OP_ACTIVATE;
+      fetch_op_q.bytes : '0;
+  assign pir_refund = (fetch_op_q.kind == OP_REFUND && context_match &&
+                       table_sla_i.sla_class == CLASS_BEST_EFFORT) ? fetch_op_q.bytes : '0;
+  assign multiply_fill = fetch_op_q.kind == OP_ACTIVATE;
 
   mo_dba_refill u_cir_refill (
     .clk_i    (clk_i),
     .valid_i  (multiply_valid_q),
     .elapsed_i(multiply_elapsed_q),
     .rate_i   (table_sla_i.cir_rate),
-    .tokens_i (multiply_context_q.cir_tokens),
+    .tokens_i (read_context.cir_tokens),
     .depth_i  (table_sla_i.cir_depth),
     .refund_i (cir_refund),
     .fill_i   (multiply_fill),
@@ -556,7 +568,7 @@ module mo_dba
     .valid_i  (multiply_valid_q),
     .elapsed_i(multiply_elapsed_q),
     .rate_i   (table_sla_i.pir_rate),
-    .tokens_i (multiply_context_q.pir_tokens),
+    .tokens_i (read_context.pir_tokens),
     .depth_i  (table_sla_i.pir_depth),
     .refund_i (pir_refund),
     .fill_i   (multiply_fill),
@@ -565,18 +577,24 @@ module mo_dba
 
   always_ff @(posedge clk_i) begin
     if (multiply_valid_q) begin
-      refill_op_q        <= multiply_op_q;
-      refill_context_q   <= multiply_context_q;
-      refill_request_q   <= multiply_request_q;
-      refill_sla_q       <= table_sla_i;
-      refill_entry_q     <= table_llid_i;
-      refill_cal_count_q <= table_cal_count_i;
+      refill_op_q                  <= fetch_op_q;
+      refill_state_q.epoch         <= read_context.epoch;
+      refill_state_q.active        <= read_context.active;
+      refill_state_q.in_service    <= read_context.in_service;
+      refill_state_q.tag           <= read_context.tag;
+      refill_state_q.pending_valid <= read_context.pending_valid;
+      refill_state_q.poll_due      <= read_context.poll_due;
+      refill_state_q.last_grant    <= read_context.last_grant;
+      refill_sla_q                 <= table_sla_i;
+      refill_entry_q               <= table_llid_i;
+      refill_cal_count_q           <= table_cal_count_i;
     end
   end
 
   // Request sums, from the RAM data stage to the sizing stage
   mo_dba_request u_request (
     .clk_i         (clk_i),
+    .valid_i       (refill_valid_q),
     .lengths_i     (fetch_request),
     .window_i      (refill_sla_q.max_window),
     .minimum_i     (cfg_i.min_grant_bytes),
@@ -587,33 +605,27 @@ module mo_dba
     .unused_o      (decide_unused)
   );
 
+  // The buckets and the request stay here through the write
   always_ff @(posedge clk_i) begin
     if (refill_valid_q) begin
-      decide_op_q <= refill_op_q;
-      decide_context_q <= refill_context_q;
-      decide_request_q <= refill_request_q;
-      decide_sla_q <= refill_sla_q;
-      decide_entry_q <= refill_entry_q;
-      decide_cal_count_q <= refill_cal_count_q;
+      decide_request_q <= request_q;
       decide_cir_q <= cir_refilled;
       decide_pir_q <= pir_refilled;
-      decide_elapsed_q   <= refill_op_q.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W] -
-          refill_context_q.last_grant;
+      decide_elapsed_q <= refill_op_q.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W] -
+          refill_state_q.last_grant;
     end
   end
 
   // Sizing and decision
-  assign decide_addr = address(decide_op_q.llid);
-  // Early epoch check, repeated in the write cycle
-  assign live = active_i[decide_addr] && epoch_i[decide_addr] == decide_context_q.epoch;
+  assign decide_addr = address(refill_op_q.llid);
 
   mo_dba_size u_size (
-    .sla_class_i   (decide_sla_q.sla_class),
+    .sla_class_i   (refill_sla_q.sla_class),
     .window_part_i (decide_window_part),
     .minimum_part_i(decide_minimum_part),
     .cir_bytes_i   (decide_cir_q[TOKENS_W-1:RATE_FRAC_W]),
     .pir_bytes_i   (decide_pir_q[TOKENS_W-1:RATE_FRAC_W]),
-    .excess_cap_i  (decide_sla_q.excess_cap),
+    .excess_cap_i  (refill_sla_q.excess_cap),
     .pool_i        (pool),
     .total_o       (size_total),
     .committed_o   (size_committed),
@@ -621,75 +633,94 @@ module mo_dba
   );
 
   mo_dba_decide u_decide (
-    .op_i             (decide_op_q),
-    .context_i        (decide_context_q),
-    .request_i        (decide_request_q),
+    .op_i             (refill_op_q),
+    .state_i          (refill_state_q),
     .request_total_i  (decide_total),
     .elapsed_i        (decide_elapsed_q),
-    .cir_tokens_i     (decide_cir_q),
-    .pir_tokens_i     (decide_pir_q),
     .size_total_i     (size_total),
     .size_committed_i (size_committed),
     .size_sufficient_i(size_sufficient),
     .unused_i         (decide_unused),
-    .sla_i            (decide_sla_q),
-    .entry_i          (decide_entry_q),
-    .cal_count_i      (decide_cal_count_q),
+    .sla_i            (refill_sla_q),
+    .entry_i          (refill_entry_q),
+    .cal_count_i      (refill_cal_count_q),
     .live_i           (live),
     .enable_i         (cfg_i.sched_enable),
     .credit_i         (credits_q != '0),
     .grant_o          (decide_grant),
-    .context_o        (next_context),
-    .ungranted_o      (ungranted_context),
+    .context_o        (next_state),
+    .ungranted_o      (ungranted_state),
     .request_o        (decide_request),
     .charge_o         (decide_charge)
   );
 
-  assign next_waiting = next_context.active && next_context.pending_valid &&
-      !next_context.in_service;
+  assign next_waiting = next_state.active && next_state.pending_valid && !next_state.in_service;
+
+  // Registration's view of the LLID
+  // Registration can retire the epoch after the decision, so the write looks
+  // at its flops again. Decisions fall in even cycles and writes in odd ones,
+  // so both share one look-up, addressed by the slot.
+  assign check_addr   = write_slot_q ? write_addr : decide_addr;
+  assign check_epoch  = write_slot_q ? write_state_q.epoch : refill_state_q.epoch;
+  assign check_live   = active_i[check_addr] && epoch_i[check_addr] == check_epoch;
+  assign live         = check_live;
+  assign write_live   = check_live;
 
   // Write back, charge and split
   always_ff @(posedge clk_i) begin
     if (decide_valid_q) begin
-      write_llid_q      <= decide_op_q.llid;
-      write_context_q   <= next_context;
-      write_ungranted_q <= ungranted_context;
+      write_llid_q      <= refill_op_q.llid;
+      write_now_q       <= refill_op_q.now_tq;
+      write_state_q     <= next_state;
+      write_ungranted_q <= ungranted_state;
     end
     if (decide_valid_q && decide_grant) begin
-      write_charge_q  <= decide_charge;
-      split_request_q <= decide_request;
-      split_prefix_q  <= decide_prefix;
+      write_charge_q <= decide_charge;
+      split_head_q   <= decide_request;
     end
   end
 
-  // Registration can retire the epoch after the decision. We look at its
-  // flops again here, and if the epoch is gone we store the word without the
-  // grant and drop the grant at the split output. The Deregister that follows
-  // clears the rest. The check only selects the written word, gates the pool
-  // and sets a flop, to keep this path to the mux and compare.
+  // If the epoch is gone we store the word without the grant and drop the
+  // grant at the split output. The Deregister that follows clears the rest.
+  // The check only selects the written word, gates the pool and sets a flop,
+  // to keep this path to the mux and compare.
   assign write_addr = address(write_llid_q);
-  assign write_live = active_i[write_addr] && epoch_i[write_addr] == write_context_q.epoch;
+  assign written_state = write_live ? write_state_q : write_ungranted_q;
 
-  // Tokens are taken in whole bytes and the fractions stay
+  // Tokens are taken in whole bytes and the fractions stay. An inactive word
+  // holds no tokens and no refill time.
   always_comb begin
-    charged_context = write_context_q;
-    if (split_valid_q) begin
-      charged_context.cir_tokens[TOKENS_W-1:RATE_FRAC_W] =
-          write_context_q.cir_tokens[TOKENS_W-1:RATE_FRAC_W] - write_charge_q.cir_take;
-      charged_context.pir_tokens[TOKENS_W-1:RATE_FRAC_W] =
-          write_context_q.pir_tokens[TOKENS_W-1:RATE_FRAC_W] - write_charge_q.pir_take;
+    write_word                 = '0;
+    write_word.epoch           = written_state.epoch;
+    write_word.active          = written_state.active;
+    write_word.in_service      = written_state.in_service;
+    write_word.tag             = written_state.tag;
+    write_word.pending_valid   = written_state.pending_valid;
+    write_word.pending_lengths = decide_request_q;
+    write_word.poll_due        = written_state.poll_due;
+    write_word.last_grant      = written_state.last_grant;
+    if (write_state_q.active) begin
+      write_word.cir_tokens  = decide_cir_q;
+      write_word.pir_tokens  = decide_pir_q;
+      write_word.last_refill = write_now_q;
+      if (split_valid_q && write_live) begin
+        write_word.cir_tokens[TOKENS_W-1:RATE_FRAC_W] =
+            decide_cir_q[TOKENS_W-1:RATE_FRAC_W] - write_charge_q.cir_take;
+        write_word.pir_tokens[TOKENS_W-1:RATE_FRAC_W] =
+            decide_pir_q[TOKENS_W-1:RATE_FRAC_W] - write_charge_q.pir_take;
+      end
     end
   end
 
   assign pool_update = split_valid_q && write_live;
   assign ungranted_busy = write_ungranted_q.in_service || write_ungranted_q.pending_valid;
-  assign charge_fits = write_charge_q.cir_take <= write_context_q.cir_tokens[TOKENS_W-1:RATE_FRAC_W]
-      && write_charge_q.pir_take <= write_context_q.pir_tokens[TOKENS_W-1:RATE_FRAC_W] &&
+  assign charge_fits = write_charge_q.cir_take <= decide_cir_q[TOKENS_W-1:RATE_FRAC_W] &&
+      write_charge_q.pir_take <= decide_pir_q[TOKENS_W-1:RATE_FRAC_W] &&
       (!write_charge_q.pool_draw || write_charge_q.cir_take <= write_charge_q.pir_take);
   assign charged_total = write_charge_q.pool_draw ? write_charge_q.pir_take :
       write_charge_q.cir_take;
-  assign charged_right = split_request_q.total_bytes == '0 ||
-      split_request_q.total_bytes == charged_total;
+  assign charged_right = split_head_q.total_bytes == '0 ||
+      split_head_q.total_bytes == charged_total;
   assign pool_take = write_charge_q.pool_draw ? write_charge_q.pir_take - write_charge_q.cir_take :
       '0;
 
@@ -718,8 +749,9 @@ module mo_dba
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .valid_i  (split_valid_q),
-    .request_i(split_request_q),
-    .prefix_i (split_prefix_q),
+    .head_i   (split_head_q),
+    .lengths_i(decide_request_q),
+    .prefix_i (decide_prefix),
     .valid_o  (split_done),
     .grant_o  (push_grant)
   );
@@ -770,7 +802,8 @@ module mo_dba
   // Unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i, now_i.phase, now_i.tq[TQ_W-1:REFILL_TIME_W],
-                           report_q.bitmap, completion_q.kind, completion_q.result};
+                           report_q.bitmap, completion_q.kind, completion_q.result,
+                           read_context.spare};
 
   // Assertions
   `MO_ASSERT_KNOWN(control_valid_known_a, llid_ctrl_valid_i)
@@ -797,18 +830,19 @@ module mo_dba
   `MO_ASSERT(issue_with_even_stages_a,
              issue |-> !look_valid_q && !fetch_valid_q && !refill_valid_q && !write_valid_q)
   `MO_ASSERT(write_in_odd_slot_a, write_valid_q |-> write_slot_q)
+  `MO_ASSERT(decide_in_even_slot_a, decide_valid_q |-> !write_slot_q)
+  `MO_ASSERT(split_with_write_a, split_valid_q |-> write_valid_q)
   `MO_ASSERT(output_room_a, push |-> out_push_ready)
   `MO_ASSERT(sweep_alone_a, issue && select_op.kind == OP_SWEEP |-> !poll_in_path_q)
   `MO_ASSERT(issue_marked_a, issue && select_op.kind == OP_ISSUE |-> waiting_q[address(
                              select_op.llid)])
   `MO_ASSERT(low_priority_credit_a,
-             decide_valid_q && decide_op_q.kind inside {OP_ISSUE, OP_SWEEP} |-> credits_q != '0)
-  `MO_ASSERT(
-    poll_is_empty_a,
-    split_valid_q && split_request_q.kind == GRANT_POLL |-> split_request_q.total_bytes == '0)
+             decide_valid_q && refill_op_q.kind inside {OP_ISSUE, OP_SWEEP} |-> credits_q != '0)
+  `MO_ASSERT(poll_is_empty_a,
+             split_valid_q && split_head_q.kind == GRANT_POLL |-> split_head_q.total_bytes == '0)
   `MO_ASSERT(withdrawn_at_split_output_a, split_voided_q |-> split_done)
   `MO_ASSERT(only_grant_withdrawn_a,
-             write_valid_q && !split_valid_q |-> write_ungranted_q == write_context_q)
+             write_valid_q && !split_valid_q |-> write_ungranted_q == write_state_q)
   `MO_ASSERT(withdrawn_leaves_idle_a, split_valid_q && !write_live |-> !ungranted_busy)
   `MO_ASSERT(charge_within_tokens_a, split_valid_q |-> charge_fits)
   `MO_ASSERT(grant_is_charged_a, split_valid_q |-> charged_right)
@@ -842,19 +876,17 @@ module mo_dba
   assign poll_dropped = dropped && push_grant.kind == GRANT_POLL;
 
   // A grant stands if registration still holds its epoch in the write cycle
-  assign split_addr = address(split_request_q.llid);
-  assign registered = active_i[split_addr] && epoch_i[split_addr] == split_request_q.epoch;
-  assign epoch_current = write_context_q.active && registered;
+  assign split_addr = address(split_head_q.llid);
+  assign registered = active_i[split_addr] && epoch_i[split_addr] == split_head_q.epoch;
+  assign epoch_current = write_state_q.active && registered;
   assign kept = split_valid_q && epoch_current;
-  assign frees_service = decide_op_q.kind == OP_COMPLETION &&
-      decide_op_q.tag == decide_context_q.tag;
-  assign multiply_addr = address(multiply_op_q.llid);
-  assign multiply_waiting = multiply_context_q.active && multiply_context_q.pending_valid &&
-      !multiply_context_q.in_service;
-  assign marked_right = multiply_op_q.kind == OP_ISSUE ||
-      waiting_q[multiply_addr] == multiply_waiting;
-  assign multiply_has_grant = issued_epoch_q[multiply_addr] == multiply_context_q.epoch &&
-      issued_tag_q[multiply_addr] == multiply_context_q.tag;
+  assign frees_service = refill_op_q.kind == OP_COMPLETION && refill_op_q.tag == refill_state_q.tag;
+  assign multiply_addr = address(fetch_op_q.llid);
+  assign multiply_waiting = read_context.active && read_context.pending_valid &&
+      !read_context.in_service;
+  assign marked_right = fetch_op_q.kind == OP_ISSUE || waiting_q[multiply_addr] == multiply_waiting;
+  assign multiply_has_grant = issued_epoch_q[multiply_addr] == read_context.epoch &&
+      issued_tag_q[multiply_addr] == read_context.tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -868,28 +900,28 @@ module mo_dba
         busy_q[address(write_llid_q)] <= 1'b0;
       end
       if (read_valid_q) begin
-        busy_q[address(read_op_q.llid)] <= 1'b1;
+        busy_q[address(look_op_q.llid)] <= 1'b1;
       end
       if (kept) begin
-        issued_epoch_q[split_addr] <= split_request_q.epoch;
-        issued_tag_q[split_addr]   <= split_request_q.tag;
+        issued_epoch_q[split_addr] <= split_head_q.epoch;
+        issued_tag_q[split_addr]   <= split_head_q.tag;
       end
       polls_q <= polls_q + 2'(poll_granted) - 2'(poll_popped) - 2'(poll_dropped);
       splitting_q <= splitting_q + 3'(granted) - 3'(split_done);
     end
   end
 
-  `MO_ASSERT(one_operation_per_llid_a, read_valid_q |-> !busy_q[address(read_op_q.llid)])
+  `MO_ASSERT(one_operation_per_llid_a, read_valid_q |-> !busy_q[address(look_op_q.llid)])
   `MO_ASSERT(write_after_read_a, write_valid_q |-> busy_q[address(write_llid_q)])
   `MO_ASSERT(grant_for_current_epoch_a, split_valid_q |=> split_voided_q == !$past(epoch_current))
-  `MO_ASSERT(one_grant_in_service_a, granted |-> !decide_context_q.in_service || frees_service)
+  `MO_ASSERT(one_grant_in_service_a, granted |-> !refill_state_q.in_service || frees_service)
   `MO_ASSERT(in_service_has_grant_a,
-             multiply_valid_q && multiply_context_q.in_service |-> multiply_has_grant)
+             multiply_valid_q && read_context.in_service |-> multiply_has_grant)
   `MO_ASSERT(pending_when_active_a,
-             multiply_valid_q && multiply_context_q.pending_valid |-> multiply_context_q.active)
+             multiply_valid_q && read_context.pending_valid |-> read_context.active)
   `MO_ASSERT(waiting_marked_a, multiply_valid_q |-> marked_right)
   `MO_ASSERT(issue_finds_waiting_a,
-             multiply_valid_q && multiply_op_q.kind == OP_ISSUE |-> multiply_waiting)
+             multiply_valid_q && fetch_op_q.kind == OP_ISSUE |-> multiply_waiting)
   `MO_ASSERT(credits_counted_a, 32'(credits_q) + 32'(splitting_q) + 32'(out_count) == OUT_DEPTH)
   `MO_ASSERT(one_poll_in_path_a, polls_q <= 2'd1 && (polls_q == '0 || poll_in_path_q))
 
@@ -898,23 +930,23 @@ module mo_dba
   logic fixed_listed;
   logic fixed_held;
 
-  assign fixed_listed = decide_sla_q.sla_class == CLASS_FIXED && decide_cal_count_q != '0;
-  assign fixed_held = fixed_listed && next_context.poll_due && !decide_grant;
+  assign fixed_listed = refill_sla_q.sla_class == CLASS_FIXED && refill_cal_count_q != '0;
+  assign fixed_held = fixed_listed && next_state.poll_due && !decide_grant;
 
-  assign report_replaces = decide_op_q.kind == OP_REPORT && decide_context_q.pending_valid &&
-      next_context.pending_valid;
-  assign refund_clamps = decide_op_q.kind == OP_REFUND &&
-      decide_cir_q == {decide_sla_q.cir_depth, RATE_FRAC_W'(0)};
+  assign report_replaces = refill_op_q.kind == OP_REPORT && refill_state_q.pending_valid &&
+      next_state.pending_valid;
+  assign refund_clamps = refill_op_q.kind == OP_REFUND &&
+      decide_cir_q == {refill_sla_q.cir_depth, RATE_FRAC_W'(0)};
 
   `MO_COVER(same_llid_stall_c, init_done_q && !write_slot_q && select_valid && select_busy)
   `MO_COVER(grant_waits_c,
-            decide_valid_q && decide_op_q.kind inside {OP_REPORT, OP_COMPLETION} && next_waiting)
-  `MO_COVER(waiting_served_c, decide_valid_q && decide_op_q.kind == OP_ISSUE && decide_grant)
-  `MO_COVER(waiting_replaced_c, decide_valid_q && report_replaces && !decide_context_q.in_service)
-  `MO_COVER(restart_poll_c, decide_valid_q && decide_op_q.restart_poll && decide_grant)
+            decide_valid_q && refill_op_q.kind inside {OP_REPORT, OP_COMPLETION} && next_waiting)
+  `MO_COVER(waiting_served_c, decide_valid_q && refill_op_q.kind == OP_ISSUE && decide_grant)
+  `MO_COVER(waiting_replaced_c, decide_valid_q && report_replaces && !refill_state_q.in_service)
+  `MO_COVER(restart_poll_c, decide_valid_q && refill_op_q.restart_poll && decide_grant)
   `MO_COVER(poll_held_back_c, sweep_valid && poll_in_path_q && !select_valid)
   `MO_COVER(pending_replaced_c, decide_valid_q && report_replaces)
-  `MO_COVER(pending_served_c, decide_valid_q && decide_op_q.kind == OP_COMPLETION && decide_grant)
+  `MO_COVER(pending_served_c, decide_valid_q && refill_op_q.kind == OP_COMPLETION && decide_grant)
   `MO_COVER(refund_clamped_c, decide_valid_q && refund_clamps)
   `MO_COVER(grant_withdrawn_c, dropped && push_grant.kind == GRANT_DYNAMIC)
   `MO_COVER(poll_withdrawn_c, poll_dropped)
@@ -923,7 +955,7 @@ module mo_dba
   `MO_COVER(pool_drawn_c, pool_update && pool_take != '0)
   `MO_COVER(pool_saturated_c, pool_update && pool == '1)
   `MO_COVER(pool_cleared_c, cycle_boundary_i && pool != '0)
-  `MO_COVER(fixed_not_polled_c, decide_valid_q && decide_op_q.kind == OP_SWEEP && fixed_held)
+  `MO_COVER(fixed_not_polled_c, decide_valid_q && refill_op_q.kind == OP_SWEEP && fixed_held)
 
   // Every active LLID is refilled within 2^21 TQ of running time, so the
   // elapsed time never wraps its 22 bits. We count cycles rather than read
@@ -954,7 +986,7 @@ module mo_dba
       end
       if (write_valid_q) begin
         visited_q[write_addr] <= cycles_q;
-        tracked_q[write_addr] <= write_context_q.active;
+        tracked_q[write_addr] <= write_state_q.active;
       end
       audit_q <= (audit_q == LAST_ADDR) ? '0 : audit_q + 1'b1;
     end

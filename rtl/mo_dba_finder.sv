@@ -42,15 +42,18 @@ module mo_dba_finder
   llid_t                             start_q;
   group_index_t                      start_group;
   offset_t                           start_offset;
+  group_t                            start_bits;
 
   logic         [        GROUPS-1:0] any_q;
   logic         [        GROUPS-1:0] any_upper_q;
   offset_t      [        GROUPS-1:0] first_q;
-  offset_t      [        GROUPS-1:0] first_upper_q;
+  group_index_t                      start_group_q;
+  offset_t                           start_first_q;
 
   logic                              use_upper;
   logic         [        GROUPS-1:0] groups_found;
   group_index_t                      group_pick;
+  offset_t                           offset_pick;
 
   always_comb begin
     marked                = '0;
@@ -68,30 +71,34 @@ module mo_dba_finder
     end
   end
 
-  // Stage 1: each group's first marked LLID, and its first at or after start
+  // Stage 1: each group's first marked LLID, and the first at or after start.
+  // Only the start group is cut at the start offset, so it alone needs a
+  // second search.
+  assign start_bits = marked[start_group*GROUP_W+:GROUP_W] & ('1 << start_offset);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       any_q         <= '0;
       any_upper_q   <= '0;
       first_q       <= '0;
-      first_upper_q <= '0;
+      start_group_q <= '0;
+      start_first_q <= '0;
     end else begin
       for (int unsigned group = 0; group < GROUPS; group++) begin
         group_t bits;
-        group_t upper;
         bits = marked[group*GROUP_W+:GROUP_W];
+        any_q[group]   <= |bits;
+        first_q[group] <= first_in_group(bits);
         if (group_index_t'(group) > start_group) begin
-          upper = bits;
+          any_upper_q[group] <= |bits;
         end else if (group_index_t'(group) == start_group) begin
-          upper = bits & ('1 << start_offset);
+          any_upper_q[group] <= |start_bits;
         end else begin
-          upper = '0;
+          any_upper_q[group] <= 1'b0;
         end
-        any_q[group]         <= |bits;
-        any_upper_q[group]   <= |upper;
-        first_q[group]       <= first_in_group(bits);
-        first_upper_q[group] <= first_in_group(upper);
       end
+      start_group_q <= start_group;
+      start_first_q <= first_in_group(start_bits);
     end
   end
 
@@ -109,8 +116,11 @@ module mo_dba_finder
     end
   end
 
+  assign offset_pick = (use_upper && group_pick == start_group_q) ? start_first_q :
+      first_q[group_pick];
+
   assign found_o = |groups_found;
-  assign llid_o  = {group_pick, use_upper ? first_upper_q[group_pick] : first_q[group_pick]};
+  assign llid_o = {group_pick, offset_pick};
 
   // Assertions
   `MO_ASSERT(taken_when_found_a, taken_i |-> found_o)

@@ -39,6 +39,28 @@ package mo_dba_pkg;
     logic [SPARE_W-1:0] spare;
   } context_t;
 
+  // Fields of the context word that the decision reads and changes. The
+  // buckets, the last refill and the pending lengths travel apart from it.
+  typedef struct packed {
+    epoch_t      epoch;
+    logic        active;
+    logic        in_service;
+    tag_t        tag;
+    logic        pending_valid;
+    logic        poll_due;
+    grant_time_t last_grant;
+  } context_state_t;
+
+  // A grant before the split, without its queue lengths
+  typedef struct packed {
+    grant_kind_e kind;
+    llid_t       llid;
+    epoch_t      epoch;
+    tag_t        tag;
+    qmask_t      force_report;
+    bytes_t      total_bytes;
+  } grant_head_t;
+
   typedef enum logic [2:0] {
     OP_ACTIVATE   = 3'd0,
     OP_DEREGISTER = 3'd1,

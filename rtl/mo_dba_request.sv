@@ -2,12 +2,15 @@
 // the one-stage split needs, the total Q, and Q against the window and the
 // minimum grant. Lengths go in at the RAM data stage and the results come out
 // registered three cycles later, with the window and minimum taken in the
-// cycle before that.
+// cycle before that. The running sums load only with an operation, so they
+// stay for the split in the cycle after the decision.
 module mo_dba_request
   import mo_pkg::*;
   import mo_dba_pkg::*;
 (
   input  logic                   clk_i,
+  // an operation in the last stage
+  input  logic                   valid_i,
   input  qlens_t                 lengths_i,
   input  logic      [QLEN_W-1:0] window_i,
   input  logic      [QLEN_W-1:0] minimum_i,
@@ -69,8 +72,13 @@ module mo_dba_request
   assign unused_wide = {1'b0, bytes_t'(window_i)} - {1'b0, total};
 
   always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      prefix_o <= prefix;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     total_o        <= total;
-    prefix_o       <= prefix;
     window_part_o  <= unused_wide[BYTES_W] ? bytes_t'(window_i) : total;
     minimum_part_o <= (total > bytes_t'(minimum_i)) ? bytes_t'(minimum_i) : total;
     unused_o       <= unused_wide[BYTES_W] ? '0 : unused_wide[QLEN_W-1:0];

@@ -7,14 +7,15 @@ module mo_dba_split
   import mo_pkg::*;
   import mo_dba_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // total_bytes is the grant size and lengths the reported queues
-  input  logic       valid_i,
-  input  grant_req_t request_i,
-  input  prefixes_t  prefix_i,
-  output logic       valid_o,
-  output grant_req_t grant_o
+  input  logic        valid_i,
+  input  grant_head_t head_i,
+  input  qlens_t      lengths_i,
+  input  prefixes_t   prefix_i,
+  output logic        valid_o,
+  output grant_req_t  grant_o
 );
 
   `include "mo_assert.svh"
@@ -31,13 +32,19 @@ module mo_dba_split
   always_comb begin
     bytes_t room;
 
-    grant        = request_i;
-    grant.bitmap = '0;
+    grant              = '0;
+    grant.kind         = head_i.kind;
+    grant.llid         = head_i.llid;
+    grant.epoch        = head_i.epoch;
+    grant.tag          = head_i.tag;
+    grant.force_report = head_i.force_report;
+    grant.total_bytes  = head_i.total_bytes;
+    grant.lengths      = lengths_i;
     for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-      room = request_i.total_bytes - start[queue];
-      if (request_i.total_bytes <= start[queue]) begin
+      room = head_i.total_bytes - start[queue];
+      if (head_i.total_bytes <= start[queue]) begin
         grant.lengths[queue] = '0;
-      end else if (room < bytes_t'(request_i.lengths[queue])) begin
+      end else if (room < bytes_t'(lengths_i[queue])) begin
         grant.lengths[queue] = qlen_t'(room);
       end
       grant.bitmap[queue] = grant.lengths[queue] != '0;
