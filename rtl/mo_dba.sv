@@ -54,7 +54,6 @@ module mo_dba
   `include "mo_assert.svh"
 
   localparam int unsigned ADDR_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
-  localparam int unsigned GRANT_W = $bits(grant_req_t);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(NUM_LLIDS - 1);
@@ -207,12 +206,9 @@ module mo_dba
   logic                             split_valid_q;
   grant_head_t                      split_head_q;
   logic                             split_voided_q;
-  logic                             split_done;
+  logic                             split_done_q;
   logic                             dropped;
   logic                             push;
-  grant_req_t                       push_grant;
-  logic                             out_push_ready;
-  logic           [    GRANT_W-1:0] out_data;
   logic                             stat_valid_q;
   stat_event_t                      stat_q;
 
@@ -441,7 +437,7 @@ module mo_dba
       poll_in_path_q <= 1'b0;
     end else if (popped && grant_o.kind == GRANT_POLL) begin
       poll_in_path_q <= 1'b0;
-    end else if (dropped && push_grant.kind == GRANT_POLL) begin
+    end else if (dropped && split_head_q.kind == GRANT_POLL) begin
       poll_in_path_q <= 1'b0;
     end
   end
@@ -536,9 +532,12 @@ module mo_dba
 
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin
-      request_q          <= fetch_request;
-      multiply_elapsed_q <= fetch_elapsed;
+      request_q <= fetch_request;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    multiply_elapsed_q <= fetch_elapsed;
   end
 
   // Table entries and refill
@@ -553,7 +552,6 @@ module mo_dba
 
   mo_dba_refill u_cir_refill (
     .clk_i    (clk_i),
-    .valid_i  (multiply_valid_q),
     .elapsed_i(multiply_elapsed_q),
     .rate_i   (table_sla_i.cir_rate),
     .tokens_i (read_context.cir_tokens),
@@ -565,7 +563,6 @@ module mo_dba
 
   mo_dba_refill u_pir_refill (
     .clk_i    (clk_i),
-    .valid_i  (multiply_valid_q),
     .elapsed_i(multiply_elapsed_q),
     .rate_i   (table_sla_i.pir_rate),
     .tokens_i (read_context.pir_tokens),
@@ -596,6 +593,7 @@ module mo_dba
     .clk_i         (clk_i),
     .valid_i       (refill_valid_q),
     .lengths_i     (fetch_request),
+    .held_i        (request_q),
     .window_i      (refill_sla_q.max_window),
     .minimum_i     (cfg_i.min_grant_bytes),
     .total_o       (decide_total),
@@ -609,11 +607,14 @@ module mo_dba
   always_ff @(posedge clk_i) begin
     if (refill_valid_q) begin
       decide_request_q <= request_q;
-      decide_cir_q <= cir_refilled;
-      decide_pir_q <= pir_refilled;
-      decide_elapsed_q <= refill_op_q.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W] -
-          refill_state_q.last_grant;
+      decide_cir_q     <= cir_refilled;
+      decide_pir_q     <= pir_refilled;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    decide_elapsed_q <= refill_op_q.now_tq[LAST_GRANT_LSB+:LAST_GRANT_W] -
+        refill_state_q.last_grant;
   end
 
   // Sizing and decision
@@ -739,43 +740,35 @@ module mo_dba
     if (!rst_ni) begin
       split_valid_q  <= 1'b0;
       split_voided_q <= 1'b0;
+      split_done_q   <= 1'b0;
     end else begin
       split_valid_q  <= decide_valid_q && decide_grant;
       split_voided_q <= split_valid_q && !write_live;
+      split_done_q   <= split_valid_q;
     end
   end
 
-  mo_dba_split u_split (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (split_valid_q),
-    .head_i   (split_head_q),
-    .lengths_i(decide_request_q),
-    .prefix_i (decide_prefix),
-    .valid_o  (split_done),
-    .grant_o  (push_grant)
-  );
-
-  assign dropped = split_done && split_voided_q;
-  assign push    = split_done && !split_voided_q;
-
-  // Output queue to the timeline
-  mo_fifo #(
-    .WIDTH(GRANT_W),
+  // Split and output queue to the timeline. The grant goes into the queue in
+  // its write cycle and counts from the next one, where split_head_q still
+  // holds it for the credit and statistics.
+  mo_dba_split #(
     .DEPTH(OUT_DEPTH)
-  ) u_output (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(push),
-    .push_ready_o(out_push_ready),
-    .push_data_i (push_grant),
-    .pop_valid_o (grant_valid_o),
-    .pop_ready_i (grant_ready_i),
-    .pop_data_o  (out_data),
-    .count_o     (out_count)
+  ) u_split (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .write_i    (split_valid_q),
+    .head_i     (split_head_q),
+    .lengths_i  (decide_request_q),
+    .prefix_i   (decide_prefix),
+    .commit_i   (push),
+    .pop_valid_o(grant_valid_o),
+    .pop_ready_i(grant_ready_i),
+    .grant_o    (grant_o),
+    .count_o    (out_count)
   );
 
-  assign grant_o = grant_req_t'(out_data);
+  assign dropped = split_done_q && split_voided_q;
+  assign push    = split_done_q && !split_voided_q;
 
   // Granted bytes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -788,10 +781,10 @@ module mo_dba
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      stat_q.llid <= push_grant.llid;
+      stat_q.llid <= split_head_q.llid;
       stat_q.counter <= STAT_GRANT_BYTES;
-      stat_q.amount  <= (push_grant.total_bytes > bytes_t'(AMOUNT_MAX)) ? AMOUNT_MAX :
-          STAT_AMOUNT_W'(push_grant.total_bytes);
+      stat_q.amount  <= (split_head_q.total_bytes > bytes_t'(AMOUNT_MAX)) ? AMOUNT_MAX :
+          STAT_AMOUNT_W'(split_head_q.total_bytes);
     end
   end
 
@@ -832,7 +825,7 @@ module mo_dba
   `MO_ASSERT(write_in_odd_slot_a, write_valid_q |-> write_slot_q)
   `MO_ASSERT(decide_in_even_slot_a, decide_valid_q |-> !write_slot_q)
   `MO_ASSERT(split_with_write_a, split_valid_q |-> write_valid_q)
-  `MO_ASSERT(output_room_a, push |-> out_push_ready)
+  `MO_ASSERT(output_room_a, push |-> out_count != OUT_COUNT_W'(OUT_DEPTH))
   `MO_ASSERT(sweep_alone_a, issue && select_op.kind == OP_SWEEP |-> !poll_in_path_q)
   `MO_ASSERT(issue_marked_a, issue && select_op.kind == OP_ISSUE |-> waiting_q[address(
                              select_op.llid)])
@@ -840,7 +833,7 @@ module mo_dba
              decide_valid_q && refill_op_q.kind inside {OP_ISSUE, OP_SWEEP} |-> credits_q != '0)
   `MO_ASSERT(poll_is_empty_a,
              split_valid_q && split_head_q.kind == GRANT_POLL |-> split_head_q.total_bytes == '0)
-  `MO_ASSERT(withdrawn_at_split_output_a, split_voided_q |-> split_done)
+  `MO_ASSERT(withdrawn_at_split_output_a, split_voided_q |-> split_done_q)
   `MO_ASSERT(only_grant_withdrawn_a,
              write_valid_q && !split_valid_q |-> write_ungranted_q == write_state_q)
   `MO_ASSERT(withdrawn_leaves_idle_a, split_valid_q && !write_live |-> !ungranted_busy)
@@ -873,7 +866,7 @@ module mo_dba
   assign granted = decide_valid_q && decide_grant;
   assign poll_granted = granted && decide_request.kind == GRANT_POLL;
   assign poll_popped = popped && grant_o.kind == GRANT_POLL;
-  assign poll_dropped = dropped && push_grant.kind == GRANT_POLL;
+  assign poll_dropped = dropped && split_head_q.kind == GRANT_POLL;
 
   // A grant stands if registration still holds its epoch in the write cycle
   assign split_addr = address(split_head_q.llid);
@@ -907,7 +900,7 @@ module mo_dba
         issued_tag_q[split_addr]   <= split_head_q.tag;
       end
       polls_q <= polls_q + 2'(poll_granted) - 2'(poll_popped) - 2'(poll_dropped);
-      splitting_q <= splitting_q + 3'(granted) - 3'(split_done);
+      splitting_q <= splitting_q + 3'(granted) - 3'(split_done_q);
     end
   end
 
@@ -948,7 +941,7 @@ module mo_dba
   `MO_COVER(pending_replaced_c, decide_valid_q && report_replaces)
   `MO_COVER(pending_served_c, decide_valid_q && refill_op_q.kind == OP_COMPLETION && decide_grant)
   `MO_COVER(refund_clamped_c, decide_valid_q && refund_clamps)
-  `MO_COVER(grant_withdrawn_c, dropped && push_grant.kind == GRANT_DYNAMIC)
+  `MO_COVER(grant_withdrawn_c, dropped && split_head_q.kind == GRANT_DYNAMIC)
   `MO_COVER(poll_withdrawn_c, poll_dropped)
   `MO_COVER(report_only_grant_c,
             granted && decide_request.kind == GRANT_DYNAMIC && !size_sufficient)
