@@ -1,13 +1,14 @@
 // Lazy refill of one token bucket over two stages. The elapsed time times the
 // rate is formed as four partial products in the first stage, and the second
 // adds them to the bucket and to any refund and clamps the sum at the depth.
-// The result leaves unregistered from the second stage.
+// The result leaves unregistered from the second stage. The stage registers
+// load every cycle, because the result is taken only in the cycle after an
+// operation's multiply.
 module mo_dba_refill
   import mo_pkg::*;
   import mo_dba_pkg::*;
 (
   input  logic                       clk_i,
-  input  logic                       valid_i,
   input  refill_time_t               elapsed_i,
   input  logic         [ RATE_W-1:0] rate_i,
   input  tokens_t                    tokens_i,
@@ -46,16 +47,14 @@ module mo_dba_refill
 
   // Partial products
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      low_low_q   <= elapsed_i[HALF_W-1:0] * rate_i[HALF_W-1:0];
-      low_high_q  <= elapsed_i[HALF_W-1:0] * rate_i[RATE_W-1:HALF_W];
-      high_low_q  <= elapsed_i[REFILL_TIME_W-1:HALF_W] * rate_i[HALF_W-1:0];
-      high_high_q <= elapsed_i[REFILL_TIME_W-1:HALF_W] * rate_i[RATE_W-1:HALF_W];
-      tokens_q    <= tokens_i;
-      depth_q     <= depth_i;
-      refund_q    <= refund_i;
-      fill_q      <= fill_i;
-    end
+    low_low_q   <= elapsed_i[HALF_W-1:0] * rate_i[HALF_W-1:0];
+    low_high_q  <= elapsed_i[HALF_W-1:0] * rate_i[RATE_W-1:HALF_W];
+    high_low_q  <= elapsed_i[REFILL_TIME_W-1:HALF_W] * rate_i[HALF_W-1:0];
+    high_high_q <= elapsed_i[REFILL_TIME_W-1:HALF_W] * rate_i[RATE_W-1:HALF_W];
+    tokens_q    <= tokens_i;
+    depth_q     <= depth_i;
+    refund_q    <= refund_i;
+    fill_q      <= fill_i;
   end
 
   // Sum and clamp
