@@ -21,7 +21,7 @@ module mo_dba_sweep
   localparam logic [STEP_W-1:0] MIN_STEP = STEP_W'(2);
   localparam llid_t LAST_LLID = llid_t'(NUM_LLIDS - 1);
 
-  logic  [STEP_W-1:0] step;
+  logic  [  STEP_W:0] waited_next;
   logic  [STEP_W-1:0] waited_q;
   llid_t              pointer_q;
   logic               due;
@@ -29,9 +29,11 @@ module mo_dba_sweep
   logic               started_q;
   logic  [LEFT_W-1:0] restart_left_q;
 
-  // Steps below the legal minimum count as the minimum
-  assign step = (step_cycles_i < MIN_STEP) ? MIN_STEP : step_cycles_i;
-  assign due  = waited_q >= step - 1'b1;
+  // Steps below the legal minimum count as the minimum. The step is compared
+  // as it comes from the registers, without the clamp and decrement, because
+  // the result runs on to the issue and the table look-up.
+  assign waited_next = {1'b0, waited_q} + 1'b1;
+  assign due = waited_q >= MIN_STEP - 1'b1 && waited_next >= {1'b0, step_cycles_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
