@@ -14,7 +14,7 @@ proof: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_ram_sp.sv mo_fifo.sv mo_dba_pkg.sv mo_dba_sweep.sv mo_dba_split.sv mo_dba_request.sv mo_dba_refill.sv mo_dba_size.sv mo_dba_pool.sv mo_dba_finder.sv mo_dba_decide.sv mo_dba.sv dba_grant.sv --top mo_dba_grant
+read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_ram_sp.sv mo_fifo.sv mo_dba_pkg.sv mo_dba_sweep.sv mo_dba_split.sv mo_dba_output.sv mo_dba_request.sv mo_dba_refill.sv mo_dba_size.sv mo_dba_pool.sv mo_dba_finder.sv mo_dba_decide.sv mo_dba.sv dba_grant.sv --top mo_dba_grant
 prep -top mo_dba_grant
 
 [files]
@@ -26,6 +26,7 @@ prep -top mo_dba_grant
 ../rtl/mo_dba_pkg.sv
 ../rtl/mo_dba_sweep.sv
 ../rtl/mo_dba_split.sv
+../rtl/mo_dba_output.sv
 ../rtl/mo_dba_request.sv
 ../rtl/mo_dba_refill.sv
 ../rtl/mo_dba_size.sv

@@ -205,6 +205,7 @@ module mo_dba
   bytes_t                           pool_take;
   logic                             split_valid_q;
   grant_head_t                      split_head_q;
+  prefixes_t                        split_prefix_q;
   logic                             split_voided_q;
   logic                             split_done_q;
   logic                             dropped;
@@ -591,9 +592,7 @@ module mo_dba
   // Request sums, from the RAM data stage to the sizing stage
   mo_dba_request u_request (
     .clk_i         (clk_i),
-    .valid_i       (refill_valid_q),
     .lengths_i     (fetch_request),
-    .held_i        (request_q),
     .window_i      (refill_sla_q.max_window),
     .minimum_i     (cfg_i.min_grant_bytes),
     .total_o       (decide_total),
@@ -678,6 +677,7 @@ module mo_dba
     if (decide_valid_q && decide_grant) begin
       write_charge_q <= decide_charge;
       split_head_q   <= decide_request;
+      split_prefix_q <= decide_prefix;
     end
   end
 
@@ -751,15 +751,15 @@ module mo_dba
   // Split and output queue to the timeline. The grant goes into the queue in
   // its write cycle and counts from the next one, where split_head_q still
   // holds it for the credit and statistics.
-  mo_dba_split #(
+  mo_dba_output #(
     .DEPTH(OUT_DEPTH)
-  ) u_split (
+  ) u_output (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .write_i    (split_valid_q),
     .head_i     (split_head_q),
     .lengths_i  (decide_request_q),
-    .prefix_i   (decide_prefix),
+    .prefix_i   (split_prefix_q),
     .commit_i   (push),
     .pop_valid_o(grant_valid_o),
     .pop_ready_i(grant_ready_i),

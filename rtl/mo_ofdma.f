@@ -35,6 +35,7 @@ rtl/mo_burst_monitor.sv
 rtl/mo_dba_pkg.sv
 rtl/mo_dba_sweep.sv
 rtl/mo_dba_split.sv
+rtl/mo_dba_output.sv
 rtl/mo_dba_request.sv
 rtl/mo_dba_refill.sv
 rtl/mo_dba_size.sv

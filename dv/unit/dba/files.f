@@ -6,6 +6,7 @@ rtl/lib/mo_fifo.sv
 rtl/mo_dba_pkg.sv
 rtl/mo_dba_sweep.sv
 rtl/mo_dba_split.sv
+rtl/mo_dba_output.sv
 rtl/mo_dba_request.sv
 rtl/mo_dba_refill.sv
 rtl/mo_dba_size.sv
