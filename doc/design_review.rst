@@ -5,8 +5,8 @@ Design review
 Before any design work the architecture plan was reviewed independently,
 against the requirements alone. The review worked concrete cases through the
 plan and reported only faults it could show. A second review of the plan
-later added six cases, and two cases found later by reading the design
-follow as RD-1 and RD-2. The table keeps each
+later added six cases, and cases found later by reading the design or its
+synthesis follow as RD-1 to RD-3. The table keeps each
 failing case, its severity, the fix now in the specification (or the reason
 for none) and the test or run that covers it. A test marked planned is not
 written yet. Which tests run and pass is stated in the README's results.
@@ -224,3 +224,14 @@ written yet. Which tests run and pass is stated in the README's results.
        while the timeline holds a GATE for another full queue, and a move
        waiting for the monitor's answer holds the timeline input.
      - ``gate_builder`` unit test (``test_stall_loop``)
+   * - RD-3
+     - The DBA's sweep step runs from the register file through a clamp, a
+       decrement and a 16-bit compare into the issue decision and the table
+       look-up port. Before placement the path keeps 690 ps of slack at the
+       slow corner, below the quarter period (800 ps) every path must keep.
+     - major
+     - The sweep compares its count plus one with the step as the registers
+       give it, and the sweep's same-LLID stall is worked out apart from the
+       other requests and picked last.
+     - ``make -C syn synth TOP=mo_dba`` (slack at both corners), ``dba``
+       and ``dba_cases`` unit tests (sweep spacing against the step)

@@ -513,17 +513,50 @@ Cycle  Stage
 3      context data, elapsed time, request sums start
 4      table entries, refill partial products
 5      refill sum and clamp, request total against window and minimum
-6      sizing with the pool, decision, output credit
-7      context write, tokens and pool charged, queue split
+6      sizing with the pool, epoch check, decision, output credit
+7      epoch checked again, context write, tokens and pool charged,
+       queue split into the output queue's free entry
+8      grant counted in the output queue, or dropped if withdrawn
 =====  ==============================================================
 
 A new operation is stalled only by one on the same LLID that would write
 after its read, which is one in cycle 2 or 4 when it issues. The one in
 cycle 6 writes first, so it holds back only an issue operation, whose
-waiting mark that decision may still change. The grant reaches the output
-queue two cycles after the decision. With one operation on the same LLID
-issued in the cycle a REPORT is accepted, the REPORT reaches ``grant_valid``
-15 cycles after its acceptance.
+waiting mark that decision may still change. The grant is counted in the
+output queue two cycles after the decision. With one operation on the same
+LLID issued in the cycle a REPORT is accepted, the REPORT reaches
+``grant_valid`` 15 cycles after its acceptance.
+
+Because operations are at least two cycles apart, a register loaded as an
+operation leaves one stage keeps it through the next two, so each pipeline
+register serves a pair of stages (look-up and read, RAM data and multiply,
+refill and decision, write and count). The RAM's read data holds until the
+next read, so the multiply stage takes the context straight from the RAM
+output. Only the 30 bits of state that the decision reads and changes
+(epoch, flags, tag and last grant) travel with the operation. The refilled
+buckets are registered once for the decision and the write, and the write
+puts the word together again. The request lengths travel once as well. In
+cycle 3 a REPORT for the context's epoch brings its own lengths and every
+other operation takes the pending ones, and the write stores that request
+as the pending lengths, which leaves them unchanged wherever no new request
+is kept. A REPORT whose decision finds registration's epoch retired leaves
+its lengths in the word with the pending flag as it was. No grant is sized
+from them, because every sizing needs registration's epoch, and the
+deregistration that follows clears the flag.
+
+Registration can retire an epoch at any cycle, so the decision and the write
+each compare the context's epoch with registration's ``active`` and
+``epoch`` flops of the LLID. Decisions fall in even cycles and writes in odd
+ones, so both use one 256-way look-up, addressed by the cycle's slot.
+
+The split runs in the write cycle and its grant goes straight into the free
+entry at the tail of the output queue (eight entries). Because a grant never
+exceeds its request, the queues it passes keep their whole report and only
+the queue it ends in is cut, so the split needs one compare per queue start
+and one subtract. The entry is counted in the next cycle unless the write
+found the epoch retired, and a withdrawn grant's entry is taken again by the
+next write. Entries keep the lengths but no bitmap, which is rebuilt at the
+head from the nonzero lengths.
 
 The DBA has one output credit for each entry of its output queue to the
 timeline. An operation takes a credit when it decides on a
@@ -727,6 +760,11 @@ entry keeps.
   back. It reads the context again and sizes the grant from the pending
   request then, so a newer REPORT replaces the waiting one (a REPORT with Q
   of zero clears it) and a deregistration clears it.
+  The round-robin search takes two cycles over 16 groups of 16 marks. The
+  first finds each group's first mark and, in the group of the next LLID
+  after the last one served only, the first mark at or after it. The second
+  picks the first group with a mark at or after that LLID, and wraps to the
+  lowest LLIDs when there is none.
 * A cancel caused by a move produces no completion, and the moved grant
   keeps its tag. A grant is moved only if the burst monitor has taken its
   cancel, so it completes exactly once.
@@ -823,7 +861,8 @@ Context word
        waiting for an output credit.
    * - pending lengths
      - 128
-     - eight 16-bit queue reports of the pending request
+     - eight 16-bit queue reports of the pending request, or of the last
+       request when ``pending_valid`` is clear
    * - poll_due
      - 1
      - the poll interval has passed since the last grant
@@ -842,6 +881,10 @@ Context word
 
 The poll-due mark is set by the sweep, so the 16-bit last-grant time cannot
 hide a due LLID after it wraps (every 67 ms).
+
+An inactive word holds its epoch and zero buckets, tags, flags and times.
+Only its pending lengths are left from the last request, and they mean
+nothing while ``pending_valid`` is clear.
 
 Idle polling
 ------------
