@@ -3,7 +3,7 @@
 // runs in the write cycle and its result goes straight into the free entry at
 // the tail, which is counted in the next cycle only if the grant still stands.
 // Entries keep no bitmap, because the bitmap is rebuilt from the lengths at
-// the head. The split is the one of mo_dba_split without its output register.
+// the head.
 module mo_dba_output
   import mo_pkg::*;
   import mo_dba_pkg::*;
@@ -42,6 +42,10 @@ module mo_dba_output
   } entry_t;
 
   bytes_t [NUM_QUEUES-1:0] start;
+  logic   [NUM_QUEUES-1:0] reached;
+  logic   [NUM_QUEUES-1:0] passed;
+  bytes_t                  cut_start;
+  qlen_t                   cut;
   qlens_t                  lengths;
 
   entry_t [     DEPTH-1:0] data_q;
@@ -55,21 +59,39 @@ module mo_dba_output
   logic                    written_q;
 
   // Split
-  // Queue n starts at the sum of the queues ahead of it, so every queue
-  // compares the grant with its own start and end at once and gets the
-  // smaller of its report and what is left.
+  // Queue n starts at the sum of the queues ahead of it. A grant never
+  // exceeds the request, so the queues it passes get their whole report, the
+  // one it ends in gets the rest and the others nothing. One compare per
+  // start and one subtract for the queue that is cut cover every queue.
   assign start = {prefix_i, BYTES_W'(0)};
 
   always_comb begin
-    bytes_t room;
-
-    lengths = lengths_i;
     for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-      room = head_i.total_bytes - start[queue];
-      if (head_i.total_bytes <= start[queue]) begin
+      reached[queue] = head_i.total_bytes >= start[queue];
+    end
+  end
+
+  assign passed = {1'b0, reached[NUM_QUEUES-1:1]};
+
+  always_comb begin
+    cut_start = '0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (reached[queue]) begin
+        cut_start = start[queue];
+      end
+    end
+  end
+
+  assign cut = qlen_t'(head_i.total_bytes - cut_start);
+
+  always_comb begin
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (passed[queue]) begin
+        lengths[queue] = lengths_i[queue];
+      end else if (reached[queue]) begin
+        lengths[queue] = cut;
+      end else begin
         lengths[queue] = '0;
-      end else if (room < bytes_t'(lengths_i[queue])) begin
-        lengths[queue] = qlen_t'(room);
       end
     end
   end
