@@ -1,4 +1,4 @@
-======   * - RD-4
+=============
 Design review
 =============
 
@@ -237,7 +237,7 @@ written yet. Which tests run and pass is stated in the README's results.
        per-LLID event). Dynamic frames are held against the placement
        walker's blocks like requests that cannot be trimmed.
      - ``timeline_ofdma`` and ``burst_monitor_ofdma`` unit tests
-=======
+   * - RD-4
      - The DBA's sweep step runs from the register file through a clamp, a
        decrement and a 16-bit compare into the issue decision and the table
        look-up port. Before placement the path keeps 690 ps of slack at the
