@@ -5,7 +5,8 @@
 // up, and an allocation is only allowed on a settled offer. An LLID freed
 // while a discovery window is open, or allocated since the last window
 // closed, is held out of the free vector until the window closes, so no
-// LLID is allocated twice in one window.
+// LLID is allocated twice in one window. The caller tells which freed LLIDs
+// were allocated since the close, from its own table.
 module mo_llid_pool
   import mo_pkg::*;
 #(
@@ -18,6 +19,7 @@ module mo_llid_pool
   // give an LLID back
   input  logic                  free_valid_i,
   input  llid_t                 free_llid_i,
+  input  logic                  free_taken_i,
   // discovery window in progress, and its close
   input  logic                  window_open_i,
   input  logic                  window_close_i,
@@ -28,6 +30,7 @@ module mo_llid_pool
   // state
   output logic  [NUM_LLIDS-1:0] free_o,
   output logic  [NUM_LLIDS-1:0] held_o,
+  output logic  [NUM_LLIDS-1:0] unallocated_next_o,
   output logic  [     LLID_W:0] free_count_o
 );
 
@@ -56,41 +59,31 @@ module mo_llid_pool
     return index;
   endfunction
 
-  // Free, held and taken vectors and the counts
+  // Free and held vectors and the counts
   // Within a cycle a free comes first, then the close, then the allocation.
   // A close thus releases an LLID freed in its own cycle, and an allocation
   // in the close cycle counts for the next window.
   logic  [NUM_LLIDS-1:0] free_q;
   logic  [NUM_LLIDS-1:0] held_q;
-  logic  [NUM_LLIDS-1:0] taken_q;
   logic  [NUM_LLIDS-1:0] free_d;
   logic  [NUM_LLIDS-1:0] held_d;
-  logic  [NUM_LLIDS-1:0] taken_d;
   logic  [     LLID_W:0] count_q;
   logic  [     LLID_W:0] count_d;
   logic  [     LLID_W:0] held_count_q;
   logic  [     LLID_W:0] held_count_d;
-  logic  [MAX_LLIDS-1:0] taken_wide;
   logic                  free_holds;
   llid_t                 lowest_q;
   logic                  change;
 
-  assign change = alloc_i || free_valid_i || window_close_i;
+  assign change     = alloc_i || free_valid_i || window_close_i;
+  assign free_holds = window_open_i || free_taken_i;
 
   always_comb begin
-    taken_wide = '0;
-    taken_wide[NUM_LLIDS-1:0] = taken_q;
-  end
-
-  assign free_holds = window_open_i || taken_wide[free_llid_i];
-
-  always_comb begin
-    free_d  = free_q;
-    held_d  = held_q;
-    taken_d = taken_q;
+    free_d = free_q;
+    held_d = held_q;
     for (int l = 0; l < NUM_LLIDS; l++) begin
       if (free_valid_i && free_llid_i == llid_t'(l)) begin
-        if (window_open_i || taken_q[l]) begin
+        if (free_holds) begin
           held_d[l] = 1'b1;
         end else begin
           free_d[l] = 1'b1;
@@ -98,14 +91,12 @@ module mo_llid_pool
       end
     end
     if (window_close_i) begin
-      free_d  = free_d | held_d;
-      held_d  = '0;
-      taken_d = '0;
+      free_d = free_d | held_d;
+      held_d = '0;
     end
     for (int l = 0; l < NUM_LLIDS; l++) begin
       if (alloc_i && lowest_q == llid_t'(l)) begin
-        free_d[l]  = 1'b0;
-        taken_d[l] = 1'b1;
+        free_d[l] = 1'b0;
       end
     end
   end
@@ -131,13 +122,11 @@ module mo_llid_pool
     if (!rst_ni) begin
       free_q       <= '1;
       held_q       <= '0;
-      taken_q      <= '0;
       count_q      <= ALL_FREE;
       held_count_q <= '0;
     end else begin
       free_q       <= free_d;
       held_q       <= held_d;
-      taken_q      <= taken_d;
       count_q      <= count_d;
       held_count_q <= held_count_d;
     end
@@ -194,12 +183,13 @@ module mo_llid_pool
     end
   end
 
-  assign settled_o    = settle_q == '0;
-  assign any_free_o   = any_q;
-  assign lowest_o     = lowest_q;
-  assign free_o       = free_q;
-  assign held_o       = held_q;
-  assign free_count_o = count_q;
+  assign settled_o          = settle_q == '0;
+  assign any_free_o         = any_q;
+  assign lowest_o           = lowest_q;
+  assign free_o             = free_q;
+  assign held_o             = held_q;
+  assign unallocated_next_o = free_d | held_d;
+  assign free_count_o       = count_q;
 
   // Assertions
   logic [MAX_LLIDS-1:0] free_wide;
@@ -211,6 +201,25 @@ module mo_llid_pool
   end
 
   assign below_lowest = (MAX_LLIDS'(1) << lowest_q) - 1'b1;
+
+  // LLIDs allocated since the last close, kept here only to check the
+  // caller's answer
+`ifndef SYNTHESIS
+  logic [MAX_LLIDS-1:0] taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      if (window_close_i) begin
+        taken_q <= '0;
+      end
+      if (alloc_i) begin
+        taken_q[lowest_q] <= 1'b1;
+      end
+    end
+  end
+`endif
 
   `MO_ASSERT_KNOWN(alloc_known_a, alloc_i)
   `MO_ASSERT_KNOWN(free_known_a, free_valid_i)
@@ -224,8 +233,9 @@ module mo_llid_pool
   `MO_ASSERT_KNOWN(window_close_known_a, window_close_i)
   `MO_ASSERT(held_count_matches_a, 32'(held_count_q) == $countones(held_q))
   `MO_ASSERT(held_not_free_a, (held_q & free_q) == '0)
-  `MO_ASSERT(taken_not_free_a, (taken_q & free_q) == '0)
-  `MO_ASSERT(alloc_once_per_window_a, alloc_i |-> !taken_wide[lowest_q])
+  `MO_ASSERT(taken_not_free_a, (taken_q & free_wide) == '0)
+  `MO_ASSERT(alloc_once_per_window_a, alloc_i |-> !taken_q[lowest_q])
+  `MO_ASSERT(free_taken_matches_a, free_valid_i |-> free_taken_i == taken_q[free_llid_i])
   `MO_ASSERT(close_releases_held_a, window_close_i |=> held_q == '0)
   `MO_ASSERT(
     settled_offer_a,
@@ -233,7 +243,7 @@ module mo_llid_pool
   `MO_COVER(empty_c, settle_q == '0 && !any_q)
   `MO_COVER(alloc_and_free_c, alloc_i && free_valid_i)
   `MO_COVER(free_held_in_window_c, free_valid_i && window_open_i)
-  `MO_COVER(free_held_after_alloc_c, free_valid_i && !window_open_i && taken_wide[free_llid_i])
+  `MO_COVER(free_held_after_alloc_c, free_valid_i && !window_open_i && free_taken_i)
   `MO_COVER(close_releases_c, window_close_i && held_q != '0)
 
 endmodule

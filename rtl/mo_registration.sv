@@ -1,11 +1,13 @@
 // Registration: LLID states and epochs, the registration handshake, the
 // watchdog and every deregistration. MPCPDUs, REGISTER sent pulses, drift
 // alarms, software commands, owed REGISTERs and the watchdog walk each offer
-// work to one arbiter, which applies at most one action a cycle to the state
-// flops, so causes that meet on one LLID are taken one after another.
+// work to one arbiter. An action takes two cycles: the arbiter picks it and
+// reads the LLID's word from the LLID table, then decides on the word and
+// writes it back, so causes that meet on one LLID are taken one after another.
 module mo_registration
   import mo_pkg::*;
   import mo_reg_pkg::*;
+  import mo_registration_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = MAX_LLIDS
 ) (
@@ -72,12 +74,14 @@ module mo_registration
 
   `include "mo_assert.svh"
 
-  localparam int unsigned TABLE_W = 128;
-  localparam wire_llid_t LLID_LIMIT = WIRE_LLID_W'(NUM_LLIDS);
-
   // Fixed grants an ONU can hold at once, at most 32 entries times 256 periods,
   // plus its one dynamic or poll grant
   localparam int unsigned GRANT_BOUND_W = CAL_COUNT_W + $bits(cfg_i.release_periods) + 1;
+
+  // Cycles the walk waits for a table read before it goes ahead of every
+  // source but the MPCPDUs
+  localparam int unsigned WALK_PATIENCE = 4;
+  localparam int unsigned WALK_WAIT_W = $clog2(WALK_PATIENCE + 1);
 
   `MO_STATIC_ASSERT(NUM_LLIDS >= 1 && NUM_LLIDS <= MAX_LLIDS,
                     "mo_registration: NUM_LLIDS must be 1 to MAX_LLIDS")
@@ -92,19 +96,7 @@ module mo_registration
     SOURCE_WALK
   } source_e;
 
-  typedef struct packed {
-    logic [TABLE_W-MAC_W-8-1:0] reserved;
-    logic [7:0]                 pending_grants;
-    mac_t                       mac;
-  } table_word_t;
-
-  // Chosen action, driven by the arbiter below
-  source_e source;
-  llid_t   selected_llid;
-  logic    llid_write;
-  logic    time_write;
-
-  // Reset walk over both tables
+  // Reset walk over the table
   logic  init_done_q;
   llid_t init_llid_q;
 
@@ -120,44 +112,33 @@ module mo_registration
     end
   end
 
-  // Per-LLID state
-  logic                   selected_free;
-  logic                   selected_registering;
-  logic                   selected_active;
-  logic                   selected_armed;
-  epoch_t                 selected_epoch;
-  epoch_t                 next_epoch;
-  logic   [NUM_LLIDS-1:0] free_state;
-  logic   [NUM_LLIDS-1:0] free_next;
-  logic   [NUM_LLIDS-1:0] awaiting_ack;
-  logic                   do_report;
-  logic                   do_activate;
-  logic                   do_allocate;
-  logic                   do_refuse;
-  logic                   do_refuse_full;
-  logic                   do_deregister;
-  logic                   do_arm;
-  logic                   do_owed;
+  // Chosen action, picked by the arbiter and decided a cycle later
+  source_e    source;
+  llid_t      selected_llid;
+  logic       deciding_q;
+  source_e    decide_source_q;
+  llid_t      decide_llid_q;
+  logic       llid_write;
+  llid_word_t word;
+  llid_word_t write_word;
+
+  // LLID table and vectors
+  logic       table_read;
+  llid_t      table_read_llid;
 
   mo_registration_state #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_state (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .llid_i         (selected_llid),
-    .allocate_i     (do_allocate),
-    .deregister_i   (do_deregister),
-    .activate_i     (do_activate),
-    .arm_i          (do_arm),
-    .free_o         (selected_free),
-    .registering_o  (selected_registering),
-    .active_o       (selected_active),
-    .armed_o        (selected_armed),
-    .epoch_o        (selected_epoch),
-    .next_epoch_o   (next_epoch),
-    .free_vector_o  (free_state),
-    .free_next_o    (free_next),
-    .awaiting_ack_o (awaiting_ack),
+    .init_done_i    (init_done_q),
+    .init_llid_i    (init_llid_q),
+    .read_i         (table_read),
+    .read_llid_i    (table_read_llid),
+    .write_i        (llid_write),
+    .write_llid_i   (decide_llid_q),
+    .write_word_i   (write_word),
+    .word_o         (word),
     .active_vector_o(active_o),
     .epoch_vector_o (epoch_o)
   );
@@ -167,8 +148,7 @@ module mo_registration
   // placed while it waits cannot push its own window out.
   logic                         in_window;
   logic                         mpcp_head_valid;
-  mpcp_rx_t                     message;
-  logic                         head_in_window;
+  mpcp_entry_t                  message;
   logic                         mpcp_pop;
   logic                         mpcp_busy;
   logic                         drift_head_valid;
@@ -177,33 +157,34 @@ module mo_registration
   logic                         command_valid;
   llid_t                        command_llid;
   logic         [NUM_LLIDS-1:0] command_pending;
+  logic         [NUM_LLIDS-1:0] free_state;
+  logic         [NUM_LLIDS-1:0] free_next;
 
   mo_registration_inputs #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_inputs (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .enable_i             (init_done_q),
-    .mpcp_valid_i         (mpcp_valid_i),
-    .mpcp_i               (mpcp_i),
-    .mpcp_in_window_i     (in_window),
-    .mpcp_head_valid_o    (mpcp_head_valid),
-    .mpcp_head_o          (message),
-    .mpcp_head_in_window_o(head_in_window),
-    .mpcp_pop_i           (mpcp_pop),
-    .mpcp_busy_o          (mpcp_busy),
-    .drift_valid_i        (drift_valid_i),
-    .drift_i              (drift_i),
-    .drift_head_valid_o   (drift_head_valid),
-    .drift_head_o         (drift_head),
-    .drift_pop_i          (drift_pop),
-    .command_valid_i      (dereg_cmd_valid_i),
-    .command_llid_i       (dereg_cmd_llid_i),
-    .free_i               (free_state),
-    .free_next_i          (free_next),
-    .command_valid_o      (command_valid),
-    .command_llid_o       (command_llid),
-    .command_o            (command_pending)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .enable_i          (init_done_q),
+    .mpcp_valid_i      (mpcp_valid_i),
+    .mpcp_i            (mpcp_i),
+    .mpcp_in_window_i  (in_window),
+    .mpcp_head_valid_o (mpcp_head_valid),
+    .mpcp_head_o       (message),
+    .mpcp_pop_i        (mpcp_pop),
+    .mpcp_busy_o       (mpcp_busy),
+    .drift_valid_i     (drift_valid_i),
+    .drift_i           (drift_i),
+    .drift_head_valid_o(drift_head_valid),
+    .drift_head_o      (drift_head),
+    .drift_pop_i       (drift_pop),
+    .command_valid_i   (dereg_cmd_valid_i),
+    .command_llid_i    (dereg_cmd_llid_i),
+    .free_i            (free_state),
+    .free_next_i       (free_next),
+    .command_valid_o   (command_valid),
+    .command_llid_o    (command_llid),
+    .command_o         (command_pending)
   );
 
   // Outputs
@@ -214,11 +195,12 @@ module mo_registration
   llid_ctrl_t                     control_push_data;
   logic                           control_room;
   logic                           ack_push;
-  grant_req_t                     ack_push_data;
   logic                           ack_room;
   logic                           emit;
   register_flag_e                 emit_flag;
   epoch_t                         emit_epoch;
+  mac_t                           emit_mac;
+  logic           [          7:0] emit_pending;
   logic                           register_room;
   logic                           sent_valid;
   logic                           sent_accept;
@@ -230,15 +212,15 @@ module mo_registration
   logic                           owed_any;
   logic           [NUM_LLIDS-1:0] owed;
   logic                           register_busy;
-  table_word_t                    table_rdata;
 
   // Discovery window in progress, from its placement to its result
   // The result comes once the close time has passed at the receiver, but a
   // REGISTER_REQ of the window can still be on its way here. The pool's
-  // taken bits keep such a late allocation to one per window as well.
+  // held bits keep such a late allocation to one per window as well.
   logic                           window_placed;
   logic                           window_closed;
   logic                           window_open_q;
+  window_count_t                  window_count_q;
 
   assign window_placed = disc_window_valid_i && init_done_q;
   assign window_closed = disc_result_valid_i && init_done_q;
@@ -253,9 +235,21 @@ module mo_registration
     end
   end
 
+  // Window closes, for the allocated-since-close check of a freed LLID. The
+  // count wraps, so an LLID that stays allocated across a multiple of 2^16
+  // closes is held once more than needed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_count_q <= '0;
+    end else if (window_closed) begin
+      window_count_q <= window_count_q + 1'b1;
+    end
+  end
+
   // LLID pool
   logic                  pool_alloc;
   logic                  pool_free_valid;
+  logic                  pool_free_taken;
   logic                  pool_settled;
   logic                  pool_any;
   llid_t                 pool_lowest;
@@ -265,20 +259,24 @@ module mo_registration
   mo_llid_pool #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_pool (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .alloc_i       (pool_alloc),
-    .free_valid_i  (pool_free_valid),
-    .free_llid_i   (selected_llid),
-    .window_open_i (window_open_q),
-    .window_close_i(window_closed),
-    .settled_o     (pool_settled),
-    .any_free_o    (pool_any),
-    .lowest_o      (pool_lowest),
-    .free_o        (pool_free),
-    .held_o        (pool_held),
-    .free_count_o  (free_count_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alloc_i           (pool_alloc),
+    .free_valid_i      (pool_free_valid),
+    .free_llid_i       (decide_llid_q),
+    .free_taken_i      (pool_free_taken),
+    .window_open_i     (window_open_q),
+    .window_close_i    (window_closed),
+    .settled_o         (pool_settled),
+    .any_free_o        (pool_any),
+    .lowest_o          (pool_lowest),
+    .free_o            (pool_free),
+    .held_o            (pool_held),
+    .unallocated_next_o(free_next),
+    .free_count_o      (free_count_o)
   );
+
+  assign free_state = pool_free | pool_held;
 
   // Discovery
   // No window is asked for while a REGISTER_REQ may still be on its way
@@ -306,6 +304,9 @@ module mo_registration
   );
 
   // Watchdog walk
+  logic  walk_read_request;
+  logic  walk_read_grant;
+  llid_t walk_read_llid;
   logic  walk_valid;
   llid_t walk_llid;
   logic  walk_watchdog;
@@ -320,13 +321,12 @@ module mo_registration
     .now_i             (now_i.tq),
     .watchdog_timeout_i(cfg_i.watchdog_timeout_tq),
     .ack_timeout_i     (cfg_i.ack_timeout_tq),
-    .init_done_i       (init_done_q),
-    .init_llid_i       (init_llid_q),
-    .active_i          (active_o),
-    .awaiting_ack_i    (awaiting_ack),
-    .time_write_i      (time_write),
+    .read_request_o    (walk_read_request),
+    .read_grant_i      (walk_read_grant),
+    .read_llid_o       (walk_read_llid),
+    .word_i            (word),
     .llid_write_i      (llid_write),
-    .write_llid_i      (selected_llid),
+    .write_llid_i      (decide_llid_q),
     .valid_o           (walk_valid),
     .llid_o            (walk_llid),
     .watchdog_o        (walk_watchdog),
@@ -335,24 +335,22 @@ module mo_registration
   );
 
   // Head MPCPDU, by kind and flags only
-  logic  head_report;
-  logic  head_ack;
-  logic  head_nack;
-  logic  head_register;
-  logic  head_allocates;
-  logic  head_known;
-  logic  head_room;
-  logic  head_waits;
-  llid_t head_llid;
+  logic head_report;
+  logic head_ack;
+  logic head_nack;
+  logic head_register;
+  logic head_allocates;
+  logic head_room;
+  logic head_waits;
+  mac_t head_mac;
+  logic [7:0] head_pending;
 
-  assign head_report = message.kind == MPCP_REPORT;
-  assign head_ack = message.kind == MPCP_REGISTER_ACK && message.flags == mo_mpcp_pkg::ACK_FLAG_ACK;
-  assign head_nack = message.kind == MPCP_REGISTER_ACK && !head_ack;
-  assign head_register  = message.kind == MPCP_REGISTER_REQ &&
-                          message.flags == mo_mpcp_pkg::REQ_FLAG_REGISTER;
-  assign head_allocates = head_register && head_in_window;
-  assign head_known = message.llid_wire < LLID_LIMIT;
-  assign head_llid = message.llid_wire[LLID_W-1:0];
+  assign head_report              = message.kind == MPCP_REPORT;
+  assign head_ack                 = message.kind == MPCP_REGISTER_ACK && message.flag_set;
+  assign head_nack                = message.kind == MPCP_REGISTER_ACK && !message.flag_set;
+  assign head_register            = message.kind == MPCP_REGISTER_REQ && message.flag_set;
+  assign head_allocates           = head_register && message.in_window;
+  assign {head_pending, head_mac} = message.payload[MAC_W+7:0];
 
   // A REGISTER_REQ that finds the REGISTER queue full is refused on the spot
   // rather than held, so it never blocks the MPCPDUs behind it
@@ -377,33 +375,64 @@ module mo_registration
   assign head_waits = mpcp_head_valid && head_allocates &&
                       (!pool_settled || (owed_any && register_room));
 
-  // Arbiter, one action a cycle
+  // Arbiter, one action every two cycles
+  // The walk reads the table only in a cycle the arbiter leaves free, and
+  // after WALK_PATIENCE cycles it goes ahead of everything but an MPCPDU.
+  logic                      pick_allowed;
+  source_e                   source_wanted;
+  logic    [WALK_WAIT_W-1:0] walk_wait_q;
+  logic                      walk_urgent;
+
+  assign pick_allowed = init_done_q && !deciding_q;
+  assign walk_urgent  = walk_wait_q == WALK_WAIT_W'(WALK_PATIENCE);
+
   always_comb begin
-    source = SOURCE_NONE;
-    if (!init_done_q) begin
-      source = SOURCE_NONE;
-    end else if (head_waits) begin
+    source_wanted = SOURCE_NONE;
+    if (head_waits) begin
       if (owed_valid && register_room) begin
-        source = SOURCE_OWED;
+        source_wanted = SOURCE_OWED;
       end
     end else if (mpcp_head_valid && head_room) begin
-      source = SOURCE_MPCP;
+      source_wanted = SOURCE_MPCP;
     end else if (sent_valid && ack_room) begin
-      source = SOURCE_SENT;
+      source_wanted = SOURCE_SENT;
     end else if (drift_head_valid && control_room) begin
-      source = SOURCE_DRIFT;
+      source_wanted = SOURCE_DRIFT;
     end else if (command_valid && control_room) begin
-      source = SOURCE_COMMAND;
+      source_wanted = SOURCE_COMMAND;
     end else if (owed_valid && register_room) begin
-      source = SOURCE_OWED;
+      source_wanted = SOURCE_OWED;
     end else if (walk_valid && control_room) begin
-      source = SOURCE_WALK;
+      source_wanted = SOURCE_WALK;
+    end
+  end
+
+  always_comb begin
+    source          = SOURCE_NONE;
+    walk_read_grant = 1'b0;
+    if (pick_allowed) begin
+      if (walk_read_request && (source_wanted == SOURCE_NONE ||
+                                (walk_urgent && source_wanted != SOURCE_MPCP))) begin
+        walk_read_grant = 1'b1;
+      end else begin
+        source = source_wanted;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q <= '0;
+    end else if (!walk_read_request || walk_read_grant) begin
+      walk_wait_q <= '0;
+    end else if (!walk_urgent) begin
+      walk_wait_q <= walk_wait_q + 1'b1;
     end
   end
 
   always_comb begin
     case (source)
-      SOURCE_MPCP:    selected_llid = head_register ? pool_lowest : head_llid;
+      SOURCE_MPCP:    selected_llid = head_register ? pool_lowest : message.llid;
       SOURCE_SENT:    selected_llid = sent_llid;
       SOURCE_DRIFT:   selected_llid = drift_head.llid;
       SOURCE_COMMAND: selected_llid = command_llid;
@@ -412,19 +441,53 @@ module mo_registration
     endcase
   end
 
-  assign mpcp_pop   = source == SOURCE_MPCP;
-  assign sent_pop   = source == SOURCE_SENT;
-  assign drift_pop  = source == SOURCE_DRIFT;
-  assign walk_taken = source == SOURCE_WALK;
+  assign table_read      = source != SOURCE_NONE || walk_read_grant;
+  assign table_read_llid = walk_read_grant ? walk_read_llid : selected_llid;
 
-  // Outcome of the chosen action
-  logic drop_unregistered;
-  logic drop_stale;
-  logic drop_outside;
-  logic head_state_right;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deciding_q      <= 1'b0;
+      decide_source_q <= SOURCE_NONE;
+      decide_llid_q   <= '0;
+    end else begin
+      deciding_q      <= source != SOURCE_NONE;
+      decide_source_q <= source;
+      if (source != SOURCE_NONE) begin
+        decide_llid_q <= selected_llid;
+      end
+    end
+  end
 
-  assign head_state_right = message.kind == MPCP_REGISTER_ACK ? selected_registering :
-                                                                selected_active;
+  // Nothing but the decision moves a head between the two cycles, so each
+  // input is taken from its head in the decision cycle
+  assign mpcp_pop   = deciding_q && decide_source_q == SOURCE_MPCP;
+  assign sent_pop   = deciding_q && decide_source_q == SOURCE_SENT;
+  assign drift_pop  = deciding_q && decide_source_q == SOURCE_DRIFT;
+  assign walk_taken = deciding_q && decide_source_q == SOURCE_WALK;
+
+  // Outcome of the chosen action, from the LLID's word
+  logic   word_free;
+  logic   word_registering;
+  logic   word_active;
+  epoch_t next_epoch;
+  logic   do_report;
+  logic   do_activate;
+  logic   do_allocate;
+  logic   do_refuse;
+  logic   do_refuse_full;
+  logic   do_deregister;
+  logic   do_arm;
+  logic   do_owed;
+  logic   drop_unregistered;
+  logic   drop_stale;
+  logic   drop_outside;
+  logic   head_state_right;
+
+  assign word_free        = word.state == LLID_FREE;
+  assign word_registering = word.state == LLID_REGISTERING;
+  assign word_active      = word.state == LLID_ACTIVE;
+  assign next_epoch       = word.epoch + 1'b1;
+  assign head_state_right = message.kind == MPCP_REGISTER_ACK ? word_registering : word_active;
 
   always_comb begin
     do_report         = 1'b0;
@@ -438,98 +501,94 @@ module mo_registration
     drop_unregistered = 1'b0;
     drop_stale        = 1'b0;
     drop_outside      = 1'b0;
-    case (source)
-      SOURCE_MPCP: begin
-        if (head_register) begin
-          drop_outside   = !head_in_window;
-          do_refuse_full = head_in_window && !register_room;
-          do_allocate    = head_in_window && register_room && pool_any;
-          do_refuse      = head_in_window && register_room && !pool_any;
-        end else if (!head_known || !head_state_right) begin
-          drop_unregistered = 1'b1;
-        end else if (message.epoch != selected_epoch) begin
-          drop_stale = 1'b1;
-        end else if (head_report) begin
-          do_report = 1'b1;
-        end else if (head_ack) begin
-          do_activate = 1'b1;
-        end else begin
-          do_deregister = 1'b1;
+    if (deciding_q) begin
+      case (decide_source_q)
+        SOURCE_MPCP: begin
+          if (head_register) begin
+            drop_outside   = !message.in_window;
+            do_refuse_full = message.in_window && !register_room;
+            do_allocate    = message.in_window && register_room && pool_any;
+            do_refuse      = message.in_window && register_room && !pool_any;
+          end else if (!message.known || !head_state_right) begin
+            drop_unregistered = 1'b1;
+          end else if (message.epoch != word.epoch) begin
+            drop_stale = 1'b1;
+          end else if (head_report) begin
+            do_report = 1'b1;
+          end else if (head_ack) begin
+            do_activate = 1'b1;
+          end else begin
+            do_deregister = 1'b1;
+          end
         end
-      end
-      SOURCE_SENT: begin
-        do_arm = sent_accept && selected_registering && selected_epoch == sent_epoch;
-      end
-      SOURCE_DRIFT: begin
-        do_deregister = !selected_free && selected_epoch == drift_head.epoch;
-      end
-      SOURCE_COMMAND: begin
-        do_deregister = !selected_free;
-      end
-      SOURCE_OWED: begin
-        do_owed = 1'b1;
-      end
-      SOURCE_WALK: begin
-        do_deregister = (walk_watchdog && selected_active) ||
-                        (walk_ack_timeout && selected_registering && selected_armed);
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign llid_write      = do_report || do_activate || do_allocate || do_deregister || do_arm;
-  assign time_write      = do_report || do_activate || do_arm;
-
-  assign pool_alloc      = do_allocate;
-  assign pool_free_valid = do_deregister;
-
-  // Registration table: MAC and pending grants, written at allocation and
-  // read back for the deregistering REGISTER
-  logic        table_req;
-  logic        table_we;
-  llid_t       table_addr;
-  table_word_t table_wdata;
-
-  always_comb begin
-    table_req   = do_allocate || do_owed;
-    table_we    = do_allocate;
-    table_addr  = selected_llid;
-    table_wdata = '0;
-    table_wdata.mac = message.source_mac;
-    table_wdata.pending_grants = message.pending_grants;
-    if (!init_done_q) begin
-      table_req   = 1'b1;
-      table_we    = 1'b1;
-      table_addr  = init_llid_q;
-      table_wdata = '0;
+        SOURCE_SENT: begin
+          do_arm = sent_accept && word_registering && word.epoch == sent_epoch;
+        end
+        SOURCE_DRIFT: begin
+          do_deregister = !word_free && word.epoch == drift_head.epoch;
+        end
+        SOURCE_COMMAND: begin
+          do_deregister = !word_free;
+        end
+        SOURCE_OWED: begin
+          do_owed = 1'b1;
+        end
+        SOURCE_WALK: begin
+          do_deregister = (walk_watchdog && word_active) ||
+                          (walk_ack_timeout && word_registering && word.armed);
+        end
+        default: begin
+        end
+      endcase
     end
   end
 
-  mo_ram_sp #(
-    .DEPTH(MAX_LLIDS),
-    .WIDTH(TABLE_W)
-  ) u_table (
-    .clk_i  (clk_i),
-    .req_i  (table_req),
-    .we_i   (table_we),
-    .addr_i (table_addr),
-    .wdata_i(table_wdata),
-    .rdata_o(table_rdata)
-  );
+  assign llid_write      = do_report || do_activate || do_allocate || do_deregister || do_arm;
+
+  assign pool_alloc      = do_allocate;
+  assign pool_free_valid = do_deregister;
+  assign pool_free_taken = word.allocated_in == window_count_q;
+
+  // Word written back
+  // An allocation in a close cycle counts for the next window.
+  always_comb begin
+    write_word = word;
+    if (do_report || do_activate || do_arm || do_allocate) begin
+      write_word.last_seen = now_i.tq;
+    end
+    if (do_activate) begin
+      write_word.state = LLID_ACTIVE;
+      write_word.armed = 1'b0;
+    end
+    if (do_arm) begin
+      write_word.armed = 1'b1;
+    end
+    if (do_allocate) begin
+      write_word.state          = LLID_REGISTERING;
+      write_word.epoch          = next_epoch;
+      write_word.armed          = 1'b0;
+      write_word.mac            = head_mac;
+      write_word.pending_grants = head_pending;
+      write_word.allocated_in   = window_closed ? window_count_q + 1'b1 : window_count_q;
+    end
+    if (do_deregister) begin
+      write_word.state = LLID_FREE;
+      write_word.epoch = next_epoch;
+      write_word.armed = 1'b0;
+    end
+  end
 
   // Range events, activations, deregistrations and REGISTER_ACK grants
   always_comb begin
     range_push_data               = '0;
     range_push_data.kind          = message.kind;
-    range_push_data.llid          = selected_llid;
-    range_push_data.epoch         = do_allocate ? next_epoch : selected_epoch;
+    range_push_data.llid          = decide_llid_q;
+    range_push_data.epoch         = do_allocate ? next_epoch : word.epoch;
     range_push_data.set_reference = do_allocate;
     range_push_data.timestamp     = message.timestamp;
     range_push_data.arrival       = message.arrival;
     if (head_report) begin
-      range_push_data.bitmap  = message.bitmap;
-      range_push_data.lengths = message.lengths;
+      {range_push_data.bitmap, range_push_data.lengths} = message.payload;
     end
   end
 
@@ -537,30 +596,27 @@ module mo_registration
 
   assign control_push            = do_activate || do_deregister;
   assign control_push_data.op    = do_deregister ? LLID_DEREGISTER : LLID_ACTIVATE;
-  assign control_push_data.llid  = selected_llid;
-  assign control_push_data.epoch = do_deregister ? next_epoch : selected_epoch;
+  assign control_push_data.llid  = decide_llid_q;
+  assign control_push_data.epoch = do_deregister ? next_epoch : word.epoch;
 
-  always_comb begin
-    ack_push_data       = '0;
-    ack_push_data.kind  = GRANT_REG_ACK;
-    ack_push_data.llid  = selected_llid;
-    ack_push_data.epoch = selected_epoch;
-  end
-
-  assign ack_push = do_arm;
+  assign ack_push                = do_arm;
 
   // REGISTERs: an accept or a refusal straight from its REGISTER_REQ, and a
-  // deregistering one from its owed bit with the LLID's epoch as it was left
-  assign emit = do_allocate || do_refuse || do_owed;
+  // deregistering one from its owed bit with the LLID's word as it was left
+  assign emit                    = do_allocate || do_refuse || do_owed;
 
   always_comb begin
-    emit_flag  = REG_FLAG_ACCEPT;
-    emit_epoch = next_epoch;
+    emit_flag    = REG_FLAG_ACCEPT;
+    emit_epoch   = next_epoch;
+    emit_mac     = head_mac;
+    emit_pending = head_pending;
     if (do_refuse) begin
       emit_flag = REG_FLAG_REFUSE;
     end else if (do_owed) begin
-      emit_flag  = REG_FLAG_DEREGISTER;
-      emit_epoch = selected_epoch;
+      emit_flag    = REG_FLAG_DEREGISTER;
+      emit_epoch   = word.epoch;
+      emit_mac     = word.mac;
+      emit_pending = word.pending_grants;
     end
   end
 
@@ -582,19 +638,18 @@ module mo_registration
     .llid_ctrl_ready_i(llid_ctrl_ready_i),
     .llid_ctrl_o      (llid_ctrl_o),
     .ack_push_i       (ack_push),
-    .ack_i            (ack_push_data),
+    .ack_llid_i       (decide_llid_q),
+    .ack_epoch_i      (word.epoch),
     .ack_room_o       (ack_room),
     .ack_grant_valid_o(ack_grant_valid_o),
     .ack_grant_ready_i(ack_grant_ready_i),
     .ack_grant_o      (ack_grant_o),
     .emit_i           (emit),
     .emit_flag_i      (emit_flag),
-    .emit_llid_i      (selected_llid),
+    .emit_llid_i      (decide_llid_q),
     .emit_epoch_i     (emit_epoch),
-    .emit_mac_i       (message.source_mac),
-    .emit_pending_i   (message.pending_grants),
-    .table_mac_i      (table_rdata.mac),
-    .table_pending_i  (table_rdata.pending_grants),
+    .emit_mac_i       (emit_mac),
+    .emit_pending_i   (emit_pending),
     .register_room_o  (register_room),
     .register_valid_o (register_valid_o),
     .register_ready_i (register_ready_i),
@@ -606,7 +661,7 @@ module mo_registration
     .sent_epoch_o     (sent_epoch),
     .sent_pop_i       (sent_pop),
     .owed_set_i       (do_deregister),
-    .owed_llid_i      (selected_llid),
+    .owed_llid_i      (decide_llid_q),
     .owed_valid_o     (owed_valid),
     .owed_llid_o      (owed_llid),
     .owed_any_o       (owed_any),
@@ -637,8 +692,8 @@ module mo_registration
       lookup_valid_q  <= do_allocate;
       compare_valid_q <= lookup_valid_q;
       if (do_allocate) begin
-        lookup_llid_q    <= selected_llid;
-        lookup_pending_q <= message.pending_grants;
+        lookup_llid_q    <= decide_llid_q;
+        lookup_pending_q <= head_pending;
       end
       if (lookup_valid_q) begin
         compare_pending_q <= lookup_pending_q;
@@ -698,7 +753,7 @@ module mo_registration
   // Fields not used here
   logic unused_fields;
 
-  assign unused_fields = ^{message.echo_llid, message.echo_sync, table_rdata.reserved};
+  assign unused_fields = ^word.reserved;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -708,6 +763,10 @@ module mo_registration
   logic [NUM_LLIDS-1:0] allocated_q;
   logic [NUM_LLIDS-1:0] freed_in_window_q;
   logic [MAX_LLIDS-1:0] allocated_wide;
+  logic [MAX_LLIDS-1:0] active_wide;
+  logic [MAX_LLIDS-1:0] free_wide;
+  epoch_t [MAX_LLIDS-1:0] epoch_wide;
+  logic word_matches;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -716,17 +775,30 @@ module mo_registration
     end else begin
       for (int l = 0; l < NUM_LLIDS; l++) begin
         allocated_q[l] <= (allocated_q[l] && !window_closed) ||
-                          (do_allocate && selected_llid == llid_t'(l));
+                          (do_allocate && decide_llid_q == llid_t'(l));
         freed_in_window_q[l] <= !window_closed && (freed_in_window_q[l] ||
-                                (do_deregister && window_open_q && selected_llid == llid_t'(l)));
+                                (do_deregister && window_open_q && decide_llid_q == llid_t'(l)));
       end
     end
   end
 
   always_comb begin
-    allocated_wide = '0;
+    allocated_wide                = '0;
+    active_wide                   = '0;
+    free_wide                     = '0;
+    epoch_wide                    = '0;
     allocated_wide[NUM_LLIDS-1:0] = allocated_q;
+    active_wide[NUM_LLIDS-1:0]    = active_o;
+    free_wide[NUM_LLIDS-1:0]      = free_state;
+    epoch_wide[NUM_LLIDS-1:0]     = epoch_o;
   end
+
+  // The word read for a decision agrees with the vectors, for every LLID in
+  // range
+  assign word_matches = 32'(decide_llid_q) >= NUM_LLIDS ||
+                        (word.epoch == epoch_wide[decide_llid_q] &&
+                         word_active == active_wide[decide_llid_q] &&
+                         word_free == free_wide[decide_llid_q]);
 `endif
 
   `MO_ASSERT(
@@ -737,20 +809,25 @@ module mo_registration
   `MO_ASSERT(free_not_active_a, (pool_free & active_o) == '0)
   `MO_ASSERT(command_not_free_a, (command_pending & free_state) == '0)
   `MO_ASSERT(pool_matches_state_a, (pool_free | pool_held) == free_state)
-  `MO_ASSERT(allocate_once_per_window_a, do_allocate |-> !allocated_wide[selected_llid])
+  `MO_ASSERT(allocate_once_per_window_a, do_allocate |-> !allocated_wide[decide_llid_q])
   `MO_ASSERT(freed_in_window_held_a, (pool_free & freed_in_window_q) == '0)
-  `MO_ASSERT(command_deregisters_a, source == SOURCE_COMMAND |-> do_deregister)
+  `MO_ASSERT(word_matches_vectors_a, deciding_q |-> word_matches)
+  `MO_ASSERT(allocate_lowest_a, do_allocate |-> decide_llid_q == pool_lowest)
+  `MO_ASSERT(owed_word_free_a, deciding_q && decide_source_q == SOURCE_OWED |-> word_free)
+  `MO_ASSERT(command_deregisters_a,
+             deciding_q && decide_source_q == SOURCE_COMMAND |-> do_deregister)
   `MO_ASSERT_KNOWN(cal_lookup_count_known_a, cal_lookup_count_i, compare_valid_q)
   `MO_ASSERT(cal_lookup_count_range_a,
              compare_valid_q |-> cal_lookup_count_i <= CAL_COUNT_W'(CAL_ENTRIES))
 
-  `MO_COVER(dereg_onu_request_c, source == SOURCE_MPCP && do_deregister && !head_nack)
-  `MO_COVER(dereg_nack_c, source == SOURCE_MPCP && do_deregister && head_nack)
-  `MO_COVER(dereg_software_c, source == SOURCE_COMMAND && do_deregister)
-  `MO_COVER(dereg_drift_c, source == SOURCE_DRIFT && do_deregister)
-  `MO_COVER(dereg_watchdog_c, source == SOURCE_WALK && do_deregister && walk_watchdog)
-  `MO_COVER(dereg_ack_timeout_c, source == SOURCE_WALK && do_deregister && walk_ack_timeout)
-  `MO_COVER(cause_finds_free_c, source == SOURCE_DRIFT && !do_deregister)
+  `MO_COVER(dereg_onu_request_c, decide_source_q == SOURCE_MPCP && do_deregister && !head_nack)
+  `MO_COVER(dereg_nack_c, decide_source_q == SOURCE_MPCP && do_deregister && head_nack)
+  `MO_COVER(dereg_software_c, decide_source_q == SOURCE_COMMAND && do_deregister)
+  `MO_COVER(dereg_drift_c, decide_source_q == SOURCE_DRIFT && do_deregister)
+  `MO_COVER(dereg_watchdog_c, decide_source_q == SOURCE_WALK && do_deregister && walk_watchdog)
+  `MO_COVER(dereg_ack_timeout_c,
+            decide_source_q == SOURCE_WALK && do_deregister && walk_ack_timeout)
+  `MO_COVER(cause_finds_free_c, deciding_q && decide_source_q == SOURCE_DRIFT && !do_deregister)
   `MO_COVER(command_meets_timeout_c, command_valid && walk_valid && command_llid == walk_llid)
   `MO_COVER(causes_meet_c, dereg_cmd_valid_i && (drift_valid_i || mpcp_valid_i || walk_valid))
   `MO_COVER(pool_empty_c, do_refuse)
@@ -758,6 +835,7 @@ module mo_registration
   `MO_COVER(allocation_waits_for_owed_c, head_waits && pool_settled)
   `MO_COVER(refuse_while_held_c, do_refuse && pool_held != '0)
   `MO_COVER(window_releases_c, window_closed && pool_held != '0)
+  `MO_COVER(walk_goes_ahead_c, walk_read_grant && source_wanted != SOURCE_NONE)
   `MO_COVER(last_llid_taken_c, do_allocate && free_count_o == (LLID_W + 1)'(1))
   `MO_COVER(too_few_grants_c, too_few_grants && cal_lookup_count_i != '0)
   `MO_COVER(enough_grants_at_bound_c,

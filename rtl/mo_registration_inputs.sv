@@ -1,10 +1,12 @@
 // Registration inputs: decoded MPCPDUs, drift alarms and software commands.
 // MPCPDUs and drift alarms wait in short FIFOs whose heads the arbiter takes
-// as soon as the outputs they need have room. A software command sets a
+// as soon as the outputs they need have room. An MPCPDU waits in a compact
+// form, with its flags and LLID checked on the way in. A software command sets a
 // request bit on its LLID instead, so no burst of commands can overflow, and
 // the lowest requested LLID is offered to the arbiter a cycle later.
 module mo_registration_inputs
   import mo_pkg::*;
+  import mo_registration_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = MAX_LLIDS
 ) (
@@ -16,8 +18,7 @@ module mo_registration_inputs
   input  mpcp_rx_t                     mpcp_i,
   input  logic                         mpcp_in_window_i,
   output logic                         mpcp_head_valid_o,
-  output mpcp_rx_t                     mpcp_head_o,
-  output logic                         mpcp_head_in_window_o,
+  output mpcp_entry_t                  mpcp_head_o,
   input  logic                         mpcp_pop_i,
   output logic                         mpcp_busy_o,
   // from ranging
@@ -44,22 +45,36 @@ module mo_registration_inputs
   localparam int unsigned MPCP_COUNT_W = $clog2(MPCP_DEPTH + 1);
   localparam int unsigned DRIFT_COUNT_W = $clog2(DRIFT_DEPTH + 1);
   localparam int unsigned GAP_W = $clog2(MIN_MPCP_GAP + 1);
-
-  typedef struct packed {
-    logic     in_window;
-    mpcp_rx_t message;
-  } mpcp_entry_t;
+  localparam wire_llid_t LLID_LIMIT = WIRE_LLID_W'(NUM_LLIDS);
 
   // Decoded MPCPDUs
+  // The flag bit is set for an ACK and for a REGISTER_REQ that registers.
   logic                           mpcp_push;
   logic                           mpcp_push_ready;
   mpcp_entry_t                    mpcp_push_data;
-  mpcp_entry_t                    mpcp_head;
   logic        [MPCP_COUNT_W-1:0] mpcp_count;
 
   assign mpcp_push = mpcp_valid_i && enable_i;
-  assign mpcp_push_data.in_window = mpcp_in_window_i;
-  assign mpcp_push_data.message = mpcp_i;
+
+  always_comb begin
+    mpcp_push_data = '0;
+    mpcp_push_data.kind = mpcp_i.kind;
+    mpcp_push_data.flag_set  = (mpcp_i.kind == MPCP_REGISTER_ACK &&
+                                mpcp_i.flags == mo_mpcp_pkg::ACK_FLAG_ACK) ||
+                               (mpcp_i.kind == MPCP_REGISTER_REQ &&
+                                mpcp_i.flags == mo_mpcp_pkg::REQ_FLAG_REGISTER);
+    mpcp_push_data.known = mpcp_i.llid_wire < LLID_LIMIT;
+    mpcp_push_data.in_window = mpcp_in_window_i;
+    mpcp_push_data.llid = mpcp_i.llid_wire[LLID_W-1:0];
+    mpcp_push_data.epoch = mpcp_i.epoch;
+    mpcp_push_data.timestamp = mpcp_i.timestamp;
+    mpcp_push_data.arrival = mpcp_i.arrival;
+    if (mpcp_i.kind == MPCP_REPORT) begin
+      mpcp_push_data.payload = {mpcp_i.bitmap, mpcp_i.lengths};
+    end else begin
+      mpcp_push_data.payload = REPORT_PAYLOAD_W'({mpcp_i.pending_grants, mpcp_i.source_mac});
+    end
+  end
 
   mo_fifo #(
     .WIDTH($bits(mpcp_entry_t)),
@@ -72,13 +87,11 @@ module mo_registration_inputs
     .push_data_i (mpcp_push_data),
     .pop_valid_o (mpcp_head_valid_o),
     .pop_ready_i (mpcp_pop_i),
-    .pop_data_o  (mpcp_head),
+    .pop_data_o  (mpcp_head_o),
     .count_o     (mpcp_count)
   );
 
-  assign mpcp_head_o           = mpcp_head.message;
-  assign mpcp_head_in_window_o = mpcp_head.in_window;
-  assign mpcp_busy_o           = mpcp_valid_i || mpcp_count != '0;
+  assign mpcp_busy_o = mpcp_valid_i || mpcp_count != '0;
 
   // Drift alarms
   logic                     drift_push;
@@ -135,9 +148,9 @@ module mo_registration_inputs
 
   assign command_o = command_q;
 
-  logic unused_count;
+  logic unused_fields;
 
-  assign unused_count = ^drift_count;
+  assign unused_fields = ^{drift_count, mpcp_i.echo_llid, mpcp_i.echo_sync};
 
   // Assertions
 `ifndef SYNTHESIS

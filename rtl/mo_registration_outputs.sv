@@ -4,6 +4,8 @@
 // queue has room, so a downstream stall never holds back a deregistration.
 // REGISTERs handed to the builder wait in the sent queue for their
 // register_sent_i pulse, which the arbiter turns into a REGISTER_ACK grant.
+// The ACK and REGISTER queues hold only the fields that vary, and the rest
+// is filled in at their heads.
 module mo_registration_outputs
   import mo_pkg::*;
 #(
@@ -27,20 +29,19 @@ module mo_registration_outputs
   output llid_ctrl_t                     llid_ctrl_o,
   // REGISTER_ACK grants
   input  logic                           ack_push_i,
-  input  grant_req_t                     ack_i,
+  input  llid_t                          ack_llid_i,
+  input  epoch_t                         ack_epoch_i,
   output logic                           ack_room_o,
   output logic                           ack_grant_valid_o,
   input  logic                           ack_grant_ready_i,
   output grant_req_t                     ack_grant_o,
-  // REGISTERs, formatted the cycle after the arbiter emits them
+  // REGISTERs
   input  logic                           emit_i,
   input  register_flag_e                 emit_flag_i,
   input  llid_t                          emit_llid_i,
   input  epoch_t                         emit_epoch_i,
   input  mac_t                           emit_mac_i,
   input  logic           [          7:0] emit_pending_i,
-  input  mac_t                           table_mac_i,
-  input  logic           [          7:0] table_pending_i,
   output logic                           register_room_o,
   output logic                           register_valid_o,
   input  logic                           register_ready_i,
@@ -78,21 +79,37 @@ module mo_registration_outputs
     epoch_t epoch;
   } sent_entry_t;
 
+  typedef enum logic [1:0] {
+    EMIT_ACCEPT,
+    EMIT_REFUSE,
+    EMIT_DEREGISTER
+  } emit_kind_e;
+
   typedef struct packed {
-    register_flag_e flag;
-    llid_t          llid;
-    epoch_t         epoch;
-    mac_t           mac;
-    logic [7:0]     pending_grants;
+    emit_kind_e kind;
+    llid_t      llid;
+    epoch_t     epoch;
+    mac_t       mac;
+    logic [7:0] pending_grants;
   } emit_t;
 
+  typedef struct packed {
+    llid_t  llid;
+    epoch_t epoch;
+  } ack_entry_t;
+
   // Range, control and ACK queues
-  logic                      range_push_ready;
-  logic                      control_push_ready;
-  logic                      ack_push_ready;
-  logic [OUTPUT_COUNT_W-1:0] range_count;
-  logic [OUTPUT_COUNT_W-1:0] control_count;
-  logic [OUTPUT_COUNT_W-1:0] ack_count;
+  logic                            range_push_ready;
+  logic                            control_push_ready;
+  logic                            ack_push_ready;
+  logic       [OUTPUT_COUNT_W-1:0] range_count;
+  logic       [OUTPUT_COUNT_W-1:0] control_count;
+  logic       [OUTPUT_COUNT_W-1:0] ack_count;
+  ack_entry_t                      ack_push_data;
+  ack_entry_t                      ack_head;
+
+  assign ack_push_data.llid  = ack_llid_i;
+  assign ack_push_data.epoch = ack_epoch_i;
 
   mo_fifo #(
     .WIDTH($bits(range_event_t)),
@@ -125,66 +142,51 @@ module mo_registration_outputs
   );
 
   mo_fifo #(
-    .WIDTH($bits(grant_req_t)),
+    .WIDTH($bits(ack_entry_t)),
     .DEPTH(OUTPUT_DEPTH)
   ) u_ack_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(ack_push_i),
     .push_ready_o(ack_push_ready),
-    .push_data_i (ack_i),
+    .push_data_i (ack_push_data),
     .pop_valid_o (ack_grant_valid_o),
     .pop_ready_i (ack_grant_ready_i),
-    .pop_data_o  (ack_grant_o),
+    .pop_data_o  (ack_head),
     .count_o     (ack_count)
   );
+
+  always_comb begin
+    ack_grant_o       = '0;
+    ack_grant_o.kind  = GRANT_REG_ACK;
+    ack_grant_o.llid  = ack_head.llid;
+    ack_grant_o.epoch = ack_head.epoch;
+  end
 
   assign range_room_o   = range_push_ready;
   assign control_room_o = control_push_ready;
   assign ack_room_o     = ack_push_ready;
 
-  // Emit stage
-  // A deregistering REGISTER takes its MAC and pending grants from the
-  // registration table, which the arbiter reads in the emit cycle.
-  logic  emit_valid_q;
-  emit_t emit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      emit_valid_q <= 1'b0;
-    end else begin
-      emit_valid_q <= emit_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (emit_i) begin
-      emit_q.flag           <= emit_flag_i;
-      emit_q.llid           <= emit_llid_i;
-      emit_q.epoch          <= emit_epoch_i;
-      emit_q.mac            <= emit_mac_i;
-      emit_q.pending_grants <= emit_pending_i;
-    end
-  end
-
-  register_desc_t register_push_data;
+  // REGISTERs as queued
+  // A refusal carries no LLID and epoch, so its queue entry is cleared of both.
+  emit_t emit_data;
 
   always_comb begin
-    register_push_data.llid_wire       = WIRE_LLID_W'(emit_q.llid);
-    register_push_data.destination_mac = emit_q.mac;
-    register_push_data.flag            = emit_q.flag;
-    register_push_data.pending_grants  = emit_q.pending_grants;
-    register_push_data.epoch           = emit_q.epoch;
-    case (emit_q.flag)
+    emit_data.llid           = emit_llid_i;
+    emit_data.epoch          = emit_epoch_i;
+    emit_data.mac            = emit_mac_i;
+    emit_data.pending_grants = emit_pending_i;
+    case (emit_flag_i)
       REG_FLAG_REFUSE: begin
-        register_push_data.llid_wire = LLID_BROADCAST;
-        register_push_data.epoch     = '0;
+        emit_data.kind  = EMIT_REFUSE;
+        emit_data.llid  = '0;
+        emit_data.epoch = '0;
       end
       REG_FLAG_DEREGISTER: begin
-        register_push_data.destination_mac = table_mac_i;
-        register_push_data.pending_grants  = table_pending_i;
+        emit_data.kind = EMIT_DEREGISTER;
       end
       default: begin
+        emit_data.kind = EMIT_ACCEPT;
       end
     endcase
   end
@@ -193,6 +195,7 @@ module mo_registration_outputs
   // A REGISTER goes to the builder only while its sent entry has room.
   logic                               register_push_ready;
   logic                               register_head_valid;
+  emit_t                              register_head;
   logic        [REGISTER_COUNT_W-1:0] register_count;
   logic                               sent_push;
   logic                               sent_push_ready;
@@ -203,28 +206,46 @@ module mo_registration_outputs
   logic        [    SENT_COUNT_W-1:0] sent_pending_q;
 
   mo_fifo #(
-    .WIDTH($bits(register_desc_t)),
+    .WIDTH($bits(emit_t)),
     .DEPTH(REGISTER_DEPTH)
   ) u_register_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(emit_valid_q),
+    .push_valid_i(emit_i),
     .push_ready_o(register_push_ready),
-    .push_data_i (register_push_data),
+    .push_data_i (emit_data),
     .pop_valid_o (register_head_valid),
     .pop_ready_i (sent_push),
-    .pop_data_o  (register_o),
+    .pop_data_o  (register_head),
     .count_o     (register_count)
   );
 
-  assign register_room_o = {1'b0, register_count} + (REGISTER_COUNT_W + 1)'(emit_valid_q) <
-                           (REGISTER_COUNT_W + 1)'(REGISTER_DEPTH);
+  always_comb begin
+    register_o.llid_wire       = WIRE_LLID_W'(register_head.llid);
+    register_o.destination_mac = register_head.mac;
+    register_o.pending_grants  = register_head.pending_grants;
+    register_o.epoch           = register_head.epoch;
+    case (register_head.kind)
+      EMIT_REFUSE: begin
+        register_o.llid_wire = LLID_BROADCAST;
+        register_o.flag      = REG_FLAG_REFUSE;
+      end
+      EMIT_DEREGISTER: begin
+        register_o.flag = REG_FLAG_DEREGISTER;
+      end
+      default: begin
+        register_o.flag = REG_FLAG_ACCEPT;
+      end
+    endcase
+  end
+
+  assign register_room_o = register_push_ready;
 
   assign register_valid_o = register_head_valid && sent_push_ready;
   assign sent_push = register_valid_o && register_ready_i;
-  assign sent_push_data.accept = register_o.flag == REG_FLAG_ACCEPT;
-  assign sent_push_data.llid = register_o.llid_wire[LLID_W-1:0];
-  assign sent_push_data.epoch = register_o.epoch;
+  assign sent_push_data.accept = register_head.kind == EMIT_ACCEPT;
+  assign sent_push_data.llid = register_head.llid;
+  assign sent_push_data.epoch = register_head.epoch;
 
   // Sent queue, in the order the builder sends
   mo_fifo #(
@@ -288,7 +309,7 @@ module mo_registration_outputs
   assign owed_any_o      = owed_q != '0;
   assign owed_o          = owed_q;
 
-  assign register_busy_o = emit_valid_q || register_count != '0 || sent_count != '0 || owed_any_o;
+  assign register_busy_o = register_count != '0 || sent_count != '0 || owed_any_o;
 
   logic unused_counts;
 
@@ -317,7 +338,7 @@ module mo_registration_outputs
   `MO_ASSERT(range_room_a, range_push_i |-> range_push_ready)
   `MO_ASSERT(control_room_a, control_push_i |-> control_push_ready)
   `MO_ASSERT(ack_room_a, ack_push_i |-> ack_push_ready)
-  `MO_ASSERT(register_room_a, emit_valid_q |-> register_push_ready)
+  `MO_ASSERT(register_room_a, emit_i |-> register_push_ready)
 
   // Every register_sent_i belongs to a REGISTER the builder holds
   `MO_ASSERT(sent_expected_a, register_sent_i |-> sent_pending_q < sent_count)

@@ -1,34 +1,33 @@
-// Registration watchdog: the timer table and the walk that checks it.
-// The table holds, per LLID, the time of its last accepted MPCPDU or of its
-// REGISTER going out. The walk visits one LLID every four cycles (read the
-// word, take the time since, compare with the timeout, request) and asks the
-// arbiter to deregister an LLID whose timeout has run out.
+// Registration watchdog walk. It visits one LLID at a time: it reads the
+// LLID's word from the LLID table whenever the arbiter leaves the port free,
+// takes the time since the last accepted MPCPDU or REGISTER, compares it
+// with the timeout that applies, and asks the arbiter to deregister an LLID
+// whose timeout has run out.
 module mo_registration_walk
   import mo_pkg::*;
+  import mo_registration_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = MAX_LLIDS
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  tq_t                   now_i,
-  input  tq_t                   watchdog_timeout_i,
-  input  tq_t                   ack_timeout_i,
-  // reset walk over the table
-  input  logic                  init_done_i,
-  input  llid_t                 init_llid_i,
-  // LLIDs the watchdog and the ACK timeout apply to
-  input  logic  [NUM_LLIDS-1:0] active_i,
-  input  logic  [NUM_LLIDS-1:0] awaiting_ack_i,
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  tq_t        now_i,
+  input  tq_t        watchdog_timeout_i,
+  input  tq_t        ack_timeout_i,
+  // LLID table read
+  output logic       read_request_o,
+  input  logic       read_grant_i,
+  output llid_t      read_llid_o,
+  input  llid_word_t word_i,
   // arbiter writes
-  input  logic                  time_write_i,
-  input  logic                  llid_write_i,
-  input  llid_t                 write_llid_i,
+  input  logic       llid_write_i,
+  input  llid_t      write_llid_i,
   // request to deregister
-  output logic                  valid_o,
-  output llid_t                 llid_o,
-  output logic                  watchdog_o,
-  output logic                  ack_timeout_o,
-  input  logic                  taken_i
+  output logic       valid_o,
+  output llid_t      llid_o,
+  output logic       watchdog_o,
+  output logic       ack_timeout_o,
+  input  logic       taken_i
 );
 
   `include "mo_assert.svh"
@@ -39,16 +38,6 @@ module mo_registration_walk
     WALK_COMPARE,
     WALK_REQUEST
   } walk_step_e;
-
-  logic [MAX_LLIDS-1:0] active_wide;
-  logic [MAX_LLIDS-1:0] awaiting_wide;
-
-  always_comb begin
-    active_wide = '0;
-    awaiting_wide = '0;
-    active_wide[NUM_LLIDS-1:0] = active_i;
-    awaiting_wide[NUM_LLIDS-1:0] = awaiting_ack_i;
-  end
 
   // Walk steps
   // A write to the LLID after its read makes the result stale, so a REPORT
@@ -63,11 +52,12 @@ module mo_registration_walk
   logic       ack_expired_q;
   logic       expired;
   tq_t        elapsed_q;
-  tq_t        time_rdata;
 
-  assign read    = init_done_i && step_q == WALK_READ && !time_write_i;
-  assign expired = (watchdog_q && watchdog_expired_q) || (ack_q && ack_expired_q);
-  assign valid_o = step_q == WALK_REQUEST && expired && !stale_q;
+  assign read_request_o = step_q == WALK_READ;
+  assign read_llid_o    = llid_q;
+  assign read           = read_request_o && read_grant_i;
+  assign expired        = (watchdog_q && watchdog_expired_q) || (ack_q && ack_expired_q);
+  assign valid_o        = step_q == WALK_REQUEST && expired && !stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,14 +91,13 @@ module mo_registration_walk
     end
   end
 
-  // A timer word further back than half the clock range reads as not expired
+  // The word arrives in the cycle after the read. A time further back than
+  // half the clock range reads as not expired.
   always_ff @(posedge clk_i) begin
-    if (read) begin
-      watchdog_q <= active_wide[llid_q];
-      ack_q      <= awaiting_wide[llid_q];
-    end
     if (step_q == WALK_ELAPSED) begin
-      elapsed_q <= now_i - time_rdata;
+      watchdog_q <= word_i.state == LLID_ACTIVE;
+      ack_q      <= word_i.state == LLID_REGISTERING && word_i.armed;
+      elapsed_q  <= now_i - word_i.last_seen;
     end
     if (step_q == WALK_COMPARE) begin
       watchdog_expired_q <= !elapsed_q[TQ_W-1] && elapsed_q >= watchdog_timeout_i;
@@ -116,47 +105,28 @@ module mo_registration_walk
     end
   end
 
-  assign llid_o        = llid_q;
-  assign watchdog_o    = watchdog_q;
+  logic unused_word;
+
+  assign unused_word = ^{
+    word_i.reserved,
+    word_i.allocated_in,
+    word_i.mac,
+    word_i.pending_grants,
+    word_i.epoch
+  };
+
+  assign llid_o = llid_q;
+  assign watchdog_o = watchdog_q;
   assign ack_timeout_o = ack_q;
 
-  // Timer table
-  logic  time_req;
-  logic  time_we;
-  llid_t time_addr;
-  tq_t   time_wdata;
-
-  always_comb begin
-    time_req   = time_write_i || read;
-    time_we    = time_write_i;
-    time_addr  = time_write_i ? write_llid_i : llid_q;
-    time_wdata = now_i;
-    if (!init_done_i) begin
-      time_req   = 1'b1;
-      time_we    = 1'b1;
-      time_addr  = init_llid_i;
-      time_wdata = '0;
-    end
-  end
-
-  mo_ram_sp #(
-    .DEPTH(MAX_LLIDS),
-    .WIDTH(TQ_W)
-  ) u_timer_table (
-    .clk_i  (clk_i),
-    .req_i  (time_req),
-    .we_i   (time_we),
-    .addr_i (time_addr),
-    .wdata_i(time_wdata),
-    .rdata_o(time_rdata)
-  );
-
   // Assertions
-  `MO_ASSERT(one_kind_a, step_q != WALK_READ |-> !(watchdog_q && ack_q))
+  `MO_ASSERT(one_kind_a, step_q == WALK_REQUEST |-> !(watchdog_q && ack_q))
   `MO_ASSERT(walk_in_range_a, 32'(llid_q) < NUM_LLIDS)
   `MO_ASSERT(taken_when_valid_a, taken_i |-> valid_o)
+  `MO_ASSERT(no_write_in_read_a, read |-> !llid_write_i)
 
   `MO_COVER(walk_stale_c, step_q == WALK_REQUEST && expired && stale_q)
   `MO_COVER(walk_waits_c, valid_o && !taken_i)
+  `MO_COVER(read_waits_c, read_request_o && !read_grant_i)
 
 endmodule

@@ -40,6 +40,7 @@ rtl/mo_dba_pool.sv
 rtl/mo_dba_finder.sv
 rtl/mo_dba_decide.sv
 rtl/mo_dba.sv
+rtl/mo_registration_pkg.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv
 rtl/mo_registration_pick.sv

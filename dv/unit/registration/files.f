@@ -4,6 +4,7 @@ rtl/pkg/mo_reg_pkg.sv
 rtl/pkg/mo_mpcp_pkg.sv
 rtl/lib/mo_ram_sp.sv
 rtl/lib/mo_fifo.sv
+rtl/mo_registration_pkg.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv
 rtl/mo_registration_pick.sv

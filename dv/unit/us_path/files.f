@@ -6,6 +6,7 @@ dv/common/mo_tb_pkg.sv
 rtl/lib/mo_crc32_pkg.sv
 rtl/lib/mo_ram_sp.sv
 rtl/lib/mo_fifo.sv
+rtl/mo_registration_pkg.sv
 rtl/mo_us_parser.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv
