@@ -1570,11 +1570,74 @@ to one cycle.
 Discovery and registration
 ==========================
 
-Each LLID is ``FREE``, ``REGISTERING`` or ``ACTIVE``. The state, the active
-bit and the epoch are flops. The registration table (256 x 128 RAM) holds
-each LLID's MAC address and declared pending-grant count. A timer table
-(256 x 32 RAM) holds the last-seen time of an active LLID, or the time its
-REGISTER went out while it waits for REGISTER_ACK.
+Each LLID is ``FREE``, ``REGISTERING`` or ``ACTIVE``. Registration keeps
+one word per LLID in the LLID table (256 x 128 RAM), named the
+registration and timer tables in the Reset section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field
+     - Bits
+     - Content
+   * - state
+     - 2
+     - ``FREE``, ``REGISTERING`` or ``ACTIVE``
+   * - armed
+     - 1
+     - the REGISTER has gone out and the ACK timeout runs
+   * - epoch
+     - 8
+     - the LLID's epoch, the same value as its ``epoch_o`` flops
+   * - MAC, pending grants
+     - 48, 8
+     - from the REGISTER_REQ that took the LLID
+   * - last seen
+     - 32
+     - time of the last accepted MPCPDU, or of the REGISTER going out while
+       the LLID waits for REGISTER_ACK
+   * - allocated in
+     - 16
+     - number of window closes counted when the LLID was taken
+
+Every other unit reads the active bits and epochs of all 256 LLIDs at once,
+so ``active_o`` and ``epoch_o`` stay flops. They are written together with
+the table and are never read inside registration, which only reads the
+table.
+
+One arbiter takes the work: the head of the MPCPDU queue, REGISTER-sent
+pulses, drift alarms, the request bits of software commands and owed
+REGISTERs, and deregistrations asked for by the watchdog walk. An action
+takes two cycles. In the first the arbiter picks a source and reads the
+LLID's word. In the second it decides on the word, writes the word back
+together with the flops and the pool, and pushes into the output queues.
+Only the arbiter writes, and it starts the next action only after the
+decision, so every action sees the word the one before it left. A REPORT
+goes through as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - 0
+     - ``mpcp_valid`` from the parser, the MPCPDU enters the MPCPDU queue
+       in a compact form (flags and LLID range checked, the REPORT's queue
+       fields and a REGISTER_REQ's MAC share one field)
+   * - 1
+     - the arbiter picks the queue head and reads the LLID's word
+   * - 2
+     - state and epoch checked, last-seen time written, range event queued
+   * - 3
+     - ``range_valid``
+
+A head that meets a decision in progress is picked a cycle later, so a
+REPORT reaches ranging 3 or 4 cycles after ``mpcp_valid``, inside the
+4 cycles of the cycle budget. The table read costs one cycle on the
+REPORT-to-GATE path compared with look-ups in flops, and the arbiter takes
+one action every two cycles, eight in the 16 cycles between two MPCPDUs.
 
 Discovery windows
 -----------------
@@ -1667,11 +1730,19 @@ Deregistration
      - a REGISTER_ACK with flag 0x00
 
 The watchdog and the ACK timeout are checked by a walk that visits one LLID
-every 4 cycles, so an expiry is found at most ``NUM_LLIDS x 4`` cycles
-(1,024 at 256 LLIDs) after the timeout. A software command does not wait
-for the walk. It is applied after any MPCPDU, REGISTER-sent pulse or drift
-alarm already waiting, and with nothing else waiting and the DBA ready, its
-deregistration reaches the DBA 4 cycles after the command (the unit test
+at a time. It reads the LLID's word, takes the time since the last-seen
+time, compares it with the timeout that applies and asks the arbiter to
+deregister an LLID whose timeout has run out. A write to the LLID after the
+read cancels the request, so a REPORT that lands in between keeps its LLID.
+The walk's read goes ahead of every source but an MPCPDU. A visit takes
+4 cycles, one more when the read meets a decision and two more for each
+MPCPDU taken first, so an expiry is found at most ``NUM_LLIDS x 4`` cycles
+(1,024 at 256 LLIDs) after the timeout on an idle unit, and within
+1,500 cycles at 256 LLIDs with one MPCPDU every 16 cycles. A software
+command does not wait for the walk. It is applied after any MPCPDU,
+REGISTER-sent pulse or drift alarm already waiting, and with nothing else
+waiting and the DBA ready, its deregistration reaches the DBA 5 cycles
+after the command, or 6 when it meets a read of the walk (the unit test
 allows 8).
 
 Deregistration, whatever its cause, moves the LLID from ``ACTIVE`` or
@@ -1685,11 +1756,17 @@ cause that finds the LLID ``FREE`` is ignored. Causes that meet in one cycle
 are applied one after another, so the first wins and the others find the
 LLID ``FREE``.
 
-An owed REGISTER is one bit per LLID, and registration queues owed
-REGISTERs whenever its REGISTER queue has room, so a deregistration never
+Software commands and owed REGISTERs share one request bit per LLID. A
+command is only taken for an LLID in use and a REGISTER is only owed by a
+free LLID, so the state in the LLID's word tells what a bit stands for. A
+commanded LLID that another cause frees keeps its bit, which then stands
+for its REGISTER. The lowest requested LLID whose output queue has room is
+offered to the arbiter a cycle after its bit is set, and owed REGISTERs are
+queued whenever the REGISTER queue has room, so a deregistration never
 waits for the downstream. No LLID is allocated while any deregistering
-REGISTER is owed, because the owed REGISTER still takes the MAC and epoch of
-its LLID.
+REGISTER is owed, because the owed REGISTER still takes the MAC and epoch
+from its LLID's word, and commands are held back while an allocation waits
+for the owed REGISTERs.
 
 Epochs
 ------
@@ -1720,6 +1797,14 @@ least 128 discovery periods, and at least 127 of them follow the
 deregistration that retired the pair. An ONU whose deregistering REGISTER was
 lost still acts on the old pair, so its GATE timeout plus the longest frame
 latency must stay below 127 discovery periods.
+
+Registration counts window closes and writes the count into the LLID's
+word when the LLID is taken (an allocation in a close cycle takes the count
+after the close), so a freed LLID was allocated since the last close
+exactly when its word holds the current count. The count is 16 bits wide
+and wraps. An LLID that stays allocated across a multiple of 65,536 closes
+is therefore held once more when it is freed, which only delays its return
+to the pool.
 
 OFDMA variant
 =============

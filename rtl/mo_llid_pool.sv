@@ -30,7 +30,6 @@ module mo_llid_pool
   // state
   output logic  [NUM_LLIDS-1:0] free_o,
   output logic  [NUM_LLIDS-1:0] held_o,
-  output logic  [NUM_LLIDS-1:0] unallocated_next_o,
   output logic  [     LLID_W:0] free_count_o
 );
 
@@ -183,13 +182,12 @@ module mo_llid_pool
     end
   end
 
-  assign settled_o          = settle_q == '0;
-  assign any_free_o         = any_q;
-  assign lowest_o           = lowest_q;
-  assign free_o             = free_q;
-  assign held_o             = held_q;
-  assign unallocated_next_o = free_d | held_d;
-  assign free_count_o       = count_q;
+  assign settled_o    = settle_q == '0;
+  assign any_free_o   = any_q;
+  assign lowest_o     = lowest_q;
+  assign free_o       = free_q;
+  assign held_o       = held_q;
+  assign free_count_o = count_q;
 
   // Assertions
   logic [MAX_LLIDS-1:0] free_wide;

@@ -1,9 +1,10 @@
 // Registration: LLID states and epochs, the registration handshake, the
 // watchdog and every deregistration. MPCPDUs, REGISTER sent pulses, drift
-// alarms, software commands, owed REGISTERs and the watchdog walk each offer
-// work to one arbiter. An action takes two cycles: the arbiter picks it and
-// reads the LLID's word from the LLID table, then decides on the word and
-// writes it back, so causes that meet on one LLID are taken one after another.
+// alarms, software commands and owed REGISTERs, and the watchdog walk each
+// offer work to one arbiter. An action takes two cycles: the arbiter picks
+// it and reads the LLID's word from the LLID table, then decides on the word
+// and writes it back, so causes that meet on one LLID are taken one after
+// another.
 module mo_registration
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -77,12 +78,6 @@ module mo_registration
   // Fixed grants an ONU can hold at once, at most 32 entries times 256 periods,
   // plus its one dynamic or poll grant
   localparam int unsigned GRANT_BOUND_W = CAL_COUNT_W + $bits(cfg_i.release_periods) + 1;
-
-  // Cycles the walk waits for a table read before it goes ahead of every
-  // source but the MPCPDUs
-  localparam int unsigned WALK_PATIENCE = 4;
-  localparam int unsigned WALK_WAIT_W = $clog2(WALK_PATIENCE + 1);
-
   `MO_STATIC_ASSERT(NUM_LLIDS >= 1 && NUM_LLIDS <= MAX_LLIDS,
                     "mo_registration: NUM_LLIDS must be 1 to MAX_LLIDS")
 
@@ -91,8 +86,7 @@ module mo_registration
     SOURCE_MPCP,
     SOURCE_SENT,
     SOURCE_DRIFT,
-    SOURCE_COMMAND,
-    SOURCE_OWED,
+    SOURCE_REQUEST,
     SOURCE_WALK
   } source_e;
 
@@ -146,19 +140,14 @@ module mo_registration
   // Inputs
   // A REGISTER_REQ is checked against the windows on its way in, so a window
   // placed while it waits cannot push its own window out.
-  logic                         in_window;
-  logic                         mpcp_head_valid;
-  mpcp_entry_t                  message;
-  logic                         mpcp_pop;
-  logic                         mpcp_busy;
-  logic                         drift_head_valid;
-  drift_alarm_t                 drift_head;
-  logic                         drift_pop;
-  logic                         command_valid;
-  llid_t                        command_llid;
-  logic         [NUM_LLIDS-1:0] command_pending;
-  logic         [NUM_LLIDS-1:0] free_state;
-  logic         [NUM_LLIDS-1:0] free_next;
+  logic         in_window;
+  logic         mpcp_head_valid;
+  mpcp_entry_t  message;
+  logic         mpcp_pop;
+  logic         mpcp_busy;
+  logic         drift_head_valid;
+  drift_alarm_t drift_head;
+  logic         drift_pop;
 
   mo_registration_inputs #(
     .NUM_LLIDS(NUM_LLIDS)
@@ -177,50 +166,39 @@ module mo_registration
     .drift_i           (drift_i),
     .drift_head_valid_o(drift_head_valid),
     .drift_head_o      (drift_head),
-    .drift_pop_i       (drift_pop),
-    .command_valid_i   (dereg_cmd_valid_i),
-    .command_llid_i    (dereg_cmd_llid_i),
-    .free_i            (free_state),
-    .free_next_i       (free_next),
-    .command_valid_o   (command_valid),
-    .command_llid_o    (command_llid),
-    .command_o         (command_pending)
+    .drift_pop_i       (drift_pop)
   );
 
   // Outputs
-  logic                           range_push;
-  range_event_t                   range_push_data;
-  logic                           range_room;
-  logic                           control_push;
-  llid_ctrl_t                     control_push_data;
-  logic                           control_room;
-  logic                           ack_push;
-  logic                           ack_room;
-  logic                           emit;
-  register_flag_e                 emit_flag;
-  epoch_t                         emit_epoch;
-  mac_t                           emit_mac;
-  logic           [          7:0] emit_pending;
-  logic                           register_room;
-  logic                           sent_valid;
-  logic                           sent_accept;
-  llid_t                          sent_llid;
-  epoch_t                         sent_epoch;
-  logic                           sent_pop;
-  logic                           owed_valid;
-  llid_t                          owed_llid;
-  logic                           owed_any;
-  logic           [NUM_LLIDS-1:0] owed;
-  logic                           register_busy;
+  logic                 range_push;
+  range_event_t         range_push_data;
+  logic                 range_room;
+  logic                 control_push;
+  llid_ctrl_t           control_push_data;
+  logic                 control_room;
+  logic                 ack_push;
+  logic                 ack_room;
+  logic                 emit;
+  register_flag_e       emit_flag;
+  epoch_t               emit_epoch;
+  mac_t                 emit_mac;
+  logic           [7:0] emit_pending;
+  logic                 register_room;
+  logic                 sent_valid;
+  logic                 sent_accept;
+  llid_t                sent_llid;
+  epoch_t               sent_epoch;
+  logic                 sent_pop;
+  logic                 register_busy;
 
   // Discovery window in progress, from its placement to its result
   // The result comes once the close time has passed at the receiver, but a
   // REGISTER_REQ of the window can still be on its way here. The pool's
   // held bits keep such a late allocation to one per window as well.
-  logic                           window_placed;
-  logic                           window_closed;
-  logic                           window_open_q;
-  window_count_t                  window_count_q;
+  logic                 window_placed;
+  logic                 window_closed;
+  logic                 window_open_q;
+  window_count_t        window_count_q;
 
   assign window_placed = disc_window_valid_i && init_done_q;
   assign window_closed = disc_result_valid_i && init_done_q;
@@ -259,24 +237,55 @@ module mo_registration
   mo_llid_pool #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_pool (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .alloc_i           (pool_alloc),
-    .free_valid_i      (pool_free_valid),
-    .free_llid_i       (decide_llid_q),
-    .free_taken_i      (pool_free_taken),
-    .window_open_i     (window_open_q),
-    .window_close_i    (window_closed),
-    .settled_o         (pool_settled),
-    .any_free_o        (pool_any),
-    .lowest_o          (pool_lowest),
-    .free_o            (pool_free),
-    .held_o            (pool_held),
-    .unallocated_next_o(free_next),
-    .free_count_o      (free_count_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_i       (pool_alloc),
+    .free_valid_i  (pool_free_valid),
+    .free_llid_i   (decide_llid_q),
+    .free_taken_i  (pool_free_taken),
+    .window_open_i (window_open_q),
+    .window_close_i(window_closed),
+    .settled_o     (pool_settled),
+    .any_free_o    (pool_any),
+    .lowest_o      (pool_lowest),
+    .free_o        (pool_free),
+    .held_o        (pool_held),
+    .free_count_o  (free_count_o)
   );
 
+  // Commands and owed REGISTERs
+  // While an allocation waits for the owed REGISTERs, commands are held back.
+  logic                  head_waits;
+  logic                  request_valid;
+  llid_t                 request_llid;
+  logic                  owed_any;
+  logic  [NUM_LLIDS-1:0] free_state;
+  logic  [NUM_LLIDS-1:0] command_pending;
+  logic  [NUM_LLIDS-1:0] owed;
+  logic                  do_deregister;
+  logic                  do_owed;
+
   assign free_state = pool_free | pool_held;
+
+  mo_registration_requests #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_requests (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .free_i         (free_state),
+    .command_valid_i(dereg_cmd_valid_i && init_done_q),
+    .command_llid_i (dereg_cmd_llid_i),
+    .deregister_i   (do_deregister),
+    .served_i       (do_owed),
+    .llid_i         (decide_llid_q),
+    .command_room_i (control_room && !head_waits),
+    .owed_room_i    (register_room),
+    .valid_o        (request_valid),
+    .llid_o         (request_llid),
+    .owed_any_o     (owed_any),
+    .command_o      (command_pending),
+    .owed_o         (owed)
+  );
 
   // Discovery
   // No window is asked for while a REGISTER_REQ may still be on its way
@@ -288,7 +297,7 @@ module mo_registration
     .now_i         (now_i),
     .cfg_i         (cfg_i),
     .start_i       (init_done_q),
-    .hold_i        (mpcp_busy || register_busy),
+    .hold_i        (mpcp_busy || register_busy || owed_any),
     .req_valid_o   (disc_req_valid_o),
     .req_ready_i   (disc_req_ready_i),
     .req_o         (disc_req_o),
@@ -306,7 +315,6 @@ module mo_registration
   // Watchdog walk
   logic  walk_read_request;
   logic  walk_read_grant;
-  llid_t walk_read_llid;
   logic  walk_valid;
   llid_t walk_llid;
   logic  walk_watchdog;
@@ -323,7 +331,6 @@ module mo_registration
     .ack_timeout_i     (cfg_i.ack_timeout_tq),
     .read_request_o    (walk_read_request),
     .read_grant_i      (walk_read_grant),
-    .read_llid_o       (walk_read_llid),
     .word_i            (word),
     .llid_write_i      (llid_write),
     .write_llid_i      (decide_llid_q),
@@ -341,19 +348,18 @@ module mo_registration
   logic head_register;
   logic head_allocates;
   logic head_room;
-  logic head_waits;
   mac_t head_mac;
   logic [7:0] head_pending;
 
-  assign head_report              = message.kind == MPCP_REPORT;
-  assign head_ack                 = message.kind == MPCP_REGISTER_ACK && message.flag_set;
-  assign head_nack                = message.kind == MPCP_REGISTER_ACK && !message.flag_set;
-  assign head_register            = message.kind == MPCP_REGISTER_REQ && message.flag_set;
-  assign head_allocates           = head_register && message.in_window;
-  assign {head_pending, head_mac} = message.payload[MAC_W+7:0];
-
-  // A REGISTER_REQ that finds the REGISTER queue full is refused on the spot
-  // rather than held, so it never blocks the MPCPDUs behind it
+  assign head_report = message.kind == MPCP_REPORT;
+  assign head_ack = message.kind == MPCP_REGISTER_ACK && message.flag_set;
+  assign head_nack = message.kind == MPCP_REGISTER_ACK && !message.flag_set;
+  assign head_register = message.kind == MPCP_REGISTER_REQ && message.flag_set;
+  assign head_allocates = head_register && message.in_window;
+  assign {head_pending, head_mac} = message.payload[MAC_W+7:0];  // A REGISTER_REQ that finds the REGISTER queue full is refused on the spot
+  // rather than held, so it never blocks the MPCPDUs behind it. Its REGISTER
+  // room can come back before the decision, but then the range queue is
+  // still full and it is refused as picked.
   always_comb begin
     if (head_report) begin
       head_room = range_room;
@@ -376,21 +382,18 @@ module mo_registration
                       (!pool_settled || (owed_any && register_room));
 
   // Arbiter, one action every two cycles
-  // The walk reads the table only in a cycle the arbiter leaves free, and
-  // after WALK_PATIENCE cycles it goes ahead of everything but an MPCPDU.
-  logic                      pick_allowed;
-  source_e                   source_wanted;
-  logic    [WALK_WAIT_W-1:0] walk_wait_q;
-  logic                      walk_urgent;
+  // The walk's table read goes ahead of every source but an MPCPDU, which
+  // keeps its visits close to one every 4 cycles.
+  logic    pick_allowed;
+  source_e source_wanted;
 
   assign pick_allowed = init_done_q && !deciding_q;
-  assign walk_urgent  = walk_wait_q == WALK_WAIT_W'(WALK_PATIENCE);
 
   always_comb begin
     source_wanted = SOURCE_NONE;
     if (head_waits) begin
-      if (owed_valid && register_room) begin
-        source_wanted = SOURCE_OWED;
+      if (request_valid && register_room) begin
+        source_wanted = SOURCE_REQUEST;
       end
     end else if (mpcp_head_valid && head_room) begin
       source_wanted = SOURCE_MPCP;
@@ -398,10 +401,8 @@ module mo_registration
       source_wanted = SOURCE_SENT;
     end else if (drift_head_valid && control_room) begin
       source_wanted = SOURCE_DRIFT;
-    end else if (command_valid && control_room) begin
-      source_wanted = SOURCE_COMMAND;
-    end else if (owed_valid && register_room) begin
-      source_wanted = SOURCE_OWED;
+    end else if (request_valid) begin
+      source_wanted = SOURCE_REQUEST;
     end else if (walk_valid && control_room) begin
       source_wanted = SOURCE_WALK;
     end
@@ -411,22 +412,11 @@ module mo_registration
     source          = SOURCE_NONE;
     walk_read_grant = 1'b0;
     if (pick_allowed) begin
-      if (walk_read_request && (source_wanted == SOURCE_NONE ||
-                                (walk_urgent && source_wanted != SOURCE_MPCP))) begin
+      if (walk_read_request && source_wanted != SOURCE_MPCP) begin
         walk_read_grant = 1'b1;
       end else begin
         source = source_wanted;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_wait_q <= '0;
-    end else if (!walk_read_request || walk_read_grant) begin
-      walk_wait_q <= '0;
-    end else if (!walk_urgent) begin
-      walk_wait_q <= walk_wait_q + 1'b1;
     end
   end
 
@@ -435,14 +425,13 @@ module mo_registration
       SOURCE_MPCP:    selected_llid = head_register ? pool_lowest : message.llid;
       SOURCE_SENT:    selected_llid = sent_llid;
       SOURCE_DRIFT:   selected_llid = drift_head.llid;
-      SOURCE_COMMAND: selected_llid = command_llid;
-      SOURCE_OWED:    selected_llid = owed_llid;
-      default:        selected_llid = walk_llid;
+      SOURCE_REQUEST: selected_llid = request_llid;
+      default:        selected_llid = walk_llid;  // the walk's own read as well
     endcase
   end
 
   assign table_read      = source != SOURCE_NONE || walk_read_grant;
-  assign table_read_llid = walk_read_grant ? walk_read_llid : selected_llid;
+  assign table_read_llid = selected_llid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -475,9 +464,7 @@ module mo_registration
   logic   do_allocate;
   logic   do_refuse;
   logic   do_refuse_full;
-  logic   do_deregister;
   logic   do_arm;
-  logic   do_owed;
   logic   drop_unregistered;
   logic   drop_stale;
   logic   drop_outside;
@@ -506,8 +493,8 @@ module mo_registration
         SOURCE_MPCP: begin
           if (head_register) begin
             drop_outside   = !message.in_window;
-            do_refuse_full = message.in_window && !register_room;
-            do_allocate    = message.in_window && register_room && pool_any;
+            do_refuse_full = message.in_window && (!register_room || (pool_any && !range_room));
+            do_allocate    = message.in_window && register_room && pool_any && range_room;
             do_refuse      = message.in_window && register_room && !pool_any;
           end else if (!message.known || !head_state_right) begin
             drop_unregistered = 1'b1;
@@ -527,11 +514,9 @@ module mo_registration
         SOURCE_DRIFT: begin
           do_deregister = !word_free && word.epoch == drift_head.epoch;
         end
-        SOURCE_COMMAND: begin
-          do_deregister = !word_free;
-        end
-        SOURCE_OWED: begin
-          do_owed = 1'b1;
+        SOURCE_REQUEST: begin
+          do_owed       = word_free && register_room;
+          do_deregister = !word_free && control_room;
         end
         SOURCE_WALK: begin
           do_deregister = (walk_watchdog && word_active) ||
@@ -620,9 +605,7 @@ module mo_registration
     end
   end
 
-  mo_registration_outputs #(
-    .NUM_LLIDS(NUM_LLIDS)
-  ) u_outputs (
+  mo_registration_outputs u_outputs (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .range_push_i     (range_push),
@@ -660,12 +643,6 @@ module mo_registration
     .sent_llid_o      (sent_llid),
     .sent_epoch_o     (sent_epoch),
     .sent_pop_i       (sent_pop),
-    .owed_set_i       (do_deregister),
-    .owed_llid_i      (decide_llid_q),
-    .owed_valid_o     (owed_valid),
-    .owed_llid_o      (owed_llid),
-    .owed_any_o       (owed_any),
-    .owed_o           (owed),
     .register_busy_o  (register_busy)
   );
 
@@ -767,7 +744,8 @@ module mo_registration
   logic [MAX_LLIDS-1:0] free_wide;
   epoch_t [MAX_LLIDS-1:0] epoch_wide;
   logic word_matches;
-
+  logic [MAX_LLIDS-1:0] owed_wide;
+  logic [MAX_LLIDS-1:0] command_wide;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       allocated_q       <= '0;
@@ -787,6 +765,10 @@ module mo_registration
     active_wide                   = '0;
     free_wide                     = '0;
     epoch_wide                    = '0;
+    owed_wide                     = '0;
+    command_wide                  = '0;
+    owed_wide[NUM_LLIDS-1:0]      = owed;
+    command_wide[NUM_LLIDS-1:0]   = command_pending;
     allocated_wide[NUM_LLIDS-1:0] = allocated_q;
     active_wide[NUM_LLIDS-1:0]    = active_o;
     free_wide[NUM_LLIDS-1:0]      = free_state;
@@ -805,30 +787,31 @@ module mo_registration
     no_work_in_walk_a,
     !init_done_q |-> source == SOURCE_NONE && !range_valid_o && !llid_ctrl_valid_o && !register_valid_o && !ack_grant_valid_o && !disc_req_valid_o)
   `MO_ASSERT(allocate_nothing_owed_a, do_allocate |-> !owed_any)
-  `MO_ASSERT(owed_llid_free_a, (owed & ~free_state) == '0)
   `MO_ASSERT(free_not_active_a, (pool_free & active_o) == '0)
-  `MO_ASSERT(command_not_free_a, (command_pending & free_state) == '0)
-  `MO_ASSERT(pool_matches_state_a, (pool_free | pool_held) == free_state)
   `MO_ASSERT(allocate_once_per_window_a, do_allocate |-> !allocated_wide[decide_llid_q])
   `MO_ASSERT(freed_in_window_held_a, (pool_free & freed_in_window_q) == '0)
   `MO_ASSERT(word_matches_vectors_a, deciding_q |-> word_matches)
   `MO_ASSERT(allocate_lowest_a, do_allocate |-> decide_llid_q == pool_lowest)
-  `MO_ASSERT(owed_word_free_a, deciding_q && decide_source_q == SOURCE_OWED |-> word_free)
-  `MO_ASSERT(command_deregisters_a,
-             deciding_q && decide_source_q == SOURCE_COMMAND |-> do_deregister)
+  `MO_ASSERT(owed_word_free_a, do_owed |-> owed_wide[decide_llid_q])
+  `MO_ASSERT(
+    command_word_in_use_a,
+    deciding_q && decide_source_q == SOURCE_REQUEST && !word_free |-> command_wide[decide_llid_q])
   `MO_ASSERT_KNOWN(cal_lookup_count_known_a, cal_lookup_count_i, compare_valid_q)
   `MO_ASSERT(cal_lookup_count_range_a,
              compare_valid_q |-> cal_lookup_count_i <= CAL_COUNT_W'(CAL_ENTRIES))
 
   `MO_COVER(dereg_onu_request_c, decide_source_q == SOURCE_MPCP && do_deregister && !head_nack)
   `MO_COVER(dereg_nack_c, decide_source_q == SOURCE_MPCP && do_deregister && head_nack)
-  `MO_COVER(dereg_software_c, decide_source_q == SOURCE_COMMAND && do_deregister)
+  `MO_COVER(dereg_software_c, decide_source_q == SOURCE_REQUEST && do_deregister)
+  `MO_COVER(request_without_room_c,
+            deciding_q && decide_source_q == SOURCE_REQUEST && !do_deregister && !do_owed)
   `MO_COVER(dereg_drift_c, decide_source_q == SOURCE_DRIFT && do_deregister)
   `MO_COVER(dereg_watchdog_c, decide_source_q == SOURCE_WALK && do_deregister && walk_watchdog)
   `MO_COVER(dereg_ack_timeout_c,
             decide_source_q == SOURCE_WALK && do_deregister && walk_ack_timeout)
   `MO_COVER(cause_finds_free_c, deciding_q && decide_source_q == SOURCE_DRIFT && !do_deregister)
-  `MO_COVER(command_meets_timeout_c, command_valid && walk_valid && command_llid == walk_llid)
+  `MO_COVER(command_meets_timeout_c,
+            request_valid && walk_valid && request_llid == walk_llid && command_wide[walk_llid])
   `MO_COVER(causes_meet_c, dereg_cmd_valid_i && (drift_valid_i || mpcp_valid_i || walk_valid))
   `MO_COVER(pool_empty_c, do_refuse)
   `MO_COVER(register_queue_full_refusal_c, do_refuse_full)

@@ -1,40 +1,30 @@
-// Registration inputs: decoded MPCPDUs, drift alarms and software commands.
-// MPCPDUs and drift alarms wait in short FIFOs whose heads the arbiter takes
-// as soon as the outputs they need have room. An MPCPDU waits in a compact
-// form, with its flags and LLID checked on the way in. A software command sets a
-// request bit on its LLID instead, so no burst of commands can overflow, and
-// the lowest requested LLID is offered to the arbiter a cycle later.
+// Registration inputs: decoded MPCPDUs and drift alarms wait in short FIFOs
+// whose heads the arbiter takes as soon as the outputs they need have room.
+// An MPCPDU waits in a compact form, with its flags and LLID checked on the
+// way in.
 module mo_registration_inputs
   import mo_pkg::*;
   import mo_registration_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = MAX_LLIDS
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         enable_i,
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  logic         enable_i,
   // from parser, tagged with the window check on arrival
-  input  logic                         mpcp_valid_i,
-  input  mpcp_rx_t                     mpcp_i,
-  input  logic                         mpcp_in_window_i,
-  output logic                         mpcp_head_valid_o,
-  output mpcp_entry_t                  mpcp_head_o,
-  input  logic                         mpcp_pop_i,
-  output logic                         mpcp_busy_o,
+  input  logic         mpcp_valid_i,
+  input  mpcp_rx_t     mpcp_i,
+  input  logic         mpcp_in_window_i,
+  output logic         mpcp_head_valid_o,
+  output mpcp_entry_t  mpcp_head_o,
+  input  logic         mpcp_pop_i,
+  output logic         mpcp_busy_o,
   // from ranging
-  input  logic                         drift_valid_i,
-  input  drift_alarm_t                 drift_i,
-  output logic                         drift_head_valid_o,
-  output drift_alarm_t                 drift_head_o,
-  input  logic                         drift_pop_i,
-  // software deregistration
-  input  logic                         command_valid_i,
-  input  llid_t                        command_llid_i,
-  input  logic         [NUM_LLIDS-1:0] free_i,
-  input  logic         [NUM_LLIDS-1:0] free_next_i,
-  output logic                         command_valid_o,
-  output llid_t                        command_llid_o,
-  output logic         [NUM_LLIDS-1:0] command_o
+  input  logic         drift_valid_i,
+  input  drift_alarm_t drift_i,
+  output logic         drift_head_valid_o,
+  output drift_alarm_t drift_head_o,
+  input  logic         drift_pop_i
 );
 
   `include "mo_assert.svh"
@@ -115,39 +105,6 @@ module mo_registration_inputs
     .count_o     (drift_count)
   );
 
-  // Software commands
-  // A command for an LLID that is free now is dropped. A bit also clears in
-  // the cycle its LLID is freed by any cause, so it never outlives the
-  // registration it was meant for.
-  logic                 command_push;
-  logic [NUM_LLIDS-1:0] command_q;
-
-  assign command_push = command_valid_i && enable_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      command_q <= '0;
-    end else begin
-      for (int l = 0; l < NUM_LLIDS; l++) begin
-        command_q[l] <= (command_q[l] ||
-                         (command_push && command_llid_i == llid_t'(l) && !free_i[l])) &&
-                        !free_next_i[l];
-      end
-    end
-  end
-
-  mo_registration_pick #(
-    .NUM_LLIDS(NUM_LLIDS)
-  ) u_command_pick (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(command_q),
-    .valid_o  (command_valid_o),
-    .llid_o   (command_llid_o)
-  );
-
-  assign command_o = command_q;
-
   logic unused_fields;
 
   assign unused_fields = ^{drift_count, mpcp_i.echo_llid, mpcp_i.echo_sync};
@@ -172,17 +129,13 @@ module mo_registration_inputs
   `MO_ASSERT_KNOWN(mpcp_known_a, mpcp_i, mpcp_valid_i)
   `MO_ASSERT_KNOWN(drift_valid_known_a, drift_valid_i)
   `MO_ASSERT_KNOWN(drift_known_a, drift_i, drift_valid_i)
-  `MO_ASSERT_KNOWN(command_valid_known_a, command_valid_i)
-  `MO_ASSERT_KNOWN(command_known_a, command_llid_i, command_valid_i)
 
   // The queues hold what arrives at one MPCPDU every 16 cycles, given that
   // every output the head needs drains at that rate
   `MO_ASSERT(mpcp_rate_a, mpcp_valid_i |-> mpcp_gap_q == GAP_W'(MIN_MPCP_GAP))
   `MO_ASSERT(mpcp_no_overflow_a, mpcp_push |-> mpcp_push_ready)
   `MO_ASSERT(drift_no_overflow_a, drift_push |-> drift_push_ready)
-  `MO_ASSERT(command_not_free_a, (command_q & free_i) == '0)
 
   `MO_COVER(mpcp_queue_full_c, mpcp_count == MPCP_COUNT_W'(MPCP_DEPTH))
-  `MO_COVER(commands_wait_c, $countones(command_q) > 1)
 
 endmodule

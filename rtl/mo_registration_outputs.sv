@@ -1,67 +1,55 @@
 // Registration outputs: queues to ranging, the DBA, the timeline and the GATE
-// builder. A deregistration only sets an owed bit on its LLID, and the
-// arbiter turns owed bits into deregistering REGISTERs whenever the REGISTER
-// queue has room, so a downstream stall never holds back a deregistration.
-// REGISTERs handed to the builder wait in the sent queue for their
+// builder. REGISTERs handed to the builder wait in the sent queue for their
 // register_sent_i pulse, which the arbiter turns into a REGISTER_ACK grant.
 // The ACK and REGISTER queues hold only the fields that vary, and the rest
 // is filled in at their heads.
 module mo_registration_outputs
   import mo_pkg::*;
-#(
-  parameter int unsigned NUM_LLIDS = MAX_LLIDS
-) (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
   // range events
-  input  logic                           range_push_i,
-  input  range_event_t                   range_i,
-  output logic                           range_room_o,
-  output logic                           range_valid_o,
-  input  logic                           range_ready_i,
-  output range_event_t                   range_o,
+  input  logic                 range_push_i,
+  input  range_event_t         range_i,
+  output logic                 range_room_o,
+  output logic                 range_valid_o,
+  input  logic                 range_ready_i,
+  output range_event_t         range_o,
   // activations and deregistrations
-  input  logic                           control_push_i,
-  input  llid_ctrl_t                     control_i,
-  output logic                           control_room_o,
-  output logic                           llid_ctrl_valid_o,
-  input  logic                           llid_ctrl_ready_i,
-  output llid_ctrl_t                     llid_ctrl_o,
+  input  logic                 control_push_i,
+  input  llid_ctrl_t           control_i,
+  output logic                 control_room_o,
+  output logic                 llid_ctrl_valid_o,
+  input  logic                 llid_ctrl_ready_i,
+  output llid_ctrl_t           llid_ctrl_o,
   // REGISTER_ACK grants
-  input  logic                           ack_push_i,
-  input  llid_t                          ack_llid_i,
-  input  epoch_t                         ack_epoch_i,
-  output logic                           ack_room_o,
-  output logic                           ack_grant_valid_o,
-  input  logic                           ack_grant_ready_i,
-  output grant_req_t                     ack_grant_o,
+  input  logic                 ack_push_i,
+  input  llid_t                ack_llid_i,
+  input  epoch_t               ack_epoch_i,
+  output logic                 ack_room_o,
+  output logic                 ack_grant_valid_o,
+  input  logic                 ack_grant_ready_i,
+  output grant_req_t           ack_grant_o,
   // REGISTERs
-  input  logic                           emit_i,
-  input  register_flag_e                 emit_flag_i,
-  input  llid_t                          emit_llid_i,
-  input  epoch_t                         emit_epoch_i,
-  input  mac_t                           emit_mac_i,
-  input  logic           [          7:0] emit_pending_i,
-  output logic                           register_room_o,
-  output logic                           register_valid_o,
-  input  logic                           register_ready_i,
-  output register_desc_t                 register_o,
+  input  logic                 emit_i,
+  input  register_flag_e       emit_flag_i,
+  input  llid_t                emit_llid_i,
+  input  epoch_t               emit_epoch_i,
+  input  mac_t                 emit_mac_i,
+  input  logic           [7:0] emit_pending_i,
+  output logic                 register_room_o,
+  output logic                 register_valid_o,
+  input  logic                 register_ready_i,
+  output register_desc_t       register_o,
   // REGISTERs the builder has sent
-  input  logic                           register_sent_i,
-  output logic                           sent_valid_o,
-  output logic                           sent_accept_o,
-  output llid_t                          sent_llid_o,
-  output epoch_t                         sent_epoch_o,
-  input  logic                           sent_pop_i,
-  // deregistering REGISTERs still owed
-  input  logic                           owed_set_i,
-  input  llid_t                          owed_llid_i,
-  output logic                           owed_valid_o,
-  output llid_t                          owed_llid_o,
-  output logic                           owed_any_o,
-  output logic           [NUM_LLIDS-1:0] owed_o,
+  input  logic                 register_sent_i,
+  output logic                 sent_valid_o,
+  output logic                 sent_accept_o,
+  output llid_t                sent_llid_o,
+  output epoch_t               sent_epoch_o,
+  input  logic                 sent_pop_i,
   // a REGISTER not yet sent, or one on its way
-  output logic                           register_busy_o
+  output logic                 register_busy_o
 );
 
   `include "mo_assert.svh"
@@ -274,55 +262,18 @@ module mo_registration_outputs
     end
   end
 
-  assign sent_valid_o  = sent_pending_q != '0;
+  assign sent_valid_o = sent_pending_q != '0;
   assign sent_accept_o = sent_head.accept;
-  assign sent_llid_o   = sent_head.llid;
-  assign sent_epoch_o  = sent_head.epoch;
+  assign sent_llid_o = sent_head.llid;
+  assign sent_epoch_o = sent_head.epoch;
 
-  // Owed deregistering REGISTERs
-  logic [NUM_LLIDS-1:0] owed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      for (int l = 0; l < NUM_LLIDS; l++) begin
-        if (owed_set_i && owed_llid_i == llid_t'(l)) begin
-          owed_q[l] <= 1'b1;
-        end else if (emit_i && emit_flag_i == REG_FLAG_DEREGISTER && emit_llid_i == llid_t'(l)) begin
-          owed_q[l] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  mo_registration_pick #(
-    .NUM_LLIDS(NUM_LLIDS)
-  ) u_owed_pick (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(owed_q),
-    .valid_o  (owed_valid_o),
-    .llid_o   (owed_llid_o)
-  );
-
-  assign owed_any_o      = owed_q != '0;
-  assign owed_o          = owed_q;
-
-  assign register_busy_o = register_count != '0 || sent_count != '0 || owed_any_o;
+  assign register_busy_o = register_count != '0 || sent_count != '0;
 
   logic unused_counts;
 
   assign unused_counts = ^{range_count, control_count, ack_count, sent_head_valid};
 
   // Assertions
-  logic [MAX_LLIDS-1:0] owed_wide;
-
-  always_comb begin
-    owed_wide = '0;
-    owed_wide[NUM_LLIDS-1:0] = owed_q;
-  end
-
   `MO_ASSERT_KNOWN(range_ready_known_a, range_ready_i)
   `MO_ASSERT_KNOWN(control_ready_known_a, llid_ctrl_ready_i)
   `MO_ASSERT_KNOWN(ack_ready_known_a, ack_grant_ready_i)
@@ -344,11 +295,6 @@ module mo_registration_outputs
   `MO_ASSERT(sent_expected_a, register_sent_i |-> sent_pending_q < sent_count)
   `MO_ASSERT(sent_pending_range_a, sent_pending_q <= sent_count)
 
-  // One owed REGISTER per LLID, and only owed ones are emitted
-  `MO_ASSERT(owed_once_a, owed_set_i |-> !owed_wide[owed_llid_i])
-  `MO_ASSERT(owed_emit_a, emit_i && emit_flag_i == REG_FLAG_DEREGISTER |-> owed_wide[emit_llid_i])
-
   `MO_COVER(register_queue_full_c, register_count == REGISTER_COUNT_W'(REGISTER_DEPTH))
-  `MO_COVER(owed_waits_c, owed_any_o && !register_room_o)
 
 endmodule

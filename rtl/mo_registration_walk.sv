@@ -13,11 +13,9 @@ module mo_registration_walk
   input  logic       rst_ni,
   input  tq_t        now_i,
   input  tq_t        watchdog_timeout_i,
-  input  tq_t        ack_timeout_i,
-  // LLID table read
+  input  tq_t        ack_timeout_i,       // LLID table read, for the LLID on llid_o
   output logic       read_request_o,
   input  logic       read_grant_i,
-  output llid_t      read_llid_o,
   input  llid_word_t word_i,
   // arbiter writes
   input  logic       llid_write_i,
@@ -54,7 +52,6 @@ module mo_registration_walk
   tq_t        elapsed_q;
 
   assign read_request_o = step_q == WALK_READ;
-  assign read_llid_o    = llid_q;
   assign read           = read_request_o && read_grant_i;
   assign expired        = (watchdog_q && watchdog_expired_q) || (ack_q && ack_expired_q);
   assign valid_o        = step_q == WALK_REQUEST && expired && !stale_q;

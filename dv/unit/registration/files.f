@@ -7,7 +7,7 @@ rtl/lib/mo_fifo.sv
 rtl/mo_registration_pkg.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv
-rtl/mo_registration_pick.sv
+rtl/mo_registration_requests.sv
 rtl/mo_registration_inputs.sv
 rtl/mo_registration_walk.sv
 rtl/mo_registration_state.sv

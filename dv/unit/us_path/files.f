@@ -10,7 +10,7 @@ rtl/mo_registration_pkg.sv
 rtl/mo_us_parser.sv
 rtl/mo_llid_pool.sv
 rtl/mo_discovery.sv
-rtl/mo_registration_pick.sv
+rtl/mo_registration_requests.sv
 rtl/mo_registration_inputs.sv
 rtl/mo_registration_walk.sv
 rtl/mo_registration_state.sv
