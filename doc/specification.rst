@@ -1682,6 +1682,11 @@ rather than size the queue for the worst case, because refusals with a
 frame have no bound (every REGISTER_REQ of a window can be refused) and a
 held request would block the REPORTs behind it.
 
+The slots are counted in the decision cycle. A REGISTER_REQ is only picked
+with room for its range event, with no free LLID or with its REGISTER slots
+full, so one whose slot comes free between the pick and the decision while
+the range queue is still full is refused the same way.
+
 At registration the declared pending-grant count is checked against the
 fixed grants the ONU will hold. An ONU holds at most
 ``ceil(release_lead_tq / period)`` fixed grants per calendar entry for its
@@ -1736,9 +1741,10 @@ deregister an LLID whose timeout has run out. A write to the LLID after the
 read cancels the request, so a REPORT that lands in between keeps its LLID.
 The walk's read goes ahead of every source but an MPCPDU. A visit takes
 4 cycles, one more when the read meets a decision and two more for each
-MPCPDU taken first, so an expiry is found at most ``NUM_LLIDS x 4`` cycles
-(1,024 at 256 LLIDs) after the timeout on an idle unit, and within
-1,500 cycles at 256 LLIDs with one MPCPDU every 16 cycles. A software
+MPCPDU taken first. An expiry is therefore found at most
+``NUM_LLIDS x 4`` cycles (1,024 at 256 LLIDs) after the timeout on an idle
+unit, and at most 1,470 cycles after it at 256 LLIDs with the arbiter busy
+and one MPCPDU every 16 cycles. A software
 command does not wait for the walk. It is applied after any MPCPDU,
 REGISTER-sent pulse or drift alarm already waiting, and with nothing else
 waiting and the DBA ready, its deregistration reaches the DBA 5 cycles

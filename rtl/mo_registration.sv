@@ -78,6 +78,7 @@ module mo_registration
   // Fixed grants an ONU can hold at once, at most 32 entries times 256 periods,
   // plus its one dynamic or poll grant
   localparam int unsigned GRANT_BOUND_W = CAL_COUNT_W + $bits(cfg_i.release_periods) + 1;
+
   `MO_STATIC_ASSERT(NUM_LLIDS >= 1 && NUM_LLIDS <= MAX_LLIDS,
                     "mo_registration: NUM_LLIDS must be 1 to MAX_LLIDS")
 
@@ -114,12 +115,8 @@ module mo_registration
   llid_t      decide_llid_q;
   logic       llid_write;
   llid_word_t word;
-  llid_word_t write_word;
-
-  // LLID table and vectors
+  llid_word_t write_word;  // LLID table and vectors
   logic       table_read;
-  llid_t      table_read_llid;
-
   mo_registration_state #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_state (
@@ -128,7 +125,7 @@ module mo_registration
     .init_done_i    (init_done_q),
     .init_llid_i    (init_llid_q),
     .read_i         (table_read),
-    .read_llid_i    (table_read_llid),
+    .read_llid_i    (selected_llid),
     .write_i        (llid_write),
     .write_llid_i   (decide_llid_q),
     .write_word_i   (write_word),
@@ -429,9 +426,7 @@ module mo_registration
       default:        selected_llid = walk_llid;  // the walk's own read as well
     endcase
   end
-
-  assign table_read      = source != SOURCE_NONE || walk_read_grant;
-  assign table_read_llid = selected_llid;
+  assign table_read = source != SOURCE_NONE || walk_read_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
