@@ -14,11 +14,11 @@ module mo_llid_pool
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
-  // take the offered LLID
+  // take the offered LLID, presented on llid_i
   input  logic                  alloc_i,
   // give an LLID back
   input  logic                  free_valid_i,
-  input  llid_t                 free_llid_i,
+  input  llid_t                 llid_i,
   input  logic                  free_taken_i,
   // discovery window in progress, and its close
   input  logic                  window_open_i,
@@ -81,7 +81,7 @@ module mo_llid_pool
     free_d = free_q;
     held_d = held_q;
     for (int l = 0; l < NUM_LLIDS; l++) begin
-      if (free_valid_i && free_llid_i == llid_t'(l)) begin
+      if (free_valid_i && llid_i == llid_t'(l)) begin
         if (free_holds) begin
           held_d[l] = 1'b1;
         end else begin
@@ -94,7 +94,7 @@ module mo_llid_pool
       held_d = '0;
     end
     for (int l = 0; l < NUM_LLIDS; l++) begin
-      if (alloc_i && lowest_q == llid_t'(l)) begin
+      if (alloc_i && llid_i == llid_t'(l)) begin
         free_d[l] = 1'b0;
       end
     end
@@ -221,11 +221,11 @@ module mo_llid_pool
 
   `MO_ASSERT_KNOWN(alloc_known_a, alloc_i)
   `MO_ASSERT_KNOWN(free_known_a, free_valid_i)
-  `MO_ASSERT_KNOWN(free_llid_known_a, free_llid_i, free_valid_i)
+  `MO_ASSERT_KNOWN(free_llid_known_a, llid_i, free_valid_i)
   `MO_ASSERT(alloc_settled_a, alloc_i |-> settle_q == '0 && any_q)
   `MO_ASSERT(alloc_is_free_a, alloc_i |-> free_wide[lowest_q])
-  `MO_ASSERT(free_was_taken_a,
-             free_valid_i |-> 32'(free_llid_i) < NUM_LLIDS && !free_wide[free_llid_i])
+  `MO_ASSERT(alloc_offered_a, alloc_i |-> llid_i == lowest_q && !free_valid_i)
+  `MO_ASSERT(free_was_taken_a, free_valid_i |-> 32'(llid_i) < NUM_LLIDS && !free_wide[llid_i])
   `MO_ASSERT(count_matches_a, 32'(count_q) == $countones(free_q))
   `MO_ASSERT_KNOWN(window_open_known_a, window_open_i)
   `MO_ASSERT_KNOWN(window_close_known_a, window_close_i)
@@ -233,13 +233,12 @@ module mo_llid_pool
   `MO_ASSERT(held_not_free_a, (held_q & free_q) == '0)
   `MO_ASSERT(taken_not_free_a, (taken_q & free_wide) == '0)
   `MO_ASSERT(alloc_once_per_window_a, alloc_i |-> !taken_q[lowest_q])
-  `MO_ASSERT(free_taken_matches_a, free_valid_i |-> free_taken_i == taken_q[free_llid_i])
+  `MO_ASSERT(free_taken_matches_a, free_valid_i |-> free_taken_i == taken_q[llid_i])
   `MO_ASSERT(close_releases_held_a, window_close_i |=> held_q == '0)
   `MO_ASSERT(
     settled_offer_a,
     settle_q == '0 |-> any_q == (free_q != '0) && (!any_q || (free_wide[lowest_q] && (free_wide & below_lowest) == '0)))
   `MO_COVER(empty_c, settle_q == '0 && !any_q)
-  `MO_COVER(alloc_and_free_c, alloc_i && free_valid_i)
   `MO_COVER(free_held_in_window_c, free_valid_i && window_open_i)
   `MO_COVER(free_held_after_alloc_c, free_valid_i && !window_open_i && free_taken_i)
   `MO_COVER(close_releases_c, window_close_i && held_q != '0)

@@ -238,7 +238,7 @@ module mo_registration
     .rst_ni        (rst_ni),
     .alloc_i       (pool_alloc),
     .free_valid_i  (pool_free_valid),
-    .free_llid_i   (decide_llid_q),
+    .llid_i        (decide_llid_q),
     .free_taken_i  (pool_free_taken),
     .window_open_i (window_open_q),
     .window_close_i(window_closed),
@@ -786,7 +786,6 @@ module mo_registration
   `MO_ASSERT(allocate_once_per_window_a, do_allocate |-> !allocated_wide[decide_llid_q])
   `MO_ASSERT(freed_in_window_held_a, (pool_free & freed_in_window_q) == '0)
   `MO_ASSERT(word_matches_vectors_a, deciding_q |-> word_matches)
-  `MO_ASSERT(allocate_lowest_a, do_allocate |-> decide_llid_q == pool_lowest)
   `MO_ASSERT(owed_word_free_a, do_owed |-> owed_wide[decide_llid_q])
   `MO_ASSERT(
     command_word_in_use_a,
