@@ -118,12 +118,26 @@ module mo_gate_builder
     MOVE_OFFER  = 2'd3
   } move_state_e;
 
-  // Queued GATE with its thresholds worked out on the way in
+  // Fixed GATE as the timed queue keeps it. The kind is implied, and the tag,
+  // bytes and arrival are left out because a fixed GATE never moves. Blocks
+  // are kept only in the OFDMA build, which sends them.
   typedef struct packed {
-    gate_desc_t desc;
-    tq_t        urgent_tq;
-    time_t      release_time;
-  } queued_gate_t;
+    llid_t               llid;
+    epoch_t              epoch;
+    qmask_t              bitmap;
+    qmask_t              force_report;
+    qlens_t              lengths;
+    tq_t                 start_tq;
+    logic [DUR_TQ_W-1:0] length_tq;
+    time_t               release_time;
+    tq_t                 latest_egress_tq;
+    exp_index_t          expect_index;
+    logic [BLOCK_W-1:0]  block_first;
+    logic [BLOCK_W-1:0]  block_last;
+  } timed_gate_t;
+
+  localparam int unsigned TIMED_BLOCKS_W = 2 * BLOCK_W;
+  localparam int unsigned TIMED_W = $bits(timed_gate_t) - (OFDMA ? 0 : TIMED_BLOCKS_W);
 
   function automatic logic tq_before(tq_t a, tq_t b);
     tq_t difference;
@@ -132,11 +146,7 @@ module mo_gate_builder
   endfunction
 
   function automatic int unsigned queue_depth(queue_e queue);
-    case (queue)
-      QUEUE_IMMEDIATE: return IMMEDIATE_DEPTH;
-      QUEUE_TIMED:     return TIMED_DEPTH;
-      default:         return SMALL_DEPTH;
-    endcase
+    return (queue == QUEUE_IMMEDIATE) ? IMMEDIATE_DEPTH : SMALL_DEPTH;
   endfunction
 
   function automatic logic movable(grant_kind_e kind, logic moved);
@@ -151,19 +161,9 @@ module mo_gate_builder
     endcase
   endfunction
 
-  function automatic queued_gate_t queued(gate_desc_t desc, tq_t release_lead);
-    queued_gate_t result;
-    result.desc = desc;
-    result.urgent_tq = desc.latest_egress_tq - URGENCY_MARGIN_TQ;
-    result.release_time.tq = desc.arrival.tq - release_lead;
-    result.release_time.phase = desc.arrival.phase;
-    return result;
-  endfunction
-
   // Input queues
-  // A member GATE waits while the timeline pushes into the same queue.
-  queued_gate_t                         incoming;
-  queued_gate_t                         incoming_member;
+  // A member GATE waits while the timeline pushes into the same queue. Member
+  // GATEs are never fixed, so only the timeline pushes into the timed queue.
   queue_e                               target;
   queue_e                               member_target;
   logic                                 member_push;
@@ -171,13 +171,15 @@ module mo_gate_builder
   logic           [NUM_GATE_QUEUES-1:0] push_ready;
   logic           [NUM_GATE_QUEUES-1:0] head_valid;
   logic           [NUM_GATE_QUEUES-1:0] pop;
-  queued_gate_t                         head                [NUM_GATE_QUEUES];
+  gate_desc_t                           head                [NUM_GATE_QUEUES];
+  timed_gate_t                          timed_in;
+  timed_gate_t                          timed_head;
+  logic           [        TIMED_W-1:0] timed_head_bits;
+  gate_desc_t                           timed_gate;
   logic                                 register_head_valid;
   logic                                 register_pop;
   register_desc_t                       register_head;
 
-  assign incoming = queued(gate_i, TQ_W'(cfg_i.release_lead_tq));
-  assign incoming_member = queued(member_i, TQ_W'(cfg_i.release_lead_tq));
   assign target = queue_of(gate_i.kind);
   assign member_target = queue_of(member_i.kind);
 
@@ -187,30 +189,94 @@ module mo_gate_builder
   assign member_push = member_valid_i && member_ready_o;
 
   for (genvar queue = 0; queue < NUM_GATE_QUEUES; queue++) begin : g_gate_queue
-    logic [$clog2(queue_depth(queue_e'(queue))+1)-1:0] count;
-
     logic from_timeline;
 
     assign from_timeline = gate_valid_i && gate_ready_o && target == queue_e'(queue);
-    assign push[queue] = from_timeline || (member_push && member_target == queue_e'(queue));
 
-    mo_fifo #(
-      .WIDTH($bits(queued_gate_t)),
-      .DEPTH(queue_depth(queue_e'(queue)))
-    ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push[queue]),
-      .push_ready_o(push_ready[queue]),
-      .push_data_i (from_timeline ? incoming : incoming_member),
-      .pop_valid_o (head_valid[queue]),
-      .pop_ready_i (pop[queue]),
-      .pop_data_o  (head[queue]),
-      .count_o     (count)
-    );
+    if (queue_e'(queue) == QUEUE_TIMED) begin : g_timed
+      assign push[queue] = from_timeline;
 
-    logic unused_count;
-    assign unused_count = ^count;
+      mo_gate_builder_timed #(
+        .WIDTH(TIMED_W),
+        .DEPTH(TIMED_DEPTH)
+      ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push[queue]),
+        .push_ready_o(push_ready[queue]),
+        .push_data_i (timed_in[$bits(timed_gate_t)-1-:TIMED_W]),
+        .pop_valid_o (head_valid[queue]),
+        .pop_ready_i (pop[queue]),
+        .pop_data_o  (timed_head_bits)
+      );
+
+      assign head[queue] = timed_gate;
+
+      if (!OFDMA) begin : g_no_blocks
+        logic unused_blocks;
+        assign unused_blocks = ^timed_in[TIMED_BLOCKS_W-1:0];
+      end
+    end else begin : g_flops
+      logic [$clog2(queue_depth(queue_e'(queue))+1)-1:0] count;
+
+      assign push[queue] = from_timeline || (member_push && member_target == queue_e'(queue));
+
+      mo_fifo #(
+        .WIDTH($bits(gate_desc_t)),
+        .DEPTH(queue_depth(queue_e'(queue)))
+      ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push[queue]),
+        .push_ready_o(push_ready[queue]),
+        .push_data_i (from_timeline ? gate_i : member_i),
+        .pop_valid_o (head_valid[queue]),
+        .pop_ready_i (pop[queue]),
+        .pop_data_o  (head[queue]),
+        .count_o     (count)
+      );
+
+      logic unused_count;
+      assign unused_count = ^count;
+    end
+  end
+
+  // Fixed GATE in and out of its compact form
+  always_comb begin
+    timed_in.llid               = gate_i.llid;
+    timed_in.epoch              = gate_i.epoch;
+    timed_in.bitmap             = gate_i.bitmap;
+    timed_in.force_report       = gate_i.force_report;
+    timed_in.lengths            = gate_i.lengths;
+    timed_in.start_tq           = gate_i.start_tq;
+    timed_in.length_tq          = gate_i.length_tq;
+    timed_in.release_time.tq    = gate_i.arrival.tq - TQ_W'(cfg_i.release_lead_tq);
+    timed_in.release_time.phase = gate_i.arrival.phase;
+    timed_in.latest_egress_tq   = gate_i.latest_egress_tq;
+    timed_in.expect_index       = gate_i.expect_index;
+    timed_in.block_first        = gate_i.block_first;
+    timed_in.block_last         = gate_i.block_last;
+  end
+
+  always_comb begin
+    timed_head = '0;
+    timed_head[$bits(timed_gate_t)-1-:TIMED_W] = timed_head_bits;
+  end
+
+  always_comb begin
+    timed_gate                  = '0;
+    timed_gate.kind             = GRANT_FIXED;
+    timed_gate.llid             = timed_head.llid;
+    timed_gate.epoch            = timed_head.epoch;
+    timed_gate.bitmap           = timed_head.bitmap;
+    timed_gate.force_report     = timed_head.force_report;
+    timed_gate.lengths          = timed_head.lengths;
+    timed_gate.start_tq         = timed_head.start_tq;
+    timed_gate.length_tq        = timed_head.length_tq;
+    timed_gate.latest_egress_tq = timed_head.latest_egress_tq;
+    timed_gate.expect_index     = timed_head.expect_index;
+    timed_gate.block_first      = timed_head.block_first;
+    timed_gate.block_last       = timed_head.block_last;
   end
 
   logic [$clog2(REGISTER_DEPTH+1)-1:0] register_count;
@@ -242,6 +308,7 @@ module mo_gate_builder
   logic        [NUM_GATE_QUEUES-1:0] eligible;
   logic        [NUM_GATE_QUEUES-1:0] blocked;
   logic                              timeline_blocked;
+  tq_t                               urgency_tq;
   move_state_e                       move_state_q;
 
   // The timeline or the allocator holds a GATE it cannot push because the
@@ -255,13 +322,16 @@ module mo_gate_builder
     end
   end
 
+  // A head is urgent once now is within the margin of its latest egress TQ
+  assign urgency_tq = now_i.tq + URGENCY_MARGIN_TQ;
+
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
       released[queue] = queue_e'(queue) != QUEUE_TIMED ||
-        !time_before(now_i, head[queue].release_time);
-      urgent[queue] = !tq_before(now_i.tq, head[queue].urgent_tq);
-      late[queue] = !tq_before(now_i.tq, head[queue].desc.latest_egress_tq);
-      must_move[queue] = late[queue] && movable(head[queue].desc.kind, head[queue].desc.moved);
+        !time_before(now_i, timed_head.release_time);
+      urgent[queue] = !tq_before(urgency_tq, head[queue].latest_egress_tq);
+      late[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq);
+      must_move[queue] = late[queue] && movable(head[queue].kind, head[queue].moved);
       // A head that must move waits for the move register. It also waits while
       // the timeline is blocked on another queue, because the timeline takes
       // the move only after that push, and the head's own queue could then
@@ -285,12 +355,12 @@ module mo_gate_builder
   logic                         selected_valid;
 
   always_comb begin
-    immediate_first = !tq_before(head[QUEUE_TIMED].desc.latest_egress_tq,
-                                 head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
+    immediate_first =
+      !tq_before(head[QUEUE_TIMED].latest_egress_tq, head[QUEUE_IMMEDIATE].latest_egress_tq);
     timed_first =
-      !tq_before(head[QUEUE_SMALL].desc.latest_egress_tq, head[QUEUE_TIMED].desc.latest_egress_tq);
-    small_first = tq_before(head[QUEUE_SMALL].desc.latest_egress_tq,
-                            head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
+      !tq_before(head[QUEUE_SMALL].latest_egress_tq, head[QUEUE_TIMED].latest_egress_tq);
+    small_first =
+      tq_before(head[QUEUE_SMALL].latest_egress_tq, head[QUEUE_IMMEDIATE].latest_egress_tq);
   end
 
   assign rush = eligible & urgent;
@@ -325,11 +395,11 @@ module mo_gate_builder
   action_e                       action;
 
   always_comb begin
-    selected_gate = head[QUEUE_IMMEDIATE].desc;
+    selected_gate = head[QUEUE_IMMEDIATE];
     selected_late = late[QUEUE_IMMEDIATE];
     for (int queue = 1; queue < NUM_GATE_QUEUES; queue++) begin
       if (selected == queue_e'(queue)) begin
-        selected_gate = head[queue].desc;
+        selected_gate = head[queue];
         selected_late = late[queue];
       end
     end
@@ -585,7 +655,7 @@ module mo_gate_builder
       stat_valid_q <= 1'b0;
       register_sent_q <= 1'b0;
     end else begin
-      move_state_q <= move_state_d;
+      move_state_q   <= move_state_d;
       cancel_valid_q <= drop || move;
       if (drop || move) begin
         cancel_member_q <= OFDMA && movable(selected_gate.kind, 1'b0);
@@ -603,8 +673,8 @@ module mo_gate_builder
       move_q <= moved_gate;
     end
     if (drop || move) begin
-      cancel_q.index  <= selected_gate.expect_index;
-      cancel_q.drop   <= drop;
+      cancel_q.index <= selected_gate.expect_index;
+      cancel_q.drop  <= drop;
     end
     if (eof_accept) begin
       stat_llid_q <= out_gate_q.llid;
@@ -659,7 +729,7 @@ module mo_gate_builder
   assign gate_kind_legal = gate_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_FIXED,
                                                GRANT_DISCOVERY, GRANT_REG_ACK};
   assign offer_in_time = !tq_before(out_gate_q.latest_egress_tq, ceil_tq(now_i));
-  assign timed_head_released = !time_before(now_q, head[QUEUE_TIMED].release_time);
+  assign timed_head_released = !time_before(now_q, timed_head.release_time);
   assign offered_head_valid = (out_queue_q == QUEUE_REGISTER) ? register_head_valid :
                                                                 head_valid[out_queue_q];
 `endif
@@ -671,7 +741,8 @@ module mo_gate_builder
   `MO_ASSERT_KNOWN(ctl_outcome_known_a, {ctl_started_i, ctl_refused_i})
   `MO_ASSERT_KNOWN(move_ready_known_a, move_ready_i)
   `MO_ASSERT_KNOWN(timeline_known_a, {gate_waiting_i, cancel_refused_i})
-  `MO_ASSERT_KNOWN(member_valid_known_a, {member_valid_i, member_waiting_i, member_cancel_refused_i})
+  `MO_ASSERT_KNOWN(member_valid_known_a, {member_valid_i, member_waiting_i, member_cancel_refused_i
+                   })
   `MO_ASSERT_KNOWN(member_known_a, member_i, member_valid_i)
   `MO_ASSERT_HANDSHAKE(member_handshake_a, member_valid_i, member_ready_o, member_i)
   `MO_ASSERT(member_kind_a, member_valid_i |-> movable(member_i.kind, 1'b0))

@@ -842,8 +842,11 @@ module tb_gate_builder;
 
   // Per-cycle driving, checking and prediction, in one process so the
   // simulator builds this code once
+  localparam longint NOT_READ = 64'h7FFF_FFFF_FFFF_FFFF;
+
   bit gate_push;
   bit register_push;
+  bit timed_push;
 
   always @(negedge clk) begin
     drive_inputs();
@@ -1040,13 +1043,20 @@ module tb_gate_builder;
       offered_item = expect_choice.item;
       offered_item.random_range = random_range;
     end
+    timed_push = 1'b0;
     if (gate_push) begin
       item_t item;
       if (timeline_model) bubble_at.push_back(cycle + TIMELINE_REFILL);
       if (pending_gates[0].id == latency_id) latency_push_cycle = cycle;
       item = pending_gates.pop_front();
-      item.visible = cycle + 1;
+      timed_push = queue_of(item) == Q_TIMED;
+      item.visible = timed_push ? NOT_READ : cycle + 1;
       queue_push(item);
+    end
+    // The timed queue reads its next head from RAM in a cycle without a push,
+    // once the head is empty or leaves, and shows it in the next cycle
+    if (!timed_push && queue_timed.size() != 0 && queue_timed[0].visible == NOT_READ) begin
+      queue_timed[0].visible = cycle + 1;
     end
     if (register_push) begin
       item_t item;
