@@ -19,43 +19,23 @@ module mo_gate_builder_timed #(
 
   `include "mo_assert.svh"
 
-  // The macros have 256 rows, so the queue uses the first DEPTH of them
-  localparam int unsigned RAM_DEPTH = 256;
-  localparam int unsigned RAM_ADDR_W = 8;
-  localparam int unsigned SLICE_W = 256;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
 
-  // Narrowest macro that holds the bits
-  function automatic int unsigned macro_width(int unsigned bits);
-    if (bits <= 32) return 32;
-    if (bits <= 34) return 34;
-    if (bits <= 64) return 64;
-    if (bits <= 128) return 128;
-    return 256;
-  endfunction
+  `MO_STATIC_ASSERT(DEPTH >= 2 && DEPTH == 2 ** PTR_W && PTR_W <= 8,
+                    "mo_gate_builder_timed: DEPTH must be a power of two up to 256")
 
-  localparam int unsigned LOW_BITS = (WIDTH > SLICE_W) ? SLICE_W : WIDTH;
-  localparam int unsigned HIGH_BITS = WIDTH - LOW_BITS;
-  localparam int unsigned LOW_W = macro_width(LOW_BITS);
-  localparam int unsigned HIGH_W = macro_width(HIGH_BITS);
-
-  `MO_STATIC_ASSERT(
-    DEPTH >= 2 && DEPTH == 2 ** PTR_W && DEPTH <= RAM_DEPTH && WIDTH >= 1 && WIDTH <= 2 * SLICE_W,
-    "mo_gate_builder_timed: DEPTH must be a power of two up to 256, WIDTH up to 512")
-
-  logic [   COUNT_W-1:0] count_q;
-  logic [   COUNT_W-1:0] count_d;
-  logic [     PTR_W-1:0] write_ptr_q;
-  logic [     PTR_W-1:0] read_ptr_q;
-  logic                  push_ready_q;
-  logic                  head_valid_q;
-  logic                  push;
-  logic                  pop;
-  logic                  waiting;
-  logic                  read;
-  logic [RAM_ADDR_W-1:0] address;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_d;
+  logic [  PTR_W-1:0] write_ptr_q;
+  logic [  PTR_W-1:0] read_ptr_q;
+  logic               push_ready_q;
+  logic               head_valid_q;
+  logic               push;
+  logic               pop;
+  logic               waiting;
+  logic               read;
 
   assign push = push_valid_i && push_ready_q;
   assign pop = head_valid_q && pop_ready_i;
@@ -63,7 +43,6 @@ module mo_gate_builder_timed #(
   // Entries written behind the head
   assign waiting = count_q != COUNT_W'(head_valid_q);
   assign read = !push && waiting && (!head_valid_q || pop);
-  assign address = RAM_ADDR_W'(push ? write_ptr_q : read_ptr_q);
 
   always_comb begin
     count_d = count_q;
@@ -94,67 +73,27 @@ module mo_gate_builder_timed #(
     end
   end
 
-  // Storage, each slice padded to its macro width
-  logic [LOW_W-1:0] low_wdata;
-  logic [LOW_W-1:0] low_rdata;
-
-  always_comb begin
-    low_wdata = '0;
-    low_wdata[LOW_BITS-1:0] = push_data_i[LOW_BITS-1:0];
-  end
-
-  mo_ram_sp #(
-    .DEPTH(RAM_DEPTH),
-    .WIDTH(LOW_W)
-  ) u_low (
+  // Storage
+  mo_gate_builder_ram #(
+    .WIDTH (WIDTH),
+    .ADDR_W(PTR_W)
+  ) u_ram (
     .clk_i  (clk_i),
     .req_i  (push || read),
     .we_i   (push),
-    .addr_i (address),
-    .wdata_i(low_wdata),
-    .rdata_o(low_rdata)
+    .addr_i (push ? write_ptr_q : read_ptr_q),
+    .wdata_i(push_data_i),
+    .rdata_o(pop_data_o)
   );
-
-  assign pop_data_o[LOW_BITS-1:0] = low_rdata[LOW_BITS-1:0];
-
-  if (HIGH_BITS > 0) begin : g_high
-    logic [HIGH_W-1:0] high_wdata;
-    logic [HIGH_W-1:0] high_rdata;
-
-    always_comb begin
-      high_wdata = '0;
-      high_wdata[HIGH_BITS-1:0] = push_data_i[WIDTH-1:LOW_BITS];
-    end
-
-    mo_ram_sp #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(HIGH_W)
-    ) u_high (
-      .clk_i  (clk_i),
-      .req_i  (push || read),
-      .we_i   (push),
-      .addr_i (address),
-      .wdata_i(high_wdata),
-      .rdata_o(high_rdata)
-    );
-
-    assign pop_data_o[WIDTH-1:LOW_BITS] = high_rdata[HIGH_BITS-1:0];
-
-    if (HIGH_W > HIGH_BITS) begin : g_high_pad
-      logic unused_high;
-      assign unused_high = ^high_rdata[HIGH_W-1:HIGH_BITS];
-    end
-  end
-
-  if (LOW_W > LOW_BITS) begin : g_low_pad
-    logic unused_low;
-    assign unused_low = ^low_rdata[LOW_W-1:LOW_BITS];
-  end
 
   assign push_ready_o = push_ready_q;
   assign pop_valid_o  = head_valid_q;
 
   // Assertions
+  // Entries not read yet, as the pointers see them, wrapping when all are
+  logic [PTR_W-1:0] unread;
+  assign unread = write_ptr_q - read_ptr_q;
+
   `MO_ASSERT_KNOWN(push_valid_known_a, push_valid_i)
   `MO_ASSERT_KNOWN(pop_ready_known_a, pop_ready_i)
   `MO_ASSERT_KNOWN(push_data_known_a, push_data_i, push_valid_i)
@@ -164,10 +103,6 @@ module mo_gate_builder_timed #(
   `MO_ASSERT(head_counted_a, head_valid_q |-> count_q != '0)
   `MO_ASSERT(ready_not_full_a, push_ready_q |-> count_q != FULL_COUNT)
   `MO_ASSERT(count_range_a, count_q <= FULL_COUNT)
-  // Entries not read yet, as the pointers see them, wrapping when all are
-  logic [PTR_W-1:0] unread;
-  assign unread = write_ptr_q - read_ptr_q;
-
   `MO_ASSERT(pointers_agree_a,
              count_q == COUNT_W'(unread) + COUNT_W'(head_valid_q) || count_q == FULL_COUNT)
   `MO_ASSERT(head_filled_a, !head_valid_q && waiting && !push |=> head_valid_q)

@@ -4,5 +4,6 @@ rtl/pkg/mo_mpcp_pkg.sv
 rtl/pkg/mo_reg_pkg.sv
 rtl/lib/mo_fifo.sv
 rtl/lib/mo_ram_sp.sv
+rtl/mo_gate_builder_ram.sv
 rtl/mo_gate_builder_timed.sv
 rtl/mo_gate_builder.sv
