@@ -12,6 +12,9 @@
 // refused cancel means the entry already has its result and the grant has
 // completed. In the OFDMA build the allocator sends the member GATEs, and it
 // takes their cancels and moves in place of the monitor and the timeline.
+// The flop queues hold only what selection and the checks read, and the rest
+// of each GATE waits in a payload RAM that is read after the first beat is
+// taken and after a move. Fixed GATEs wait whole in a RAM of their own.
 module mo_gate_builder
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -140,6 +143,42 @@ module mo_gate_builder
   localparam int unsigned TIMED_BLOCKS_W = 2 * BLOCK_W;
   localparam int unsigned TIMED_W = $bits(timed_gate_t) - (OFDMA ? 0 : TIMED_BLOCKS_W);
 
+  // What selection and the checks read from a queued GATE. The start time is
+  // the OFDMA wait target, which the mux takes with the first beat, so only
+  // the OFDMA build keeps it here.
+  typedef struct packed {
+    grant_kind_e kind;
+    llid_t       llid;
+    epoch_t      epoch;
+    tq_t         latest_egress_tq;
+    exp_index_t  expect_index;
+    logic        moved;
+    tq_t         start_tq;
+  } gate_check_t;
+
+  localparam int unsigned CHECK_W = $bits(gate_check_t) - (OFDMA ? 0 : TQ_W);
+
+  // The rest of a GATE, read from the payload store for its frame or its move
+  typedef struct packed {
+    tag_t                tag;
+    qmask_t              bitmap;
+    qmask_t              force_report;
+    qlens_t              lengths;
+    bytes_t              total_bytes;
+    tq_t                 start_tq;
+    logic [DUR_TQ_W-1:0] length_tq;
+    time_t               arrival;
+    logic [BLOCK_W-1:0]  block_first;
+    logic [BLOCK_W-1:0]  block_last;
+  } gate_payload_t;
+
+  // Payload store rows, the immediate queue's first and then the small queue's
+  localparam int unsigned SLOT_W = $clog2(IMMEDIATE_DEPTH + SMALL_DEPTH);
+  localparam logic [SLOT_W-1:0] SMALL_BASE = SLOT_W'(IMMEDIATE_DEPTH);
+
+  // First beat that carries payload fields
+  localparam logic [BEAT_W-1:0] PAYLOAD_BEAT = BEAT_W'(GATE_OFS_GRANT_COUNT / 4);
+
   function automatic logic tq_before(tq_t a, tq_t b);
     tq_t difference;
     difference = a - b;
@@ -163,20 +202,28 @@ module mo_gate_builder
   endfunction
 
   // Input queues
-  // A member GATE waits while the timeline pushes into the same queue. Member
-  // GATEs are never fixed, so only the timeline pushes into the timed queue.
+  // A member GATE waits while the timeline pushes into the same queue, and
+  // while the timeline pushes into the payload store. Member GATEs are never
+  // fixed, so only the timeline pushes into the timed queue.
   queue_e                               target;
   queue_e                               member_target;
   logic                                 member_push;
+  logic                                 store_busy;
   logic           [NUM_GATE_QUEUES-1:0] push;
   logic           [NUM_GATE_QUEUES-1:0] push_ready;
   logic           [NUM_GATE_QUEUES-1:0] head_valid;
   logic           [NUM_GATE_QUEUES-1:0] pop;
-  gate_desc_t                           head                [NUM_GATE_QUEUES];
+  gate_check_t                          head                [NUM_GATE_QUEUES];
+  logic           [         SLOT_W-1:0] head_slot           [NUM_GATE_QUEUES];
+  logic           [         SLOT_W-1:0] write_slot          [NUM_GATE_QUEUES];
+  gate_desc_t                           incoming;
+  gate_check_t                          incoming_check;
+  gate_payload_t                        incoming_payload;
   timed_gate_t                          timed_in;
   timed_gate_t                          timed_head;
   logic           [        TIMED_W-1:0] timed_head_bits;
-  gate_desc_t                           timed_gate;
+  gate_check_t                          timed_check;
+  gate_payload_t                        timed_payload;
   logic                                 register_head_valid;
   logic                                 register_pop;
   register_desc_t                       register_head;
@@ -184,10 +231,35 @@ module mo_gate_builder
   assign target = queue_of(gate_i.kind);
   assign member_target = queue_of(member_i.kind);
 
-  assign gate_ready_o = push_ready[target];
-  assign member_ready_o = OFDMA && push_ready[member_target] &&
-                          !(gate_valid_i && target == member_target);
+  // The payload store reads in store_busy cycles, which are known a cycle
+  // ahead, so a push into the immediate or small queue waits them out
+  assign gate_ready_o = push_ready[target] && !(store_busy && target != QUEUE_TIMED);
+  assign member_ready_o = OFDMA && push_ready[member_target] && !store_busy &&
+                          !(gate_valid_i && target == member_target) &&
+                          !(gate_valid_i && gate_ready_o && target != QUEUE_TIMED);
   assign member_push = member_valid_i && member_ready_o;
+  assign incoming = member_push ? member_i : gate_i;
+
+  always_comb begin
+    incoming_check.kind             = incoming.kind;
+    incoming_check.llid             = incoming.llid;
+    incoming_check.epoch            = incoming.epoch;
+    incoming_check.latest_egress_tq = incoming.latest_egress_tq;
+    incoming_check.expect_index     = incoming.expect_index;
+    incoming_check.moved            = incoming.moved;
+    incoming_check.start_tq         = incoming.start_tq;
+
+    incoming_payload.tag            = incoming.tag;
+    incoming_payload.bitmap         = incoming.bitmap;
+    incoming_payload.force_report   = incoming.force_report;
+    incoming_payload.lengths        = incoming.lengths;
+    incoming_payload.total_bytes    = incoming.total_bytes;
+    incoming_payload.start_tq       = incoming.start_tq;
+    incoming_payload.length_tq      = incoming.length_tq;
+    incoming_payload.arrival        = incoming.arrival;
+    incoming_payload.block_first    = incoming.block_first;
+    incoming_payload.block_last     = incoming.block_last;
+  end
 
   for (genvar queue = 0; queue < NUM_GATE_QUEUES; queue++) begin : g_gate_queue
     logic from_timeline;
@@ -196,6 +268,9 @@ module mo_gate_builder
 
     if (queue_e'(queue) == QUEUE_TIMED) begin : g_timed
       assign push[queue] = from_timeline;
+      assign head[queue] = timed_check;
+      assign head_slot[queue] = '0;
+      assign write_slot[queue] = '0;
 
       mo_gate_builder_timed #(
         .WIDTH(TIMED_W),
@@ -211,35 +286,72 @@ module mo_gate_builder
         .pop_data_o  (timed_head_bits)
       );
 
-      assign head[queue] = timed_gate;
-
       if (!OFDMA) begin : g_no_blocks
         logic unused_blocks;
         assign unused_blocks = ^timed_in[TIMED_BLOCKS_W-1:0];
       end
     end else begin : g_flops
-      logic [$clog2(queue_depth(queue_e'(queue))+1)-1:0] count;
+      localparam int unsigned DEPTH = queue_depth(queue_e'(queue));
+      localparam int unsigned INDEX_W = $clog2(DEPTH);
+      localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+      localparam logic [SLOT_W-1:0] BASE = (queue_e'(queue) == QUEUE_SMALL) ? SMALL_BASE : '0;
+
+      logic [COUNT_W-1:0] count;
+      logic [CHECK_W-1:0] head_bits;
+      logic [INDEX_W-1:0] write_index_q;
+      logic [INDEX_W-1:0] read_index_q;
+      logic [INDEX_W-1:0] stored;
 
       assign push[queue] = from_timeline || (member_push && member_target == queue_e'(queue));
 
       mo_fifo #(
-        .WIDTH($bits(gate_desc_t)),
-        .DEPTH(queue_depth(queue_e'(queue)))
+        .WIDTH(CHECK_W),
+        .DEPTH(DEPTH)
       ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .push_valid_i(push[queue]),
         .push_ready_o(push_ready[queue]),
-        .push_data_i (from_timeline ? gate_i : member_i),
+        .push_data_i (incoming_check[$bits(gate_check_t)-1-:CHECK_W]),
         .pop_valid_o (head_valid[queue]),
         .pop_ready_i (pop[queue]),
-        .pop_data_o  (head[queue]),
+        .pop_data_o  (head_bits),
         .count_o     (count)
       );
 
-      logic unused_count;
-      assign unused_count = ^count;
+      always_comb begin
+        head[queue] = '0;
+        head[queue][$bits(gate_check_t)-1-:CHECK_W] = head_bits;
+      end
+
+      // Payload rows follow the queue's own order
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          write_index_q <= '0;
+          read_index_q  <= '0;
+        end else begin
+          if (push[queue]) begin
+            write_index_q <= write_index_q + 1'b1;
+          end
+          if (pop[queue] && head_valid[queue]) begin
+            read_index_q <= read_index_q + 1'b1;
+          end
+        end
+      end
+
+      assign head_slot[queue]  = BASE + SLOT_W'(read_index_q);
+      assign write_slot[queue] = BASE + SLOT_W'(write_index_q);
+
+      // The row indices wrap with the queue, whose depth is a power of two
+      `MO_STATIC_ASSERT(DEPTH == 2 ** INDEX_W, "builder flop queues need a power-of-two depth")
+      assign stored = write_index_q - read_index_q;
+      `MO_ASSERT(rows_follow_queue_a, count == COUNT_W'(stored) || count == COUNT_W'(DEPTH))
     end
+  end
+
+  if (!OFDMA) begin : g_no_wait_target
+    logic unused_incoming_start;
+    assign unused_incoming_start = ^incoming_check.start_tq;
   end
 
   // Fixed GATE in and out of its compact form
@@ -265,19 +377,24 @@ module mo_gate_builder
   end
 
   always_comb begin
-    timed_gate                  = '0;
-    timed_gate.kind             = GRANT_FIXED;
-    timed_gate.llid             = timed_head.llid;
-    timed_gate.epoch            = timed_head.epoch;
-    timed_gate.bitmap           = timed_head.bitmap;
-    timed_gate.force_report     = timed_head.force_report;
-    timed_gate.lengths          = timed_head.lengths;
-    timed_gate.start_tq         = timed_head.start_tq;
-    timed_gate.length_tq        = timed_head.length_tq;
-    timed_gate.latest_egress_tq = timed_head.latest_egress_tq;
-    timed_gate.expect_index     = timed_head.expect_index;
-    timed_gate.block_first      = timed_head.block_first;
-    timed_gate.block_last       = timed_head.block_last;
+    timed_check                  = '0;
+    timed_check.kind             = GRANT_FIXED;
+    timed_check.llid             = timed_head.llid;
+    timed_check.epoch            = timed_head.epoch;
+    timed_check.latest_egress_tq = timed_head.latest_egress_tq;
+    timed_check.expect_index     = timed_head.expect_index;
+    if (OFDMA) begin
+      timed_check.start_tq = timed_head.start_tq;
+    end
+
+    timed_payload              = '0;
+    timed_payload.bitmap       = timed_head.bitmap;
+    timed_payload.force_report = timed_head.force_report;
+    timed_payload.lengths      = timed_head.lengths;
+    timed_payload.start_tq     = timed_head.start_tq;
+    timed_payload.length_tq    = timed_head.length_tq;
+    timed_payload.block_first  = timed_head.block_first;
+    timed_payload.block_last   = timed_head.block_last;
   end
 
   logic [$clog2(REGISTER_DEPTH+1)-1:0] register_count;
@@ -313,13 +430,15 @@ module mo_gate_builder
   move_state_e                       move_state_q;
 
   // The timeline or the allocator holds a GATE it cannot push because the
-  // builder queue for it is full
+  // builder queue for it is full. A push held for a store read is not counted,
+  // because the read ends in the same cycle.
   assign timeline_blocked = |blocked;
 
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
-      blocked[queue] = (gate_waiting_i && !gate_ready_o && target == queue_e'(queue)) ||
-                       (member_waiting_i && !member_ready_o && member_target == queue_e'(queue));
+      blocked[queue] = !push_ready[queue] &&
+                       ((gate_waiting_i && target == queue_e'(queue)) ||
+                        (member_waiting_i && member_target == queue_e'(queue)));
     end
   end
 
@@ -391,19 +510,22 @@ module mo_gate_builder
   end
 
   // Checks on the chosen head
-  gate_desc_t                    selected_gate;
-  logic                          selected_late;
-  logic                          selected_stale;
-  logic                          llid_known;
-  logic       [LLID_INDEX_W-1:0] llid_index;
-  action_e                       action;
+  gate_check_t                    selected_gate;
+  logic        [      SLOT_W-1:0] selected_slot;
+  logic                           selected_late;
+  logic                           selected_stale;
+  logic                           llid_known;
+  logic        [LLID_INDEX_W-1:0] llid_index;
+  action_e                        action;
 
   always_comb begin
     selected_gate = head[QUEUE_IMMEDIATE];
+    selected_slot = head_slot[QUEUE_IMMEDIATE];
     selected_late = late[QUEUE_IMMEDIATE];
     for (int queue = 1; queue < NUM_GATE_QUEUES; queue++) begin
       if (selected == queue_e'(queue)) begin
         selected_gate = head[queue];
+        selected_slot = head_slot[queue];
         selected_late = late[queue];
       end
     end
@@ -444,7 +566,9 @@ module mo_gate_builder
   logic           [BEAT_W-1:0] beat_q;
   frame_e                      out_frame_q;
   queue_e                      out_queue_q;
-  gate_desc_t                  out_gate_q;
+  gate_check_t                 out_check_q;
+  gate_payload_t               out_payload_q;
+  logic           [SLOT_W-1:0] out_slot_q;
   register_desc_t              out_register_q;
   logic           [      15:0] out_random_range_q;
   mac_t                        out_source_q;
@@ -519,11 +643,73 @@ module mo_gate_builder
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      out_gate_q <= selected_gate;
+      out_check_q <= selected_gate;
+      out_slot_q <= selected_slot;
       out_register_q <= register_head;
       out_random_range_q <= disc_random_range_i;
       out_source_q <= cfg_i.olt_mac;
       out_sync_q <= cfg_i.sync_tq;
+    end
+  end
+
+  // Payload store
+  // The store is read in the cycle after the first beat of a frame from the
+  // immediate or small queue is taken, and in the cycle after a move, and
+  // pushes wait in those cycles. The frame's payload is taken from the read
+  // data a cycle later, well before beat 5 needs it. A fixed GATE's payload
+  // comes with its head at the load.
+  gate_payload_t              store_rdata;
+  logic                       store_write;
+  logic                       frame_read_q;
+  logic                       frame_capture_q;
+  logic                       move_read;
+  logic                       move_capture;
+  logic          [SLOT_W-1:0] move_slot_q;
+  logic          [SLOT_W-1:0] store_address;
+
+  assign store_write = push[QUEUE_IMMEDIATE] || push[QUEUE_SMALL];
+  assign move_read = move_state_q == MOVE_CANCEL;
+  assign move_capture = move_state_q == MOVE_ANSWER;
+  assign store_busy = frame_read_q || move_read;
+
+  always_comb begin
+    if (frame_read_q) begin
+      store_address = out_slot_q;
+    end else if (move_read) begin
+      store_address = move_slot_q;
+    end else begin
+      store_address = write_slot[member_push?member_target : target];
+    end
+  end
+
+  mo_gate_builder_ram #(
+    .WIDTH ($bits(gate_payload_t)),
+    .ADDR_W(SLOT_W)
+  ) u_store (
+    .clk_i  (clk_i),
+    .req_i  (store_write || store_busy),
+    .we_i   (store_write),
+    .addr_i (store_address),
+    .wdata_i(incoming_payload),
+    .rdata_o(store_rdata)
+  );
+
+  // A load in between replaces the frame, and its read is then for nothing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_read_q    <= 1'b0;
+      frame_capture_q <= 1'b0;
+    end else begin
+      frame_read_q    <= sof_accept && out_queue_q inside {QUEUE_IMMEDIATE, QUEUE_SMALL};
+      frame_capture_q <= frame_read_q && !load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      out_payload_q <= timed_payload;
+    end else if (frame_capture_q) begin
+      out_payload_q <= store_rdata;
     end
   end
 
@@ -552,35 +738,35 @@ module mo_gate_builder
 
     case (out_frame_q)
       FRAME_GATE: begin
-        body[GATE_OFS_GRANT_COUNT] = 8'($countones(out_gate_q.bitmap));
-        body[GATE_OFS_BITMAP] = out_gate_q.bitmap;
-        body[GATE_OFS_FORCE_REPORT] = out_gate_q.force_report;
+        body[GATE_OFS_GRANT_COUNT] = 8'($countones(out_payload_q.bitmap));
+        body[GATE_OFS_BITMAP] = out_payload_q.bitmap;
+        body[GATE_OFS_FORCE_REPORT] = out_payload_q.force_report;
         for (int i = 0; i < 4; i++) begin
-          body[GATE_OFS_START+i] = out_gate_q.start_tq[8*(3-i)+:8];
+          body[GATE_OFS_START+i] = out_payload_q.start_tq[8*(3-i)+:8];
         end
-        body[GATE_OFS_LENGTH] = out_gate_q.length_tq[15:8];
-        body[GATE_OFS_LENGTH+1] = out_gate_q.length_tq[7:0];
-        body[GATE_OFS_EPOCH] = out_gate_q.epoch;
+        body[GATE_OFS_LENGTH] = out_payload_q.length_tq[15:8];
+        body[GATE_OFS_LENGTH+1] = out_payload_q.length_tq[7:0];
+        body[GATE_OFS_EPOCH] = out_check_q.epoch;
         // A queue whose bitmap bit is clear goes out with length zero
         for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-          if (out_gate_q.bitmap[queue]) begin
-            body[GATE_OFS_QUEUE_LENGTH+2*queue]   = out_gate_q.lengths[queue][15:8];
-            body[GATE_OFS_QUEUE_LENGTH+2*queue+1] = out_gate_q.lengths[queue][7:0];
+          if (out_payload_q.bitmap[queue]) begin
+            body[GATE_OFS_QUEUE_LENGTH+2*queue]   = out_payload_q.lengths[queue][15:8];
+            body[GATE_OFS_QUEUE_LENGTH+2*queue+1] = out_payload_q.lengths[queue][7:0];
           end
         end
         if (VARIANT == VARIANT_OFDMA) begin
-          body[GATE_OFS_SC_INI] = 8'(out_gate_q.block_first);
-          body[GATE_OFS_SC_FIN] = 8'(out_gate_q.block_last);
+          body[GATE_OFS_SC_INI] = 8'(out_payload_q.block_first);
+          body[GATE_OFS_SC_FIN] = 8'(out_payload_q.block_last);
         end
       end
       FRAME_DISCOVERY: begin
         body[GATE_OFS_GRANT_COUNT] = 8'd1;
         body[GATE_OFS_FLAGS] = GATE_FLAG_DISCOVERY;
         for (int i = 0; i < 4; i++) begin
-          body[GATE_OFS_START+i] = out_gate_q.start_tq[8*(3-i)+:8];
+          body[GATE_OFS_START+i] = out_payload_q.start_tq[8*(3-i)+:8];
         end
-        body[GATE_OFS_LENGTH] = out_gate_q.length_tq[15:8];
-        body[GATE_OFS_LENGTH+1] = out_gate_q.length_tq[7:0];
+        body[GATE_OFS_LENGTH] = out_payload_q.length_tq[15:8];
+        body[GATE_OFS_LENGTH+1] = out_payload_q.length_tq[7:0];
         body[DISC_OFS_RANDOM_RANGE] = out_random_range_q[15:8];
         body[DISC_OFS_RANDOM_RANGE+1] = out_random_range_q[7:0];
         body[DISC_OFS_SYNC_TIME+1] = out_sync_q;
@@ -600,30 +786,25 @@ module mo_gate_builder
   assign ctl_data_o = body[{beat_q, 2'b00}+:4];
   assign ctl_sof_o = beat_q == '0;
   assign ctl_eof_o = beat_q == LAST_BEAT;
-  assign ctl_llid_o = (out_frame_q == FRAME_GATE) ? WIRE_LLID_W'(out_gate_q.llid) : LLID_BROADCAST;
+  assign ctl_llid_o = (out_frame_q == FRAME_GATE) ? WIRE_LLID_W'(out_check_q.llid) : LLID_BROADCAST;
   assign ctl_wait_fill_o = VARIANT == VARIANT_OFDMA && out_frame_q == FRAME_GATE;
-  assign ctl_wait_target_o = out_gate_q.start_tq;
+  assign ctl_wait_target_o = out_check_q.start_tq;
 
   // Moves, cancels and events
-  gate_desc_t  moved_gate;
-  gate_desc_t  move_q;
-  move_state_e move_state_d;
-  logic        move_taken;
-  logic        cancel_valid_q;
-  logic        cancel_member_q;
-  logic        cancel_refused;
-  cancel_t     cancel_q;
-  logic        gate_move_q;
-  logic        fixed_gate_drop_q;
-  logic        late_gate_drop_q;
-  logic        stat_valid_q;
-  llid_t       stat_llid_q;
-  logic        register_sent_q;
-
-  always_comb begin
-    moved_gate = selected_gate;
-    moved_gate.moved = 1'b1;
-  end
+  gate_check_t   move_check_q;
+  gate_payload_t move_payload_q;
+  move_state_e   move_state_d;
+  logic          move_taken;
+  logic          cancel_valid_q;
+  logic          cancel_member_q;
+  logic          cancel_refused;
+  cancel_t       cancel_q;
+  logic          gate_move_q;
+  logic          fixed_gate_drop_q;
+  logic          late_gate_drop_q;
+  logic          stat_valid_q;
+  llid_t         stat_llid_q;
+  logic          register_sent_q;
 
   // The monitor or the allocator answers a cancel in the cycle after it, and
   // only one cancel goes out per cycle
@@ -674,20 +855,42 @@ module mo_gate_builder
 
   always_ff @(posedge clk_i) begin
     if (move) begin
-      move_q <= moved_gate;
+      move_check_q <= selected_gate;
+      move_slot_q  <= selected_slot;
+    end
+    if (move_capture) begin
+      move_payload_q <= store_rdata;
     end
     if (drop || move) begin
       cancel_q.index <= selected_gate.expect_index;
       cancel_q.drop  <= drop;
     end
     if (eof_accept) begin
-      stat_llid_q <= out_gate_q.llid;
+      stat_llid_q <= out_check_q.llid;
     end
   end
 
-  assign move_valid_o = move_state_q == MOVE_OFFER;
+  assign move_valid_o   = move_state_q == MOVE_OFFER;
   assign move_pending_o = move_state_q inside {MOVE_CANCEL, MOVE_ANSWER};
-  assign move_o = move_q;
+  always_comb begin
+    move_o.kind             = move_check_q.kind;
+    move_o.llid             = move_check_q.llid;
+    move_o.epoch            = move_check_q.epoch;
+    move_o.tag              = move_payload_q.tag;
+    move_o.bitmap           = move_payload_q.bitmap;
+    move_o.force_report     = move_payload_q.force_report;
+    move_o.lengths          = move_payload_q.lengths;
+    move_o.total_bytes      = move_payload_q.total_bytes;
+    move_o.start_tq         = move_payload_q.start_tq;
+    move_o.length_tq        = move_payload_q.length_tq;
+    move_o.arrival          = move_payload_q.arrival;
+    move_o.latest_egress_tq = move_check_q.latest_egress_tq;
+    move_o.expect_index     = move_check_q.expect_index;
+    move_o.moved            = 1'b1;
+    move_o.block_first      = move_payload_q.block_first;
+    move_o.block_last       = move_payload_q.block_last;
+  end
+
   assign cancel_valid_o = cancel_valid_q && !cancel_member_q;
   assign member_cancel_valid_o = cancel_valid_q && cancel_member_q;
   assign cancel_o = cancel_q;
@@ -702,11 +905,14 @@ module mo_gate_builder
 
   // Fields the builder does not use
   logic unused_cfg;
-  logic unused_out_gate;
+  logic unused_out;
+  logic unused_move;
   logic unused_register_count;
   assign unused_cfg = ^cfg_i;
-  assign unused_out_gate = ^{out_gate_q.kind, out_gate_q.tag, out_gate_q.total_bytes,
-                             out_gate_q.arrival, out_gate_q.expect_index, out_gate_q.moved};
+  assign unused_out = ^{out_check_q.kind, out_check_q.latest_egress_tq, out_check_q.expect_index,
+                        out_check_q.moved, out_payload_q.tag, out_payload_q.total_bytes,
+                        out_payload_q.arrival, timed_head.release_time};
+  assign unused_move = ^{move_check_q.moved, move_check_q.start_tq};
   assign unused_register_count = ^register_count;
 
   // Assertions
@@ -714,6 +920,7 @@ module mo_gate_builder
   localparam time_t ONE_CYCLE = '{tq: '0, phase: PHASE_W'(1)};
 
   time_t now_q;
+  logic  payload_valid_q;
   logic  now_stepped;
   logic  gate_kind_legal;
   logic  offer_in_time;
@@ -724,6 +931,17 @@ module mo_gate_builder
     now_q <= now_i;
   end
 
+  // The frame's payload is in place once its store read was taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_valid_q <= 1'b0;
+    end else if (load) begin
+      payload_valid_q <= !(selected inside {QUEUE_IMMEDIATE, QUEUE_SMALL});
+    end else if (frame_capture_q) begin
+      payload_valid_q <= 1'b1;
+    end
+  end
+
   function automatic tq_t ceil_tq(time_t value);
     return value.tq + TQ_W'(value.phase != '0);
   endfunction
@@ -732,7 +950,7 @@ module mo_gate_builder
   assign now_stepped = now_i == time_add(now_q, ONE_CYCLE);
   assign gate_kind_legal = gate_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_FIXED,
                                                GRANT_DISCOVERY, GRANT_REG_ACK};
-  assign offer_in_time = !tq_before(out_gate_q.latest_egress_tq, ceil_tq(now_i));
+  assign offer_in_time = !tq_before(out_check_q.latest_egress_tq, ceil_tq(now_i));
   assign timed_head_released = !time_before(now_q, timed_head.release_time);
   assign offered_head_valid = (out_queue_q == QUEUE_REGISTER) ? register_head_valid :
                                                                 head_valid[out_queue_q];
@@ -800,6 +1018,16 @@ module mo_gate_builder
   `MO_ASSERT(one_outcome_a, !(ctl_started_i && ctl_refused_i))
   `MO_ASSERT(no_beat_before_start_a, start_wait_q && !ctl_started_i |-> !accept)
   `MO_ASSERT(waiting_head_present_a, start_wait_q |-> offered_head_valid)
+
+  // The payload store takes one access a cycle, and a frame's payload is in
+  // place before the first beat that carries it
+  `MO_ASSERT(store_one_access_a, !(store_write && store_busy))
+  `MO_ASSERT(store_one_push_a, !(push[QUEUE_IMMEDIATE] && push[QUEUE_SMALL]))
+  `MO_ASSERT(store_reads_apart_a, !(frame_read_q && move_read))
+  `MO_ASSERT(payload_in_place_a, ctl_valid_o && beat_q >= PAYLOAD_BEAT |-> payload_valid_q)
+  `MO_COVER(push_waits_for_store_c,
+            gate_valid_i && target != QUEUE_TIMED && push_ready[target] && store_busy)
+  `MO_COVER(move_read_in_frame_c, move_read && in_flight)
 
   `MO_COVER(move_c, move)
   `MO_COVER(move_refused_c, move_state_q == MOVE_ANSWER && cancel_refused)

@@ -848,6 +848,12 @@ module tb_gate_builder;
   bit register_push;
   bit timed_push;
 
+  // The payload store reads in the cycle after a first beat from the
+  // immediate or small queue is taken and in the cycle after a move, and
+  // pushes into those queues wait in that cycle
+  bit frame_read;
+  bit store_busy;
+
   always @(negedge clk) begin
     drive_inputs();
     #1;
@@ -932,7 +938,8 @@ module tb_gate_builder;
     if (gate_valid && predicted) begin
       queue_e target;
       target = queue_of(pending_gates[0]);
-      if (gate_ready[0] !== (queue_size(target) < queue_capacity(target))) begin
+      if (gate_ready[0] !== (queue_size(target) < queue_capacity(target) &&
+                             !(store_busy && target != Q_TIMED))) begin
         fail($sformatf(
              "cycle %0d: gate_ready %b with %0d in queue %0d",
              cycle,
@@ -955,7 +962,8 @@ module tb_gate_builder;
     eof_accept = ctl_valid[0] && ctl_ready && ctl_eof[0];
     in_flight = ctl_valid[0] && !ctl_sof[0];
     move_busy = move_state != MOVE_IDLE;
-    timeline_blocked = gate_valid && !gate_ready[0];
+    timeline_blocked = gate_valid &&
+        queue_size(queue_of(pending_gates[0])) >= queue_capacity(queue_of(pending_gates[0]));
     blocked_queue = gate_valid ? queue_of(pending_gates[0]) : Q_REGISTER;
     expect_choice = choose(cycle, move_busy);
     is_stale_at_choice = expect_choice.action != ACT_NONE && !expect_choice.item.is_register &&
@@ -995,6 +1003,8 @@ module tb_gate_builder;
     end
     move_state  = expect_move_state;
     cancel_last = cancel_seen[0];
+    frame_read  = sof_accept && !frame_item.is_register && frame_item.desc.kind != GRANT_FIXED;
+    store_busy  = frame_read || move_state == MOVE_CANCEL;
 
     // Model updates, seen from the next cycle on
     if (sof_accept) begin
@@ -1093,6 +1103,8 @@ module tb_gate_builder;
     refuse_left = 0;
     move_state = MOVE_IDLE;
     cancel_last = 1'b0;
+    frame_read = 1'b0;
+    store_busy = 1'b0;
     refuse_next_move = 1'b0;
     timeline_bubbles = 0;
     bubble_at.delete();
@@ -1770,6 +1782,8 @@ module tb_gate_builder;
     timeline_model = 1'b0;
     move_state = MOVE_IDLE;
     cancel_last = 1'b0;
+    frame_read = 1'b0;
+    store_busy = 1'b0;
     refuse_next_move = 1'b0;
     timeline_bubbles = 0;
     gate_valid = 1'b0;
