@@ -1237,7 +1237,9 @@ The builder keeps four descriptor queues.
      - last
 
 A queue head within the urgency margin (64 TQ) of its latest egress time is
-offered before everything else, the earliest deadline first. The builder
+offered before everything else, the earliest deadline first. The margin is
+a power of two, so urgency and lateness come from one subtraction of the
+latest egress TQ from ``now`` per head. The builder
 accepts a descriptor when its target queue has room. The timed queue keeps
 the order of arrival, because release is keyed on the arrival time A and not
 on the ONU start time, so a near ONU's fixed GATE never holds up a far
@@ -1259,6 +1261,68 @@ REPORT-driven GATEs keep the mux busy. The timed queue may then fill, the
 timeline stalls the release walker, and a GATE that turns late is dropped
 and counted as below, so the cost is a counted drop and never a GATE sent
 late.
+
+Descriptor storage
+------------------
+
+Only what selection and the checks read is kept in flops. For the immediate
+and small queues that is the kind, LLID, epoch, latest egress TQ,
+expected-burst index and moved flag, and in the OFDMA build also the start
+time, which the mux takes with the first beat as the wait target. The rest
+of each GATE (tag, bitmap, force-report flags, queue lengths, total bytes,
+start time, burst length, arrival and blocks) is written at the push into a
+payload RAM. Its row follows the queue position, rows 0 to 7 for the
+immediate queue and 8 to 11 for the small queue, so a row is free again
+when its entry leaves the queue.
+
+The payload RAM has one port, and it is read in two cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Read cycle
+     - Use
+   * - cycle after the mux takes the first beat of a frame from the
+       immediate or small queue
+     - The frame's row is read, and its payload is registered in the
+       next cycle. It is in place three cycles after the first beat was
+       taken, and beat 5, the first beat that needs it, follows five
+       cycles after it at the earliest. After a refused start the next
+       offer reads its own row.
+   * - cycle after a move (``MOVE_CANCEL``)
+     - The moved GATE's row is read, and the move register takes it in
+       ``MOVE_ANSWER``, before the move is offered to the timeline. The
+       row cannot be overwritten before that read, because pushes wait
+       in the read cycle.
+
+The two cases never fall in one cycle, because a move is never made in the
+cycle the mux takes a first beat. In both read cycles a push into the
+immediate or small queue waits. The builder holds ``gate_ready_o`` (for
+those queues) and ``member_ready_o`` low for that one cycle, and both
+cycles are known a cycle ahead. A frame start keeps the mux busy for
+15 beats, so the wait costs a REPORT-driven GATE nothing unless that start
+is refused, and then one cycle at most. A held push does not count as a
+timeline blocked on a full queue in the move rule below. In the OFDMA build
+a member GATE also waits while the timeline pushes into the immediate or
+small queue, so the RAM takes one write per cycle.
+
+The timed queue keeps each fixed GATE whole in a RAM of its own, without
+the fields a fixed GATE does not use (kind, tag, bytes and arrival, and in
+the TDMA build the blocks), and with its release time worked out at the
+push. The head is the RAM's read data. A push writes the RAM, and the next
+entry is read in any cycle without a push in which the head is empty or
+leaves. A fixed GATE pushed into an empty timed queue can therefore be
+chosen two cycles after the push, one cycle later than from a flop queue,
+and each further push in a row holds the next head back one more cycle.
+Both delays are small against the release lead, which is sized for a
+9,600-byte frame and nine control frames ahead of the GATE.
+
+The RAMs sit behind ``mo_ram_sp``, whose macros have 256 rows, so the
+timed queue uses 32 rows of a 256 x 256 and a 256 x 32 macro (a 256 x 64
+macro in the OFDMA build) and the payload RAM 12 rows of a 256 x 256 and
+a 256 x 32 macro. In the TDMA build ``ctl_wait_target_o`` is zero, because
+the start time is not kept in flops there and the mux ignores the target.
 
 Checks at selection
 -------------------
