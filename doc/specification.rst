@@ -1237,9 +1237,7 @@ The builder keeps four descriptor queues.
      - last
 
 A queue head within the urgency margin (64 TQ) of its latest egress time is
-offered before everything else, the earliest deadline first. The margin is
-a power of two, so urgency and lateness come from one subtraction of the
-latest egress TQ from ``now`` per head. The builder
+offered before everything else, the earliest deadline first. The builder
 accepts a descriptor when its target queue has room. The timed queue keeps
 the order of arrival, because release is keyed on the arrival time A and not
 on the ONU start time, so a near ONU's fixed GATE never holds up a far

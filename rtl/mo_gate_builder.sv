@@ -83,7 +83,6 @@ module mo_gate_builder
   localparam int unsigned TIMED_DEPTH = CAL_ENTRIES;
   localparam int unsigned SMALL_DEPTH = 4;
   localparam int unsigned REGISTER_DEPTH = 2;
-  localparam int unsigned MARGIN_W = $clog2(URGENCY_MARGIN_TQ);
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
@@ -426,7 +425,6 @@ module mo_gate_builder
   logic        [NUM_GATE_QUEUES-1:0] eligible;
   logic        [NUM_GATE_QUEUES-1:0] blocked;
   logic                              timeline_blocked;
-  tq_t                               overdue          [NUM_GATE_QUEUES];
   move_state_e                       move_state_q;
 
   // The timeline or the allocator holds a GATE it cannot push because the
@@ -442,18 +440,14 @@ module mo_gate_builder
     end
   end
 
-  // Lateness and urgency come from one difference. The margin is a power of
-  // two, so a head that is not late is within it when every difference bit
-  // from the margin's up is set.
-  `MO_STATIC_ASSERT(URGENCY_MARGIN_TQ == 2 ** MARGIN_W, "urgency margin must be a power of two")
-
+  // The urgency threshold comes from the head alone, so only one compare
+  // waits for now
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
       released[queue] = queue_e'(queue) != QUEUE_TIMED ||
         !time_before(now_i, timed_head.release_time);
-      overdue[queue] = now_i.tq - head[queue].latest_egress_tq;
-      late[queue] = !overdue[queue][TQ_W-1];
-      urgent[queue] = late[queue] || &overdue[queue][TQ_W-1:MARGIN_W];
+      urgent[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq - URGENCY_MARGIN_TQ);
+      late[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq);
       must_move[queue] = late[queue] && movable(head[queue].kind, head[queue].moved);
       // A head that must move waits for the move register. It also waits while
       // the timeline is blocked on another queue, because the timeline takes
