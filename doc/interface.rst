@@ -1053,6 +1053,12 @@ DBA, timeline and builder
    * - fixed GATE made late by a downstream frame
      - Dropped, its entry cancelled with ``drop`` set, counted in
        ``fixed_gate_drop``. It is never moved.
+   * - GATE push into the immediate or small queue meets a read of the
+       builder's payload RAM
+     - The push waits. A read comes in the cycle after the mux
+       takes a first beat from those queues or after a move, and
+       ``gate_ready`` (and ``member_ready`` in the OFDMA build) is low for
+       that cycle even with room in the queue. A fixed GATE is not held.
    * - OFDMA: member cancel meets its frame's completion
      - The completion wins in the allocator. A cancel in the cycle the
        completion is taken, or later, is refused, no move is made and the

@@ -1296,14 +1296,17 @@ The payload RAM has one port, and it is read in two cases.
 
 The two cases never fall in one cycle, because a move is never made in the
 cycle the mux takes a first beat. In both read cycles a push into the
-immediate or small queue waits. The builder holds ``gate_ready_o`` (for
-those queues) and ``member_ready_o`` low for that one cycle, and both
-cycles are known a cycle ahead. A frame start keeps the mux busy for
-15 beats, so the wait costs a REPORT-driven GATE nothing unless that start
-is refused, and then one cycle at most. A held push does not count as a
-timeline blocked on a full queue in the move rule below. In the OFDMA build
-a member GATE also waits while the timeline pushes into the immediate or
-small queue, so the RAM takes one write per cycle.
+immediate or small queue waits, and the builder holds ``gate_ready_o``
+(for those queues) and ``member_ready_o`` low. Both cycles are known a
+cycle ahead, so ready does not wait on selection. The reads fall in
+consecutive cycles only when a start is refused in the cycle of a move, so
+a push waits two cycles at most. After a frame start the wait costs a
+REPORT-driven GATE nothing unless the start is refused, because the frame
+keeps the mux busy for 15 beats, and the internal path of the cycle
+budget has 14 cycles to spare. A held push does not count as a timeline blocked on a
+full queue in the move rule below. In the OFDMA build a member GATE also
+waits while the timeline pushes into the immediate or small queue, so the
+RAM takes one write per cycle.
 
 The timed queue keeps each fixed GATE whole in a RAM of its own, without
 the fields a fixed GATE does not use (kind, tag, bytes and arrival, and in
