@@ -207,6 +207,7 @@ module mo_gate_builder
   queue_e                               target;
   queue_e                               member_target;
   logic                                 member_push;
+  queue_e                               push_target;
   logic                                 store_busy;
   logic           [NUM_GATE_QUEUES-1:0] push;
   logic           [NUM_GATE_QUEUES-1:0] push_ready;
@@ -237,6 +238,7 @@ module mo_gate_builder
                           !(gate_valid_i && target == member_target) &&
                           !(gate_valid_i && gate_ready_o && target != QUEUE_TIMED);
   assign member_push = member_valid_i && member_ready_o;
+  assign push_target = member_push ? member_target : target;
   assign incoming = member_push ? member_i : gate_i;
 
   always_comb begin
@@ -672,7 +674,7 @@ module mo_gate_builder
     end else if (move_read) begin
       store_address = move_slot_q;
     end else begin
-      store_address = write_slot[member_push?member_target : target];
+      store_address = write_slot[push_target];
     end
   end
 
