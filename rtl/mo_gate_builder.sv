@@ -18,6 +18,7 @@
 module mo_gate_builder
   import mo_pkg::*;
   import mo_reg_pkg::*;
+  import mo_gate_builder_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = MAX_LLIDS,
   parameter variant_e    VARIANT   = VARIANT_TDMA
@@ -78,10 +79,6 @@ module mo_gate_builder
 
   `include "mo_assert.svh"
 
-  localparam int unsigned IMMEDIATE_DEPTH = 8;
-  // Every calendar entry can have one fixed GATE waiting for the mux
-  localparam int unsigned TIMED_DEPTH = CAL_ENTRIES;
-  localparam int unsigned SMALL_DEPTH = 4;
   localparam int unsigned REGISTER_DEPTH = 2;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
@@ -90,14 +87,6 @@ module mo_gate_builder
   localparam int unsigned BODY_BYTES = OFS_FCS;
   localparam int unsigned BEAT_W = 4;
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(FCS_BEAT - 1);
-
-  typedef enum logic [1:0] {
-    QUEUE_IMMEDIATE = 2'd0,
-    QUEUE_TIMED     = 2'd1,
-    QUEUE_SMALL     = 2'd2,
-    QUEUE_REGISTER  = 2'd3
-  } queue_e;
-  localparam int unsigned NUM_GATE_QUEUES = 3;
 
   typedef enum logic [1:0] {
     FRAME_GATE      = 2'd0,
@@ -121,60 +110,6 @@ module mo_gate_builder
     MOVE_OFFER  = 2'd3
   } move_state_e;
 
-  // Fixed GATE as the timed queue keeps it. The kind is implied, and the tag,
-  // bytes and arrival are left out because a fixed GATE never moves. Blocks
-  // are kept only in the OFDMA build, which sends them.
-  typedef struct packed {
-    llid_t               llid;
-    epoch_t              epoch;
-    qmask_t              bitmap;
-    qmask_t              force_report;
-    qlens_t              lengths;
-    tq_t                 start_tq;
-    logic [DUR_TQ_W-1:0] length_tq;
-    time_t               release_time;
-    tq_t                 latest_egress_tq;
-    exp_index_t          expect_index;
-    logic [BLOCK_W-1:0]  block_first;
-    logic [BLOCK_W-1:0]  block_last;
-  } timed_gate_t;
-
-  localparam int unsigned TIMED_BLOCKS_W = 2 * BLOCK_W;
-  localparam int unsigned TIMED_W = $bits(timed_gate_t) - (OFDMA ? 0 : TIMED_BLOCKS_W);
-
-  // What selection and the checks read from a queued GATE. The start time is
-  // the OFDMA wait target, which the mux takes with the first beat, so only
-  // the OFDMA build keeps it here.
-  typedef struct packed {
-    grant_kind_e kind;
-    llid_t       llid;
-    epoch_t      epoch;
-    tq_t         latest_egress_tq;
-    exp_index_t  expect_index;
-    logic        moved;
-    tq_t         start_tq;
-  } gate_check_t;
-
-  localparam int unsigned CHECK_W = $bits(gate_check_t) - (OFDMA ? 0 : TQ_W);
-
-  // The rest of a GATE, read from the payload store for its frame or its move
-  typedef struct packed {
-    tag_t                tag;
-    qmask_t              bitmap;
-    qmask_t              force_report;
-    qlens_t              lengths;
-    bytes_t              total_bytes;
-    tq_t                 start_tq;
-    logic [DUR_TQ_W-1:0] length_tq;
-    time_t               arrival;
-    logic [BLOCK_W-1:0]  block_first;
-    logic [BLOCK_W-1:0]  block_last;
-  } gate_payload_t;
-
-  // Payload store rows, the immediate queue's first and then the small queue's
-  localparam int unsigned SLOT_W = $clog2(IMMEDIATE_DEPTH + SMALL_DEPTH);
-  localparam logic [SLOT_W-1:0] SMALL_BASE = SLOT_W'(IMMEDIATE_DEPTH);
-
   // First beat that carries payload fields
   localparam logic [BEAT_W-1:0] PAYLOAD_BEAT = BEAT_W'(GATE_OFS_GRANT_COUNT / 4);
 
@@ -182,10 +117,6 @@ module mo_gate_builder
     tq_t difference;
     difference = a - b;
     return difference[TQ_W-1];
-  endfunction
-
-  function automatic int unsigned queue_depth(queue_e queue);
-    return (queue == QUEUE_IMMEDIATE) ? IMMEDIATE_DEPTH : SMALL_DEPTH;
   endfunction
 
   function automatic logic movable(grant_kind_e kind, logic moved);
@@ -207,23 +138,18 @@ module mo_gate_builder
   queue_e                               target;
   queue_e                               member_target;
   logic                                 member_push;
-  queue_e                               push_target;
   logic                                 store_busy;
   logic           [NUM_GATE_QUEUES-1:0] push;
   logic           [NUM_GATE_QUEUES-1:0] push_ready;
   logic           [NUM_GATE_QUEUES-1:0] head_valid;
   logic           [NUM_GATE_QUEUES-1:0] pop;
-  gate_check_t                          head                [NUM_GATE_QUEUES];
-  logic           [         SLOT_W-1:0] head_slot           [NUM_GATE_QUEUES];
-  logic           [         SLOT_W-1:0] write_slot          [NUM_GATE_QUEUES];
-  gate_desc_t                           incoming;
-  gate_check_t                          incoming_check;
-  gate_payload_t                        incoming_payload;
-  timed_gate_t                          timed_in;
-  timed_gate_t                          timed_head;
-  logic           [        TIMED_W-1:0] timed_head_bits;
-  gate_check_t                          timed_check;
+  gate_check_t    [NUM_GATE_QUEUES-1:0] head;
+  slot_t          [NUM_GATE_QUEUES-1:0] head_slot;
+  time_t                                timed_release;
   gate_payload_t                        timed_payload;
+  logic                                 store_read;
+  slot_t                                store_slot;
+  gate_payload_t                        store_rdata;
   logic                                 register_head_valid;
   logic                                 register_pop;
   register_desc_t                       register_head;
@@ -238,165 +164,35 @@ module mo_gate_builder
                           !(gate_valid_i && target == member_target) &&
                           !(gate_valid_i && gate_ready_o && target != QUEUE_TIMED);
   assign member_push = member_valid_i && member_ready_o;
-  assign push_target = member_push ? member_target : target;
-  assign incoming = member_push ? member_i : gate_i;
 
   always_comb begin
-    incoming_check.kind             = incoming.kind;
-    incoming_check.llid             = incoming.llid;
-    incoming_check.epoch            = incoming.epoch;
-    incoming_check.latest_egress_tq = incoming.latest_egress_tq;
-    incoming_check.expect_index     = incoming.expect_index;
-    incoming_check.moved            = incoming.moved;
-    incoming_check.start_tq         = incoming.start_tq;
-
-    incoming_payload.tag            = incoming.tag;
-    incoming_payload.bitmap         = incoming.bitmap;
-    incoming_payload.force_report   = incoming.force_report;
-    incoming_payload.lengths        = incoming.lengths;
-    incoming_payload.total_bytes    = incoming.total_bytes;
-    incoming_payload.start_tq       = incoming.start_tq;
-    incoming_payload.length_tq      = incoming.length_tq;
-    incoming_payload.arrival        = incoming.arrival;
-    incoming_payload.block_first    = incoming.block_first;
-    incoming_payload.block_last     = incoming.block_last;
-  end
-
-  for (genvar queue = 0; queue < NUM_GATE_QUEUES; queue++) begin : g_gate_queue
-    logic from_timeline;
-
-    assign from_timeline = gate_valid_i && gate_ready_o && target == queue_e'(queue);
-
-    if (queue_e'(queue) == QUEUE_TIMED) begin : g_timed
-      assign push[queue] = from_timeline;
-      assign head[queue] = timed_check;
-      assign head_slot[queue] = '0;
-      assign write_slot[queue] = '0;
-
-      mo_gate_builder_timed #(
-        .WIDTH(TIMED_W),
-        .DEPTH(TIMED_DEPTH)
-      ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push[queue]),
-        .push_ready_o(push_ready[queue]),
-        .push_data_i (timed_in[$bits(timed_gate_t)-1-:TIMED_W]),
-        .pop_valid_o (head_valid[queue]),
-        .pop_ready_i (pop[queue]),
-        .pop_data_o  (timed_head_bits)
-      );
-
-      if (!OFDMA) begin : g_no_blocks
-        logic unused_blocks;
-        assign unused_blocks = ^timed_in[TIMED_BLOCKS_W-1:0];
-      end
-    end else begin : g_flops
-      localparam int unsigned DEPTH = queue_depth(queue_e'(queue));
-      localparam int unsigned INDEX_W = $clog2(DEPTH);
-      localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-      localparam logic [SLOT_W-1:0] BASE = (queue_e'(queue) == QUEUE_SMALL) ? SMALL_BASE : '0;
-
-      logic [COUNT_W-1:0] count;
-      logic [CHECK_W-1:0] head_bits;
-      logic [INDEX_W-1:0] write_index_q;
-      logic [INDEX_W-1:0] read_index_q;
-      logic [INDEX_W-1:0] stored;
-
-      assign push[queue] = from_timeline || (member_push && member_target == queue_e'(queue));
-
-      mo_fifo #(
-        .WIDTH(CHECK_W),
-        .DEPTH(DEPTH)
-      ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push[queue]),
-        .push_ready_o(push_ready[queue]),
-        .push_data_i (incoming_check[$bits(gate_check_t)-1-:CHECK_W]),
-        .pop_valid_o (head_valid[queue]),
-        .pop_ready_i (pop[queue]),
-        .pop_data_o  (head_bits),
-        .count_o     (count)
-      );
-
-      always_comb begin
-        head[queue] = '0;
-        head[queue][$bits(gate_check_t)-1-:CHECK_W] = head_bits;
-      end
-
-      // Payload rows follow the queue's own order
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          write_index_q <= '0;
-          read_index_q  <= '0;
-        end else begin
-          if (push[queue]) begin
-            write_index_q <= write_index_q + 1'b1;
-          end
-          if (pop[queue] && head_valid[queue]) begin
-            read_index_q <= read_index_q + 1'b1;
-          end
-        end
-      end
-
-      assign head_slot[queue]  = BASE + SLOT_W'(read_index_q);
-      assign write_slot[queue] = BASE + SLOT_W'(write_index_q);
-
-      // The row indices wrap with the queue, whose depth is a power of two
-      `MO_STATIC_ASSERT(DEPTH == 2 ** INDEX_W, "builder flop queues need a power-of-two depth")
-      assign stored = write_index_q - read_index_q;
-      `MO_ASSERT(rows_follow_queue_a, count == COUNT_W'(stored) || count == COUNT_W'(DEPTH))
+    for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
+      push[queue] = (gate_valid_i && gate_ready_o && target == queue_e'(queue)) ||
+                    (member_push && member_target == queue_e'(queue));
     end
   end
 
-  if (!OFDMA) begin : g_no_wait_target
-    logic unused_incoming_start;
-    assign unused_incoming_start = ^incoming_check.start_tq;
-  end
-
-  // Fixed GATE in and out of its compact form
-  always_comb begin
-    timed_in.llid               = gate_i.llid;
-    timed_in.epoch              = gate_i.epoch;
-    timed_in.bitmap             = gate_i.bitmap;
-    timed_in.force_report       = gate_i.force_report;
-    timed_in.lengths            = gate_i.lengths;
-    timed_in.start_tq           = gate_i.start_tq;
-    timed_in.length_tq          = gate_i.length_tq;
-    timed_in.release_time.tq    = gate_i.arrival.tq - TQ_W'(cfg_i.release_lead_tq);
-    timed_in.release_time.phase = gate_i.arrival.phase;
-    timed_in.latest_egress_tq   = gate_i.latest_egress_tq;
-    timed_in.expect_index       = gate_i.expect_index;
-    timed_in.block_first        = gate_i.block_first;
-    timed_in.block_last         = gate_i.block_last;
-  end
-
-  always_comb begin
-    timed_head = '0;
-    timed_head[$bits(timed_gate_t)-1-:TIMED_W] = timed_head_bits;
-  end
-
-  always_comb begin
-    timed_check                  = '0;
-    timed_check.kind             = GRANT_FIXED;
-    timed_check.llid             = timed_head.llid;
-    timed_check.epoch            = timed_head.epoch;
-    timed_check.latest_egress_tq = timed_head.latest_egress_tq;
-    timed_check.expect_index     = timed_head.expect_index;
-    if (OFDMA) begin
-      timed_check.start_tq = timed_head.start_tq;
-    end
-
-    timed_payload              = '0;
-    timed_payload.bitmap       = timed_head.bitmap;
-    timed_payload.force_report = timed_head.force_report;
-    timed_payload.lengths      = timed_head.lengths;
-    timed_payload.start_tq     = timed_head.start_tq;
-    timed_payload.length_tq    = timed_head.length_tq;
-    timed_payload.block_first  = timed_head.block_first;
-    timed_payload.block_last   = timed_head.block_last;
-  end
+  mo_gate_builder_store #(
+    .VARIANT(VARIANT)
+  ) u_store (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .release_lead_i (TQ_W'(cfg_i.release_lead_tq)),
+    .push_i         (push),
+    .push_ready_o   (push_ready),
+    .member_push_i  (member_push),
+    .gate_i         (gate_i),
+    .member_i       (member_i),
+    .head_valid_o   (head_valid),
+    .pop_i          (pop),
+    .head_o         (head),
+    .head_slot_o    (head_slot),
+    .timed_release_o(timed_release),
+    .timed_payload_o(timed_payload),
+    .read_i         (store_read),
+    .read_slot_i    (store_slot),
+    .read_data_o    (store_rdata)
+  );
 
   logic [$clog2(REGISTER_DEPTH+1)-1:0] register_count;
 
@@ -446,8 +242,7 @@ module mo_gate_builder
   // waits for now
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
-      released[queue] = queue_e'(queue) != QUEUE_TIMED ||
-        !time_before(now_i, timed_head.release_time);
+      released[queue] = queue_e'(queue) != QUEUE_TIMED || !time_before(now_i, timed_release);
       urgent[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq - URGENCY_MARGIN_TQ);
       late[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq);
       must_move[queue] = late[queue] && movable(head[queue].kind, head[queue].moved);
@@ -507,7 +302,7 @@ module mo_gate_builder
 
   // Checks on the chosen head
   gate_check_t                    selected_gate;
-  logic        [      SLOT_W-1:0] selected_slot;
+  slot_t                          selected_slot;
   logic                           selected_late;
   logic                           selected_stale;
   logic                           llid_known;
@@ -564,7 +359,7 @@ module mo_gate_builder
   queue_e                      out_queue_q;
   gate_check_t                 out_check_q;
   gate_payload_t               out_payload_q;
-  logic           [SLOT_W-1:0] out_slot_q;
+  slot_t                       out_slot_q;
   register_desc_t              out_register_q;
   logic           [      15:0] out_random_range_q;
   mac_t                        out_source_q;
@@ -648,47 +443,23 @@ module mo_gate_builder
     end
   end
 
-  // Payload store
+  // Payload reads
   // The store is read in the cycle after the first beat of a frame from the
   // immediate or small queue is taken, and in the cycle after a move, and
   // pushes wait in those cycles. The frame's payload is taken from the read
   // data a cycle later, well before beat 5 needs it. A fixed GATE's payload
   // comes with its head at the load.
-  gate_payload_t              store_rdata;
-  logic                       store_write;
-  logic                       frame_read_q;
-  logic                       frame_capture_q;
-  logic                       move_read;
-  logic                       move_capture;
-  logic          [SLOT_W-1:0] move_slot_q;
-  logic          [SLOT_W-1:0] store_address;
+  logic  frame_read_q;
+  logic  frame_capture_q;
+  logic  move_read;
+  logic  move_capture;
+  slot_t move_slot_q;
 
-  assign store_write = push[QUEUE_IMMEDIATE] || push[QUEUE_SMALL];
   assign move_read = move_state_q == MOVE_CANCEL;
   assign move_capture = move_state_q == MOVE_ANSWER;
   assign store_busy = frame_read_q || move_read;
-
-  always_comb begin
-    if (frame_read_q) begin
-      store_address = out_slot_q;
-    end else if (move_read) begin
-      store_address = move_slot_q;
-    end else begin
-      store_address = write_slot[push_target];
-    end
-  end
-
-  mo_gate_builder_ram #(
-    .WIDTH ($bits(gate_payload_t)),
-    .ADDR_W(SLOT_W)
-  ) u_store (
-    .clk_i  (clk_i),
-    .req_i  (store_write || store_busy),
-    .we_i   (store_write),
-    .addr_i (store_address),
-    .wdata_i(incoming_payload),
-    .rdata_o(store_rdata)
-  );
+  assign store_read = store_busy;
+  assign store_slot = frame_read_q ? out_slot_q : move_slot_q;
 
   // A load in between replaces the frame, and its read is then for nothing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -907,7 +678,7 @@ module mo_gate_builder
   assign unused_cfg = ^cfg_i;
   assign unused_out = ^{out_check_q.kind, out_check_q.latest_egress_tq, out_check_q.expect_index,
                         out_check_q.moved, out_payload_q.tag, out_payload_q.total_bytes,
-                        out_payload_q.arrival, timed_head.release_time};
+                        out_payload_q.arrival};
   assign unused_move = ^{move_check_q.moved, move_check_q.start_tq};
   assign unused_register_count = ^register_count;
 
@@ -947,7 +718,7 @@ module mo_gate_builder
   assign gate_kind_legal = gate_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_FIXED,
                                                GRANT_DISCOVERY, GRANT_REG_ACK};
   assign offer_in_time = !tq_before(out_check_q.latest_egress_tq, ceil_tq(now_i));
-  assign timed_head_released = !time_before(now_q, timed_head.release_time);
+  assign timed_head_released = !time_before(now_q, timed_release);
   assign offered_head_valid = (out_queue_q == QUEUE_REGISTER) ? register_head_valid :
                                                                 head_valid[out_queue_q];
 `endif
@@ -1015,10 +786,7 @@ module mo_gate_builder
   `MO_ASSERT(no_beat_before_start_a, start_wait_q && !ctl_started_i |-> !accept)
   `MO_ASSERT(waiting_head_present_a, start_wait_q |-> offered_head_valid)
 
-  // The payload store takes one access a cycle, and a frame's payload is in
-  // place before the first beat that carries it
-  `MO_ASSERT(store_one_access_a, !(store_write && store_busy))
-  `MO_ASSERT(store_one_push_a, !(push[QUEUE_IMMEDIATE] && push[QUEUE_SMALL]))
+  // A frame's payload is in place before the first beat that carries it
   `MO_ASSERT(store_reads_apart_a, !(frame_read_q && move_read))
   `MO_ASSERT(payload_in_place_a, ctl_valid_o && beat_q >= PAYLOAD_BEAT |-> payload_valid_q)
   `MO_COVER(push_waits_for_store_c,

@@ -26,8 +26,10 @@ rtl/mo_registers_axi.sv
 rtl/mo_registers_events.sv
 rtl/mo_registers_derive.sv
 rtl/mo_registers.sv
+rtl/mo_gate_builder_pkg.sv
 rtl/mo_gate_builder_ram.sv
 rtl/mo_gate_builder_timed.sv
+rtl/mo_gate_builder_store.sv
 rtl/mo_gate_builder.sv
 rtl/mo_burst_monitor_pkg.sv
 rtl/mo_burst_monitor_list.sv
