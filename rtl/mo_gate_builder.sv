@@ -12,9 +12,13 @@
 // refused cancel means the entry already has its result and the grant has
 // completed. In the OFDMA build the allocator sends the member GATEs, and it
 // takes their cancels and moves in place of the monitor and the timeline.
+// The flop queues hold only what selection and the checks read, and the rest
+// of each GATE waits in a payload RAM that is read after the first beat is
+// taken and after a move. Fixed GATEs wait whole in a RAM of their own.
 module mo_gate_builder
   import mo_pkg::*;
   import mo_reg_pkg::*;
+  import mo_gate_builder_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = MAX_LLIDS,
   parameter variant_e    VARIANT   = VARIANT_TDMA
@@ -75,10 +79,6 @@ module mo_gate_builder
 
   `include "mo_assert.svh"
 
-  localparam int unsigned IMMEDIATE_DEPTH = 8;
-  // Every calendar entry can have one fixed GATE waiting for the mux
-  localparam int unsigned TIMED_DEPTH = CAL_ENTRIES;
-  localparam int unsigned SMALL_DEPTH = 4;
   localparam int unsigned REGISTER_DEPTH = 2;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
@@ -87,14 +87,6 @@ module mo_gate_builder
   localparam int unsigned BODY_BYTES = OFS_FCS;
   localparam int unsigned BEAT_W = 4;
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(FCS_BEAT - 1);
-
-  typedef enum logic [1:0] {
-    QUEUE_IMMEDIATE = 2'd0,
-    QUEUE_TIMED     = 2'd1,
-    QUEUE_SMALL     = 2'd2,
-    QUEUE_REGISTER  = 2'd3
-  } queue_e;
-  localparam int unsigned NUM_GATE_QUEUES = 3;
 
   typedef enum logic [1:0] {
     FRAME_GATE      = 2'd0,
@@ -118,25 +110,13 @@ module mo_gate_builder
     MOVE_OFFER  = 2'd3
   } move_state_e;
 
-  // Queued GATE with its thresholds worked out on the way in
-  typedef struct packed {
-    gate_desc_t desc;
-    tq_t        urgent_tq;
-    time_t      release_time;
-  } queued_gate_t;
+  // First beat that carries payload fields
+  localparam logic [BEAT_W-1:0] PAYLOAD_BEAT = BEAT_W'(GATE_OFS_GRANT_COUNT / 4);
 
   function automatic logic tq_before(tq_t a, tq_t b);
     tq_t difference;
     difference = a - b;
     return difference[TQ_W-1];
-  endfunction
-
-  function automatic int unsigned queue_depth(queue_e queue);
-    case (queue)
-      QUEUE_IMMEDIATE: return IMMEDIATE_DEPTH;
-      QUEUE_TIMED:     return TIMED_DEPTH;
-      default:         return SMALL_DEPTH;
-    endcase
   endfunction
 
   function automatic logic movable(grant_kind_e kind, logic moved);
@@ -151,67 +131,68 @@ module mo_gate_builder
     endcase
   endfunction
 
-  function automatic queued_gate_t queued(gate_desc_t desc, tq_t release_lead);
-    queued_gate_t result;
-    result.desc = desc;
-    result.urgent_tq = desc.latest_egress_tq - URGENCY_MARGIN_TQ;
-    result.release_time.tq = desc.arrival.tq - release_lead;
-    result.release_time.phase = desc.arrival.phase;
-    return result;
-  endfunction
-
   // Input queues
-  // A member GATE waits while the timeline pushes into the same queue.
-  queued_gate_t                         incoming;
-  queued_gate_t                         incoming_member;
+  // A member GATE waits while the timeline pushes into the same queue, and
+  // while the timeline pushes into the payload store. Member GATEs are never
+  // fixed, so only the timeline pushes into the timed queue.
   queue_e                               target;
   queue_e                               member_target;
   logic                                 member_push;
+  logic                                 store_busy;
   logic           [NUM_GATE_QUEUES-1:0] push;
   logic           [NUM_GATE_QUEUES-1:0] push_ready;
   logic           [NUM_GATE_QUEUES-1:0] head_valid;
   logic           [NUM_GATE_QUEUES-1:0] pop;
-  queued_gate_t                         head                [NUM_GATE_QUEUES];
+  gate_check_t    [NUM_GATE_QUEUES-1:0] head;
+  slot_t          [NUM_GATE_QUEUES-1:0] head_slot;
+  time_t                                timed_release;
+  gate_payload_t                        timed_payload;
+  logic                                 store_read;
+  slot_t                                store_slot;
+  gate_payload_t                        store_rdata;
   logic                                 register_head_valid;
   logic                                 register_pop;
   register_desc_t                       register_head;
 
-  assign incoming = queued(gate_i, TQ_W'(cfg_i.release_lead_tq));
-  assign incoming_member = queued(member_i, TQ_W'(cfg_i.release_lead_tq));
   assign target = queue_of(gate_i.kind);
   assign member_target = queue_of(member_i.kind);
 
-  assign gate_ready_o = push_ready[target];
-  assign member_ready_o = OFDMA && push_ready[member_target] &&
-                          !(gate_valid_i && target == member_target);
+  // The payload store reads in store_busy cycles, which are known a cycle
+  // ahead, so a push into the immediate or small queue waits them out
+  assign gate_ready_o = push_ready[target] && !(store_busy && target != QUEUE_TIMED);
+  assign member_ready_o = OFDMA && push_ready[member_target] && !store_busy &&
+                          !(gate_valid_i && target == member_target) &&
+                          !(gate_valid_i && gate_ready_o && target != QUEUE_TIMED);
   assign member_push = member_valid_i && member_ready_o;
 
-  for (genvar queue = 0; queue < NUM_GATE_QUEUES; queue++) begin : g_gate_queue
-    logic [$clog2(queue_depth(queue_e'(queue))+1)-1:0] count;
-
-    logic from_timeline;
-
-    assign from_timeline = gate_valid_i && gate_ready_o && target == queue_e'(queue);
-    assign push[queue] = from_timeline || (member_push && member_target == queue_e'(queue));
-
-    mo_fifo #(
-      .WIDTH($bits(queued_gate_t)),
-      .DEPTH(queue_depth(queue_e'(queue)))
-    ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push[queue]),
-      .push_ready_o(push_ready[queue]),
-      .push_data_i (from_timeline ? incoming : incoming_member),
-      .pop_valid_o (head_valid[queue]),
-      .pop_ready_i (pop[queue]),
-      .pop_data_o  (head[queue]),
-      .count_o     (count)
-    );
-
-    logic unused_count;
-    assign unused_count = ^count;
+  always_comb begin
+    for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
+      push[queue] = (gate_valid_i && gate_ready_o && target == queue_e'(queue)) ||
+                    (member_push && member_target == queue_e'(queue));
+    end
   end
+
+  mo_gate_builder_store #(
+    .VARIANT(VARIANT)
+  ) u_store (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .release_lead_i (TQ_W'(cfg_i.release_lead_tq)),
+    .push_i         (push),
+    .push_ready_o   (push_ready),
+    .member_push_i  (member_push),
+    .gate_i         (gate_i),
+    .member_i       (member_i),
+    .head_valid_o   (head_valid),
+    .pop_i          (pop),
+    .head_o         (head),
+    .head_slot_o    (head_slot),
+    .timed_release_o(timed_release),
+    .timed_payload_o(timed_payload),
+    .read_i         (store_read),
+    .read_slot_i    (store_slot),
+    .read_data_o    (store_rdata)
+  );
 
   logic [$clog2(REGISTER_DEPTH+1)-1:0] register_count;
 
@@ -245,23 +226,26 @@ module mo_gate_builder
   move_state_e                       move_state_q;
 
   // The timeline or the allocator holds a GATE it cannot push because the
-  // builder queue for it is full
+  // builder queue for it is full. A push held for a store read is not counted,
+  // because the read ends in the same cycle.
   assign timeline_blocked = |blocked;
 
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
-      blocked[queue] = (gate_waiting_i && !gate_ready_o && target == queue_e'(queue)) ||
-                       (member_waiting_i && !member_ready_o && member_target == queue_e'(queue));
+      blocked[queue] = !push_ready[queue] &&
+                       ((gate_waiting_i && target == queue_e'(queue)) ||
+                        (member_waiting_i && member_target == queue_e'(queue)));
     end
   end
 
+  // The urgency threshold comes from the head alone, so only one compare
+  // waits for now
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
-      released[queue] = queue_e'(queue) != QUEUE_TIMED ||
-        !time_before(now_i, head[queue].release_time);
-      urgent[queue] = !tq_before(now_i.tq, head[queue].urgent_tq);
-      late[queue] = !tq_before(now_i.tq, head[queue].desc.latest_egress_tq);
-      must_move[queue] = late[queue] && movable(head[queue].desc.kind, head[queue].desc.moved);
+      released[queue] = queue_e'(queue) != QUEUE_TIMED || !time_before(now_i, timed_release);
+      urgent[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq - URGENCY_MARGIN_TQ);
+      late[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq);
+      must_move[queue] = late[queue] && movable(head[queue].kind, head[queue].moved);
       // A head that must move waits for the move register. It also waits while
       // the timeline is blocked on another queue, because the timeline takes
       // the move only after that push, and the head's own queue could then
@@ -285,12 +269,12 @@ module mo_gate_builder
   logic                         selected_valid;
 
   always_comb begin
-    immediate_first = !tq_before(head[QUEUE_TIMED].desc.latest_egress_tq,
-                                 head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
+    immediate_first =
+      !tq_before(head[QUEUE_TIMED].latest_egress_tq, head[QUEUE_IMMEDIATE].latest_egress_tq);
     timed_first =
-      !tq_before(head[QUEUE_SMALL].desc.latest_egress_tq, head[QUEUE_TIMED].desc.latest_egress_tq);
-    small_first = tq_before(head[QUEUE_SMALL].desc.latest_egress_tq,
-                            head[QUEUE_IMMEDIATE].desc.latest_egress_tq);
+      !tq_before(head[QUEUE_SMALL].latest_egress_tq, head[QUEUE_TIMED].latest_egress_tq);
+    small_first =
+      tq_before(head[QUEUE_SMALL].latest_egress_tq, head[QUEUE_IMMEDIATE].latest_egress_tq);
   end
 
   assign rush = eligible & urgent;
@@ -317,19 +301,22 @@ module mo_gate_builder
   end
 
   // Checks on the chosen head
-  gate_desc_t                    selected_gate;
-  logic                          selected_late;
-  logic                          selected_stale;
-  logic                          llid_known;
-  logic       [LLID_INDEX_W-1:0] llid_index;
-  action_e                       action;
+  gate_check_t                    selected_gate;
+  slot_t                          selected_slot;
+  logic                           selected_late;
+  logic                           selected_stale;
+  logic                           llid_known;
+  logic        [LLID_INDEX_W-1:0] llid_index;
+  action_e                        action;
 
   always_comb begin
-    selected_gate = head[QUEUE_IMMEDIATE].desc;
+    selected_gate = head[QUEUE_IMMEDIATE];
+    selected_slot = head_slot[QUEUE_IMMEDIATE];
     selected_late = late[QUEUE_IMMEDIATE];
     for (int queue = 1; queue < NUM_GATE_QUEUES; queue++) begin
       if (selected == queue_e'(queue)) begin
-        selected_gate = head[queue].desc;
+        selected_gate = head[queue];
+        selected_slot = head_slot[queue];
         selected_late = late[queue];
       end
     end
@@ -370,7 +357,9 @@ module mo_gate_builder
   logic           [BEAT_W-1:0] beat_q;
   frame_e                      out_frame_q;
   queue_e                      out_queue_q;
-  gate_desc_t                  out_gate_q;
+  gate_check_t                 out_check_q;
+  gate_payload_t               out_payload_q;
+  slot_t                       out_slot_q;
   register_desc_t              out_register_q;
   logic           [      15:0] out_random_range_q;
   mac_t                        out_source_q;
@@ -445,11 +434,49 @@ module mo_gate_builder
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      out_gate_q <= selected_gate;
+      out_check_q <= selected_gate;
+      out_slot_q <= selected_slot;
       out_register_q <= register_head;
       out_random_range_q <= disc_random_range_i;
       out_source_q <= cfg_i.olt_mac;
       out_sync_q <= cfg_i.sync_tq;
+    end
+  end
+
+  // Payload reads
+  // The store is read in the cycle after the first beat of a frame from the
+  // immediate or small queue is taken, and in the cycle after a move, and
+  // pushes wait in those cycles. The frame's payload is taken from the read
+  // data a cycle later, well before beat 5 needs it. A fixed GATE's payload
+  // comes with its head at the load.
+  logic  frame_read_q;
+  logic  frame_capture_q;
+  logic  move_read;
+  logic  move_capture;
+  slot_t move_slot_q;
+
+  assign move_read = move_state_q == MOVE_CANCEL;
+  assign move_capture = move_state_q == MOVE_ANSWER;
+  assign store_busy = frame_read_q || move_read;
+  assign store_read = store_busy;
+  assign store_slot = frame_read_q ? out_slot_q : move_slot_q;
+
+  // A load in between replaces the frame, and its read is then for nothing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_read_q    <= 1'b0;
+      frame_capture_q <= 1'b0;
+    end else begin
+      frame_read_q    <= sof_accept && out_queue_q inside {QUEUE_IMMEDIATE, QUEUE_SMALL};
+      frame_capture_q <= frame_read_q && !load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      out_payload_q <= timed_payload;
+    end else if (frame_capture_q) begin
+      out_payload_q <= store_rdata;
     end
   end
 
@@ -478,35 +505,35 @@ module mo_gate_builder
 
     case (out_frame_q)
       FRAME_GATE: begin
-        body[GATE_OFS_GRANT_COUNT] = 8'($countones(out_gate_q.bitmap));
-        body[GATE_OFS_BITMAP] = out_gate_q.bitmap;
-        body[GATE_OFS_FORCE_REPORT] = out_gate_q.force_report;
+        body[GATE_OFS_GRANT_COUNT] = 8'($countones(out_payload_q.bitmap));
+        body[GATE_OFS_BITMAP] = out_payload_q.bitmap;
+        body[GATE_OFS_FORCE_REPORT] = out_payload_q.force_report;
         for (int i = 0; i < 4; i++) begin
-          body[GATE_OFS_START+i] = out_gate_q.start_tq[8*(3-i)+:8];
+          body[GATE_OFS_START+i] = out_payload_q.start_tq[8*(3-i)+:8];
         end
-        body[GATE_OFS_LENGTH] = out_gate_q.length_tq[15:8];
-        body[GATE_OFS_LENGTH+1] = out_gate_q.length_tq[7:0];
-        body[GATE_OFS_EPOCH] = out_gate_q.epoch;
+        body[GATE_OFS_LENGTH] = out_payload_q.length_tq[15:8];
+        body[GATE_OFS_LENGTH+1] = out_payload_q.length_tq[7:0];
+        body[GATE_OFS_EPOCH] = out_check_q.epoch;
         // A queue whose bitmap bit is clear goes out with length zero
         for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-          if (out_gate_q.bitmap[queue]) begin
-            body[GATE_OFS_QUEUE_LENGTH+2*queue]   = out_gate_q.lengths[queue][15:8];
-            body[GATE_OFS_QUEUE_LENGTH+2*queue+1] = out_gate_q.lengths[queue][7:0];
+          if (out_payload_q.bitmap[queue]) begin
+            body[GATE_OFS_QUEUE_LENGTH+2*queue]   = out_payload_q.lengths[queue][15:8];
+            body[GATE_OFS_QUEUE_LENGTH+2*queue+1] = out_payload_q.lengths[queue][7:0];
           end
         end
         if (VARIANT == VARIANT_OFDMA) begin
-          body[GATE_OFS_SC_INI] = 8'(out_gate_q.block_first);
-          body[GATE_OFS_SC_FIN] = 8'(out_gate_q.block_last);
+          body[GATE_OFS_SC_INI] = 8'(out_payload_q.block_first);
+          body[GATE_OFS_SC_FIN] = 8'(out_payload_q.block_last);
         end
       end
       FRAME_DISCOVERY: begin
         body[GATE_OFS_GRANT_COUNT] = 8'd1;
         body[GATE_OFS_FLAGS] = GATE_FLAG_DISCOVERY;
         for (int i = 0; i < 4; i++) begin
-          body[GATE_OFS_START+i] = out_gate_q.start_tq[8*(3-i)+:8];
+          body[GATE_OFS_START+i] = out_payload_q.start_tq[8*(3-i)+:8];
         end
-        body[GATE_OFS_LENGTH] = out_gate_q.length_tq[15:8];
-        body[GATE_OFS_LENGTH+1] = out_gate_q.length_tq[7:0];
+        body[GATE_OFS_LENGTH] = out_payload_q.length_tq[15:8];
+        body[GATE_OFS_LENGTH+1] = out_payload_q.length_tq[7:0];
         body[DISC_OFS_RANDOM_RANGE] = out_random_range_q[15:8];
         body[DISC_OFS_RANDOM_RANGE+1] = out_random_range_q[7:0];
         body[DISC_OFS_SYNC_TIME+1] = out_sync_q;
@@ -526,30 +553,25 @@ module mo_gate_builder
   assign ctl_data_o = body[{beat_q, 2'b00}+:4];
   assign ctl_sof_o = beat_q == '0;
   assign ctl_eof_o = beat_q == LAST_BEAT;
-  assign ctl_llid_o = (out_frame_q == FRAME_GATE) ? WIRE_LLID_W'(out_gate_q.llid) : LLID_BROADCAST;
+  assign ctl_llid_o = (out_frame_q == FRAME_GATE) ? WIRE_LLID_W'(out_check_q.llid) : LLID_BROADCAST;
   assign ctl_wait_fill_o = VARIANT == VARIANT_OFDMA && out_frame_q == FRAME_GATE;
-  assign ctl_wait_target_o = out_gate_q.start_tq;
+  assign ctl_wait_target_o = out_check_q.start_tq;
 
   // Moves, cancels and events
-  gate_desc_t  moved_gate;
-  gate_desc_t  move_q;
-  move_state_e move_state_d;
-  logic        move_taken;
-  logic        cancel_valid_q;
-  logic        cancel_member_q;
-  logic        cancel_refused;
-  cancel_t     cancel_q;
-  logic        gate_move_q;
-  logic        fixed_gate_drop_q;
-  logic        late_gate_drop_q;
-  logic        stat_valid_q;
-  llid_t       stat_llid_q;
-  logic        register_sent_q;
-
-  always_comb begin
-    moved_gate = selected_gate;
-    moved_gate.moved = 1'b1;
-  end
+  gate_check_t   move_check_q;
+  gate_payload_t move_payload_q;
+  move_state_e   move_state_d;
+  logic          move_taken;
+  logic          cancel_valid_q;
+  logic          cancel_member_q;
+  logic          cancel_refused;
+  cancel_t       cancel_q;
+  logic          gate_move_q;
+  logic          fixed_gate_drop_q;
+  logic          late_gate_drop_q;
+  logic          stat_valid_q;
+  llid_t         stat_llid_q;
+  logic          register_sent_q;
 
   // The monitor or the allocator answers a cancel in the cycle after it, and
   // only one cancel goes out per cycle
@@ -585,7 +607,7 @@ module mo_gate_builder
       stat_valid_q <= 1'b0;
       register_sent_q <= 1'b0;
     end else begin
-      move_state_q <= move_state_d;
+      move_state_q   <= move_state_d;
       cancel_valid_q <= drop || move;
       if (drop || move) begin
         cancel_member_q <= OFDMA && movable(selected_gate.kind, 1'b0);
@@ -600,20 +622,42 @@ module mo_gate_builder
 
   always_ff @(posedge clk_i) begin
     if (move) begin
-      move_q <= moved_gate;
+      move_check_q <= selected_gate;
+      move_slot_q  <= selected_slot;
+    end
+    if (move_capture) begin
+      move_payload_q <= store_rdata;
     end
     if (drop || move) begin
-      cancel_q.index  <= selected_gate.expect_index;
-      cancel_q.drop   <= drop;
+      cancel_q.index <= selected_gate.expect_index;
+      cancel_q.drop  <= drop;
     end
     if (eof_accept) begin
-      stat_llid_q <= out_gate_q.llid;
+      stat_llid_q <= out_check_q.llid;
     end
   end
 
-  assign move_valid_o = move_state_q == MOVE_OFFER;
+  assign move_valid_o   = move_state_q == MOVE_OFFER;
   assign move_pending_o = move_state_q inside {MOVE_CANCEL, MOVE_ANSWER};
-  assign move_o = move_q;
+  always_comb begin
+    move_o.kind             = move_check_q.kind;
+    move_o.llid             = move_check_q.llid;
+    move_o.epoch            = move_check_q.epoch;
+    move_o.tag              = move_payload_q.tag;
+    move_o.bitmap           = move_payload_q.bitmap;
+    move_o.force_report     = move_payload_q.force_report;
+    move_o.lengths          = move_payload_q.lengths;
+    move_o.total_bytes      = move_payload_q.total_bytes;
+    move_o.start_tq         = move_payload_q.start_tq;
+    move_o.length_tq        = move_payload_q.length_tq;
+    move_o.arrival          = move_payload_q.arrival;
+    move_o.latest_egress_tq = move_check_q.latest_egress_tq;
+    move_o.expect_index     = move_check_q.expect_index;
+    move_o.moved            = 1'b1;
+    move_o.block_first      = move_payload_q.block_first;
+    move_o.block_last       = move_payload_q.block_last;
+  end
+
   assign cancel_valid_o = cancel_valid_q && !cancel_member_q;
   assign member_cancel_valid_o = cancel_valid_q && cancel_member_q;
   assign cancel_o = cancel_q;
@@ -628,11 +672,14 @@ module mo_gate_builder
 
   // Fields the builder does not use
   logic unused_cfg;
-  logic unused_out_gate;
+  logic unused_out;
+  logic unused_move;
   logic unused_register_count;
   assign unused_cfg = ^cfg_i;
-  assign unused_out_gate = ^{out_gate_q.kind, out_gate_q.tag, out_gate_q.total_bytes,
-                             out_gate_q.arrival, out_gate_q.expect_index, out_gate_q.moved};
+  assign unused_out = ^{out_check_q.kind, out_check_q.latest_egress_tq, out_check_q.expect_index,
+                        out_check_q.moved, out_payload_q.tag, out_payload_q.total_bytes,
+                        out_payload_q.arrival};
+  assign unused_move = ^{move_check_q.moved, move_check_q.start_tq};
   assign unused_register_count = ^register_count;
 
   // Assertions
@@ -640,6 +687,7 @@ module mo_gate_builder
   localparam time_t ONE_CYCLE = '{tq: '0, phase: PHASE_W'(1)};
 
   time_t now_q;
+  logic  payload_valid_q;
   logic  now_stepped;
   logic  gate_kind_legal;
   logic  offer_in_time;
@@ -650,6 +698,17 @@ module mo_gate_builder
     now_q <= now_i;
   end
 
+  // The frame's payload is in place once its store read was taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_valid_q <= 1'b0;
+    end else if (load) begin
+      payload_valid_q <= !(selected inside {QUEUE_IMMEDIATE, QUEUE_SMALL});
+    end else if (frame_capture_q) begin
+      payload_valid_q <= 1'b1;
+    end
+  end
+
   function automatic tq_t ceil_tq(time_t value);
     return value.tq + TQ_W'(value.phase != '0);
   endfunction
@@ -658,8 +717,8 @@ module mo_gate_builder
   assign now_stepped = now_i == time_add(now_q, ONE_CYCLE);
   assign gate_kind_legal = gate_i.kind inside {GRANT_DYNAMIC, GRANT_POLL, GRANT_FIXED,
                                                GRANT_DISCOVERY, GRANT_REG_ACK};
-  assign offer_in_time = !tq_before(out_gate_q.latest_egress_tq, ceil_tq(now_i));
-  assign timed_head_released = !time_before(now_q, head[QUEUE_TIMED].release_time);
+  assign offer_in_time = !tq_before(out_check_q.latest_egress_tq, ceil_tq(now_i));
+  assign timed_head_released = !time_before(now_q, timed_release);
   assign offered_head_valid = (out_queue_q == QUEUE_REGISTER) ? register_head_valid :
                                                                 head_valid[out_queue_q];
 `endif
@@ -671,7 +730,8 @@ module mo_gate_builder
   `MO_ASSERT_KNOWN(ctl_outcome_known_a, {ctl_started_i, ctl_refused_i})
   `MO_ASSERT_KNOWN(move_ready_known_a, move_ready_i)
   `MO_ASSERT_KNOWN(timeline_known_a, {gate_waiting_i, cancel_refused_i})
-  `MO_ASSERT_KNOWN(member_valid_known_a, {member_valid_i, member_waiting_i, member_cancel_refused_i})
+  `MO_ASSERT_KNOWN(member_valid_known_a, {member_valid_i, member_waiting_i, member_cancel_refused_i
+                   })
   `MO_ASSERT_KNOWN(member_known_a, member_i, member_valid_i)
   `MO_ASSERT_HANDSHAKE(member_handshake_a, member_valid_i, member_ready_o, member_i)
   `MO_ASSERT(member_kind_a, member_valid_i |-> movable(member_i.kind, 1'b0))
@@ -725,6 +785,13 @@ module mo_gate_builder
   `MO_ASSERT(one_outcome_a, !(ctl_started_i && ctl_refused_i))
   `MO_ASSERT(no_beat_before_start_a, start_wait_q && !ctl_started_i |-> !accept)
   `MO_ASSERT(waiting_head_present_a, start_wait_q |-> offered_head_valid)
+
+  // A frame's payload is in place before the first beat that carries it
+  `MO_ASSERT(store_reads_apart_a, !(frame_read_q && move_read))
+  `MO_ASSERT(payload_in_place_a, ctl_valid_o && beat_q >= PAYLOAD_BEAT |-> payload_valid_q)
+  `MO_COVER(push_waits_for_store_c,
+            gate_valid_i && target != QUEUE_TIMED && push_ready[target] && store_busy)
+  `MO_COVER(move_read_in_frame_c, move_read && in_flight)
 
   `MO_COVER(move_c, move)
   `MO_COVER(move_refused_c, move_state_q == MOVE_ANSWER && cancel_refused)
