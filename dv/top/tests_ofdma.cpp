@@ -529,6 +529,8 @@ void ofdma_enable_refused(OfdmaEnv& env) {
   env.write(MO_REG_CTRL, 0);
   write_ofdma_settings(env, good);
   env.finish();
+}
+
 // Reservation frames
 
 constexpr uint8_t FIXED_SLA = 3;
