@@ -18,12 +18,6 @@ constexpr int64_t CHECK_CYCLES = 2000;
 // A reservation GATE leaves at its release, behind at most a few control frames and a downstream frame
 constexpr int64_t GATE_SLACK = 3000 + MAX_FRAME_CYCLES;
 
-int64_t round_nearest_tq(int64_t cycles) {
-  int64_t whole = cycles >= 0 ? cycles / CYCLES_PER_TQ : -((-cycles + CYCLES_PER_TQ - 1) / CYCLES_PER_TQ);
-  int64_t rest = cycles - whole * CYCLES_PER_TQ;
-  return whole + (rest >= 3 ? 1 : 0);
-}
-
 }  // namespace
 
 OfdmaCalendar::OfdmaCalendar(OfdmaEnv& env)
@@ -38,22 +32,7 @@ OfdmaCalendar::OfdmaCalendar(OfdmaEnv& env)
     on_frame(frame);
   };
   env_.cycle_hook = [this](Cycle now) { tick(now); };
-  env_.model.reserved_spans = [this](int64_t from, int64_t to) {
-    std::vector<OfdmaModel::ReservedSpan> spans;
-    int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
-    for (int64_t period = period_of(from) - 1; boundary(period) < to; period++) {
-      // Only the periods the walkers surely serve, because a frame sent in another one is known by its GATEs
-      if (period < first_high_ || period >= stop_low_) continue;
-      for (const Group& group : groups_) {
-        int64_t begin = scheduled(period, group) - 2;
-        if (begin + env_.config.frame_cycles() + guard + 4 >= from && begin < to)
-          spans.push_back({begin, begin + env_.config.frame_cycles() + guard + 4, release(period, group)});
-      }
-    }
-    return spans;
-  };
-  // Reservation frames have strobes of their own, which are checked here within the two cycles of member rounding
-  env_.us_source.allow_stray_strobes(true);
+  env_.model.reserved_spans = [this](int64_t from, int64_t to) { return spans(from, to); };
 }
 
 std::vector<OfdmaCalendar::Group> OfdmaCalendar::groups(const OfdmaConfig& config, const CalendarBank& bank) {
@@ -137,6 +116,7 @@ void OfdmaCalendar::start(const CalendarBank& bank, Cycle enable_from, Cycle ena
 void OfdmaCalendar::stop(Cycle commanded) {
   int64_t at = olt(commanded);
   int64_t next = boundary(period_of(at) + 1);
+  emptied_at_ = next;
   int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
   stop_low_ = period_of(next + lead) + 1;
   // The placement walker reads ahead of the tail, so the old bank may serve a few periods more
@@ -148,11 +128,42 @@ bool OfdmaCalendar::clear_of_reservations(int64_t from, int64_t length) const {
   int64_t period = period_of(from);
   for (int64_t candidate = period - 1; candidate <= period + 1; candidate++)
     for (const Group& group : groups_) {
-      int64_t begin = scheduled(candidate, group) - 2 - guard;
-      int64_t end = scheduled(candidate, group) + 2 + guard + env_.config.frame_cycles();
+      int64_t begin = arrival(candidate, group) - 2 - guard;
+      int64_t end = arrival(candidate, group) + 2 + guard + env_.config.frame_cycles();
       if (from < end && begin < from + length) return false;
     }
   return true;
+}
+
+// Each reservation holds the receiver from A* - 2 to A* + L + 1 TQ + 2 cycles for placement, and the walker merges
+// it into the block of the one before when the gap holds no frame of L with its guards. Only the periods the walkers
+// surely serve are given, because a frame sent in another one is known by its GATEs.
+std::vector<OfdmaModel::ReservedSpan> OfdmaCalendar::spans(int64_t from, int64_t to) const {
+  std::vector<OfdmaModel::ReservedSpan> list;
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
+  int64_t length = env_.config.frame_cycles() + CYCLES_PER_TQ;
+  int64_t join = env_.config.frame_cycles() + 2 * guard + 2 * CYCLES_PER_TQ;
+  int64_t last_end = INT64_MIN / 2;
+  size_t block_first = 0;
+  for (int64_t period = period_of(from) - 1; boundary(period) < to; period++) {
+    if (period < first_high_ || period >= stop_low_) continue;
+    for (const Group& group : groups_) {
+      int64_t start = scheduled(period, group) - 2;
+      int64_t end = scheduled(period, group) + length + 2;
+      if (list.empty() || start >= last_end + join) block_first = list.size();
+      last_end = end;
+      OfdmaModel::ReservedSpan span;
+      span.begin = list.size() > block_first ? list[block_first].begin : start;
+      span.release = release(period, group);
+      span.tail = arrival(period, group) + length + guard;
+      list.push_back(span);
+      for (size_t index = block_first; index < list.size(); index++) list[index].end = end + guard;
+    }
+  }
+  std::vector<OfdmaModel::ReservedSpan> near;
+  for (const auto& span : list)
+    if (span.end >= from && span.begin < to) near.push_back(span);
+  return near;
 }
 
 bool OfdmaCalendar::owed(const Member& member, int64_t released) const {
@@ -168,6 +179,8 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   bool listed = false;
   for (const CalendarEntry& entry : bank_) listed = listed || entry.llid == llid;
   if (!listed) return false;
+  // The DBA may poll the LLID once the empty bank is active, a few cycles before the GATE leaves
+  if (message.bitmap == 0 && olt(frame.sof_cycle) - 10 >= emptied_at_) return false;
   if (message.bitmap != 0x01) {
     fail(format("GATE for LLID %d at cycle %lld with bitmap %02x, %u TQ: the LLID has calendar entries and is never "
                 "polled or sized",
@@ -188,7 +201,7 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   int64_t nearest_distance = INT64_MAX;
   for (int64_t period = center - 1; period <= center + 1; period++)
     for (int group = 0; group < static_cast<int>(groups_.size()); group++) {
-      int64_t expected = round_nearest_tq(scheduled(period, groups_[group]) - rtt);
+      int64_t expected = wait_target_tq(arrival(period, groups_[group]) / CYCLES_PER_TQ, rtt);
       for (int member = 0; member < static_cast<int>(groups_[group].members.size()); member++) {
         const Member& item = groups_[group].members[member];
         if (item.entry.llid != llid) continue;
@@ -218,7 +231,8 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   const Match& match = matches.front();
   const Group& group = groups_[match.group];
   const Member& member = group.members[match.member];
-  int64_t arrival = scheduled(match.period, group);
+  int64_t frame_time = arrival(match.period, group);
+  int64_t schedule = scheduled(match.period, group);
   Key key{match.period, match.group, match.member};
   gates_++;
   if (matched_.count(key))
@@ -260,59 +274,47 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   wait_low_ = std::min(wait_low_, wait);
   wait_high_ = std::max(wait_high_, wait);
 
-  if (!frame_arrivals_.count(arrival)) {
-    frame_arrivals_.insert(arrival);
+  // One entry and one strobe for the group, at A exactly
+  if (!frame_arrivals_.count(frame_time)) {
+    frame_arrivals_[frame_time] = schedule;
     frames_++;
-    strobes_due_.push_back({arrival, arrival - env_.olt_time(0) + PCS_RX_LATENCY_CYCLES - env_.config.brx_lead_cycles});
+    if (env_.model.expect_strobe)
+      env_.model.expect_strobe(frame_time - env_.olt_time(0) + PCS_RX_LATENCY_CYCLES - env_.config.brx_lead_cycles);
   }
-  env_.model.reserve_member(arrival, llid, block_first, block_last, frame.sof_cycle);
+  env_.model.reserve_member(frame_time, schedule, llid, block_first, block_last, frame.sof_cycle);
   return true;
 }
 
-// Symbols of a reservation frame, against the exact schedule
+// Symbols of a reservation frame
 
 void OfdmaCalendar::on_frame(const ReceivedFrame& frame) {
   bool counted = false;
   for (const MemberSymbols& member : frame.members) {
-    int64_t arrival = env_.olt_time(member.arrival);
-    auto near = frame_arrivals_.lower_bound(arrival - 10);
-    if (near == frame_arrivals_.end() || *near > arrival + 10) continue;
-    int64_t deviation = arrival - *near;
+    int64_t time = env_.olt_time(member.arrival);
+    auto near = frame_arrivals_.lower_bound(time - 10);
+    if (near == frame_arrivals_.end() || near->first > time + 10) continue;
+    int64_t deviation = time - near->first;
+    int64_t offset = time - near->second;
     deviation_low_ = std::min(deviation_low_, deviation);
     deviation_high_ = std::max(deviation_high_, deviation);
-    int64_t period = period_of(*near);
-    int64_t exact = INT64_MAX;
+    offset_low_ = std::min(offset_low_, offset);
+    offset_high_ = std::max(offset_high_, offset);
+    int64_t period = period_of(near->second);
     for (const Group& group : groups_)
-      if (scheduled(period, group) == *near) exact = exact_x256(period, group);
-    int64_t error = arrival * 256 - exact;
-    exact_error_ = std::max<int64_t>(exact_error_, std::llabs(error));
-    if (std::llabs(deviation) > 2 || std::llabs(error) >= 256 * CYCLES_PER_TQ)
-      fail(format("LLID %d symbols of the reservation frame at %lld arrive %lld cycles from it, %.2f cycles from the "
-                  "exact schedule",
-                  member.llid, (long long)*near, (long long)deviation, error / 256.0));
+      if (scheduled(period, group) == near->second)
+        exact_error_ = std::max<int64_t>(exact_error_, std::llabs(time * 256 - exact_x256(period, group)));
+    if (std::llabs(deviation) > 2)
+      fail(format("LLID %d symbols of the reservation frame at %lld (A* %lld) arrive %lld cycles from it", member.llid,
+                  (long long)near->first, (long long)near->second, (long long)deviation));
     if (!counted) frames_checked_++;
     counted = true;
   }
 }
 
-// Strobes, activations and periods due
+// Activations and periods due
 
 void OfdmaCalendar::tick(Cycle now) {
-  if (env_.top->brx_reset_o) strobes_.push_back(now);
   if ((now & 63) != 0) return;
-
-  while (!strobes_due_.empty() && strobes_due_.front().second + 2 < now) {
-    Cycle due = strobes_due_.front().second;
-    bool found = false;
-    for (Cycle strobe : strobes_) found = found || std::llabs(strobe - due) <= 2;
-    if (found)
-      strobes_found_++;
-    else
-      fail(format("no brx_reset_o within two cycles of %lld for the reservation frame at %lld", (long long)due,
-                  (long long)strobes_due_.front().first));
-    strobes_due_.pop_front();
-  }
-  while (!strobes_.empty() && strobes_.front() < now - 4000) strobes_.pop_front();
 
   int64_t time = olt(now);
   for (int llid = 0; llid < NUM_LLIDS; llid++) {
@@ -351,12 +353,6 @@ void OfdmaCalendar::check_period(int64_t period) {
                     item.entry.llid, (long long)period, groups_[group].phase_tq, member,
                     (long long)scheduled(period, groups_[group]), (long long)release(period, groups_[group])));
     }
-}
-
-void OfdmaCalendar::finish() {
-  if (env_.us_source.stray_strobes() != strobes_found_)
-    fail(format("%d brx_reset_o strobes for no dynamic frame, %d of them for reservation frames",
-                env_.us_source.stray_strobes(), strobes_found_));
 }
 
 }  // namespace tb

@@ -1,9 +1,7 @@
 // Reference model of the fixed-grant calendar in the OFDMA build, where each equal-phase group is one frame
 #pragma once
 
-#include <deque>
 #include <map>
-#include <set>
 #include <string>
 #include <tuple>
 #include <vector>
@@ -44,6 +42,10 @@ class OfdmaCalendar {
   int64_t scheduled(int64_t period, const Group& group) const {
     return boundary(period) + CYCLES_PER_TQ * static_cast<int64_t>(group.phase_tq);
   }
+  // A reservation frame arrives at its scheduled arrival A* rounded up to a whole TQ
+  int64_t arrival(int64_t period, const Group& group) const {
+    return CYCLES_PER_TQ * ceil_div(scheduled(period, group), CYCLES_PER_TQ);
+  }
   // The schedule without the boundary's rounding to a cycle, in 1/256 cycles
   int64_t exact_x256(int64_t period, const Group& group) const;
   int64_t release(int64_t period, const Group& group) const {
@@ -52,8 +54,7 @@ class OfdmaCalendar {
   const std::vector<Group>& active_groups() const { return groups_; }
   // True when the receiver interval holds no reservation frame of the running calendar, guard times included
   bool clear_of_reservations(int64_t from, int64_t length) const;
-
-  void finish();
+  std::vector<OfdmaModel::ReservedSpan> spans(int64_t from, int64_t to) const;
 
   // Figures
   int gates() const { return gates_; }
@@ -61,9 +62,10 @@ class OfdmaCalendar {
   int frames_checked() const { return frames_checked_; }
   int required() const { return required_; }
   int unsent() const { return unsent_; }
-  int strobes() const { return strobes_found_; }
   int64_t deviation_low() const { return deviation_low_; }
   int64_t deviation_high() const { return deviation_high_; }
+  int64_t offset_low() const { return offset_low_; }
+  int64_t offset_high() const { return offset_high_; }
   int64_t exact_error_x256() const { return exact_error_; }
   int64_t wait_low() const { return wait_low_; }
   int64_t wait_high() const { return wait_high_; }
@@ -85,10 +87,9 @@ class OfdmaCalendar {
   int64_t first_low_ = INT64_MAX, first_high_ = INT64_MAX;  // first period the walkers may and must serve
   int64_t stop_low_ = INT64_MAX, stop_high_ = INT64_MAX;    // first period they may and must leave out
   int64_t checked_period_ = INT64_MAX;
+  int64_t emptied_at_ = INT64_MAX;  // boundary at which the empty bank became active
   std::map<Key, Cycle> matched_;
-  std::set<int64_t> frame_arrivals_;
-  std::deque<Cycle> strobes_;
-  std::deque<std::pair<int64_t, Cycle>> strobes_due_;  // frame arrival, port cycle
+  std::map<int64_t, int64_t> frame_arrivals_;  // A, and A* of the group
   std::vector<int64_t> active_since_;
   std::vector<uint8_t> epoch_seen_;
 
@@ -97,8 +98,8 @@ class OfdmaCalendar {
   int frames_checked_ = 0;
   int required_ = 0;
   int unsent_ = 0;
-  int strobes_found_ = 0;
-  int64_t deviation_low_ = INT64_MAX, deviation_high_ = INT64_MIN;
+  int64_t deviation_low_ = INT64_MAX, deviation_high_ = INT64_MIN;  // member arrival minus A
+  int64_t offset_low_ = INT64_MAX, offset_high_ = INT64_MIN;        // member arrival minus A*
   int64_t exact_error_ = 0;
   int64_t wait_low_ = INT64_MAX, wait_high_ = INT64_MIN;
   int64_t max_wait_ = 0;

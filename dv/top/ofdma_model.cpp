@@ -119,7 +119,7 @@ OfdmaModel::Frame* OfdmaModel::frame_near(int64_t arrival) {
 }
 
 // A dynamic frame holds the receiver from A to its tail, which has the guard and the TQ of member rounding. A
-// reservation frame holds it from A* - 2 to A* + L + 2 cycles and the guard after that.
+// reservation frame holds it from A - 2 to A + L + 2 cycles and the guard after that.
 void OfdmaModel::check_overlap(const Frame& frame) {
   auto after = frames_.upper_bound(frame.arrival);
   auto before = frames_.lower_bound(frame.arrival);
@@ -141,6 +141,7 @@ OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival) {
   placed.arrival = arrival;
   placed.begin = arrival;
   placed.end = arrival + spacing;
+  placed.tail = placed.end;
   check_overlap(placed);
   for (const auto& span : window_spans_)
     if (arrival < span.second && span.first < arrival + spacing)
@@ -155,15 +156,19 @@ OfdmaModel::Frame& OfdmaModel::place_frame(int64_t arrival) {
   return frame;
 }
 
-void OfdmaModel::reserve_member(int64_t arrival, int llid, int block_first, int block_last, Cycle gate_cycle) {
+void OfdmaModel::reserve_member(int64_t arrival, int64_t scheduled, int llid, int block_first, int block_last,
+                                Cycle gate_cycle) {
   auto known = frames_.find(arrival);
   if (known == frames_.end()) {
     int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
+    int64_t length = config_.frame_cycles() + CYCLES_PER_TQ;
     Frame placed;
     placed.arrival = arrival;
     placed.reserved = true;
     placed.begin = arrival - 2;
     placed.end = arrival + config_.frame_cycles() + guard + 2;
+    // Past its block's end and past the tail its release left, whichever is later
+    placed.tail = CYCLES_PER_TQ * ceil_div(std::max(scheduled + length + 2, arrival + length) + guard, CYCLES_PER_TQ);
     Frame* near = frame_near(arrival);
     if (near)
       fail(format("reservation frame at %lld lands on the %s frame at %lld", (long long)arrival,
@@ -220,7 +225,7 @@ void OfdmaModel::check_placement(const Frame& frame) {
   if (frame.reserved) return;
   figures_.frames_started++;
   auto position = frames_.find(frame.arrival);
-  if (position != frames_.begin() && position != frames_.end()) previous_end = std::prev(position)->second.end;
+  if (position != frames_.begin() && position != frames_.end()) previous_end = std::prev(position)->second.tail;
   for (const auto& span : window_spans_)
     if (span.first < frame.arrival) previous_end = std::max(previous_end, span.second);
 
@@ -228,19 +233,19 @@ void OfdmaModel::check_placement(const Frame& frame) {
   int64_t latest = olt(frame.first_gate) + lead_cycles() + move_lead + CYCLES_PER_TQ;
   if (previous_end != INT64_MIN) latest = std::max(latest, previous_end);
 
-  // A reservation released before the frame was placed has moved the tail past it, and one the frame does not fit
-  // before is passed. This holds whether or not the reservation was sent.
+  // A reservation released before the frame was placed has moved the tail past it, and a frame that does not fit
+  // before a block passes it. This holds whether or not the reservation was sent.
   if (reserved_spans) {
     int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
     int64_t spacing = config_.frame_cycles() + guard + CYCLES_PER_TQ;
     int64_t placed_by = olt(frame.first_gate);
     for (const auto& span : reserved_spans(latest - lead_cycles() - 4 * spacing, frame.arrival + spacing)) {
       if (frame.arrival < span.end && span.begin < frame.arrival + spacing)
-        fail(format("dynamic frame at %lld overlaps the reservation at %lld, guard included", (long long)frame.arrival,
-                    (long long)span.begin + 2));
-      bool behind = span.release <= placed_by && span.end > latest;
-      bool in_the_way = span.begin < latest + spacing && span.end > latest;
-      if (behind || in_the_way) latest = CYCLES_PER_TQ * ceil_div(span.end, CYCLES_PER_TQ);
+        fail(format("dynamic frame at %lld overlaps the reservation block from %lld to %lld, guard included",
+                    (long long)frame.arrival, (long long)span.begin, (long long)span.end));
+      if (span.release <= placed_by) latest = std::max(latest, span.tail);
+      if (latest < span.end && CYCLES_PER_TQ * ceil_div(latest, CYCLES_PER_TQ) + spacing > span.begin)
+        latest = CYCLES_PER_TQ * ceil_div(span.end, CYCLES_PER_TQ);
     }
   }
   if (frame.arrival > latest) {

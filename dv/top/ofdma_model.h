@@ -30,9 +30,10 @@ class OfdmaModel {
   std::function<bool(int llid, const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t timestamp,
                      int64_t wait)>
       fixed_gate;
-  // Reservation frames of the calendar near [from, to), in time order: receiver span with the guard, and release
+  // Reservations of the calendar near [from, to), in time order: the placement block each is in (guard included),
+  // its release, and the tail its release leaves
   struct ReservedSpan {
-    int64_t begin, end, release;
+    int64_t begin = 0, end = 0, release = 0, tail = 0;
   };
   std::function<std::vector<ReservedSpan>(int64_t from, int64_t to)> reserved_spans;
 
@@ -76,8 +77,8 @@ class OfdmaModel {
   // Frames the test knows will have no burst start, such as one whose only member moved
   void allow_missing_frames(bool allow) { missing_allowed_ = allow; }
 
-  // Reservation frames, at their scheduled arrival in OLT cycles
-  void reserve_member(int64_t arrival, int llid, int block_first, int block_last, Cycle gate_cycle);
+  // A member of the reservation frame at A, whose group is scheduled at A* (OLT cycles)
+  void reserve_member(int64_t arrival, int64_t scheduled, int llid, int block_first, int block_last, Cycle gate_cycle);
   // A count the test has seen happen, which the model cannot predict by itself
   void count(int counter) { counts_.global[counter]++; }
   // Software deregistration, with the REGISTER it owes
@@ -159,8 +160,9 @@ class OfdmaModel {
   };
   struct Frame {
     int64_t arrival;  // OLT cycles, on a TQ edge unless reserved
-    int64_t begin;    // receiver occupancy, and the tail it leaves with the guard
+    int64_t begin;    // receiver occupancy, and its end with the guard
     int64_t end;
+    int64_t tail;     // earliest arrival of a dynamic frame after it
     bool reserved = false;
     std::vector<Member> members;
     Cycle first_gate = INT64_MAX;

@@ -558,6 +558,21 @@ bool calendar_bring_up(OfdmaEnv& env, OfdmaCalendar& calendar, const CalendarBan
   return !env.stopped();
 }
 
+// The fixed ONUs register one at a time, so that ONU n gets the LLID n the calendar names
+bool register_in_order(OfdmaEnv& env, int fixed) {
+  for (int index = 0; index < fixed; index++) {
+    env.onus[index].set_discovery(true);
+    env.run_until([&] { return env.model.active_llids() == index + 1; }, 3000000,
+                  format("fixed ONU %d to register", index));
+    if (env.stopped()) return false;
+    if (env.onus[index].llid() != index) {
+      fail(format("test error: fixed ONU %d registered as LLID %d", index, env.onus[index].llid()));
+      return false;
+    }
+  }
+  return register_watched_first(env, fixed);
+}
+
 // Runs to the middle of a service cycle, so that a swap commanded then takes the boundary after it
 void run_to_mid_period(OfdmaEnv& env, OfdmaCalendar& calendar) {
   int64_t now = calendar.olt(env.now());
@@ -576,19 +591,21 @@ void calendar_finish(OfdmaEnv& env, OfdmaCalendar& calendar) {
   if (!env.swap_tables()) return;
   env.run(CYCLES_PER_TQ * static_cast<Cycle>(env.config.release_lead_tq) + 4 * MAX_FRAME_CYCLES);
   env.finish();
-  calendar.finish();
 }
 
 void calendar_figures(OfdmaCalendar& calendar) {
   status().figure(format("reservation GATEs %d in %d frames, %d frames received, reservations owed %d, not sent for an "
-                         "inactive LLID %d, brx_reset_o strobes for reservation frames %d",
+                         "inactive LLID %d",
                          calendar.gates(), calendar.frames(), calendar.frames_checked(), calendar.required(),
-                         calendar.unsent(), calendar.strobes()));
+                         calendar.unsent()));
   if (calendar.deviation_low() <= calendar.deviation_high())
-    status().figure(format("member arrival minus reservation time from %lld to %lld cycles, at most %.2f cycles from "
-                           "the exact schedule",
+    status().figure(format("member arrival minus A from %lld to %lld cycles, minus A* from %lld to %lld cycles, at most "
+                           "%.2f cycles from the exact schedule",
                            (long long)calendar.deviation_low(), (long long)calendar.deviation_high(),
+                           (long long)calendar.offset_low(), (long long)calendar.offset_high(),
                            calendar.exact_error_x256() / 256.0));
+  else
+    fail("no symbols of a reservation frame arrived");
   if (calendar.wait_low() <= calendar.wait_high())
     status().figure(format("reservation wait times %lld to %lld TQ, longest release to GATE %lld cycles",
                            (long long)calendar.wait_low(), (long long)calendar.wait_high(),
@@ -621,10 +638,7 @@ void ofdma_fixed_frames(OfdmaEnv& env) {
 
   OfdmaCalendar calendar(env);
   if (!calendar_bring_up(env, calendar, bank)) return;
-  if (!register_watched_first(env, fixed)) return;
-  for (int index = 0; index < fixed; index++)
-    if (env.onus[index].llid() != index)
-      fail(format("test error: fixed ONU %d registered as LLID %d", index, env.onus[index].llid()));
+  if (!register_in_order(env, fixed)) return;
 
   Cycle begin = env.now();
   int gates_before = calendar.gates();
@@ -676,10 +690,7 @@ void ofdma_discovery_reservations(OfdmaEnv& env) {
     if (inside) spanning++;
   };
   if (!calendar_bring_up(env, calendar, bank)) return;
-  if (!register_watched_first(env, fixed)) return;
-  for (int index = 0; index < fixed; index++)
-    if (env.onus[index].llid() != index)
-      fail(format("test error: fixed ONU %d registered as LLID %d", index, env.onus[index].llid()));
+  if (!register_in_order(env, fixed)) return;
   // Discovery again with the reservations running, for ONUs that the first windows did not take
   for (int index = fixed; index < 8; index++) env.onus[index].set_load(0.02, env.now());
   int windows_before = env.model.discovery_windows();
