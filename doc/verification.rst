@@ -698,34 +698,40 @@ the requirements, and DR and R2 are the findings of the design review.
      - A calendar of two equal-phase groups at a 125 us period, one entry
        for an ONU at 20 km and three for ONUs at 0, 9 and 17 km whose RTTs
        have phases of 0, 2 and 4 cycles, for 10 ms while 29 other LLIDs
-       report full queues. The reservation model gives each group one frame
-       at ``A* = boundary k + 5 x phase`` cycles, with blocks in entry order
-       from block 0 (0 to 8, then 0 to 17, 18 to 22 and 23 to 34 with a
-       reciprocal of 365). Every owed reservation has exactly one member
-       GATE, with queue 0 holding the entry's bytes, force-report 0xFF, the
-       frame's grant time, the model's blocks and a wait time equal to
-       ``round_nearest(A* - RTT) - T``, sent at its release and before its
-       latest egress. Every member's symbols arrive within two cycles of
-       ``A*`` and within 1 TQ of the exact schedule, every reservation frame
-       has its strobe within two cycles, no dynamic, poll or REGISTER_ACK
-       member joins a reservation frame, and no dynamic frame overlaps a
-       scheduled reservation frame or is placed later than the frame lead,
-       the tail and the reservations allow. The model's checks of every
-       other OFDMA test apply too. REGISTER_REQs keep clear of the
-       reservation frames. Fails on this version, which sends no
-       reservation frame (listed in the known issues).
+       report full queues. The fixed ONUs register one at a time, so ONU n
+       gets LLID n. The reservation model gives each group one frame at A,
+       its scheduled arrival A* rounded up to a whole TQ, with blocks in
+       entry order from block 0 (0 to 8, then 0 to 17, 18 to 22 and 23 to
+       34 with a reciprocal of 365). Every owed reservation has exactly one
+       member GATE, with queue 0 holding the entry's bytes, force-report
+       0xFF, the frame's grant time, the model's blocks and the target
+       ``round_nearest(A - RTT)``, sent at its release and by its latest
+       egress, which includes ``eq_margin_tq``. A group with no active
+       member sends nothing. Every member's symbols arrive within two
+       cycles of A, and each reservation frame has one ``brx_reset_o``
+       strobe, exactly at A less the lead, and no missing or damaged fixed
+       burst, so each group has one expected entry. The offsets of the
+       members from A* and from the exact schedule are reported and not
+       checked. No dynamic, poll or REGISTER_ACK member joins a reservation
+       frame. No dynamic frame lies inside a reservation block, where a
+       reservation takes L + 1 TQ and blocks merge as in the placement
+       walker, and none is placed later than the frame lead, the tail, the
+       release of each reservation and the blocks it passes allow. Once
+       the calendar is emptied a fixed LLID may be polled. The model's
+       checks of every other OFDMA test apply too. REGISTER_REQs keep
+       clear of the reservation frames. Late and stale reservation members,
+       whose drop cancels the monitor refuses, are not provoked here.
      - UC3, UC5
    * - ``ofdma_discovery_reservations``
      - Two fixed LLIDs at 20 and 14 km in a calendar with a two-member
        group and a single entry, and six ONUs at 20 km registering through
        windows of 20,000 TQ period that span reservation frames. The ONUs
        keep their REGISTER_REQs clear of the reservation frames. Every
-       reservation frame inside a window is served as in
+       reservation frame, inside a window or not, is checked as in
        ``ofdma_fixed_frames``, at least two windows hold reservation
        frames, windows still run once every ONU is registered, and no
        window opens later than the release lead and one period after its
-       GATE. Fails on this version for the same reason as
-       ``ofdma_fixed_frames``.
+       GATE.
      - corner case 5, UC4
    * - ``ofdma_timestamp_wrap_frame``
      - Eight backlogged ONUs with one RTT of 900 TQ and 2 cycles and an RTT

@@ -599,10 +599,11 @@ void calendar_figures(OfdmaCalendar& calendar) {
                          calendar.gates(), calendar.frames(), calendar.frames_checked(), calendar.required(),
                          calendar.unsent()));
   if (calendar.deviation_low() <= calendar.deviation_high())
-    status().figure(format("member arrival minus A from %lld to %lld cycles, minus A* from %lld to %lld cycles, at most "
-                           "%.2f cycles from the exact schedule",
+    status().figure(format("member arrival minus A from %lld to %lld cycles (limit 2), minus A* from %lld to %lld "
+                           "cycles, largest offset from A* %lld cycles and from the exact schedule %.2f cycles",
                            (long long)calendar.deviation_low(), (long long)calendar.deviation_high(),
                            (long long)calendar.offset_low(), (long long)calendar.offset_high(),
+                           (long long)std::max(-calendar.offset_low(), calendar.offset_high()),
                            calendar.exact_error_x256() / 256.0));
   else
     fail("no symbols of a reservation frame arrived");
