@@ -553,9 +553,9 @@ module mo_timeline_overlap
       u_timeline.lead_q == margin_tq + TQ_W'(cfg.gate_lead_tq) &&
       u_timeline.lead_move_q == margin_tq + TQ_W'(cfg.gate_lead_tq) +
       MAX_FRAME_CYCLES / CYCLES_PER_TQ;
-  assign span_matches = u_timeline.place_span_q ==
-      SPAN_W'(u_timeline.place_desc_q.length_tq) + SPAN_W'(cfg.guard_tq);
-  assign earliest_now = time_add(time_sub(now_q, ONE_CYCLE), u_timeline.place_lead_q);
+  assign span_matches = u_timeline.u_place.place_span_q ==
+      SPAN_W'(u_timeline.u_place.place_desc_q.length_tq) + SPAN_W'(cfg.guard_tq);
+  assign earliest_now = time_add(time_sub(now_q, ONE_CYCLE), u_timeline.u_place.place_lead_q);
 
   // RTT responses held in the unit's FIFO
   localparam int unsigned RESPONSE_DEPTH = 4;
@@ -563,17 +563,17 @@ module mo_timeline_overlap
   logic responses_shape;
   logic responses_phase;
 
-  assign responses_shape = u_timeline.u_responses.count_q <= 3'(RESPONSE_DEPTH) &&
-      u_timeline.u_responses.write_ptr_q == u_timeline.u_responses.read_ptr_q +
-      2'(u_timeline.u_responses.count_q) &&
-      u_timeline.u_responses.pop_valid_q == (u_timeline.u_responses.count_q != '0);
+  assign responses_shape = u_timeline.u_lead.u_responses.count_q <= 3'(RESPONSE_DEPTH) &&
+      u_timeline.u_lead.u_responses.write_ptr_q == u_timeline.u_lead.u_responses.read_ptr_q +
+      2'(u_timeline.u_lead.u_responses.count_q) &&
+      u_timeline.u_lead.u_responses.pop_valid_q == (u_timeline.u_lead.u_responses.count_q != '0);
 
   always_comb begin
     rtt_t held;
     responses_phase = 1'b1;
     for (int unsigned offset = 0; offset < RESPONSE_DEPTH; offset++) begin
-      held = u_timeline.u_responses.data_q[u_timeline.u_responses.read_ptr_q+2'(offset)];
-      if (offset < 32'(u_timeline.u_responses.count_q) && held.phase > LAST_PHASE) begin
+      held = u_timeline.u_lead.u_responses.data_q[u_timeline.u_lead.u_responses.read_ptr_q+2'(offset)];
+      if (offset < 32'(u_timeline.u_lead.u_responses.count_q) && held.phase > LAST_PHASE) begin
         responses_phase = 1'b0;
       end
     end
@@ -584,22 +584,22 @@ module mo_timeline_overlap
   logic calendar_idle;
 
   assign calendar_idle = !u_timeline.u_release_walker.held_q && !u_timeline.searching_q &&
-      !u_timeline.trimming_q && !u_timeline.trim_result_q &&
-      (!u_timeline.out_valid_q || (u_timeline.out_decision_q == 3'd1 &&
-                                   u_timeline.out_desc_q.kind != GRANT_FIXED)) &&
-      (!u_timeline.place_valid_q || !u_timeline.place_fixed_q) &&
-      (!u_timeline.s1_valid_q || u_timeline.s1_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s2_valid_q || u_timeline.s2_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s3_valid_q || u_timeline.s3_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FIXED);
+      !u_timeline.u_output.trimming_q && !u_timeline.u_output.trim_result_q &&
+      (!u_timeline.u_output.out_valid_q || (u_timeline.u_output.out_decision_q == 3'd1 &&
+                                   u_timeline.u_output.out_desc_q.kind != GRANT_FIXED)) &&
+      (!u_timeline.u_place.place_valid_q || !u_timeline.u_place.place_fixed_q) &&
+      (!u_timeline.u_input.s1_valid_q || u_timeline.u_input.s1_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.u_lead.s2_valid_q || u_timeline.u_lead.s2_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.u_lead.s3_valid_q || u_timeline.u_lead.s3_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.u_lead.s4_valid_q || u_timeline.u_lead.s4_desc_q.kind != GRANT_FIXED) &&
+      (!u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_desc_q.kind != GRANT_FIXED);
 
   // Helpers on the tracked ends
   logic tail_covers_last;
   logic watch_behind;
 
-  assign tail_covers_last = !last_valid_q || (u_timeline.tail_valid_q && !time_before(
-    u_timeline.tail_q, last_end_q
+  assign tail_covers_last = !last_valid_q || (u_timeline.u_output.tail_valid_q && !time_before(
+    u_timeline.u_output.tail_q, last_end_q
   ));
   assign watch_behind = !watch_valid_q || watch_fixed_q || (last_valid_q ? !time_before(
     last_end_q, watch_end_q
@@ -686,7 +686,7 @@ module mo_timeline_overlap
 
   after_last_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      push_main && last_valid_q && u_timeline.out_earliest_q == last_end_q);
+      push_main && last_valid_q && u_timeline.u_output.out_earliest_q == last_end_q);
   discovery_placed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       push_main && last_valid_q && expect_data.kind == GRANT_DISCOVERY);
@@ -707,7 +707,7 @@ module mo_timeline_overlap
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_timeline.switch_taken);
   passed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      u_timeline.settle && u_timeline.out_decision_q == 3'd4);
+      u_timeline.u_output.settle && u_timeline.u_output.out_decision_q == 3'd4);
 
   // Helpers for the induction
   // Only the stopped proof uses them. The bounded check of a running
@@ -715,10 +715,10 @@ module mo_timeline_overlap
   // four properties.
   tail_tracked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
-      RUNNING || u_timeline.tail_valid_q == last_valid_q);
+      RUNNING || u_timeline.u_output.tail_valid_q == last_valid_q);
   tail_equal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
-      RUNNING || !last_valid_q || u_timeline.tail_q == last_end_q);
+      RUNNING || !last_valid_q || u_timeline.u_output.tail_q == last_end_q);
   now_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) now_q.phase <= LAST_PHASE);
   last_phase_a :
@@ -736,28 +736,28 @@ module mo_timeline_overlap
   leads_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !settled_q || leads_match);
   s5_lead_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.s5_valid_q || lead_legal(
-    u_timeline.s5_lead_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.u_lead.s5_valid_q || lead_legal(
+    u_timeline.u_lead.s5_lead_q
   ));
   place_lead_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.place_valid_q || lead_legal(
-    u_timeline.place_lead_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.u_place.place_valid_q || lead_legal(
+    u_timeline.u_place.place_lead_q
   ));
   s5_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
-      !u_timeline.s5_valid_q || u_timeline.s5_rtt_q.phase <= LAST_PHASE);
+      !u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_rtt_q.phase <= LAST_PHASE);
   place_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
-      !u_timeline.place_valid_q || u_timeline.place_rtt_q.phase <= LAST_PHASE);
+      !u_timeline.u_place.place_valid_q || u_timeline.u_place.place_rtt_q.phase <= LAST_PHASE);
   place_span_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.place_valid_q || span_matches);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.u_place.place_valid_q || span_matches);
   responses_shape_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) responses_shape);
   responses_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) responses_phase);
   earliest_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
-      !(started_q && u_timeline.place_valid_q) || u_timeline.earliest_now_q == earliest_now);
+      !(started_q && u_timeline.u_place.place_valid_q) || u_timeline.u_place.earliest_now_q == earliest_now);
   calendar_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) RUNNING || calendar_idle);
 `else
@@ -806,8 +806,8 @@ module mo_timeline_overlap
   `MO_ASSERT(after_now_a, push_main |-> placed_after_now)
   `MO_ASSERT(fixed_order_a, push_fixed && fixed_valid_q |-> fixed_in_order)
   `MO_ASSERT(apart_a, expect_valid && watch_valid_q && !watch_exempt |-> watch_apart)
-  `MO_ASSERT(tail_tracked_a, RUNNING || u_timeline.tail_valid_q == last_valid_q)
-  `MO_ASSERT(tail_equal_a, RUNNING || !last_valid_q || u_timeline.tail_q == last_end_q)
+  `MO_ASSERT(tail_tracked_a, RUNNING || u_timeline.u_output.tail_valid_q == last_valid_q)
+  `MO_ASSERT(tail_equal_a, RUNNING || !last_valid_q || u_timeline.u_output.tail_q == last_end_q)
   `MO_ASSERT(now_phase_a, now_q.phase <= LAST_PHASE)
   `MO_ASSERT(last_phase_a, last_valid_q |-> last_end_q.phase <= LAST_PHASE)
   `MO_ASSERT(tail_covers_last_a, tail_covers_last)
@@ -815,15 +815,15 @@ module mo_timeline_overlap
   `MO_ASSERT(watch_recent_a, watch_recent)
   `MO_ASSERT(no_fixed_a, RUNNING || (!watch_fixed_q && !fixed_valid_q))
   `MO_ASSERT(leads_a, settled_q |-> leads_match)
-  `MO_ASSERT(s5_lead_a, u_timeline.s5_valid_q |-> lead_legal(u_timeline.s5_lead_q))
-  `MO_ASSERT(place_lead_a, u_timeline.place_valid_q |-> lead_legal(u_timeline.place_lead_q))
-  `MO_ASSERT(place_span_a, u_timeline.place_valid_q |-> span_matches)
-  `MO_ASSERT(s5_phase_a, u_timeline.s5_valid_q |-> u_timeline.s5_rtt_q.phase <= LAST_PHASE)
-  `MO_ASSERT(place_phase_a, u_timeline.place_valid_q |-> u_timeline.place_rtt_q.phase <= LAST_PHASE)
+  `MO_ASSERT(s5_lead_a, u_timeline.u_lead.s5_valid_q |-> lead_legal(u_timeline.u_lead.s5_lead_q))
+  `MO_ASSERT(place_lead_a, u_timeline.u_place.place_valid_q |-> lead_legal(u_timeline.u_place.place_lead_q))
+  `MO_ASSERT(place_span_a, u_timeline.u_place.place_valid_q |-> span_matches)
+  `MO_ASSERT(s5_phase_a, u_timeline.u_lead.s5_valid_q |-> u_timeline.u_lead.s5_rtt_q.phase <= LAST_PHASE)
+  `MO_ASSERT(place_phase_a, u_timeline.u_place.place_valid_q |-> u_timeline.u_place.place_rtt_q.phase <= LAST_PHASE)
   `MO_ASSERT(responses_shape_a, responses_shape)
   `MO_ASSERT(responses_phase_a, responses_phase)
   `MO_ASSERT(earliest_a,
-             started_q && u_timeline.place_valid_q |-> u_timeline.earliest_now_q == earliest_now)
+             started_q && u_timeline.u_place.place_valid_q |-> u_timeline.u_place.earliest_now_q == earliest_now)
   `MO_ASSERT(calendar_idle_a, RUNNING || calendar_idle)
   `MO_COVER(after_last_c, push_main && last_valid_q)
   `MO_COVER(after_lapse_c, push_main && !last_valid_q && placed_q)

@@ -254,7 +254,7 @@ module mo_timeline_overlap_tb #(
     if (!rst_n) begin
       span_cycle <= 0;
     end else if (span_cycle >= BUSY_CYCLES + QUIET_LIMIT ||
-                 (span_cycle >= BUSY_CYCLES && !u_props.last_valid_q && !u_props.u_timeline.out_valid_q)) begin
+                 (span_cycle >= BUSY_CYCLES && !u_props.last_valid_q && !u_props.u_timeline.u_output.out_valid_q)) begin
       span_cycle <= 0;
     end else begin
       span_cycle <= span_cycle + 1;
@@ -363,8 +363,8 @@ module mo_timeline_overlap_tb #(
   int unsigned clashes;
 
   always @(posedge clk) begin
-    if (rst_n && u_props.settled_q && u_props.u_timeline.settle &&
-        u_props.u_timeline.out_decision_q == 3'd4) begin
+    if (rst_n && u_props.settled_q && u_props.u_timeline.u_output.settle &&
+        u_props.u_timeline.u_output.out_decision_q == 3'd4) begin
       passed++;
     end
     if (rst_n && u_props.refund_valid) begin

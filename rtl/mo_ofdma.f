@@ -12,10 +12,15 @@ rtl/mo_us_parser.sv
 rtl/mo_ds_mux.sv
 rtl/mo_time_base.sv
 rtl/mo_ranging.sv
+rtl/mo_timeline_pkg.sv
 rtl/mo_timeline_length.sv
 rtl/mo_timeline_trim.sv
 rtl/mo_timeline_place_walker.sv
 rtl/mo_timeline_release_walker.sv
+rtl/mo_timeline_input.sv
+rtl/mo_timeline_lead.sv
+rtl/mo_timeline_place.sv
+rtl/mo_timeline_output.sv
 rtl/mo_timeline.sv
 rtl/mo_statistics.sv
 rtl/mo_config_check.sv

@@ -797,8 +797,8 @@ module tb_timeline;
           pending.push_back(request);
         end
       end
-      if (u_dut.trim_start) trim_now = now_before;
-      if (u_dut.take_release) begin
+      if (u_dut.u_output.trim_start) trim_now = now_before;
+      if (u_dut.u_input.take_release) begin
         request_t request;
         request = '{
           source: SOURCE_RELEASE,
@@ -894,7 +894,7 @@ module tb_timeline;
         check_push();
         index_counter   = index_counter + 1'b1;
         last_push_cycle = cycle;
-      end else if (u_dut.settle && u_dut.out_decision_q == 2) begin
+      end else if (u_dut.u_output.settle && u_dut.u_output.out_decision_q == 2) begin
         if (pending.size() == 0 || pending[0].source != SOURCE_RELEASE) fail("silent settle of no release");
         void'(pending.pop_front());
         check_release(1'b0);
