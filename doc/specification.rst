@@ -921,27 +921,58 @@ Placement walker
 
 Release walker
    releases each reservation when ``now + release_lead_tq`` reaches its
-   scheduled arrival. The release goes into the timeline input ahead of
-   every other request, so it shares the RTT look-up and the multiply. The
-   placement stage sets ``S = round_nearest(A* - RTT)`` and the arrival
+   scheduled arrival. The release takes a path of its own through the
+   timeline (see below), and the timeline sets
+   ``S = round_nearest(A* - RTT)`` and the arrival
    ``A = (S, 0) + RTT``, writes the expected entry (``GRANT_FIXED``, to the
    reservation list) and sends a timed GATE descriptor with
    ``latest_egress_tq = S - proc_margin_tq - PCS_TX_LATENCY_TQ``. The tail
    becomes ``A* + 5 x (L + guard_tq) + 2`` cycles if it is not already past
-   that. A reservation whose LLID is not active when it reaches the
-   placement stage keeps its slot (the tail moves past it) but sends
-   nothing. The release walker starts a period only after the placement
-   walker has started it. In the OFDMA build the placement stage handles
-   each release as a member of its reservation frame instead, with the
-   arrival, start time, entry and tail that the OFDMA section gives.
+   that. A reservation whose LLID is not active when it reaches the end of
+   its path keeps its slot (the tail moves past it) but sends nothing. The
+   release walker starts a period only after the placement walker has
+   started it. In the OFDMA build each release is handled as a member of its
+   reservation frame instead, with the arrival, start time, entry and tail
+   that the OFDMA section gives.
 
 Because every reservation is released at its release time and not when a
 placement passes it, the timed GATE queue and the reservation list only hold
-what lies between ``now`` and ``now + release_lead_tq``. A release enters the
-pipeline at its release time but can wait there behind the requests already
-in it (up to five, each possibly trimmed or passing a block) and behind
-receivers that are not ready. The unit test measures that wait, and the
-540 TQ margin of the release lead covers it.
+what lies between ``now`` and ``now + release_lead_tq``.
+
+A release does not queue behind dynamic requests. Its path has four stages
+of its own beside the timeline's pipeline.
+
+1. Stage A looks up the RTT. Its look-up goes to ranging ahead of the
+   dynamic stage 1, except that a look-up of stage 1 that ranging has not
+   yet accepted stays on the port until it is. The burst length of the
+   reservation's bytes (in the OFDMA build its block count) is computed
+   beside it by the same multiply as every other burst.
+2. Stage B forms ``A* - RTT`` once the RTT and the length are both known.
+3. Stage C rounds it to S, computes the reservation's end and, in the OFDMA
+   build, the member's blocks.
+4. Stage D offers the placed release to the output stage, with its
+   arrival, latest egress and the new tail.
+
+The output stage takes the release ahead of the placement stage whenever it
+is not holding a trim or another release and nothing settles in that cycle,
+and it holds the release until it settles. A dynamic request that it
+displaces stays in the placement stage and is placed again from the tail the
+release leaves, as after any other settle. Releases keep their
+order among themselves, and so do the other requests, so both expected-burst
+lists are still written in arrival order. A request that the placement stage
+placed before a block stays ahead of that block's reservations, because the
+walker drops the block only once the tail has passed it.
+
+From its release time to its push a release therefore takes about 10
+cycles (3 in the release walker and the rest on its path), plus at most one
+trim that the output stage holds when it arrives (about 10 cycles) and one
+settle, while the receivers and ranging are ready. The ``timeline`` unit test fails if a
+release takes more than 40 cycles (8 TQ) with every receiver ready, which
+leaves 2 TQ of the 10 TQ in the release lead margin for the GATE builder.
+Receivers that are not ready add their wait, which the rest of the 540 TQ
+margin covers. In the OFDMA build the members of one group are due together
+and follow each other at one every 2 cycles, so the last member of a large
+group waits longer.
 
 A fixed burst arrives within two cycles of A* because of the rounding, A*
 is within one cycle of the exact schedule, and the RTT is exact to one
@@ -1032,8 +1063,14 @@ Timeline
 
 The timeline owns the tail, the earliest arrival at the receiver at which
 the next dynamic burst may start. Placement is one recurrence on the tail,
-so the timeline runs one request at a time, with the RTT look-up and the
-multiply in stages ahead of it.
+so the timeline places one request at a time, with the RTT look-up and the
+multiply in stages ahead of it. Releases of the fixed-grant calendar reach
+the output stage on a path of their own, as the fixed-grant calendar section
+describes. The stages are separate modules: the input with stage 1
+(``mo_timeline_input``), the multiply and lead stages
+(``mo_timeline_lead``), the placement stage (``mo_timeline_place``), the
+output stage with the tail and the pushes (``mo_timeline_output``) and the
+release path (``mo_timeline_release_path``).
 
 Bytes to TQ
 -----------
@@ -1194,9 +1231,9 @@ A move from the GATE builder is placed again with the GATE lead extended by
 ``MAX_FRAME_CYCLES`` (480 TQ). It keeps its tag and epoch, has ``moved``
 set and gets a new expected entry. It keeps its size unless a block forces a
 trim, which a moved dynamic grant gets like a new one. Moves are served
-first after releases, and a move waiting for the monitor's answer already
-holds the timeline input against every request but a release, so the
-builder's freed queue slot is always usable. A move reaches the timeline
+first, and a move waiting for the monitor's answer already holds the
+timeline input against every other request, so the builder's freed queue
+slot is always usable. A move reaches the timeline
 three cycles after the builder finds its GATE late, because it waits for
 that answer.
 
@@ -1968,8 +2005,7 @@ of who asked and sends each response back to that unit alone.
 The timeline works as follows in the OFDMA build.
 
 * It takes no DBA grants, REGISTER_ACK grants or moves. In their place it
-  takes frame requests from the allocator, after releases and before
-  discovery windows.
+  takes frame requests from the allocator, ahead of discovery windows.
 * It places a frame with an RTT of zero at ``E = max(tail, now + frame
   lead)``, adding 480 TQ to the lead when ``moved`` is set, with A = E
   rounded up to a whole TQ and the tail moved to ``A + L + guard + 1 TQ``.
@@ -1984,8 +2020,8 @@ The timeline works as follows in the OFDMA build.
   GATE descriptor, and pulses the answer to the allocator in the push cycle.
   Frames leave in request order, and a frame does not wait for the
   builder.
-* It looks up RTTs only for releases, and it trims no dynamic grant, so
-  only the allocator refunds.
+* It looks up RTTs only for releases, on their own path, and it trims no
+  dynamic grant, so only the allocator refunds.
 * It sends every reservation as a member of a reservation frame, as
   described under fixed reservations below.
 
@@ -2064,14 +2100,14 @@ scheduled arrival, so they always fall into one block. The release walker
 releases each entry on its own, and the members of a group go through the
 timeline one after the other.
 
-Each release looks up its LLID's RTT, and the multiply of the timeline's
-pipeline turns its bytes into its block count with ``ofdma_block_recip`` in
-place of ``coding_mult``. The placement stage then handles it as a member
-of its group's frame.
+Each release looks up its LLID's RTT, and the multiply of its path turns its
+bytes into its block count with ``ofdma_block_recip`` in place of
+``coding_mult`` and no burst overheads. The release path then handles it as
+a member of its group's frame.
 
 1. A release whose A equals that of the release before it continues that
    release's group at the next free block. Any other release starts a new
-   group at block 0. The stage keeps this running count for every release,
+   group at block 0. The path keeps this running count for every release,
    sent or not.
 2. The wait-time target is ``S = round_nearest(A - RTT)`` as for a dynamic
    member, that is ``A - RTT.tq`` for an RTT phase of 0 to 2 and one TQ
@@ -2138,9 +2174,9 @@ dropped in the same way. A frame whose members were all dropped is missing
 and raises the damaged-fixed pulse.
 
 A release makes one RTT look-up, which waits at most one cycle behind the
-allocator's, and otherwise goes through the pipeline as in TDMA, so the
-540 TQ margin of the release lead covers it as the fixed-grant calendar
-section describes. The release lead in the OFDMA build already includes
+allocator's, and otherwise takes its own path as in TDMA, so the 540 TQ
+margin of the release lead covers it as the fixed-grant calendar section
+describes. The release lead in the OFDMA build already includes
 ``eq_margin_tq``, which the member's latest egress takes off.
 
 Two rules of the swap check are measured from A*, and the rounding of A

@@ -587,12 +587,8 @@ module mo_timeline_overlap
       !u_timeline.u_output.trimming_q && !u_timeline.u_output.trim_result_q &&
       (!u_timeline.u_output.out_valid_q || (u_timeline.u_output.out_decision_q == 3'd1 &&
                                    u_timeline.u_output.out_desc_q.kind != GRANT_FIXED)) &&
-      (!u_timeline.u_place.place_valid_q || !u_timeline.u_place.place_fixed_q) &&
-      (!u_timeline.u_input.s1_valid_q || u_timeline.u_input.s1_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.u_lead.s2_valid_q || u_timeline.u_lead.s2_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.u_lead.s3_valid_q || u_timeline.u_lead.s3_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.u_lead.s4_valid_q || u_timeline.u_lead.s4_desc_q.kind != GRANT_FIXED) &&
-      (!u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_desc_q.kind != GRANT_FIXED);
+      !u_timeline.u_release_path.a_valid_q && !u_timeline.u_release_path.b_valid_q &&
+      !u_timeline.u_release_path.c_valid_q && !u_timeline.u_release_path.d_valid_q;
 
   // Helpers on the tracked ends
   logic tail_covers_last;
@@ -745,10 +741,10 @@ module mo_timeline_overlap
   ));
   s5_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
-      !u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_rtt_q.phase <= LAST_PHASE);
+      !u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_rtt_phase_q <= LAST_PHASE);
   place_phase_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
-      !u_timeline.u_place.place_valid_q || u_timeline.u_place.place_rtt_q.phase <= LAST_PHASE);
+      !u_timeline.u_place.place_valid_q || u_timeline.u_place.place_rtt_phase_q <= LAST_PHASE);
   place_span_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.u_place.place_valid_q || span_matches);
   responses_shape_a :
@@ -818,8 +814,8 @@ module mo_timeline_overlap
   `MO_ASSERT(s5_lead_a, u_timeline.u_lead.s5_valid_q |-> lead_legal(u_timeline.u_lead.s5_lead_q))
   `MO_ASSERT(place_lead_a, u_timeline.u_place.place_valid_q |-> lead_legal(u_timeline.u_place.place_lead_q))
   `MO_ASSERT(place_span_a, u_timeline.u_place.place_valid_q |-> span_matches)
-  `MO_ASSERT(s5_phase_a, u_timeline.u_lead.s5_valid_q |-> u_timeline.u_lead.s5_rtt_q.phase <= LAST_PHASE)
-  `MO_ASSERT(place_phase_a, u_timeline.u_place.place_valid_q |-> u_timeline.u_place.place_rtt_q.phase <= LAST_PHASE)
+  `MO_ASSERT(s5_phase_a, u_timeline.u_lead.s5_valid_q |-> u_timeline.u_lead.s5_rtt_phase_q <= LAST_PHASE)
+  `MO_ASSERT(place_phase_a, u_timeline.u_place.place_valid_q |-> u_timeline.u_place.place_rtt_phase_q <= LAST_PHASE)
   `MO_ASSERT(responses_shape_a, responses_shape)
   `MO_ASSERT(responses_phase_a, responses_phase)
   `MO_ASSERT(earliest_a,

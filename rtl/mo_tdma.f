@@ -19,6 +19,7 @@ rtl/mo_timeline_input.sv
 rtl/mo_timeline_lead.sv
 rtl/mo_timeline_place.sv
 rtl/mo_timeline_output.sv
+rtl/mo_timeline_release_path.sv
 rtl/mo_timeline.sv
 rtl/mo_statistics.sv
 rtl/mo_config_check.sv

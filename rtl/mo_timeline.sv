@@ -4,14 +4,15 @@
 // placement stage puts it at the tail or at now + RTT + lead, whichever is
 // later, before the next block of reservations that the placement walker
 // presents. A request that does not fit before the block is trimmed to the
-// room or placed after the block. The release walker feeds reservations in at
-// the top priority, and each is placed at its scheduled arrival. Each stage
-// moves only into an empty stage, so the pipeline carries one request every 2
-// cycles, the rate of the placement recurrence on the tail. In the OFDMA build
-// the allocator's frame requests take the place of grants and moves, and a
-// frame is placed with an RTT of zero and pushed to the monitor only. There a
-// release is a member of its reservation frame: its bytes become blocks, and
-// the first member that sends pushes the frame's one entry.
+// room or placed after the block. Each stage moves only into an empty stage,
+// so the pipeline carries one request every 2 cycles, the rate of the
+// placement recurrence on the tail. The release walker's reservations take a
+// path of their own to the output stage, which takes them ahead of the
+// placement stage, and each is placed at its scheduled arrival. In the OFDMA
+// build the allocator's frame requests take the place of grants and moves,
+// and a frame is placed with an RTT of zero and pushed to the monitor only.
+// There a release is a member of its reservation frame: its bytes become
+// blocks, and the first member that sends pushes the frame's one entry.
 module mo_timeline
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -310,20 +311,17 @@ module mo_timeline
   gate_desc_t             stage1_desc;
   logic       [BYTES_W:0] stage1_wire_bytes;
   logic                   lead_ready;
+  logic                   stage_lookup_valid;
+  logic                   stage_lookup_ready;
+  llid_t                  stage_lookup_llid;
+  logic                   stage_rsp_valid;
 
   mo_timeline_input #(
-    .NUM_LLIDS(NUM_LLIDS),
-    .VARIANT  (VARIANT)
+    .VARIANT(VARIANT)
   ) u_input (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .accepting_i      (accepting_q),
-    .epoch_i          (epoch_i),
-    .release_valid_i  (release_valid),
-    .release_ready_o  (release_ready),
-    .release_llid_i   (release_llid),
-    .release_bytes_i  (release_bytes),
-    .release_arrival_i(release_arrival),
     .grant_valid_i    (grant_valid_i),
     .grant_ready_o    (grant_ready_o),
     .grant_i          (grant_i),
@@ -340,9 +338,9 @@ module mo_timeline
     .frame_req_valid_i(frame_req_valid_i),
     .frame_req_ready_o(frame_req_ready_o),
     .frame_req_i      (frame_req_i),
-    .rtt_req_valid_o  (rtt_req_valid_o),
-    .rtt_req_ready_i  (rtt_req_ready_i),
-    .rtt_req_llid_o   (rtt_req_llid_o),
+    .rtt_req_valid_o  (stage_lookup_valid),
+    .rtt_req_ready_i  (stage_lookup_ready),
+    .rtt_req_llid_o   (stage_lookup_llid),
     .stage_ready_i    (lead_ready),
     .valid_o          (stage1_valid),
     .desc_o           (stage1_desc),
@@ -350,15 +348,13 @@ module mo_timeline
   );
 
   // Multiply, length and lead stages
-  logic                   lead_valid;
-  logic                   lead_take;
-  gate_desc_t             lead_desc;
-  rtt_t                   lead_rtt;
-  time_t                  lead_time;
-  tq_t                    lead_start_offset;
-  tq_t                    lead_egress_offset;
-  time_t                  lead_fixed_delta;
-  logic       [BLOCK_W:0] lead_blocks;
+  logic       lead_valid;
+  logic       lead_take;
+  gate_desc_t lead_desc;
+  phase_t     lead_rtt_phase;
+  time_t      lead_time;
+  tq_t        lead_start_offset;
+  tq_t        lead_egress_offset;
 
   mo_timeline_lead #(
     .OVERHEAD_W(OVERHEAD_W),
@@ -373,22 +369,19 @@ module mo_timeline
     .frame_lead_i       (frame_lead_q),
     .frame_lead_move_i  (frame_lead_move_q),
     .egress_complement_i(egress_complement_q),
-    .frame_length_i     (frame_length_q),
     .valid_i            (stage1_valid),
     .ready_o            (lead_ready),
     .desc_i             (stage1_desc),
     .wire_bytes_i       (stage1_wire_bytes),
-    .rtt_rsp_valid_i    (rtt_rsp_valid_i),
+    .rtt_rsp_valid_i    (stage_rsp_valid),
     .rtt_rsp_i          (rtt_rsp_i),
     .valid_o            (lead_valid),
     .take_i             (lead_take),
     .desc_o             (lead_desc),
-    .rtt_o              (lead_rtt),
+    .rtt_phase_o        (lead_rtt_phase),
     .lead_o             (lead_time),
     .start_offset_o     (lead_start_offset),
-    .egress_offset_o    (lead_egress_offset),
-    .fixed_delta_o      (lead_fixed_delta),
-    .blocks_o           (lead_blocks)
+    .egress_offset_o    (lead_egress_offset)
   );
 
   // Placement stage
@@ -399,29 +392,20 @@ module mo_timeline
   time_t      placed_tail;
   time_t      placed_earliest;
 
-  mo_timeline_place #(
-    .NUM_LLIDS(NUM_LLIDS),
-    .VARIANT  (VARIANT)
-  ) u_place (
+  mo_timeline_place u_place (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cfg_i          (cfg_i),
     .now_i          (now_i),
-    .active_i       (active_i),
     .running_i      (running),
-    .walkers_start_i(walkers_start),
     .trim_span_i    (trim_span_q),
-    .egress_margin_i(egress_margin_q),
-    .member_margin_i(member_margin_q),
     .valid_i        (lead_valid),
     .take_o         (lead_take),
     .desc_i         (lead_desc),
-    .rtt_i          (lead_rtt),
+    .rtt_phase_i    (lead_rtt_phase),
     .lead_i         (lead_time),
     .start_offset_i (lead_start_offset),
     .egress_offset_i(lead_egress_offset),
-    .fixed_delta_i  (lead_fixed_delta),
-    .blocks_i       (lead_blocks),
     .head_valid_i   (head_valid),
     .head_frontier_i(head_frontier),
     .head_start_i   (head_start),
@@ -435,6 +419,51 @@ module mo_timeline
     .desc_o         (placed_desc),
     .tail_o         (placed_tail),
     .earliest_o     (placed_earliest)
+  );
+
+  // Release path
+  logic       fixed_valid;
+  logic       fixed_take;
+  gate_desc_t fixed_desc;
+  logic       fixed_silent;
+  time_t      fixed_tail;
+  time_t      fixed_earliest;
+
+  mo_timeline_release_path #(
+    .NUM_LLIDS(NUM_LLIDS),
+    .VARIANT  (VARIANT)
+  ) u_release_path (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .cfg_i               (cfg_i),
+    .active_i            (active_i),
+    .epoch_i             (epoch_i),
+    .walkers_start_i     (walkers_start),
+    .egress_margin_i     (egress_margin_q),
+    .member_margin_i     (member_margin_q),
+    .frame_length_i      (frame_length_q),
+    .release_valid_i     (release_valid),
+    .release_ready_o     (release_ready),
+    .release_llid_i      (release_llid),
+    .release_bytes_i     (release_bytes),
+    .release_arrival_i   (release_arrival),
+    .stage_lookup_valid_i(stage_lookup_valid),
+    .stage_lookup_ready_o(stage_lookup_ready),
+    .stage_lookup_llid_i (stage_lookup_llid),
+    .stage_rsp_valid_o   (stage_rsp_valid),
+    .rtt_req_valid_o     (rtt_req_valid_o),
+    .rtt_req_ready_i     (rtt_req_ready_i),
+    .rtt_req_llid_o      (rtt_req_llid_o),
+    .rtt_rsp_valid_i     (rtt_rsp_valid_i),
+    .rtt_rsp_i           (rtt_rsp_i),
+    .tail_i              (tail),
+    .tail_valid_i        (tail_valid),
+    .valid_o             (fixed_valid),
+    .take_i              (fixed_take),
+    .desc_o              (fixed_desc),
+    .silent_o            (fixed_silent),
+    .tail_o              (fixed_tail),
+    .earliest_o          (fixed_earliest)
   );
 
   // Output stage and pushes
@@ -455,6 +484,12 @@ module mo_timeline
     .tail_i              (placed_tail),
     .earliest_i          (placed_earliest),
     .place_clear_o       (place_clear),
+    .fixed_valid_i       (fixed_valid),
+    .fixed_take_o        (fixed_take),
+    .fixed_desc_i        (fixed_desc),
+    .fixed_silent_i      (fixed_silent),
+    .fixed_tail_i        (fixed_tail),
+    .fixed_earliest_i    (fixed_earliest),
     .head_valid_i        (head_valid),
     .head_start_i        (head_start),
     .tail_o              (tail),

@@ -1,76 +1,52 @@
-// Input of the timeline. One request is taken at a time by priority, releases
-// first, and it waits in stage 1 until its RTT look-up is accepted and the
-// multiply stages are free. A fixed grant carries its scheduled arrival A* in
-// the arrival field until the placement stage replaces it with the real one.
+// Input of the timeline. One request is taken at a time by priority, and it
+// waits in stage 1 until its RTT look-up is accepted and the multiply stages
+// are free. Releases take their own path and never come through here.
 module mo_timeline_input
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-  parameter int unsigned NUM_LLIDS = MAX_LLIDS,
-  parameter variant_e    VARIANT   = VARIANT_TDMA
+  parameter variant_e VARIANT = VARIANT_TDMA
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  logic                             accepting_i,
-  input  epoch_t           [NUM_LLIDS-1:0] epoch_i,
-  // releases from the calendar
-  input  logic                             release_valid_i,
-  output logic                             release_ready_o,
-  input  llid_t                            release_llid_i,
-  input  logic             [   QLEN_W-1:0] release_bytes_i,
-  input  time_t                            release_arrival_i,
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         accepting_i,
   // requests
-  input  logic                             grant_valid_i,
-  output logic                             grant_ready_o,
-  input  grant_req_t                       grant_i,
-  input  logic                             ack_grant_valid_i,
-  output logic                             ack_grant_ready_o,
-  input  grant_req_t                       ack_grant_i,
-  input  logic                             disc_req_valid_i,
-  output logic                             disc_req_ready_o,
-  input  discovery_req_t                   disc_req_i,
-  input  logic                             move_valid_i,
-  output logic                             move_ready_o,
-  input  gate_desc_t                       move_i,
-  input  logic                             move_pending_i,
-  input  logic                             frame_req_valid_i,
-  output logic                             frame_req_ready_o,
-  input  ofdma_frame_req_t                 frame_req_i,
+  input  logic                         grant_valid_i,
+  output logic                         grant_ready_o,
+  input  grant_req_t                   grant_i,
+  input  logic                         ack_grant_valid_i,
+  output logic                         ack_grant_ready_o,
+  input  grant_req_t                   ack_grant_i,
+  input  logic                         disc_req_valid_i,
+  output logic                         disc_req_ready_o,
+  input  discovery_req_t               disc_req_i,
+  input  logic                         move_valid_i,
+  output logic                         move_ready_o,
+  input  gate_desc_t                   move_i,
+  input  logic                         move_pending_i,
+  input  logic                         frame_req_valid_i,
+  output logic                         frame_req_ready_o,
+  input  ofdma_frame_req_t             frame_req_i,
   // RTT look-up
-  output logic                             rtt_req_valid_o,
-  input  logic                             rtt_req_ready_i,
-  output llid_t                            rtt_req_llid_o,
+  output logic                         rtt_req_valid_o,
+  input  logic                         rtt_req_ready_i,
+  output llid_t                        rtt_req_llid_o,
   // to the multiply stages
-  input  logic                             stage_ready_i,
-  output logic                             valid_o,
-  output gate_desc_t                       desc_o,
-  output logic             [    BYTES_W:0] wire_bytes_o
+  input  logic                         stage_ready_i,
+  output logic                         valid_o,
+  output gate_desc_t                   desc_o,
+  output logic             [BYTES_W:0] wire_bytes_o
 );
 
   `include "mo_assert.svh"
 
   localparam int unsigned WIRE_BYTES_W = BYTES_W + 1;
-  localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
-  localparam qmask_t ALL_QUEUES = '1;
-
-  function automatic epoch_t llid_epoch(epoch_t [NUM_LLIDS-1:0] epoch, llid_t llid);
-    if (32'(llid) >= NUM_LLIDS) return '0;
-    return epoch[LLID_INDEX_W'(llid)];
-  endfunction
-
-  function automatic time_t ceil_to_tq(time_t value);
-    time_t result;
-    result.tq = value.tq + TQ_W'(value.phase != '0);
-    result.phase = '0;
-    return result;
-  endfunction
 
   // Input arbitration
   logic       s1_valid_q;
   logic       input_free;
   logic       move_first;
-  logic       take_release;
   logic       take_move;
   logic       take_grant;
   logic       take_ack;
@@ -82,43 +58,29 @@ module mo_timeline_input
 
   // A move still waiting for the burst monitor's answer holds off the other
   // requests, so the first free input cycle goes to it as if it were valid.
-  // Only a due release goes ahead of it.
   assign input_free = accepting_i && !s1_valid_q;
   assign move_first = move_valid_i || move_pending_i;
 
   // The OFDMA build takes frame requests in place of grants and moves
-  assign release_ready_o = input_free;
-  assign frame_req_ready_o = OFDMA && input_free && !release_valid_i;
-  assign move_ready_o = !OFDMA && input_free && !release_valid_i;
-  assign grant_ready_o = !OFDMA && input_free && !release_valid_i && !move_first;
-  assign ack_grant_ready_o = !OFDMA && input_free && !release_valid_i && !move_first &&
-                             !grant_valid_i;
-  assign disc_req_ready_o  = input_free && !release_valid_i && (OFDMA ? !frame_req_valid_i :
+  assign frame_req_ready_o = OFDMA && input_free;
+  assign move_ready_o = !OFDMA && input_free;
+  assign grant_ready_o = !OFDMA && input_free && !move_first;
+  assign ack_grant_ready_o = !OFDMA && input_free && !move_first && !grant_valid_i;
+  assign disc_req_ready_o = input_free && (OFDMA ? !frame_req_valid_i :
       !move_first && !grant_valid_i && !ack_grant_valid_i);
 
-  assign take_release = release_valid_i && release_ready_o;
   assign take_move = move_valid_i && move_ready_o;
   assign take_grant = grant_valid_i && grant_ready_o;
   assign take_ack = ack_grant_valid_i && ack_grant_ready_o;
   assign take_disc = disc_req_valid_i && disc_req_ready_o;
   assign take_frame = frame_req_valid_i && frame_req_ready_o;
-  assign take_any = take_release || take_move || take_grant || take_ack || take_disc || take_frame;
+  assign take_any = take_move || take_grant || take_ack || take_disc || take_frame;
 
   assign taken_grant = grant_valid_i ? grant_i : ack_grant_i;
 
-  // An OFDMA reservation frame arrives on the TQ edge at or after A*
   always_comb begin
     taken_desc = '0;
-    if (release_valid_i) begin
-      taken_desc.kind         = GRANT_FIXED;
-      taken_desc.llid         = release_llid_i;
-      taken_desc.epoch        = llid_epoch(epoch_i, release_llid_i);
-      taken_desc.bitmap       = qmask_t'(1);
-      taken_desc.force_report = ALL_QUEUES;
-      taken_desc.lengths[0]   = release_bytes_i;
-      taken_desc.total_bytes  = bytes_t'(release_bytes_i);
-      taken_desc.arrival      = OFDMA ? ceil_to_tq(release_arrival_i) : release_arrival_i;
-    end else if (OFDMA && frame_req_valid_i) begin
+    if (OFDMA && frame_req_valid_i) begin
       taken_desc.kind      = GRANT_FRAME;
       taken_desc.llid      = llid_t'(frame_req_i.frame);
       taken_desc.length_tq = frame_req_i.length_tq;
@@ -157,7 +119,7 @@ module mo_timeline_input
   logic                          s1_go;
   logic                          lookup_accept;
 
-  assign s1_needs_rtt = OFDMA ? s1_desc_q.kind == GRANT_FIXED : s1_desc_q.kind != GRANT_DISCOVERY;
+  assign s1_needs_rtt = !OFDMA && s1_desc_q.kind != GRANT_DISCOVERY;
   assign rtt_req_valid_o = s1_valid_q && s1_needs_rtt && !s1_lookup_done_q;
   assign rtt_req_llid_o = s1_desc_q.llid;
   assign lookup_accept = rtt_req_valid_o && rtt_req_ready_i;
@@ -201,16 +163,12 @@ module mo_timeline_input
   `MO_ASSERT_HANDSHAKE(move_handshake_a, move_valid_i, move_ready_o, move_i)
   `MO_ASSERT_HANDSHAKE(frame_handshake_a, frame_req_valid_i, frame_req_ready_o, frame_req_i)
   `MO_ASSERT_HANDSHAKE(lookup_handshake_a, rtt_req_valid_o, rtt_req_ready_i, rtt_req_llid_o)
-  `MO_ASSERT(one_input_taken_a, $onehot0({take_release, take_move, take_grant, take_ack, take_disc,
-                                          take_frame}))
+  `MO_ASSERT(one_input_taken_a, $onehot0({take_move, take_grant, take_ack, take_disc, take_frame}))
   `MO_ASSERT(
     variant_inputs_a,
     OFDMA ? !(grant_valid_i || ack_grant_valid_i || move_valid_i || move_pending_i) : !frame_req_valid_i)
   `MO_ASSERT(ack_kind_a, ack_grant_valid_i |-> ack_grant_i.kind == GRANT_REG_ACK)
   `MO_ASSERT(grant_kind_a,
              grant_valid_i |-> grant_i.kind != GRANT_DISCOVERY && grant_i.kind != GRANT_FIXED)
-  if (OFDMA) begin : g_ofdma_checks
-    `MO_ASSERT(release_lookup_only_a, rtt_req_valid_o |-> s1_desc_q.kind == GRANT_FIXED)
-  end
 
 endmodule

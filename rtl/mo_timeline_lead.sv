@@ -1,5 +1,5 @@
 // Multiply, length and lead stages of the timeline. Stages 2 to 4 turn a
-// request's wire bytes into TQ (or an OFDMA release's into blocks), and stage
+// request's wire bytes into TQ, and stage
 // 4 pairs the request with its RTT response and forms the length, the lead
 // and the offsets that the placement stage adds to its earliest time. Each
 // stage moves only into an empty stage.
@@ -20,7 +20,6 @@ module mo_timeline_lead
   input  tq_t                         frame_lead_i,
   input  tq_t                         frame_lead_move_i,
   input  tq_t                         egress_complement_i,
-  input  logic       [  DUR_TQ_W-1:0] frame_length_i,
   // from stage 1
   input  logic                        valid_i,
   output logic                        ready_o,
@@ -33,12 +32,10 @@ module mo_timeline_lead
   output logic                        valid_o,
   input  logic                        take_i,
   output gate_desc_t                  desc_o,
-  output rtt_t                        rtt_o,
+  output phase_t                      rtt_phase_o,
   output time_t                       lead_o,
   output tq_t                         start_offset_o,
-  output tq_t                         egress_offset_o,
-  output time_t                       fixed_delta_o,
-  output logic       [     BLOCK_W:0] blocks_o
+  output tq_t                         egress_offset_o
 );
 
   `include "mo_assert.svh"
@@ -59,15 +56,13 @@ module mo_timeline_lead
   localparam int unsigned RTT_W = $bits(rtt_t);
   localparam int unsigned RESPONSE_DEPTH = 4;
   localparam int unsigned RESPONSE_COUNT_W = $clog2(RESPONSE_DEPTH + 1);
-  localparam int unsigned BLOCKS_W = BLOCK_W + 1;
   localparam logic [DUR_TQ_W-1:0] LENGTH_MAX = '1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
   // Stages 2 to 4, wire bytes times TQ per byte
   // The multiply is split at bit 16 of both operands. Rounding the low
   // product up at bit 16 makes the sum of the upper pieces the ceiling of the
-  // whole product over 2^16. An OFDMA release takes the block reciprocal
-  // instead, so its product is its block count.
+  // whole product over 2^16.
   logic       [   MULT_W-1:0] s1_mult;
   logic                       s2_valid_q;
   gate_desc_t                 s2_desc_q;
@@ -86,11 +81,10 @@ module mo_timeline_lead
   logic       [PAYLOAD_W-1:0] s4_payload_q;
   logic                       s4_go;
 
-  assign s1_mult = OFDMA && desc_i.kind == GRANT_FIXED ? MULT_W'(cfg_i.ofdma_block_recip) :
-      cfg_i.coding_mult;
+  assign s1_mult = cfg_i.coding_mult;
   assign ready_o = !s2_valid_q;
-  assign s2_go = s2_valid_q && !s3_valid_q;
-  assign s3_go = s3_valid_q && !s4_valid_q;
+  assign s2_go   = s2_valid_q && !s3_valid_q;
+  assign s3_go   = s3_valid_q && !s4_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,14 +165,12 @@ module mo_timeline_lead
   tq_t                           s4_lead;
   logic                          s5_valid_q;
   gate_desc_t                    s5_desc_q;
-  rtt_t                          s5_rtt_q;
+  phase_t                        s5_rtt_phase_q;
   time_t                         s5_lead_q;
   tq_t                           s5_start_offset_q;
   tq_t                           s5_egress_offset_q;
-  time_t                         s5_fixed_delta_q;
-  logic       [    BLOCKS_W-1:0] s5_blocks_q;
 
-  assign s4_needs_rtt = OFDMA ? s4_desc_q.kind == GRANT_FIXED : s4_desc_q.kind != GRANT_DISCOVERY;
+  assign s4_needs_rtt = !OFDMA && s4_desc_q.kind != GRANT_DISCOVERY;
   assign s4_go        = s4_valid_q && !s5_valid_q && (!s4_needs_rtt || response_valid);
   assign response_pop = s4_go && s4_needs_rtt;
   assign s4_rtt       = s4_needs_rtt ? rtt_t'(response_data) : '0;
@@ -207,9 +199,7 @@ module mo_timeline_lead
   always_ff @(posedge clk_i) begin
     if (s4_go) begin
       s5_desc_q <= s4_desc_q;
-      if (OFDMA && s4_desc_q.kind == GRANT_FIXED) begin
-        s5_desc_q.length_tq <= frame_length_i;
-      end else if (!s4_desc_q.moved && s4_desc_q.kind != GRANT_DISCOVERY &&
+      if (!s4_desc_q.moved && s4_desc_q.kind != GRANT_DISCOVERY &&
                    s4_desc_q.kind != GRANT_FRAME) begin
         if (s4_length_sum > LENGTH_SUM_W'(LENGTH_MAX)) begin
           s5_desc_q.length_tq <= LENGTH_MAX;
@@ -218,7 +208,7 @@ module mo_timeline_lead
         end
       end
 
-      s5_rtt_q <= s4_rtt;
+      s5_rtt_phase_q <= s4_rtt.phase;
       if (s4_rtt.phase == LAST_PHASE) begin
         s5_lead_q.tq    <= TQ_W'(s4_rtt.tq) + s4_lead + 1;
         s5_lead_q.phase <= '0;
@@ -229,23 +219,15 @@ module mo_timeline_lead
 
       s5_start_offset_q  <= '0 - TQ_W'(s4_rtt.tq);
       s5_egress_offset_q <= ~TQ_W'(s4_rtt.tq) + egress_complement_i;
-      s5_fixed_delta_q   <= time_sub(s4_desc_q.arrival, rtt_to_time(s4_rtt));
-      if (s4_payload_q > PAYLOAD_W'(NUM_BLOCKS)) begin
-        s5_blocks_q <= BLOCKS_W'(NUM_BLOCKS);
-      end else begin
-        s5_blocks_q <= BLOCKS_W'(s4_payload_q);
-      end
     end
   end
 
   assign valid_o         = s5_valid_q;
   assign desc_o          = s5_desc_q;
-  assign rtt_o           = s5_rtt_q;
+  assign rtt_phase_o     = s5_rtt_phase_q;
   assign lead_o          = s5_lead_q;
   assign start_offset_o  = s5_start_offset_q;
   assign egress_offset_o = s5_egress_offset_q;
-  assign fixed_delta_o   = s5_fixed_delta_q;
-  assign blocks_o        = s5_blocks_q;
 
   logic unused_inputs;
 

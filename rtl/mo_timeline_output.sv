@@ -1,11 +1,13 @@
 // Output stage of the timeline. It registers the placement stage's result
 // every cycle until the request settles, which is a push of the expected
 // burst and the GATE descriptor together, a silent release or a pass of a
-// block. A trim holds the stage while the trim unit works, and then up to
-// TRIM_HOLD_CYCLES for the receivers, after which the request is placed again
-// from scratch so that a trimmed GATE never waits long on an old placement.
-// The stage owns the tail, and in the OFDMA build the entry of the current
-// reservation frame.
+// block. A placed release is taken ahead of the placement stage whenever no
+// trim holds the stage, and it then stays until it settles, while the
+// request it displaced waits in the placement stage. A trim holds the stage
+// while the trim unit works, and then up to TRIM_HOLD_CYCLES for the
+// receivers, after which the request is placed again from scratch so that a
+// trimmed GATE never waits long on an old placement. The stage owns the
+// tail, and in the OFDMA build the entry of the current reservation frame.
 module mo_timeline_output
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -29,6 +31,13 @@ module mo_timeline_output
   input  time_t               tail_i,
   input  time_t               earliest_i,
   output logic                place_clear_o,
+  // placed release, taken first
+  input  logic                fixed_valid_i,
+  output logic                fixed_take_o,
+  input  gate_desc_t          fixed_desc_i,
+  input  logic                fixed_silent_i,
+  input  time_t               fixed_tail_i,
+  input  time_t               fixed_earliest_i,
   input  logic                head_valid_i,
   input  time_t               head_start_i,
   // tail
@@ -68,6 +77,9 @@ module mo_timeline_output
   logic                         push;
   logic                         settle;
   logic                         out_valid_q;
+  logic                         out_fixed_q;
+  logic                         fixed_take;
+  logic                         fixed_hold;
   gate_desc_t                   out_desc_q;
   time_t                        out_tail_q;
   time_t                        out_earliest_q;
@@ -114,17 +126,22 @@ module mo_timeline_output
   assign push = push_plain || push_trim;
   assign settle      = push || (out_valid_q && (out_decision_q == DECIDE_PASS ||
                                                 out_decision_q == DECIDE_SILENT));
-  assign place_clear_o = settle && out_decision_q != DECIDE_PASS;
+  assign place_clear_o = settle && !out_fixed_q && out_decision_q != DECIDE_PASS;
+  assign fixed_hold = out_valid_q && out_fixed_q && !settle;
+  assign fixed_take = fixed_valid_i && !freeze && !settle && !fixed_hold;
+  assign fixed_take_o = fixed_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q   <= 1'b0;
+      out_fixed_q   <= 1'b0;
       trimming_q    <= 1'b0;
       trim_result_q <= 1'b0;
       trim_hold_q   <= '0;
     end else begin
-      if (!freeze) begin
-        out_valid_q <= place_valid_i && !settle && decision_i != DECIDE_WAIT;
+      if (!freeze && !fixed_hold) begin
+        out_valid_q <= fixed_take || (place_valid_i && !settle && decision_i != DECIDE_WAIT);
+        out_fixed_q <= fixed_take;
       end
       if (trim_start) begin
         trimming_q <= 1'b1;
@@ -142,12 +159,19 @@ module mo_timeline_output
   end
 
   always_ff @(posedge clk_i) begin
-    if (!freeze) begin
-      out_desc_q       <= desc_i;
-      out_decision_q   <= decision_i;
+    if (fixed_take) begin
+      out_desc_q     <= fixed_desc_i;
+      out_decision_q <= fixed_silent_i ? DECIDE_SILENT : DECIDE_PUSH;
+      out_tail_q     <= fixed_tail_i;
+      out_earliest_q <= fixed_earliest_i;
+    end else if (!freeze && !fixed_hold) begin
+      out_desc_q     <= desc_i;
+      out_decision_q <= decision_i;
+      out_tail_q     <= tail_i;
+      out_earliest_q <= earliest_i;
+    end
+    if (!freeze && !fixed_hold) begin
       out_head_start_q <= head_start_i;
-      out_tail_q       <= tail_i;
-      out_earliest_q   <= earliest_i;
     end
   end
 
@@ -326,6 +350,10 @@ module mo_timeline_output
     before_block_a,
     push_plain && running_i && head_valid_i && out_desc_q.kind != GRANT_FIXED && out_desc_q.kind != GRANT_DISCOVERY |-> !time_before(
     head_start_i, out_tail_q) || !time_before(tail_q, head_start_i))
+  `MO_ASSERT(fixed_from_path_a, out_valid_q && out_desc_q.kind == GRANT_FIXED |-> out_fixed_q)
+  `MO_ASSERT(fixed_kept_a, fixed_hold |=> out_valid_q && out_fixed_q && $stable(out_desc_q))
+  `MO_ASSERT(place_not_fixed_a, place_valid_i |-> desc_i.kind != GRANT_FIXED)
+  `MO_COVER(release_first_c, fixed_take && place_valid_i && decision_i != DECIDE_WAIT)
   `MO_ASSERT(trim_holds_a, trimming_q |-> out_valid_q && out_decision_q == DECIDE_TRIM)
   `MO_COVER(placed_at_tail_c, push && tail_valid_q && out_earliest_q == tail_q)
   `MO_COVER(placed_at_now_c, push && time_before(tail_q, out_earliest_q))

@@ -1,66 +1,49 @@
 // Placement stage of the timeline. The request held here is placed every
 // cycle at the tail or at now + RTT + lead, whichever is later, and compared
 // with the block of reservations that the placement walker presents, which
-// decides whether it is pushed, trimmed, passes the block or waits. A release
-// is placed at its scheduled arrival instead, and in the OFDMA build it takes
-// the next blocks of its reservation group. The output stage registers the
-// result and clears the stage once the request settles.
+// decides whether it is pushed, trimmed, passes the block or waits. The output
+// stage registers the result and clears the stage once the request settles.
 module mo_timeline_place
   import mo_pkg::*;
   import mo_reg_pkg::*;
   import mo_timeline_pkg::*;
-#(
-  parameter int unsigned NUM_LLIDS = MAX_LLIDS,
-  parameter variant_e    VARIANT   = VARIANT_TDMA
-) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  cfg_t                       cfg_i,
-  input  time_t                      now_i,
-  input  logic       [NUM_LLIDS-1:0] active_i,
-  input  logic                       running_i,
-  input  logic                       walkers_start_i,
+(
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  cfg_t       cfg_i,
+  input  time_t      now_i,
+  input  logic       running_i,
   // configuration terms
-  input  tq_t                        trim_span_i,
-  input  tq_t                        egress_margin_i,
-  input  tq_t                        member_margin_i,
+  input  tq_t        trim_span_i,
   // from stage 5
-  input  logic                       valid_i,
-  output logic                       take_o,
-  input  gate_desc_t                 desc_i,
-  input  rtt_t                       rtt_i,
-  input  time_t                      lead_i,
-  input  tq_t                        start_offset_i,
-  input  tq_t                        egress_offset_i,
-  input  time_t                      fixed_delta_i,
-  input  logic       [    BLOCK_W:0] blocks_i,
+  input  logic       valid_i,
+  output logic       take_o,
+  input  gate_desc_t desc_i,
+  input  phase_t     rtt_phase_i,
+  input  time_t      lead_i,
+  input  tq_t        start_offset_i,
+  input  tq_t        egress_offset_i,
   // next block from the placement walker
-  input  logic                       head_valid_i,
-  input  logic                       head_frontier_i,
-  input  time_t                      head_start_i,
-  input  time_t                      head_end_i,
-  output logic                       frontier_wait_o,
+  input  logic       head_valid_i,
+  input  logic       head_frontier_i,
+  input  time_t      head_start_i,
+  input  time_t      head_end_i,
+  output logic       frontier_wait_o,
   // tail
-  input  time_t                      tail_i,
-  input  logic                       tail_valid_i,
+  input  time_t      tail_i,
+  input  logic       tail_valid_i,
   // placement to the output stage
-  input  logic                       clear_i,
-  output logic                       valid_o,
-  output decision_e                  decision_o,
-  output gate_desc_t                 desc_o,
-  output time_t                      tail_o,
-  output time_t                      earliest_o
+  input  logic       clear_i,
+  output logic       valid_o,
+  output decision_e  decision_o,
+  output gate_desc_t desc_o,
+  output time_t      tail_o,
+  output time_t      earliest_o
 );
 
   `include "mo_assert.svh"
 
   localparam int unsigned SPAN_W = DUR_TQ_W + 1;
-  localparam int unsigned BLOCKS_W = BLOCK_W + 1;
-  localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
-  localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
-  localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
-  localparam phase_t ROUND_UP_PHASE = 3'd3;
-  localparam phase_t FIXED_END_PHASE = OFDMA ? '0 : TWO_CYCLES.phase;
 
   // Placement from one earliest time
   typedef struct packed {
@@ -90,58 +73,20 @@ module mo_timeline_place
     return result;
   endfunction
 
-  function automatic logic llid_active(logic [NUM_LLIDS-1:0] active, llid_t llid);
-    if (32'(llid) >= NUM_LLIDS) return 1'b0;
-    return active[LLID_INDEX_W'(llid)];
-  endfunction
-
-  // Reservation groups
-  // The members of a group share their arrival and come one after the
-  // other, so a release with the arrival of the one before it takes the
-  // next blocks, and any other starts again at block 0.
-  logic                 s5_go;
-  logic                 group_valid_q;
-  time_t                group_arrival_q;
-  logic  [BLOCKS_W-1:0] group_next_q;
-  logic                 s5_member;
-  logic  [BLOCKS_W-1:0] s5_block_first;
-  logic  [BLOCKS_W-1:0] s5_block_end;
-
-  assign s5_member = OFDMA && desc_i.kind == GRANT_FIXED;
-  assign s5_block_first = group_valid_q && desc_i.arrival == group_arrival_q ? group_next_q : '0;
-  assign s5_block_end = s5_block_first + blocks_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_valid_q   <= 1'b0;
-      group_arrival_q <= '0;
-      group_next_q    <= '0;
-    end else if (walkers_start_i) begin
-      group_valid_q <= 1'b0;
-    end else if (s5_go && s5_member) begin
-      group_valid_q   <= 1'b1;
-      group_arrival_q <= desc_i.arrival;
-      group_next_q    <= s5_block_end;
-    end
-  end
-
   // Placement stage
   // earliest_now_q is now + RTT + lead for the request held here, computed a
   // cycle ahead from the previous now (lead_i carries one extra cycle). A
   // descriptor therefore carries the placement made in the cycle before its push.
+  logic                    s5_go;
   logic                    place_valid_q;
   gate_desc_t              place_desc_q;
-  rtt_t                    place_rtt_q;
+  phase_t                  place_rtt_phase_q;
   time_t                   place_lead_q;
   logic       [SPAN_W-1:0] place_span_q;
   tq_t                     place_start_offset_q;
   tq_t                     place_egress_offset_q;
-  logic                    place_fixed_q;
-  logic                    place_silent_q;
   logic                    place_blocks_q;
   logic                    place_trimmable_q;
-  tq_t                     place_fixed_start_q;
-  time_t                   place_fixed_end_q;
   time_t                   earliest_now_q;
   logic                    use_now;
   candidate_t              from_tail;
@@ -149,8 +94,6 @@ module mo_timeline_place
   candidate_t              chosen;
   logic                    fits;
   logic                    trim_fits;
-  time_t                   fixed_arrival;
-  time_t                   fixed_tail;
   decision_e               decision;
 
   assign s5_go = valid_i && (!place_valid_q || clear_i);
@@ -165,35 +108,20 @@ module mo_timeline_place
     end
   end
 
-  // S = round_nearest(A* - RTT) for a fixed grant, so it arrives within two
-  // cycles of A*. A frame's tail has one TQ more for the rounding of its
-  // members' start times, and so has a reservation frame's.
+  // A frame's tail has one TQ more for the rounding of its members' start
+  // times
   always_ff @(posedge clk_i) begin
     if (s5_go) begin
       place_desc_q <= desc_i;
-      if (s5_member) begin
-        place_desc_q.block_first <= BLOCK_W'(s5_block_first);
-        place_desc_q.block_last  <= BLOCK_W'(s5_block_end - 1'b1);
-      end
-      place_rtt_q <= rtt_i;
+      place_rtt_phase_q <= rtt_phase_i;
       place_lead_q <= lead_i;
       place_span_q          <= SPAN_W'(desc_i.length_tq) + SPAN_W'(cfg_i.guard_tq) +
                                SPAN_W'(desc_i.kind == GRANT_FRAME);
       place_start_offset_q <= start_offset_i;
       place_egress_offset_q <= egress_offset_i;
-      place_fixed_q <= desc_i.kind == GRANT_FIXED;
-      place_silent_q <= desc_i.kind == GRANT_FIXED && !llid_active(active_i, desc_i.llid);
-      place_blocks_q <= desc_i.kind != GRANT_FIXED && desc_i.kind != GRANT_DISCOVERY;
+      place_blocks_q <= desc_i.kind != GRANT_DISCOVERY;
       place_trimmable_q     <= desc_i.kind == GRANT_DYNAMIC &&
                                desc_i.total_bytes > bytes_t'(cfg_i.min_grant_bytes);
-      place_fixed_start_q <= fixed_delta_i.tq + TQ_W'(fixed_delta_i.phase >= ROUND_UP_PHASE);
-      place_fixed_end_q <= time_add(
-        desc_i.arrival,
-        '{
-          tq: TQ_W'(desc_i.length_tq) + TQ_W'(cfg_i.guard_tq) + TQ_W'(OFDMA),
-          phase: FIXED_END_PHASE
-        }
-      );
     end
     earliest_now_q <= time_add(now_i, s5_go ? lead_i : place_lead_q);
   end
@@ -201,7 +129,7 @@ module mo_timeline_place
   assign use_now = !tail_valid_i || time_before(tail_i, earliest_now_q);
   assign from_tail = place_from(
     tail_i,
-    place_rtt_q.phase,
+    place_rtt_phase_q,
     place_span_q,
     place_start_offset_q,
     place_egress_offset_q,
@@ -209,7 +137,7 @@ module mo_timeline_place
   );
   assign from_now = place_from(
     earliest_now_q,
-    place_rtt_q.phase,
+    place_rtt_phase_q,
     place_span_q,
     place_start_offset_q,
     place_egress_offset_q,
@@ -227,15 +155,9 @@ module mo_timeline_place
     head_start_i, from_tail.trim_tail
   );
 
-  assign fixed_arrival = time_add(tq_to_time(place_fixed_start_q), rtt_to_time(place_rtt_q));
-  assign fixed_tail = !tail_valid_i || time_before(
-    tail_i, place_fixed_end_q
-  ) ? place_fixed_end_q : tail_i;
 
   always_comb begin
-    if (place_fixed_q) begin
-      decision = place_silent_q ? DECIDE_SILENT : DECIDE_PUSH;
-    end else if (!place_blocks_q || !running_i) begin
+    if (!place_blocks_q || !running_i) begin
       decision = DECIDE_PUSH;
     end else if (!head_valid_i) begin
       decision = DECIDE_WAIT;
@@ -265,23 +187,11 @@ module mo_timeline_place
   // Placement offered to the output stage
   always_comb begin
     desc_o = place_desc_q;
-    if (place_fixed_q) begin
-      desc_o.start_tq = place_fixed_start_q;
-      if (OFDMA) begin
-        desc_o.latest_egress_tq = place_fixed_start_q - member_margin_i;
-      end else begin
-        desc_o.arrival          = fixed_arrival;
-        desc_o.latest_egress_tq = place_fixed_start_q - egress_margin_i;
-      end
-      tail_o     = fixed_tail;
-      earliest_o = place_desc_q.arrival;
-    end else begin
-      desc_o.start_tq = chosen.start;
-      desc_o.arrival = chosen.arrival;
-      desc_o.latest_egress_tq = chosen.egress;
-      tail_o = decision == DECIDE_TRIM || decision == DECIDE_PASS ? head_end_i : chosen.tail;
-      earliest_o = use_now ? earliest_now_q : tail_i;
-    end
+    desc_o.start_tq = chosen.start;
+    desc_o.arrival = chosen.arrival;
+    desc_o.latest_egress_tq = chosen.egress;
+    tail_o = decision == DECIDE_TRIM || decision == DECIDE_PASS ? head_end_i : chosen.tail;
+    earliest_o = use_now ? earliest_now_q : tail_i;
   end
 
   assign take_o          = s5_go;
@@ -294,8 +204,5 @@ module mo_timeline_place
   assign unused_inputs = ^{cfg_i, chosen.trim_tail};
 
   `MO_ASSERT(phase_range_a, place_valid_q |-> earliest_now_q.phase <= LAST_PHASE)
-  if (OFDMA) begin : g_ofdma_checks
-    `MO_ASSERT(group_blocks_a, s5_go && s5_member |-> s5_block_end <= BLOCKS_W'(NUM_BLOCKS))
-  end
 
 endmodule

@@ -212,7 +212,10 @@ module tb_timeline;
   longint unsigned rtt_table[MAX_LLIDS];
 
   // Model state
+  // Releases take a path of their own and may overtake the other requests,
+  // so they are kept in order apart from them
   request_t pending[$];
+  request_t release_pending[$];
   bit model_tail_valid;
   longint unsigned model_tail;
   longint unsigned model_prev_end;
@@ -251,10 +254,12 @@ module tb_timeline;
   // with 8 fraction bits), in the cycle floor(5 x that). Reservations are
   // generated period by period from the calendar bank that period uses.
   localparam longint unsigned EXACT_MOD = 64'd1 << 40;
-  // A release reaches its push within RELEASE_SLACK cycles of its release
-  // time while every receiver is ready. Under backpressure the timeline
-  // stalls, and the 540 TQ margin of the release lead bounds the delay.
-  localparam int unsigned RELEASE_SLACK = 500;
+  // A release reaches its push within RELEASE_BOUND cycles of its release
+  // time while every receiver is ready. That is 8 of the 10 TQ that the
+  // release lead leaves the timeline and the GATE builder together, and the
+  // builder keeps the other 2 TQ. Under backpressure the timeline stalls, and
+  // the 540 TQ margin of the release lead bounds the delay.
+  localparam int unsigned RELEASE_BOUND = 40;
   // Cycles from the release walker's step to cal_release_bank_o
   localparam int unsigned HANDOVER_SLACK = 20;
   localparam int unsigned RELEASE_SLACK_LOADED = 2_700;
@@ -449,7 +454,7 @@ module tb_timeline;
     horizon = cycles_add(cycles_of(now_before), 5 * longint'(cfg.release_lead_tq));
     if (cycles_before(horizon, item.astar)) fail("reservation released before its release time");
     late = cycles_sub(horizon, item.astar);
-    if (late > (backpressure_on ? RELEASE_SLACK_LOADED : RELEASE_SLACK)) begin
+    if (late > (backpressure_on ? RELEASE_SLACK_LOADED : RELEASE_BOUND)) begin
       fail($sformatf("reservation released %0d cycles late (%s)", late, phase_name));
     end
     if (backpressure_on && late > release_late_loaded_max) release_late_loaded_max = late;
@@ -741,6 +746,7 @@ module tb_timeline;
   // Model reset, with the sources and the ranging model
   task automatic clear_model();
     pending.delete();
+    release_pending.delete();
     model_tail_valid = 1'b0;
     response_due.delete();
     response_value.delete();
@@ -798,7 +804,7 @@ module tb_timeline;
         end
       end
       if (u_dut.u_output.trim_start) trim_now = now_before;
-      if (u_dut.u_input.take_release) begin
+      if (u_dut.u_release_path.release_take) begin
         request_t request;
         request = '{
           source: SOURCE_RELEASE,
@@ -810,11 +816,8 @@ module tb_timeline;
           offer_cycle: cycle
         };
         request.grant.llid = u_dut.release_llid;
-        if (int'(taken[0]) + int'(taken[1]) + int'(taken[2]) + int'(taken[3]) != 0) begin
-          fail("release taken with another request");
-        end
         if (!cal_model_on) fail("release while the calendar is off");
-        pending.push_back(request);
+        release_pending.push_back(request);
       end
       if (!cfg.sched_enable && cal_release_bank !== cal_active_bank) begin
         fail("release bank does not follow the active bank while stopped");
@@ -845,8 +848,27 @@ module tb_timeline;
         switch_seen = 1'b0;
       end
 
-      // Look-ups are made in request order
-      if (lookup_valid && lookup_ready) begin
+      // Look-ups are made in request order, on each path
+      if (lookup_valid && lookup_ready && u_dut.u_release_path.own_lookup) begin
+        int unsigned found;
+        found = release_pending.size();
+        for (int i = 0; i < release_pending.size(); i++) begin
+          if (!release_pending[i].rtt_known) begin
+            found = i;
+            break;
+          end
+        end
+        if (found == release_pending.size()) fail("look-up with no release waiting for one");
+        if (lookup_llid != release_pending[found].grant.llid) fail("release look-up for the wrong LLID");
+        release_pending[found].rtt_known = 1'b1;
+        begin
+          longint unsigned due;
+          due = cycle + 2 + $urandom_range(response_extra);
+          if (response_due.size() != 0 && due <= response_due[$]) due = response_due[$] + 1;
+          response_due.push_back(due);
+          response_value.push_back(rtt_table[lookup_llid]);
+        end
+      end else if (lookup_valid && lookup_ready) begin
         int unsigned found;
         found = pending.size();
         for (int i = 0; i < pending.size(); i++) begin
@@ -882,27 +904,28 @@ module tb_timeline;
       end else if (window_due) begin
         fail("discovery window not reported in the cycle after its push");
       end
-      if (gate_valid && pending.size() != 0 && pending[0].source == SOURCE_RELEASE) begin
-        void'(pending.pop_front());
-        if (gate.kind != GRANT_FIXED) fail("release pushed as another kind");
+      if (gate_valid && gate.kind == GRANT_FIXED) begin
+        if (release_pending.size() == 0) fail("fixed GATE with no release in flight");
+        if (!release_pending[0].rtt_known) fail("release pushed before its RTT look-up");
+        void'(release_pending.pop_front());
         check_release(1'b1);
         counts[SOURCE_RELEASE]++;
         index_counter   = index_counter + 1'b1;
         last_push_cycle = cycle;
       end else if (gate_valid) begin
-        if (gate.kind == GRANT_FIXED) fail("fixed GATE with no release in flight");
         check_push();
         index_counter   = index_counter + 1'b1;
         last_push_cycle = cycle;
       end else if (u_dut.u_output.settle && u_dut.u_output.out_decision_q == 2) begin
-        if (pending.size() == 0 || pending[0].source != SOURCE_RELEASE) fail("silent settle of no release");
-        void'(pending.pop_front());
+        if (release_pending.size() == 0) fail("silent settle of no release");
+        void'(release_pending.pop_front());
         check_release(1'b0);
         last_push_cycle = cycle;
-      end else if (pending.size() != 0 && cycle - last_push_cycle > STALL_LIMIT) begin
+      end else if (pending.size() + release_pending.size() != 0 &&
+                   cycle - last_push_cycle > STALL_LIMIT) begin
         fail("no placement for too long");
       end
-      if (pending.size() == 0) last_push_cycle = cycle;
+      if (pending.size() + release_pending.size() == 0) last_push_cycle = cycle;
       if (!(expect_ready && gate_ready)) stalled_cycles++;
     end
     now_prev = now_before;
@@ -1054,7 +1077,7 @@ module tb_timeline;
     gate_ready_rate = 100;
     lookup_ready_rate = 100;
     response_extra = 0;
-    while (pending.size() != 0 || move_valid || grant_valid || ack_valid || disc_valid ||
+    while (pending.size() != 0 || release_pending.size() != 0 || move_valid || grant_valid || ack_valid || disc_valid ||
            response_due.size() != 0 || response_valid) begin
       run(1);
       waited++;

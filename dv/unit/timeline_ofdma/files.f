@@ -11,4 +11,5 @@ rtl/mo_timeline_input.sv
 rtl/mo_timeline_lead.sv
 rtl/mo_timeline_place.sv
 rtl/mo_timeline_output.sv
+rtl/mo_timeline_release_path.sv
 rtl/mo_timeline.sv
