@@ -957,22 +957,22 @@ The output stage takes the release ahead of the placement stage whenever it
 is not holding a trim or another release and nothing settles in that cycle,
 and it holds the release until it settles. A dynamic request that it
 displaces stays in the placement stage and is placed again from the tail the
-release leaves, as after any other settle. Releases keep their
-order among themselves, and so do the other requests, so both expected-burst
-lists are still written in arrival order. A request that the placement stage
+release leaves, as after any other settle. Releases keep their order among
+themselves, and so do the other requests, so both expected-burst lists are
+still written in arrival order. A request that the placement stage
 placed before a block stays ahead of that block's reservations, because the
 walker drops the block only once the tail has passed it.
 
 From its release time to its push a release therefore takes about 10
 cycles (3 in the release walker and the rest on its path), plus at most one
 trim that the output stage holds when it arrives (about 10 cycles) and one
-settle, while the receivers and ranging are ready. The ``timeline`` unit test fails if a
-release takes more than 40 cycles (8 TQ) with every receiver ready, which
-leaves 2 TQ of the 10 TQ in the release lead margin for the GATE builder.
-Receivers that are not ready add their wait, which the rest of the 540 TQ
-margin covers. In the OFDMA build the members of one group are due together
-and follow each other at one every 2 cycles, so the last member of a large
-group waits longer.
+settle, while the receivers and ranging are ready. The ``timeline`` unit
+test fails if a release takes more than 40 cycles (8 TQ) with every
+receiver ready, which leaves 2 TQ of the 10 TQ in the release lead margin
+for the GATE builder. Receivers that are not ready add their wait, which the
+rest of the 540 TQ margin covers. In the OFDMA build the members of one
+group are due together and enter the path one after the other, so the last
+member of a large group waits longer.
 
 A fixed burst arrives within two cycles of A* because of the rounding, A*
 is within one cycle of the exact schedule, and the RTT is exact to one
@@ -1233,9 +1233,8 @@ set and gets a new expected entry. It keeps its size unless a block forces a
 trim, which a moved dynamic grant gets like a new one. Moves are served
 first, and a move waiting for the monitor's answer already holds the
 timeline input against every other request, so the builder's freed queue
-slot is always usable. A move reaches the timeline
-three cycles after the builder finds its GATE late, because it waits for
-that answer.
+slot is always usable. A move reaches the timeline three cycles after the
+builder finds its GATE late, because it waits for that answer.
 
 The timeline stalls while the burst monitor or the GATE builder is not
 ready, and grants then wait in the DBA as the flow-control section
