@@ -440,8 +440,9 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
        than one poll.
    * - Timeline input
      - internal
-     - releases of fixed reservations, then moves, then DBA grants, then
-       REGISTER_ACK grants, then discovery windows.
+     - moves, then DBA grants, then REGISTER_ACK grants, then discovery
+       windows. Releases of fixed reservations take the release path and
+       reach the output stage ahead of the placement stage.
    * - Timeline to burst monitor, to GATE builder
      - valid/ready
      - The timeline stalls while either is not ready. Grants then wait in
@@ -1751,8 +1752,7 @@ Discovery and registration
 ==========================
 
 Each LLID is ``FREE``, ``REGISTERING`` or ``ACTIVE``. Registration keeps
-one word per LLID in the LLID table (256 x 128 RAM), named the
-registration and timer tables in the Reset section.
+one word per LLID in the LLID table (256 x 128 RAM).
 
 .. list-table::
    :header-rows: 1
@@ -2825,7 +2825,7 @@ done.
 
    * - RAM
      - Walk after reset
-   * - registration and timer tables
+   * - registration's LLID table
      - every LLID cleared
    * - RTT table
      - every entry zero
@@ -2836,7 +2836,11 @@ done.
    * - counter RAM
      - every counter zero, and events that arrive during the walk are
        counted from zero
-   * - expected lists, timed queue, OFDMA frame records
+   * - burst monitor's cancel RAMs
+     - cleared in free cycles of their ports, starting in the first cycle,
+       while the list pointers keep pushes behind the clears
+   * - expected lists, the GATE builder's timed queue and payload RAM,
+       OFDMA frame records and member lists
      - not walked, because pointers reset and no entry is read before it is
        written
 
