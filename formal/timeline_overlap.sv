@@ -189,49 +189,54 @@ module mo_timeline_overlap
   mo_timeline #(
     .NUM_LLIDS(NUM_LLIDS)
   ) u_timeline (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .now_i              (now_q),
-    .cfg_i              (cfg),
-    .last_boundary_i    (boundary_q),
-    .cycle_boundary_i   (boundary),
-    .active_i           (active_i),
-    .epoch_i            ('0),
-    .cal_banks_i        (cal_banks),
-    .cal_counts_i       (cal_counts),
-    .cal_active_bank_i  (cal_active_bank),
-    .cal_release_bank_o (cal_release_bank),
-    .grant_valid_i      (grant_valid_i),
-    .grant_ready_o      (grant_ready_o),
-    .grant_i            (grant_i),
-    .ack_grant_valid_i  (ack_grant_valid_i),
-    .ack_grant_ready_o  (ack_grant_ready_o),
-    .ack_grant_i        (ack_grant_i),
-    .disc_req_valid_i   (disc_req_valid_i),
-    .disc_req_ready_o   (disc_req_ready_o),
-    .disc_req_i         (disc_req_i),
-    .move_valid_i       (move_valid_i),
-    .move_ready_o       (move_ready_o),
-    .move_i             (move_i),
-    .move_pending_i     (move_pending_i),
-    .disc_window_valid_o(disc_window_valid),
-    .disc_window_o      (disc_window),
-    .rtt_req_valid_o    (rtt_req_valid),
-    .rtt_req_ready_i    (rtt_req_ready_i),
-    .rtt_req_llid_o     (rtt_req_llid),
-    .rtt_rsp_valid_i    (lookup_q[LOOKUP_LATENCY-1]),
-    .rtt_rsp_i          (rtt_value_i),
-    .expect_valid_o     (expect_valid),
-    .expect_ready_i     (expect_ready_i),
-    .expect_o           (expect_data),
-    .expect_index_i     (expect_index_i),
-    .gate_valid_o       (gate_valid),
-    .gate_ready_i       (gate_ready_i),
-    .gate_o             (gate_data),
-    .gate_waiting_o     (gate_waiting),
-    .refund_valid_o     (refund_valid),
-    .refund_ready_i     (refund_ready_i),
-    .refund_o           (refund_data)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .now_i               (now_q),
+    .cfg_i               (cfg),
+    .last_boundary_i     (boundary_q),
+    .cycle_boundary_i    (boundary),
+    .active_i            (active_i),
+    .epoch_i             ('0),
+    .cal_banks_i         (cal_banks),
+    .cal_counts_i        (cal_counts),
+    .cal_active_bank_i   (cal_active_bank),
+    .cal_release_bank_o  (cal_release_bank),
+    .grant_valid_i       (grant_valid_i),
+    .grant_ready_o       (grant_ready_o),
+    .grant_i             (grant_i),
+    .ack_grant_valid_i   (ack_grant_valid_i),
+    .ack_grant_ready_o   (ack_grant_ready_o),
+    .ack_grant_i         (ack_grant_i),
+    .disc_req_valid_i    (disc_req_valid_i),
+    .disc_req_ready_o    (disc_req_ready_o),
+    .disc_req_i          (disc_req_i),
+    .move_valid_i        (move_valid_i),
+    .move_ready_o        (move_ready_o),
+    .move_i              (move_i),
+    .move_pending_i      (move_pending_i),
+    .frame_req_valid_i   (1'b0),
+    .frame_req_ready_o   (),
+    .frame_req_i         ('0),
+    .frame_placed_valid_o(),
+    .frame_placed_o      (),
+    .disc_window_valid_o (disc_window_valid),
+    .disc_window_o       (disc_window),
+    .rtt_req_valid_o     (rtt_req_valid),
+    .rtt_req_ready_i     (rtt_req_ready_i),
+    .rtt_req_llid_o      (rtt_req_llid),
+    .rtt_rsp_valid_i     (lookup_q[LOOKUP_LATENCY-1]),
+    .rtt_rsp_i           (rtt_value_i),
+    .expect_valid_o      (expect_valid),
+    .expect_ready_i      (expect_ready_i),
+    .expect_o            (expect_data),
+    .expect_index_i      (expect_index_i),
+    .gate_valid_o        (gate_valid),
+    .gate_ready_i        (gate_ready_i),
+    .gate_o              (gate_data),
+    .gate_waiting_o      (gate_waiting),
+    .refund_valid_o      (refund_valid),
+    .refund_ready_i      (refund_ready_i),
+    .refund_o            (refund_data)
   );
 
   // Pushed bursts
@@ -594,6 +599,18 @@ module mo_timeline_overlap
       (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FIXED) &&
       (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FIXED);
 
+  // The TDMA build never takes a frame request, but an induction step may
+  // start from a state that holds one, so we rule it out in every stage
+  logic no_frame;
+
+  assign no_frame = (!u_timeline.s1_valid_q || u_timeline.s1_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.s2_valid_q || u_timeline.s2_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.s3_valid_q || u_timeline.s3_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.place_valid_q || u_timeline.place_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.out_valid_q || u_timeline.out_desc_q.kind != GRANT_FRAME);
+
   // Helpers on the tracked ends
   logic tail_covers_last;
   logic watch_behind;
@@ -760,6 +777,8 @@ module mo_timeline_overlap
       !(started_q && u_timeline.place_valid_q) || u_timeline.earliest_now_q == earliest_now);
   calendar_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) RUNNING || calendar_idle);
+  no_frame_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) no_frame);
 `else
   // Environment
   start_phase_m :
@@ -825,6 +844,7 @@ module mo_timeline_overlap
   `MO_ASSERT(earliest_a,
              started_q && u_timeline.place_valid_q |-> u_timeline.earliest_now_q == earliest_now)
   `MO_ASSERT(calendar_idle_a, RUNNING || calendar_idle)
+  `MO_ASSERT(no_frame_a, no_frame)
   `MO_COVER(after_last_c, push_main && last_valid_q)
   `MO_COVER(after_lapse_c, push_main && !last_valid_q && placed_q)
   `MO_COVER(discovery_placed_c, push_main && expect_data.kind == GRANT_DISCOVERY)
