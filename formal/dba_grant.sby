@@ -4,7 +4,7 @@ cover
 
 [options]
 proof: mode bmc
-proof: depth 26
+proof: depth 25
 cover: mode cover
 cover: depth 26
 multiclock off

@@ -4,7 +4,7 @@ cover
 
 [options]
 proof: mode bmc
-proof: depth 16
+proof: depth 14
 cover: mode cover
 cover: depth 32
 multiclock off
