@@ -191,7 +191,7 @@ TEST_RESULTS += $(BUILD_DIR)/unit/$(1)/result
 .PHONY: $(BUILD_DIR)/unit/$(1)/result
 
 $(BUILD_DIR)/unit/$(1)/result:
-	@dir=$(BUILD_DIR)/unit/$(1); rm -f $$$$dir/result; mkdir -p $$$$dir; \
+	@dir=$(BUILD_DIR)/unit/$(1); rm -f $$$$dir/result $$$$dir/coverage.dat; mkdir -p $$$$dir; \
 	args=""; \
 	grep -q -x '$(2)/tb.sv' $(2)/files.f 2>/dev/null || args=$(2)/tb.sv; \
 	if [ -n "$(3)" ]; then \
@@ -229,16 +229,20 @@ $(foreach dir,$(UNIT_DIRS),$(if $(call unit_variants,$(dir)),\
   $(eval $(call UNIT_RULES,$(notdir $(dir)),$(dir),))))
 
 # Top-level tests report PASS and FAIL lines of the same form. Anything after
-# the name on a PASS line is dropped from the summary.
+# the name on a PASS line is dropped from the summary. Coverage models are
+# built in a folder of their own, because dv/top rebuilds a model only when
+# a source changes and would otherwise run a plain one.
 ifneq ($(wildcard dv/top/Makefile),)
 TEST_RESULTS += $(BUILD_DIR)/top/result
+TOP_COVERAGE_DIR := $(BUILD_DIR)/top/coverage
 
 .PHONY: $(BUILD_DIR)/top/result
 
 $(BUILD_DIR)/top/result:
 	@dir=$(BUILD_DIR)/top; rm -f $$dir/result; mkdir -p $$dir; \
 	status=0; \
-	$(MAKE) -C dv/top test $(if $(COVERAGE),OUT=$(abspath $(BUILD_DIR))/top) >$$dir/test.log 2>&1 \
+	$(if $(COVERAGE),rm -f $(TOP_COVERAGE_DIR)/log/*.dat;) \
+	$(MAKE) -C dv/top test $(if $(COVERAGE),OUT=$(abspath $(TOP_COVERAGE_DIR))) >$$dir/test.log 2>&1 \
 	  || status=$$?; \
 	grep -E '^(PASS [^ ]+( |$$)|FAIL [^ ]+: )' $$dir/test.log \
 	  | sed -E 's/^(PASS [^ ]+) .*/\1/' >$$dir/result || true; \
@@ -281,33 +285,39 @@ test:
 	  }'
 
 # Coverage
-# Every test is built again with line, branch and cover-property counts under
-# $(BUILD_DIR)/coverage/, and the data of all runs is merged into one file.
+# With COVERAGE set, the data comes from the test run of the same make
+# command (make test coverage COVERAGE=1), which CI uses to run the tests only
+# once. Without it the tests run again with coverage under $(BUILD_DIR)/coverage/.
+# Reports always go to $(BUILD_DIR)/coverage/.
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_RUN_DIR := $(if $(COVERAGE),$(BUILD_DIR),$(COVERAGE_DIR))
 COVERAGE_GOAL := 90
 
 coverage:
-	@rm -rf $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/top/log/*.dat $(COVERAGE_DIR)/merged.dat \
-	  $(COVERAGE_DIR)/annotated
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/uncovered.txt
 	@status=0; \
-	$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) COVERAGE=1 || status=1; \
+	$(if $(COVERAGE),,$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) COVERAGE=1 || status=1;) \
 	data=""; \
-	for result in $(patsubst $(BUILD_DIR)/%,$(COVERAGE_DIR)/%,$(filter $(BUILD_DIR)/unit/%,$(TEST_RESULTS))); do \
+	for result in $(patsubst $(BUILD_DIR)/%,$(COVERAGE_RUN_DIR)/%,$(filter $(BUILD_DIR)/unit/%,$(TEST_RESULTS))); do \
 	  file=$$(dirname $$result)/coverage.dat; \
 	  if [ -s $$file ]; then data="$$data $$file"; \
 	  else echo "FAIL coverage: no data from $$(basename $$(dirname $$result))"; status=1; fi; \
 	done; \
 	if [ -f dv/top/Makefile ]; then \
-	  for name in $$(sed -E 's/^[A-Z]+ ([^ :]+).*/\1/' $(COVERAGE_DIR)/top/result); do \
-	    file=$(COVERAGE_DIR)/top/log/$$name.dat; \
+	  names=$$(sed -E 's/^[A-Z]+ ([^ :]+).*/\1/' $(COVERAGE_RUN_DIR)/top/result 2>/dev/null || true); \
+	  [ -n "$$names" ] || { echo "FAIL coverage: no top-level results in $(COVERAGE_RUN_DIR)/top"; status=1; }; \
+	  for name in $$names; do \
+	    file=$(COVERAGE_RUN_DIR)/top/coverage/log/$$name.dat; \
 	    if [ -s $$file ]; then data="$$data $$file"; \
 	    else echo "FAIL coverage: no data from $$name"; status=1; fi; \
 	  done; \
 	fi; \
+	if [ -z "$$data" ]; then echo "FAIL coverage: no coverage data at all"; exit 1; fi; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat >/dev/null; \
-	dv/coverage/report --goal $(COVERAGE_GOAL) --exclusions dv/coverage/exclusions \
+	dv/coverage/report --goal $(COVERAGE_GOAL) --exclusions dv/coverage/exclusions --plan dv/coverage/plan \
 	  --uncovered $(COVERAGE_DIR)/uncovered.txt $(COVERAGE_DIR)/merged.dat || status=1; \
 	exit $$status
 
