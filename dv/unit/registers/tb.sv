@@ -2428,6 +2428,71 @@ module tb_registers;
     end
   endtask
 
+  // Writes that meet a busy access. An access started during the reset walks
+  // stays busy until they end, at least 128 cycles, so every write below
+  // lands while GO reads 1 and must be ignored. The monitor checks the table
+  // port and the counter read port against the model, and the read-back
+  // after the accesses checks the registers. A counter of an LLID above
+  // NUM_LLIDS reads zero.
+  task automatic writes_while_busy();
+    logic [127:0] entry;
+    logic [ 31:0] data;
+    int unsigned  polls;
+    entry = random_entry(TABLE_SLA);
+    apply_reset(3);
+    axi_write(REG_STAT_CTRL, GO | (32'd2 << STAT_CTRL_COUNTER_LSB) | 32'd5);
+    table_access(TABLE_SLA, 8'd7, 1'b1, entry, 1'b0);
+    axi_write(REG_STAT_CTRL, GO | (32'd6 << STAT_CTRL_COUNTER_LSB) | 32'd9);
+    for (int word = 0; word < 4; word++) begin
+      axi_write(REG_TABLE_DATA0 + reg_addr_t'(4 * word), ~entry[32*word+:32]);
+    end
+    axi_write(REG_TABLE_CTRL, GO | (32'(TABLE_LLID) << TABLE_CTRL_SELECT_LSB) | 32'd3);
+
+    axi_read(REG_TABLE_CTRL, data);
+    if (!data[TABLE_CTRL_GO] || init_done) begin
+      fail("the table access ended before the writes meant to meet it busy");
+    end
+    axi_read(REG_STAT_CTRL, data);
+    if (!data[STAT_CTRL_GO] || init_done) begin
+      fail("the counter read ended before the write meant to meet it busy");
+    end
+
+    wait_table_idle();
+    polls = 0;
+    do begin
+      axi_read(REG_STAT_CTRL, data);
+      if (++polls > OP_BOUND) begin
+        fail("STAT_CTRL.GO never cleared");
+        break;
+      end
+    end while (data[STAT_CTRL_GO]);
+    wait_cycles(4);
+    axi_read(REG_TABLE_CTRL, data);
+    axi_read(REG_STAT_CTRL, data);
+    for (int word = 0; word < 4; word++) begin
+      axi_read(REG_TABLE_DATA0 + reg_addr_t'(4 * word), data);
+      if (data != entry[32*word+:32]) begin
+        fail($sformatf("TABLE_DATA%0d read 0x%08h after a write while busy, expected 0x%08h", word,
+                       data, entry[32*word+:32]));
+      end
+    end
+    table_read_check(TABLE_SLA, 8'd7, entry);
+
+    axi_write(REG_STAT_CTRL, GO | (32'd1 << STAT_CTRL_COUNTER_LSB) | 32'(NUM_LLIDS + 72));
+    polls = 0;
+    do begin
+      axi_read(REG_STAT_CTRL, data);
+      if (++polls > OP_BOUND) begin
+        fail("STAT_CTRL.GO never cleared");
+        break;
+      end
+    end while (data[STAT_CTRL_GO]);
+    axi_read(REG_STAT_DATA, data);
+    if (data != '0) begin
+      fail($sformatf("counter of LLID %0d read 0x%08h, expected zero", NUM_LLIDS + 72, data));
+    end
+  endtask
+
   // Watchdog
   initial begin
     wait_cycles(WATCHDOG_CYCLES);
@@ -2476,6 +2541,7 @@ module tb_registers;
     reset_mid_transaction();
     events_on = 1'b0;
     enable_after_reset();
+    writes_while_busy();
 
     if (same_cycle_pairs == 0) begin
       fail("no read and write of one register met in one cycle");
