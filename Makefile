@@ -253,7 +253,8 @@ $(BUILD_DIR)/top/result:
 	fi
 endif
 
-test-jobs: $(TEST_RESULTS)
+# The top-level run goes first, because its two model builds take longest
+test-jobs: $(filter $(BUILD_DIR)/top/%,$(TEST_RESULTS)) $(TEST_RESULTS)
 
 # Results in a fixed order, with known issues turned into XFAIL or XPASS
 test:

@@ -718,6 +718,84 @@ the coverage target reports every one that is never hit.
      - each interrupt cause set as it is cleared, a read and write of one
        register in one cycle, each locked register written while running
 
+``dv/coverage/plan`` names the ``MO_COVER`` points that count each point of
+this table, and the coverage target prints every point of the plan with
+their hits. A point that no ``MO_COVER`` counts is printed as not collected
+and does not fail the target. In the last run TBD_PLAN of the 71 points were
+collected. The points without a ``MO_COVER`` are the parser's drop reasons,
+two reasons in one frame and a payload frame with a bad FCS, the three
+ranging points, the DBA's classes, a REPORT stored as pending and a plain
+refund, the timeline's rounding deltas, a discovery window spanning
+reservations, a move and a burst across the clock wrap, the GATE builder's
+queues offered and a stale drop, the burst monitor's results, rogue and
+stale bursts, the statistics FIFOs full and the locked registers written
+while running. Some unit tests count such cases themselves and fail when
+one is missing (``dba`` and ``crc32``, for example), but the coverage data
+does not hold those counts.
+
+Coverage
+========
+
+CI builds every test once with Verilator's line and user coverage
+(``make test COVERAGE=1``) and takes both the results and the coverage data
+from that run, so the tests are not run twice. ``make coverage COVERAGE=1``
+then merges the data of every unit test and every top-level test of both
+builds and checks it. Run on its own, ``make coverage`` first runs the tests
+again with coverage under ``build/coverage/``. Either way the reports go to
+``build/coverage/``: the merged data, the annotated sources and
+``uncovered.txt``, which lists every point that was missed.
+
+The data holds both builds. The unit tests include ``ofdma_allocator``,
+``timeline_ofdma`` and ``burst_monitor_ofdma``, and the top-level tests run
+one model of ``rtl/mo_tdma.f`` and one of ``rtl/mo_ofdma.f``, so the
+``mo_ofdma_*`` modules and the OFDMA arms of the shared ones are counted.
+The line points are block bodies, case items and ``else if`` arms, and the
+branch points are both arms of every ``if`` (a missing ``else`` included)
+and of every ``?:``. A point counts as hit when any instance hits it. Package
+functions carry no points in Verilator 5.052, so the package files are
+listed as not measured.
+
+The target fails when any of these holds:
+
+* fewer than 90% of the points of ``rtl/`` are hit (macro models left out)
+* a test left no coverage data, or a module of ``rtl/`` has no points
+* an ``MO_COVER`` point is never hit
+* an exclusion matches no point, matches more than one line, or names a
+  point that a test hits
+
+Each line of ``dv/coverage/exclusions`` gives the file, the text of the
+line, the point on it (``if``, ``else``, ``case``, a cover name or ``*``)
+and the reason it cannot be reached. The line is found by its text, so an
+exclusion follows its line when the file above it changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+TBD_COVERAGE_ROWS
+
+Formal checks
+=============
+
+``make formal`` runs the SymbiYosys proofs of ``formal/`` at
+``NUM_LLIDS`` = 4 and, for each, the same properties as concurrent SVA in a
+Verilator run with random legal inputs (seeds 1 and 2). It prints every
+property with its mode, depth and result, and fails on a property that does
+not reach the result its proof states. ``formal/README.rst`` describes the
+wrappers, their assumptions and what each proof leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 20 20
+
+   * - Proof
+     - Properties
+     - Result
+     - Run time
+TBD_FORMAL_ROWS
+
 CI targets
 ==========
 
@@ -744,33 +822,17 @@ CI targets
      - outside CI
      - the registration and DBA pipeline models with rumur
    * - ``coverage``
-     - outside CI until every unit runs at the top
-     - every test built again with Verilator's line and user coverage. The
-       line points are block bodies, case items and ``else if`` arms, and the
-       branch points are both arms of every ``if`` (a missing ``else``
-       included) and of every ``?:``. Package functions carry no points in
-       Verilator 5.052, so the package files are listed as not measured. The
-       target needs 90% of the points of ``rtl/`` (macro models left out),
-       every exclusion in ``dv/coverage/exclusions`` with its reason, and
-       every ``MO_COVER`` point hit. Cover points of this plan that exist
-       only as harness counts are not collected yet.
+     - every landing
+     - the coverage data of the ``test`` run, which CI builds with coverage,
+       against 90% of the RTL's lines and branches, every exclusion with
+       its reason, and every ``MO_COVER`` point hit (Coverage, above)
    * - ``formal``
-     - outside CI until every unit runs at the top
-     - SymbiYosys at ``NUM_LLIDS`` = 4 (``formal/README.rst``). Every pair
-       of expected bursts from the timeline is apart by the guard time,
-       across the main and reservation streams, a discovery window and a
-       reservation excepted. This is proved by k-induction at depth 16 with
-       the scheduler stopped, and checked to a bound of 16 cycles with the
-       scheduler running on a calendar of up to 3 entries per bank, which
-       reaches the walkers' start and bank swaps but no fixed burst, pass
-       or trim. The DBA's grant bound and one grant
-       in service per LLID are checked to a bound of 36 cycles. Each
-       property is also written as concurrent SVA and run in Verilator with
-       random legal inputs, the running timeline for 1,000,000 cycles with
-       trims and a check of every pair of bursts. Still planned: no grant
-       beyond its tokens, no GATE for a stale epoch, nothing lost or
-       duplicated in the expected lists and descriptor queues, a REPORT
-       granted within a bound, and an unbounded proof with the calendar.
+     - every landing
+     - SymbiYosys at ``NUM_LLIDS`` = 4 and the same properties in Verilator
+       (Formal checks, above). Still planned: no GATE for a stale epoch,
+       nothing lost or duplicated in the expected lists and descriptor
+       queues, a REPORT granted within a bound, and an unbounded proof with
+       the calendar.
    * - ``mutants``
      - every landing
      - 30 one-line RTL faults drawn once across the units, half in control
