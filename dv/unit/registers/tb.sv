@@ -2203,6 +2203,15 @@ module tb_registers;
     one_setting("15 reservations, 17 periods within the release lead", REG_RELEASE_LEAD,
                 32'd125000, 1'b1);
     write_calendar(4);
+
+    // Period counts at their limit. A period of 1/256 TQ stops the count at
+    // 256, and the largest lead over 4,096 TQ periods keeps it running for
+    // 256 cycles, which can outlast the table checks.
+    one_setting("cycle period of 1/256 TQ", REG_CYCLE_PERIOD, 32'h1, 1'b0);
+    axi_write(REG_CYCLE_PERIOD, 32'h0010_0000);
+    axi_write(REG_RELEASE_LEAD, 32'h000F_FFFF);
+    enable_case("release lead of 1,048,575 TQ over 4,096 TQ periods", enable_violation() == "");
+    write_baseline();
   endtask
 
   // Derived values for random legal settings against our own arithmetic.
@@ -2430,10 +2439,11 @@ module tb_registers;
 
   // Writes that meet a busy access. An access started during the reset walks
   // stays busy until they end, at least 128 cycles, so every write below
-  // lands while GO reads 1 and must be ignored. The monitor checks the table
-  // port and the counter read port against the model, and the read-back
-  // after the accesses checks the registers. A counter of an LLID above
-  // NUM_LLIDS reads zero.
+  // lands while GO reads 1 and must be ignored, and the swap command is held
+  // until the access is done. The monitor checks the table port, the counter
+  // read port and the swap pulse against the model, and the read-back after
+  // the accesses checks the registers. A counter of an LLID above NUM_LLIDS
+  // reads zero.
   task automatic writes_while_busy();
     logic [127:0] entry;
     logic [ 31:0] data;
@@ -2441,20 +2451,22 @@ module tb_registers;
     entry = random_entry(TABLE_SLA);
     apply_reset(3);
     axi_write(REG_STAT_CTRL, GO | (32'd2 << STAT_CTRL_COUNTER_LSB) | 32'd5);
-    table_access(TABLE_SLA, 8'd7, 1'b1, entry, 1'b0);
     axi_write(REG_STAT_CTRL, GO | (32'd6 << STAT_CTRL_COUNTER_LSB) | 32'd9);
+    axi_read(REG_STAT_CTRL, data);
+    if (!data[STAT_CTRL_GO] || init_done) begin
+      fail("the counter read ended before the write meant to meet it busy");
+    end
+
+    table_access(TABLE_SLA, 8'd7, 1'b1, entry, 1'b0);
     for (int word = 0; word < 4; word++) begin
       axi_write(REG_TABLE_DATA0 + reg_addr_t'(4 * word), ~entry[32*word+:32]);
     end
     axi_write(REG_TABLE_CTRL, GO | (32'(TABLE_LLID) << TABLE_CTRL_SELECT_LSB) | 32'd3);
+    axi_write(REG_COMMAND, 32'h1 << COMMAND_TABLE_SWAP);
 
     axi_read(REG_TABLE_CTRL, data);
     if (!data[TABLE_CTRL_GO] || init_done) begin
       fail("the table access ended before the writes meant to meet it busy");
-    end
-    axi_read(REG_STAT_CTRL, data);
-    if (!data[STAT_CTRL_GO] || init_done) begin
-      fail("the counter read ended before the write meant to meet it busy");
     end
 
     wait_table_idle();
@@ -2466,6 +2478,7 @@ module tb_registers;
         break;
       end
     end while (data[STAT_CTRL_GO]);
+    wait_swap_done();
     wait_cycles(4);
     axi_read(REG_TABLE_CTRL, data);
     axi_read(REG_STAT_CTRL, data);
