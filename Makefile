@@ -24,11 +24,13 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -j $(VERILATOR_JOBS)
 SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
 
-# Coverage builds, set by the coverage target for its own test run
+# Coverage builds, set by the coverage target for its own test run. A unit
+# test listed in dv/coverage/uninstrumented runs without coverage, because its
+# instrumented build does not behave as the plain one.
 COVERAGE ?=
-ifneq ($(COVERAGE),)
-VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
-endif
+COVERAGE_SIM_FLAGS := --coverage-line --coverage-user
+UNINSTRUMENTED := $(shell awk -F '\t' '!/^\#/ && NF { print $$1 }' dv/coverage/uninstrumented 2>/dev/null)
+unit_coverage = $(if $(COVERAGE),$(if $(filter $(1),$(UNINSTRUMENTED)),,yes))
 
 # Generated C++ goes through ccache when the machine has it
 OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
@@ -202,14 +204,15 @@ $(BUILD_DIR)/unit/$(1)/result:
 	elif ! top=$$$$(sed -n -E 's/^[[:space:]]*module[[:space:]]+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' \
 	      $(2)/tb.sv | tail -n 1) || [ -z "$$$$top" ]; then \
 	  echo "FAIL $(1): no module in $(2)/tb.sv" >$$$$dir/result; \
-	elif ! verilator $(VERILATOR_SIM_FLAGS) --top-module $$$$top --prefix Vtb -f $(2)/files.f \
+	elif ! verilator $(VERILATOR_SIM_FLAGS) $(if $(call unit_coverage,$(1)),$(COVERAGE_SIM_FLAGS)) \
+	    --top-module $$$$top --prefix Vtb -f $(2)/files.f \
 	    $$$$args -Mdir $$$$dir/obj >$$$$dir/build.log 2>&1; then \
 	  echo "FAIL $(1): build failed: $$$$(grep -m1 -E '%Error|error:' $$$$dir/build.log)" \
 	    >$$$$dir/result; \
 	else \
 	  status=0; \
 	  timeout $(SIM_TIMEOUT) $$$$dir/obj/Vtb $(SIM_FLAGS) +test_name=$(1) \
-	    $(if $(COVERAGE),+verilator+coverage+file+$$$$dir/coverage.dat) >$$$$dir/run.log 2>&1 \
+	    $(if $(call unit_coverage,$(1)),+verilator+coverage+file+$$$$dir/coverage.dat) >$$$$dir/run.log 2>&1 \
 	    || status=$$$$?; \
 	  fail_line=$$$$(grep -m1 -E '^FAIL $(1): ' $$$$dir/run.log || true); \
 	  if [ $$$$status -eq 0 ] && [ -z "$$$$fail_line" ] && grep -q -E '^PASS $(1)( |$$$$)' $$$$dir/run.log; then \
@@ -301,7 +304,11 @@ coverage:
 	@status=0; \
 	$(if $(COVERAGE),,$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) COVERAGE=1 || status=1;) \
 	data=""; \
-	for result in $(patsubst $(BUILD_DIR)/%,$(COVERAGE_RUN_DIR)/%,$(filter $(BUILD_DIR)/unit/%,$(TEST_RESULTS))); do \
+	for name in $(UNINSTRUMENTED); do \
+	  echo "coverage: $$name ran without coverage, see dv/coverage/uninstrumented"; \
+	done; \
+	for result in $(patsubst $(BUILD_DIR)/%,$(COVERAGE_RUN_DIR)/%,$(filter-out \
+	    $(patsubst %,$(BUILD_DIR)/unit/%/result,$(UNINSTRUMENTED)),$(filter $(BUILD_DIR)/unit/%,$(TEST_RESULTS)))); do \
 	  file=$$(dirname $$result)/coverage.dat; \
 	  if [ -s $$file ]; then data="$$data $$file"; \
 	  else echo "FAIL coverage: no data from $$(basename $$(dirname $$result))"; status=1; fi; \
