@@ -721,7 +721,7 @@ the coverage target reports every one that is never hit.
 ``dv/coverage/plan`` names the ``MO_COVER`` points that count each point of
 this table, and the coverage target prints every point of the plan with
 their hits. A point that no ``MO_COVER`` counts is printed as not collected
-and does not fail the target. In the last run TBD_PLAN of the 71 points were
+and does not fail the target. In the last run 51 of the 71 points were
 collected. The points without a ``MO_COVER`` are the parser's drop reasons,
 two reasons in one frame and a payload frame with a bad FCS, the three
 ranging points, the DBA's classes, a REPORT stored as pending and a plain
@@ -774,7 +774,33 @@ exclusion follows its line when the file above it changes.
 
    * - Figure
      - Value
-TBD_COVERAGE_ROWS
+   * - measured by
+     - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in
+       ``.ci/run``, on a clean clone of this version
+   * - lines and branches of ``rtl/``
+     - 1,920 of 1,939 points (99.0%): 800 of 809 line points and 1,120 of
+       1,130 branch points over 48 files
+   * - ``MO_COVER`` points
+     - 138 of 150 hit, 5 excluded and 7 known misses
+   * - exclusions
+     - 11 (``dv/coverage/exclusions``)
+   * - test plan cover points
+     - 51 of 71 collected, every collected one hit but the known misses
+   * - tests in the data
+     - 22 unit tests, 35 TDMA and 6 OFDMA top-level tests
+
+The timeline unit test runs without coverage, as listed in
+``dv/coverage/uninstrumented``. Its instrumented build runs into the test's
+watchdog at cycle 5,000,000 with seed 1 while the plain build passes, so
+its lines are counted from ``timeline_ofdma`` and the top-level tests only.
+The cover points that no test reaches yet are listed with their reasons in
+``dv/coverage/known_misses``. They are printed as known misses and do not
+fail the target, but one that a test hits fails it until it leaves the
+list. In the last run the missed points outside the units being reworked
+were the saturated OFDMA frame length (``mo_ofdma_allocator``), a cycle
+period below the minimum in ``mo_time_base`` and the saturated byte count
+of ``mo_us_parser``, together with the ``refund_wait_c`` and
+``derive_last_c`` covers.
 
 Formal checks
 =============
@@ -794,7 +820,32 @@ wrappers, their assumptions and what each proof leaves out.
      - Properties
      - Result
      - Run time
-TBD_FORMAL_ROWS
+   * - ``timeline_overlap`` (scheduler stopped)
+     - ``apart_a``, ``no_overlap_a``, ``after_now_a``, ``fixed_order_a`` and
+       19 helper invariants
+     - proved by k-induction, depth 16
+     - 290 s
+   * - ``timeline_overlap_calendar`` (scheduler running, 3 calendar entries
+       a bank)
+     - the same four and 16 of the helpers
+     - no counterexample to depth 14
+     - 125 s
+   * - ``dba_grant`` (4 LLIDs)
+     - ``within_window_a``, ``poll_empty_a``, ``grant_legal_a``,
+       ``one_in_service_a``, ``within_tokens_a``
+     - no counterexample to depth 25 (ABC ``bmc3``)
+     - 200 s
+   * - Verilator runs of the three wrappers
+     - every property above, and ``within_request_a`` of the DBA
+     - pass with seeds 1 and 2
+     - included above
+
+The figures come from ``make formal`` in ``.ci/run`` on a clean clone, with
+the proofs running side by side on a machine shared with other jobs (load
+average about 10 on 8 cores). The whole target took 292 s. The running
+timeline check reaches the walkers' start and bank swaps but no fixed
+burst, pass or trim, and the DBA check reaches the grants that leave in
+steps 23 and 24, so those events are checked in the Verilator runs only.
 
 CI targets
 ==========
