@@ -759,7 +759,8 @@ The target fails when any of these holds:
 
 * fewer than 90% of the points of ``rtl/`` are hit (macro models left out)
 * a test left no coverage data, or a module of ``rtl/`` has no points
-* an ``MO_COVER`` point is never hit
+* an ``MO_COVER`` point is never hit and is not a known miss, or a known
+  miss is hit
 * an exclusion matches no point, matches more than one line, or names a
   point that a test hits
 
@@ -776,7 +777,9 @@ exclusion follows its line when the file above it changes.
      - Value
    * - measured by
      - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in
-       ``.ci/run``, on a clean clone of this version
+       ``.ci/run`` on a clean clone. In that run the timeline unit test was
+       still instrumented, failed as described below and left no data, so
+       the data matches a run of this version.
    * - lines and branches of ``rtl/``
      - 1,920 of 1,939 points (99.0%): 800 of 809 line points and 1,120 of
        1,130 branch points over 48 files
@@ -790,9 +793,11 @@ exclusion follows its line when the file above it changes.
      - 22 unit tests, 35 TDMA and 6 OFDMA top-level tests
 
 The timeline unit test runs without coverage, as listed in
-``dv/coverage/uninstrumented``. Its instrumented build runs into the test's
-watchdog at cycle 5,000,000 with seed 1 while the plain build passes, so
-its lines are counted from ``timeline_ofdma`` and the top-level tests only.
+``dv/coverage/uninstrumented``. Its instrumented build fails with seeds 1
+and 2 (the test's watchdog at cycle 5,000,000, and a GATE already late when
+pushed at cycle 692,279) while the plain build passes with both. We have not
+found the cause yet. Its lines are counted from ``timeline_ofdma`` and the
+top-level tests only.
 The cover points that no test reaches yet are listed with their reasons in
 ``dv/coverage/known_misses``. They are printed as known misses and do not
 fail the target, but one that a test hits fails it until it leaves the
