@@ -232,9 +232,11 @@ $(foreach dir,$(UNIT_DIRS),$(if $(call unit_variants,$(dir)),\
   $(eval $(call UNIT_RULES,$(notdir $(dir)),$(dir),))))
 
 # Top-level tests report PASS and FAIL lines of the same form. Anything after
-# the name on a PASS line is dropped from the summary. Coverage models are
-# built in a folder of their own, because dv/top rebuilds a model only when
-# a source changes and would otherwise run a plain one.
+# the name on a PASS line is dropped from the summary. Both models are built
+# side by side first, and dv/top then finds them up to date, or builds a
+# failed one again and reports it. Coverage models are built in a folder of
+# their own, because dv/top rebuilds a model only when a source changes and
+# would otherwise run a plain one.
 ifneq ($(wildcard dv/top/Makefile),)
 TEST_RESULTS += $(BUILD_DIR)/top/result
 TOP_COVERAGE_DIR := $(BUILD_DIR)/top/coverage
@@ -245,6 +247,8 @@ $(BUILD_DIR)/top/result:
 	@dir=$(BUILD_DIR)/top; rm -f $$dir/result; mkdir -p $$dir; \
 	status=0; \
 	$(if $(COVERAGE),rm -f $(TOP_COVERAGE_DIR)/log/*.dat;) \
+	$(MAKE) -C dv/top -j2 build build-ofdma $(if $(COVERAGE),OUT=$(abspath $(TOP_COVERAGE_DIR))) \
+	  >$$dir/models.log 2>&1 || true; \
 	$(MAKE) -C dv/top test $(if $(COVERAGE),OUT=$(abspath $(TOP_COVERAGE_DIR))) >$$dir/test.log 2>&1 \
 	  || status=$$?; \
 	grep -E '^(PASS [^ ]+( |$$)|FAIL [^ ]+: )' $$dir/test.log \
