@@ -792,6 +792,12 @@ exclusion follows its line when the file above it changes.
    * - tests in the data
      - 22 unit tests, 35 TDMA and 6 OFDMA top-level tests
 
+In that run, on a machine shared with other jobs (load average 10 to 20 on
+8 cores), the instrumented test run took 1,623 s and the coverage report
+4 s. The whole of ``.ci/run`` took 3,209 s and 10,580 s of CPU time, so a
+2-core machine needs about 90 minutes for it. The two top-level models now
+build side by side, which that run did not yet do.
+
 The timeline unit test runs without coverage, as listed in
 ``dv/coverage/uninstrumented``. Its instrumented build fails with seeds 1
 and 2 (the test's watchdog at cycle 5,000,000, and a GATE already late when
