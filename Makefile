@@ -24,11 +24,13 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -j $(VERILATOR_JOBS)
 SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
 
-# Coverage builds, set by the coverage target for its own test run
+# Coverage builds, set by the coverage target for its own test run. A unit
+# test listed in dv/coverage/uninstrumented runs without coverage, because its
+# instrumented build does not behave as the plain one.
 COVERAGE ?=
-ifneq ($(COVERAGE),)
-VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
-endif
+COVERAGE_SIM_FLAGS := --coverage-line --coverage-user
+UNINSTRUMENTED := $(shell awk -F '\t' '!/^\#/ && NF { print $$1 }' dv/coverage/uninstrumented 2>/dev/null)
+unit_coverage = $(if $(COVERAGE),$(if $(filter $(1),$(UNINSTRUMENTED)),,yes))
 
 # Generated C++ goes through ccache when the machine has it
 OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
@@ -191,7 +193,7 @@ TEST_RESULTS += $(BUILD_DIR)/unit/$(1)/result
 .PHONY: $(BUILD_DIR)/unit/$(1)/result
 
 $(BUILD_DIR)/unit/$(1)/result:
-	@dir=$(BUILD_DIR)/unit/$(1); rm -f $$$$dir/result; mkdir -p $$$$dir; \
+	@dir=$(BUILD_DIR)/unit/$(1); rm -f $$$$dir/result $$$$dir/coverage.dat; mkdir -p $$$$dir; \
 	args=""; \
 	grep -q -x '$(2)/tb.sv' $(2)/files.f 2>/dev/null || args=$(2)/tb.sv; \
 	if [ -n "$(3)" ]; then \
@@ -202,14 +204,15 @@ $(BUILD_DIR)/unit/$(1)/result:
 	elif ! top=$$$$(sed -n -E 's/^[[:space:]]*module[[:space:]]+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' \
 	      $(2)/tb.sv | tail -n 1) || [ -z "$$$$top" ]; then \
 	  echo "FAIL $(1): no module in $(2)/tb.sv" >$$$$dir/result; \
-	elif ! verilator $(VERILATOR_SIM_FLAGS) --top-module $$$$top --prefix Vtb -f $(2)/files.f \
+	elif ! verilator $(VERILATOR_SIM_FLAGS) $(if $(call unit_coverage,$(1)),$(COVERAGE_SIM_FLAGS)) \
+	    --top-module $$$$top --prefix Vtb -f $(2)/files.f \
 	    $$$$args -Mdir $$$$dir/obj >$$$$dir/build.log 2>&1; then \
 	  echo "FAIL $(1): build failed: $$$$(grep -m1 -E '%Error|error:' $$$$dir/build.log)" \
 	    >$$$$dir/result; \
 	else \
 	  status=0; \
 	  timeout $(SIM_TIMEOUT) $$$$dir/obj/Vtb $(SIM_FLAGS) +test_name=$(1) \
-	    $(if $(COVERAGE),+verilator+coverage+file+$$$$dir/coverage.dat) >$$$$dir/run.log 2>&1 \
+	    $(if $(call unit_coverage,$(1)),+verilator+coverage+file+$$$$dir/coverage.dat) >$$$$dir/run.log 2>&1 \
 	    || status=$$$$?; \
 	  fail_line=$$$$(grep -m1 -E '^FAIL $(1): ' $$$$dir/run.log || true); \
 	  if [ $$$$status -eq 0 ] && [ -z "$$$$fail_line" ] && grep -q -E '^PASS $(1)( |$$$$)' $$$$dir/run.log; then \
@@ -229,16 +232,24 @@ $(foreach dir,$(UNIT_DIRS),$(if $(call unit_variants,$(dir)),\
   $(eval $(call UNIT_RULES,$(notdir $(dir)),$(dir),))))
 
 # Top-level tests report PASS and FAIL lines of the same form. Anything after
-# the name on a PASS line is dropped from the summary.
+# the name on a PASS line is dropped from the summary. Both models are built
+# side by side first, and dv/top then finds them up to date, or builds a
+# failed one again and reports it. Coverage models are built in a folder of
+# their own, because dv/top rebuilds a model only when a source changes and
+# would otherwise run a plain one.
 ifneq ($(wildcard dv/top/Makefile),)
 TEST_RESULTS += $(BUILD_DIR)/top/result
+TOP_COVERAGE_DIR := $(BUILD_DIR)/top/coverage
 
 .PHONY: $(BUILD_DIR)/top/result
 
 $(BUILD_DIR)/top/result:
 	@dir=$(BUILD_DIR)/top; rm -f $$dir/result; mkdir -p $$dir; \
 	status=0; \
-	$(MAKE) -C dv/top test $(if $(COVERAGE),OUT=$(abspath $(BUILD_DIR))/top) >$$dir/test.log 2>&1 \
+	$(if $(COVERAGE),rm -f $(TOP_COVERAGE_DIR)/log/*.dat;) \
+	$(MAKE) -C dv/top -j2 build build-ofdma $(if $(COVERAGE),OUT=$(abspath $(TOP_COVERAGE_DIR))) \
+	  >$$dir/models.log 2>&1 || true; \
+	$(MAKE) -C dv/top test $(if $(COVERAGE),OUT=$(abspath $(TOP_COVERAGE_DIR))) >$$dir/test.log 2>&1 \
 	  || status=$$?; \
 	grep -E '^(PASS [^ ]+( |$$)|FAIL [^ ]+: )' $$dir/test.log \
 	  | sed -E 's/^(PASS [^ ]+) .*/\1/' >$$dir/result || true; \
@@ -249,7 +260,8 @@ $(BUILD_DIR)/top/result:
 	fi
 endif
 
-test-jobs: $(TEST_RESULTS)
+# The top-level run goes first, because its two model builds take longest
+test-jobs: $(filter $(BUILD_DIR)/top/%,$(TEST_RESULTS)) $(TEST_RESULTS)
 
 # Results in a fixed order, with known issues turned into XFAIL or XPASS
 test:
@@ -281,33 +293,44 @@ test:
 	  }'
 
 # Coverage
-# Every test is built again with line, branch and cover-property counts under
-# $(BUILD_DIR)/coverage/, and the data of all runs is merged into one file.
+# With COVERAGE set, the data comes from the test run of the same make
+# command (make test coverage COVERAGE=1), which CI uses to run the tests only
+# once. Without it the tests run again with coverage under $(BUILD_DIR)/coverage/.
+# Reports always go to $(BUILD_DIR)/coverage/.
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_RUN_DIR := $(if $(COVERAGE),$(BUILD_DIR),$(COVERAGE_DIR))
 COVERAGE_GOAL := 90
 
 coverage:
-	@rm -rf $(COVERAGE_DIR)/unit/*/coverage.dat $(COVERAGE_DIR)/top/log/*.dat $(COVERAGE_DIR)/merged.dat \
-	  $(COVERAGE_DIR)/annotated
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/uncovered.txt
 	@status=0; \
-	$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) COVERAGE=1 || status=1; \
+	$(if $(COVERAGE),,$(MAKE) --no-print-directory test BUILD_DIR=$(COVERAGE_DIR) COVERAGE=1 || status=1;) \
 	data=""; \
-	for result in $(patsubst $(BUILD_DIR)/%,$(COVERAGE_DIR)/%,$(filter $(BUILD_DIR)/unit/%,$(TEST_RESULTS))); do \
+	for name in $(UNINSTRUMENTED); do \
+	  echo "coverage: $$name ran without coverage, see dv/coverage/uninstrumented"; \
+	done; \
+	for result in $(patsubst $(BUILD_DIR)/%,$(COVERAGE_RUN_DIR)/%,$(filter-out \
+	    $(patsubst %,$(BUILD_DIR)/unit/%/result,$(UNINSTRUMENTED)),$(filter $(BUILD_DIR)/unit/%,$(TEST_RESULTS)))); do \
 	  file=$$(dirname $$result)/coverage.dat; \
 	  if [ -s $$file ]; then data="$$data $$file"; \
 	  else echo "FAIL coverage: no data from $$(basename $$(dirname $$result))"; status=1; fi; \
 	done; \
 	if [ -f dv/top/Makefile ]; then \
-	  for name in $$(sed -E 's/^[A-Z]+ ([^ :]+).*/\1/' $(COVERAGE_DIR)/top/result); do \
-	    file=$(COVERAGE_DIR)/top/log/$$name.dat; \
+	  names=$$(sed -E 's/^[A-Z]+ ([^ :]+).*/\1/' $(COVERAGE_RUN_DIR)/top/result 2>/dev/null || true); \
+	  [ -n "$$names" ] || { echo "FAIL coverage: no top-level results in $(COVERAGE_RUN_DIR)/top"; status=1; }; \
+	  for name in $$names; do \
+	    file=$(COVERAGE_RUN_DIR)/top/coverage/log/$$name.dat; \
 	    if [ -s $$file ]; then data="$$data $$file"; \
 	    else echo "FAIL coverage: no data from $$name"; status=1; fi; \
 	  done; \
 	fi; \
+	if [ -z "$$data" ]; then echo "FAIL coverage: no coverage data at all"; exit 1; fi; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat >/dev/null; \
-	dv/coverage/report --goal $(COVERAGE_GOAL) --exclusions dv/coverage/exclusions \
+	dv/coverage/report --goal $(COVERAGE_GOAL) --exclusions dv/coverage/exclusions --plan dv/coverage/plan \
+	  --known dv/coverage/known_misses \
 	  --uncovered $(COVERAGE_DIR)/uncovered.txt $(COVERAGE_DIR)/merged.dat || status=1; \
 	exit $$status
 
