@@ -16,6 +16,13 @@ cover: smtbmc yices
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_ram_sp.sv mo_fifo.sv mo_dba_pkg.sv mo_dba_sweep.sv mo_dba_split.sv mo_dba_output.sv mo_dba_request.sv mo_dba_refill.sv mo_dba_size.sv mo_dba_pool.sv mo_dba_finder.sv mo_dba_decide.sv mo_dba.sv dba_grant.sv --top mo_dba_grant
 prep -top mo_dba_grant
+# The DBA's netlist keeps some x constants after techmap, which the AIGER
+# writer refuses. They become free inputs, so the check covers every value
+# they could take.
+flatten
+memory_map -formal
+techmap
+setundef -anyseq
 
 [files]
 ../rtl/pkg/mo_assert.svh

@@ -590,6 +590,7 @@ module mo_timeline_overlap
 
   assign calendar_idle = !u_timeline.u_release_walker.held_q && !u_timeline.searching_q &&
       !u_timeline.u_output.trimming_q && !u_timeline.u_output.trim_result_q &&
+      !u_timeline.u_output.out_fixed_q &&
       (!u_timeline.u_output.out_valid_q || (u_timeline.u_output.out_decision_q == 3'd1 &&
                                    u_timeline.u_output.out_desc_q.kind != GRANT_FIXED)) &&
       !u_timeline.u_release_path.a_valid_q && !u_timeline.u_release_path.b_valid_q &&
@@ -599,13 +600,13 @@ module mo_timeline_overlap
   // start from a state that holds one, so we rule it out in every stage
   logic no_frame;
 
-  assign no_frame = (!u_timeline.s1_valid_q || u_timeline.s1_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.s2_valid_q || u_timeline.s2_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.s3_valid_q || u_timeline.s3_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.s4_valid_q || u_timeline.s4_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.s5_valid_q || u_timeline.s5_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.place_valid_q || u_timeline.place_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.out_valid_q || u_timeline.out_desc_q.kind != GRANT_FRAME);
+  assign no_frame = (!u_timeline.u_input.s1_valid_q || u_timeline.u_input.s1_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.u_lead.s2_valid_q || u_timeline.u_lead.s2_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.u_lead.s3_valid_q || u_timeline.u_lead.s3_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.u_lead.s4_valid_q || u_timeline.u_lead.s4_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.u_place.place_valid_q || u_timeline.u_place.place_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.u_output.out_valid_q || u_timeline.u_output.out_desc_q.kind != GRANT_FRAME);
 
   // Helpers on the tracked ends
   logic tail_covers_last;
