@@ -155,6 +155,20 @@ module tb_timeline;
     $fatal(1, reason);
   endfunction
 
+  // Every draw goes through these two functions, kept out of line. Verilator
+  // merges or repeats inline $urandom calls that fill neighbouring fields
+  // depending on its optimizations, and a coverage build then draws another
+  // sequence from the same seed and runs another test.
+  function automatic int unsigned random_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
   // Time in cycles, modulo 2^32 TQ
   function automatic longint unsigned cycles_of(time_t value);
     return longint'(value.tq) * 5 + longint'(value.phase);
@@ -863,7 +877,7 @@ module tb_timeline;
         release_pending[found].rtt_known = 1'b1;
         begin
           longint unsigned due;
-          due = cycle + 2 + $urandom_range(response_extra);
+          due = cycle + 2 + random_range(response_extra);
           if (response_due.size() != 0 && due <= response_due[$]) due = response_due[$] + 1;
           response_due.push_back(due);
           response_value.push_back(rtt_table[lookup_llid]);
@@ -886,7 +900,7 @@ module tb_timeline;
         pending[found].rtt = rtt_table[lookup_llid];
         begin
           longint unsigned due;
-          due = cycle + 2 + $urandom_range(response_extra);
+          due = cycle + 2 + random_range(response_extra);
           if (response_due.size() != 0 && due <= response_due[$]) due = response_due[$] + 1;
           response_due.push_back(due);
           response_value.push_back(rtt_table[lookup_llid]);
@@ -935,31 +949,31 @@ module tb_timeline;
   // Drivers, one time unit after the edge
   function automatic gate_desc_t noise_desc();
     logic [$bits(gate_desc_t)-1:0] bits;
-    for (int i = 0; i < $bits(gate_desc_t); i += 32) bits[i+:32] = $urandom;
+    for (int i = 0; i < $bits(gate_desc_t); i += 32) bits[i+:32] = random_word();
     return bits;
   endfunction
 
   function automatic grant_req_t noise_grant();
     logic [$bits(grant_req_t)-1:0] bits;
-    for (int i = 0; i < $bits(grant_req_t); i += 32) bits[i+:32] = $urandom;
+    for (int i = 0; i < $bits(grant_req_t); i += 32) bits[i+:32] = random_word();
     return bits;
   endfunction
 
   function automatic grant_req_t random_grant(bit poll_allowed);
     grant_req_t result;
-    result.kind = (poll_allowed && $urandom_range(3) == 0) ? GRANT_POLL : GRANT_DYNAMIC;
-    result.llid = llid_t'($urandom);
-    result.epoch = epoch_t'($urandom);
-    result.tag = tag_t'($urandom);
-    result.bitmap = qmask_t'($urandom);
-    result.force_report = qmask_t'($urandom);
-    for (int q = 0; q < NUM_QUEUES; q++) result.lengths[q] = qlen_t'($urandom);
+    result.kind = (poll_allowed && random_range(3) == 0) ? GRANT_POLL : GRANT_DYNAMIC;
+    result.llid = llid_t'(random_word());
+    result.epoch = epoch_t'(random_word());
+    result.tag = tag_t'(random_word());
+    result.bitmap = qmask_t'(random_word());
+    result.force_report = qmask_t'(random_word());
+    for (int q = 0; q < NUM_QUEUES; q++) result.lengths[q] = qlen_t'(random_word());
     if (result.kind == GRANT_POLL) begin
       result.total_bytes = '0;
-    end else if (max_bytes > 1_000 && $urandom_range(50) == 0) begin
-      result.total_bytes = bytes_t'($urandom);
+    end else if (max_bytes > 1_000 && random_range(50) == 0) begin
+      result.total_bytes = bytes_t'(random_word());
     end else begin
-      result.total_bytes = bytes_t'($urandom_range(max_bytes));
+      result.total_bytes = bytes_t'(random_range(max_bytes));
     end
     return result;
   endfunction
@@ -969,9 +983,9 @@ module tb_timeline;
     grant_req_t base;
     result = noise_desc();
     base = random_grant(1'b1);
-    result.kind = $urandom_range(4) == 0 ? GRANT_REG_ACK : base.kind;
+    result.kind = random_range(4) == 0 ? GRANT_REG_ACK : base.kind;
     result.moved = 1'b0;
-    result.length_tq = 16'($urandom_range(1, max_window > 3_000 ? 3_000 : max_window));
+    result.length_tq = 16'(random_range(1, max_window > 3_000 ? 3_000 : max_window));
     if (cal_model_on) begin
       if (result.kind != GRANT_DYNAMIC) result.total_bytes = '0;
       result.length_tq = 16'(burst_length(result.total_bytes));
@@ -996,32 +1010,32 @@ module tb_timeline;
       if (grant_taken) grant_valid = 1'b0;
       if (ack_taken) ack_valid = 1'b0;
       if (disc_taken) disc_valid = 1'b0;
-      if (!move_valid && sources_on && $urandom_range(9_999) < move_rate) begin
+      if (!move_valid && sources_on && random_range(9_999) < move_rate) begin
         move_valid = 1'b1;
         move = random_move();
         move_since = cycle + 1;
       end
-      if (!grant_valid && sources_on && $urandom_range(9_999) < grant_rate) begin
+      if (!grant_valid && sources_on && random_range(9_999) < grant_rate) begin
         grant_valid = 1'b1;
         grant = random_grant(1'b1);
         grant_since = cycle + 1;
       end
-      if (!ack_valid && sources_on && $urandom_range(9_999) < ack_rate) begin
+      if (!ack_valid && sources_on && random_range(9_999) < ack_rate) begin
         ack_valid = 1'b1;
         ack = random_grant(1'b0);
         ack.kind = GRANT_REG_ACK;
         ack.total_bytes = '0;
         ack_since = cycle + 1;
       end
-      if (!disc_valid && sources_on && $urandom_range(9_999) < disc_rate) begin
+      if (!disc_valid && sources_on && random_range(9_999) < disc_rate) begin
         disc_valid = 1'b1;
-        disc.length_tq = 16'($urandom_range(1, max_window));
+        disc.length_tq = 16'(random_range(1, max_window));
         disc_since = cycle + 1;
       end
       if (!move_valid) move = random_move();
       if (!grant_valid) grant = noise_grant();
       if (!ack_valid) ack = noise_grant();
-      if (!disc_valid) disc = discovery_req_t'($urandom);
+      if (!disc_valid) disc = discovery_req_t'(random_word());
 
       // Ranging model, answering in order 2 cycles or more after acceptance
       if (response_due.size() != 0 && response_due[0] == cycle + 1) begin
@@ -1031,14 +1045,14 @@ module tb_timeline;
         void'(response_value.pop_front());
       end else begin
         response_valid = 1'b0;
-        response = rtt_t'($urandom);
+        response = rtt_t'(random_word());
       end
-      lookup_ready = $urandom_range(99) < lookup_ready_rate;
+      lookup_ready = random_range(99) < lookup_ready_rate;
 
       // Receivers
-      expect_ready = $urandom_range(99) < expect_ready_rate;
-      gate_ready   = $urandom_range(99) < gate_ready_rate;
-      refund_ready = $urandom_range(99) < expect_ready_rate;
+      expect_ready = random_range(99) < expect_ready_rate;
+      gate_ready   = random_range(99) < gate_ready_rate;
+      refund_ready = random_range(99) < expect_ready_rate;
       expect_index = index_counter;
     end
   end
@@ -1103,30 +1117,30 @@ module tb_timeline;
   endtask
 
   task automatic random_config(bit light);
-    cfg.laser_on_tq = 8'($urandom_range(light ? 4 : 255));
-    cfg.laser_off_tq = 8'($urandom_range(light ? 4 : 255));
-    cfg.sync_tq = 8'($urandom_range(light ? 8 : 255));
-    cfg.guard_tq = 8'($urandom_range(light ? 4 : 255));
-    cfg.proc_margin_tq = 16'($urandom_range(4000));
-    cfg.gate_lead_tq = 16'($urandom_range(4000));
-    cfg.coding_mult = ($urandom_range(3) == 0 && !light) ? 18'($urandom) : 18'h0_0D33;
+    cfg.laser_on_tq = 8'(random_range(light ? 4 : 255));
+    cfg.laser_off_tq = 8'(random_range(light ? 4 : 255));
+    cfg.sync_tq = 8'(random_range(light ? 8 : 255));
+    cfg.guard_tq = 8'(random_range(light ? 4 : 255));
+    cfg.proc_margin_tq = 16'(random_range(4000));
+    cfg.gate_lead_tq = 16'(random_range(4000));
+    cfg.coding_mult = (random_range(3) == 0 && !light) ? 18'(random_word()) : 18'h0_0D33;
     run(6);
   endtask
 
   // RTTs over 0 to 20 km, or bunched within a few TQ when close is set
   task automatic random_rtts(bit close);
     longint unsigned base;
-    base = $urandom_range(MAX_RTT_CYCLES);
+    base = random_range(MAX_RTT_CYCLES);
     for (int llid = 0; llid < MAX_LLIDS; llid++) begin
       if (close) begin
-        rtt_table[llid] = base + $urandom_range(40);
+        rtt_table[llid] = base + random_range(40);
       end else begin
-        unique case ($urandom_range(
+        unique case (random_range(
           9
         ))
           0: rtt_table[llid] = 0;
           1: rtt_table[llid] = 5 * ((1 << RTT_TQ_W) - 1) + 4;
-          default: rtt_table[llid] = $urandom_range(MAX_RTT_CYCLES + 4);
+          default: rtt_table[llid] = random_range(MAX_RTT_CYCLES + 4);
         endcase
       end
     end
@@ -1143,20 +1157,20 @@ module tb_timeline;
         ack_rate   = load / 8;
         disc_rate  = load / 40;
       end else begin
-        move_rate  = $urandom_range(load / 4);
-        grant_rate = $urandom_range(load);
-        ack_rate   = $urandom_range(load / 4);
-        disc_rate  = $urandom_range(load / 8);
+        move_rate  = random_range(load / 4);
+        grant_rate = random_range(load);
+        ack_rate   = random_range(load / 4);
+        disc_rate  = random_range(load / 8);
       end
-      expect_ready_rate = $urandom_range(3) == 0 ? 100 : $urandom_range(20, 100);
-      gate_ready_rate = $urandom_range(3) == 0 ? 100 : $urandom_range(20, 100);
-      lookup_ready_rate = $urandom_range(3) == 0 ? 100 : $urandom_range(30, 100);
-      response_extra = $urandom_range(3) == 0 ? $urandom_range(12) : 0;
+      expect_ready_rate = random_range(3) == 0 ? 100 : random_range(20, 100);
+      gate_ready_rate = random_range(3) == 0 ? 100 : random_range(20, 100);
+      lookup_ready_rate = random_range(3) == 0 ? 100 : random_range(30, 100);
+      response_extra = random_range(3) == 0 ? random_range(12) : 0;
       if (load < 100) begin
         max_bytes  = 200;
         max_window = 30;
       end else begin
-        max_bytes  = $urandom_range(1) ? 2_000 : 65_000;
+        max_bytes  = random_range(1) ? 2_000 : 65_000;
         max_window = 20_000;
       end
       run(500);
@@ -1171,22 +1185,22 @@ module tb_timeline;
     cfg.sched_enable = 1'b0;
     run(4);
     reset_dut(2);
-    cfg.laser_on_tq = 8'($urandom_range(40));
-    cfg.laser_off_tq = 8'($urandom_range(40));
-    cfg.sync_tq = 8'($urandom_range(60));
-    cfg.guard_tq = 8'($urandom_range(1, 30));
-    cfg.proc_margin_tq = 16'($urandom_range(100, far ? 2500 : 800));
-    cfg.gate_lead_tq = 16'($urandom_range(32, far ? 500 : 200));
-    cfg.coding_mult = $urandom_range(2) == 0 ? 18'($urandom_range(18'h0800, 18'h2000)) : 18'h0_0D33;
-    cfg.min_grant_bytes = 16'($urandom_range(200, 2000));
-    cfg.cycle_period = dense ? 24'($urandom_range(4096 * 256, 5000 * 256)) :
-                               24'($urandom_range(4096 * 256, 9000 * 256));
+    cfg.laser_on_tq = 8'(random_range(40));
+    cfg.laser_off_tq = 8'(random_range(40));
+    cfg.sync_tq = 8'(random_range(60));
+    cfg.guard_tq = 8'(random_range(1, 30));
+    cfg.proc_margin_tq = 16'(random_range(100, far ? 2500 : 800));
+    cfg.gate_lead_tq = 16'(random_range(32, far ? 500 : 200));
+    cfg.coding_mult = random_range(2) == 0 ? 18'(random_range(18'h0800, 18'h2000)) : 18'h0_0D33;
+    cfg.min_grant_bytes = 16'(random_range(200, 2000));
+    cfg.cycle_period = dense ? 24'(random_range(4096 * 256, 5000 * 256)) :
+                               24'(random_range(4096 * 256, 9000 * 256));
     cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
     for (int llid = 0; llid < MAX_LLIDS; llid++) begin
-      rtt_table[llid] = far ? $urandom_range(5 * 16_383 + 4) : $urandom_range(5 * 1_500);
+      rtt_table[llid] = far ? random_range(5 * 16_383 + 4) : random_range(5 * 1_500);
     end
     cfg.release_lead_tq = 20'((far ? 16_384 : 1_501) + int'(cfg.proc_margin_tq) + int'(cfg.gate_lead_tq) + 540 +
-                              MOVE_EXTRA_TQ + $urandom_range(far ? 4000 : 500));
+                              MOVE_EXTRA_TQ + random_range(far ? 4000 : 500));
     tb_last_exact = longint'(now.tq) * 256;
     run(8);
   endtask
@@ -1207,7 +1221,7 @@ module tb_timeline;
     forever begin
       needed = min_length() + 2 * guard + 4;
       for (int i = 0; i < int'(count); i++) begin
-        bytes[i] = dense ? $urandom_range(64, 1500) : $urandom_range(64, 12_000);
+        bytes[i] = dense ? random_range(64, 1500) : random_range(64, 12_000);
         lengths[i] = burst_length(bytes_t'(bytes[i]));
         needed += lengths[i] + guard + 1;
       end
@@ -1215,19 +1229,19 @@ module tb_timeline;
       count = count > 1 ? count - 1 : 1;
     end
     slack = period_tq - needed - 4;
-    phase = $urandom_range(0, int'(slack / 8));
+    phase = random_range(0, int'(slack / 8));
     slack -= phase;
     cal_banks[bank] = '0;
     max_gap_tq = 0;
     for (int i = 0; i < int'(count); i++) begin
       longint unsigned extra;
       cal_banks[bank][i].valid = 1'b1;
-      cal_banks[bank][i].llid = llid_t'($urandom);
+      cal_banks[bank][i].llid = llid_t'(random_word());
       cal_banks[bank][i].phase_tq = 23'(phase);
       cal_banks[bank][i].length_bytes = 16'(bytes[i]);
       extra = 0;
-      if (!(dense && $urandom_range(2) != 0) && slack > 0) begin
-        extra = $urandom_range(0, int'(slack / 2));
+      if (!(dense && random_range(2) != 0) && slack > 0) begin
+        extra = random_range(0, int'(slack / 2));
       end
       slack -= extra;
       if (i + 1 < int'(count) && 1 + extra > max_gap_tq) max_gap_tq = guard + 1 + extra;
@@ -1240,8 +1254,8 @@ module tb_timeline;
   // LLID state of the reservations: a few inactive, random epochs
   task automatic calendar_llids();
     for (int llid = 0; llid < MAX_LLIDS; llid++) begin
-      active[llid] = $urandom_range(7) != 0;
-      epoch[llid] = epoch_t'($urandom);
+      active[llid] = random_range(7) != 0;
+      epoch[llid] = epoch_t'(random_word());
     end
   endtask
 
@@ -1286,16 +1300,16 @@ module tb_timeline;
     sources_on = 1'b1;
     backpressure_on = backpressure;
     for (int unsigned done = 0; done < cycles; done += 500) begin
-      grant_rate = $urandom_range(grants);
-      move_rate = $urandom_range(others / 4);
-      ack_rate = $urandom_range(others);
-      disc_rate = $urandom_range(windows);
-      max_bytes = $urandom_range(1) ? bytes : 4_000;
+      grant_rate = random_range(grants);
+      move_rate = random_range(others / 4);
+      ack_rate = random_range(others);
+      disc_rate = random_range(windows);
+      max_bytes = random_range(1) ? bytes : 4_000;
       max_window = 20_000;
-      expect_ready_rate = !backpressure || $urandom_range(3) == 0 ? 100 : $urandom_range(50, 100);
-      gate_ready_rate = !backpressure || $urandom_range(3) == 0 ? 100 : $urandom_range(50, 100);
-      lookup_ready_rate = !backpressure || $urandom_range(3) == 0 ? 100 : $urandom_range(50, 100);
-      response_extra = backpressure && $urandom_range(3) == 0 ? $urandom_range(12) : 0;
+      expect_ready_rate = !backpressure || random_range(3) == 0 ? 100 : random_range(50, 100);
+      gate_ready_rate = !backpressure || random_range(3) == 0 ? 100 : random_range(50, 100);
+      lookup_ready_rate = !backpressure || random_range(3) == 0 ? 100 : random_range(50, 100);
+      response_extra = backpressure && random_range(3) == 0 ? random_range(12) : 0;
       run(500);
     end
     sources_on = 1'b0;
@@ -1311,7 +1325,7 @@ module tb_timeline;
     end
     void'(next_release());
     make_calendar(!cal_active_bank, count, dense);
-    run($urandom_range(100, 2000));
+    run(random_range(100, 2000));
     @(posedge clk);
     while (cycle_boundary !== 1'b1) @(posedge clk);
     #1;
@@ -1368,7 +1382,7 @@ module tb_timeline;
     for (int i = 0; i < 16; i++) begin
       grant_valid = 1'b1;
       grant = random_grant(1'b1);
-      grant.total_bytes = bytes_t'($urandom_range(200));
+      grant.total_bytes = bytes_t'(random_range(200));
       grant_since = cycle + 1;
       run(60);
     end
@@ -1383,7 +1397,7 @@ module tb_timeline;
     for (int round = 0; round < 12; round++) begin
       calendar_config(round % 2 == 1, round == 0);
       calendar_llids();
-      make_calendar(cal_active_bank, $urandom_range(1, round % 2 == 1 ? 32 : 8), round % 2 == 1);
+      make_calendar(cal_active_bank, random_range(1, round % 2 == 1 ? 32 : 8), round % 2 == 1);
       calendar_start();
       calendar_traffic(round == 0 ? 250_000 : 80_000, round % 3 == 0 ? 3_000 : 800, 400, 0, 65_000, round % 2 == 0);
       calendar_stop();
@@ -1394,7 +1408,7 @@ module tb_timeline;
     for (int round = 0; round < 2; round++) begin
       calendar_config(1'b1, 1'b0);
       calendar_llids();
-      make_calendar(cal_active_bank, $urandom_range(4, 16), 1'b1);
+      make_calendar(cal_active_bank, random_range(4, 16), 1'b1);
       calendar_start();
       calendar_traffic(6_000, 10_000, 0, 0, 65_000, 1'b0);
       calendar_stop();
@@ -1405,7 +1419,7 @@ module tb_timeline;
     for (int round = 0; round < 5; round++) begin
       calendar_config(round % 2 == 1, 1'b0);
       calendar_llids();
-      make_calendar(cal_active_bank, $urandom_range(4, 20), round % 2 == 1);
+      make_calendar(cal_active_bank, random_range(4, 20), round % 2 == 1);
       calendar_start();
       calendar_traffic(60_000, 1_500, 200, 400, 20_000, round % 3 == 2);
       calendar_stop();
@@ -1420,7 +1434,7 @@ module tb_timeline;
     for (int flip = 0; flip < 6; flip++) begin
       fork
         calendar_traffic(3_000, 400, 200, 0, 4_000, 1'b1);
-        flip_bank($urandom_range(1, 12), flip % 2 == 1);
+        flip_bank(random_range(1, 12), flip % 2 == 1);
       join
     end
     calendar_traffic(20_000, 400, 200, 0, 4_000, 1'b1);
@@ -1434,11 +1448,11 @@ module tb_timeline;
       calendar_llids();
       make_calendar(cal_active_bank, 1, 1'b0);
       calendar_start();
-      run($urandom_range(30_000, 60_000));
+      run(random_range(30_000, 60_000));
       for (int flip = 0; flip < 4; flip++) begin
         flip_bank(flip == 2 ? 0 : 1, 1'b0);
         check_handover();
-        run($urandom_range(1_000, 20_000));
+        run(random_range(1_000, 20_000));
       end
       calendar_stop();
     end
@@ -1483,7 +1497,7 @@ module tb_timeline;
         #1;
         grant_valid = 1'b1;
         grant = random_grant(1'b1);
-        grant.total_bytes = bytes_t'($urandom_range(200));
+        grant.total_bytes = bytes_t'(random_range(200));
         run(400);
       end
       drain();
@@ -1534,7 +1548,7 @@ module tb_timeline;
     refund_ready = 1'b0;
     response = '0;
     expect_index = '0;
-    index_counter = exp_index_t'($urandom);
+    index_counter = exp_index_t'(random_word());
     clear_model();
     rst_n = 1'b1;
     #1;
@@ -1597,20 +1611,20 @@ module tb_timeline;
               round % 3 == 0 ? 10_000 : round % 3 == 1 ? 3_000 : 40);
       drain();
       // Idle gap, so the next placements start from now
-      run($urandom_range(10, 3000));
+      run(random_range(10, 3000));
     end
 
     // Resets in mid-traffic
     for (int round = 0; round < 6; round++) begin
       int unsigned waited;
-      traffic(1_500 + $urandom_range(500), 10_000);
+      traffic(1_500 + random_range(500), 10_000);
       while (pending.size() < 2) begin
         run(1);
         if (++waited > 2_000) fail("reset test found no traffic in flight");
       end
-      run($urandom_range(3));
+      run(random_range(3));
       resets_in_traffic++;
-      reset_dut($urandom_range(1, 4));
+      reset_dut(random_range(1, 4));
       traffic(2_000, 6_000);
       drain();
     end
@@ -1622,11 +1636,11 @@ module tb_timeline;
       random_config(1'b0);
       cfg.coding_mult = 18'h0_0D33;
       if (round % 2 == 0) begin
-        now = '{tq: 32'hFFFF_FFFF - 32'($urandom_range(800)), phase: 3'($urandom_range(4))};
+        now = '{tq: 32'hFFFF_FFFF - 32'(random_range(800)), phase: 3'(random_range(4))};
       end else begin
         now = '{
-          tq: 32'hFFFF_FFFF - 32'($urandom_range(30_000, 36_000)),
-          phase: 3'($urandom_range(4))
+          tq: 32'hFFFF_FFFF - 32'(random_range(30_000, 36_000)),
+          phase: 3'(random_range(4))
         };
       end
       run(6);
