@@ -302,6 +302,10 @@ module tb_timeline;
   int unsigned switch_periods[$];
   bit switch_banks[$];
   time_t flip_now;
+  bit swap_made;
+  longint unsigned swap_cycle;
+  longint unsigned swap_horizon;
+  longint unsigned swap_end;
   time_t trim_now;
   time_t now_prev;
   reservation_t reservations[$];
@@ -755,6 +759,7 @@ module tb_timeline;
     model_tail = trimmed ? trim_finish : cycles_add(arrival, 5 * (length + longint'(cfg.guard_tq)));
     model_prev_end = cycles_add(arrival, 5 * length);
     model_prev_guard = longint'(cfg.guard_tq);
+    note_swap(request.offer_cycle);
   endtask
 
   // Model reset, with the sources and the ranging model
@@ -777,6 +782,7 @@ module tb_timeline;
 
   always @(posedge clk) begin
     bit taken[4];
+    request_t settled;
     if (!rst_n) begin
       if (move_ready || grant_ready || ack_ready || disc_ready) fail("ready in reset");
       if (expect_valid || gate_valid || lookup_valid || window_valid) fail("valid in reset");
@@ -921,8 +927,9 @@ module tb_timeline;
       if (gate_valid && gate.kind == GRANT_FIXED) begin
         if (release_pending.size() == 0) fail("fixed GATE with no release in flight");
         if (!release_pending[0].rtt_known) fail("release pushed before its RTT look-up");
-        void'(release_pending.pop_front());
+        settled = release_pending.pop_front();
         check_release(1'b1);
+        note_swap(settled.offer_cycle);
         counts[SOURCE_RELEASE]++;
         index_counter   = index_counter + 1'b1;
         last_push_cycle = cycle;
@@ -932,8 +939,9 @@ module tb_timeline;
         last_push_cycle = cycle;
       end else if (u_dut.u_output.settle && u_dut.u_output.out_decision_q == 2) begin
         if (release_pending.size() == 0) fail("silent settle of no release");
-        void'(release_pending.pop_front());
+        settled = release_pending.pop_front();
         check_release(1'b0);
+        note_swap(settled.offer_cycle);
         last_push_cycle = cycle;
       end else if (pending.size() + release_pending.size() != 0 &&
                    cycle - last_push_cycle > STALL_LIMIT) begin
@@ -1272,6 +1280,7 @@ module tb_timeline;
     reservations.delete();
     intervals.delete();
     generated_periods = 0;
+    swap_made = 1'b0;
     #1;
     cfg.sched_enable = 1'b1;
     after = cycles_add(cycles_sub(cycles_of(now), 1), 5 * longint'(cfg.release_lead_tq));
@@ -1315,14 +1324,63 @@ module tb_timeline;
     sources_on = 1'b0;
   endtask
 
+  // Hand-over bound of the last swap
+  // The release walker must reach the new bank within two service cycles of
+  // the swap's boundary, plus however far the tail then stood beyond
+  // now + release_lead_tq. The model's tail at the swap misses requests that
+  // were placed but not yet pushed, so every request offered before the swap
+  // moves the end when it is pushed.
+  // Under traffic we allow a third service cycle and the release lateness of
+  // a loaded run. A request that waits on the frontier makes the placement
+  // walker read on until the block after it closes, which can take the walker
+  // into the period after that block, more than one period beyond the tail.
+  function automatic void note_swap(longint unsigned offer_cycle);
+    if (swap_made && offer_cycle <= swap_cycle && model_tail_valid && cycles_before(swap_end, model_tail)) begin
+      swap_end = model_tail;
+    end
+  endfunction
+
+  function automatic void record_swap();
+    swap_made = 1'b1;
+    swap_cycle = cycle;
+    swap_horizon = cycles_add(cycles_of(flip_now), 5 * longint'(cfg.release_lead_tq));
+    swap_end = swap_horizon;
+    if (model_tail_valid && cycles_before(swap_end, model_tail)) swap_end = model_tail;
+    foreach (reservations[i]) begin
+      if (!cycles_before(swap_horizon, reservations[i].astar) &&
+          cycles_before(swap_end, reservation_finish(reservations[i]))) begin
+        swap_end = reservation_finish(reservations[i]);
+      end
+    end
+  endfunction
+
+  function automatic longint unsigned handover_bound(bit loaded);
+    return (loaded ? 3 : 2) * ((5 * longint'(cfg.cycle_period) + 255) / 256) +
+           cycles_sub(swap_end, swap_horizon) + (loaded ? RELEASE_SLACK_LOADED : HANDOVER_SLACK);
+  endfunction
+
+  task automatic wait_handover(bit loaded);
+    longint unsigned waited;
+    waited = cycles_sub(cycles_of(now), cycles_of(flip_now));
+    while (cal_release_bank !== cal_active_bank) begin
+      if (!swap_made) fail("release walker off the active bank with no swap");
+      run(1);
+      waited = cycles_sub(cycles_of(now), cycles_of(flip_now));
+      if (waited > handover_bound(loaded)) begin
+        fail($sformatf("release walker still on the old bank %0d cycles after the swap (limit %0d)", waited,
+                       handover_bound(loaded)));
+      end
+    end
+    if (!loaded && waited > handover_max) begin
+      handover_max = waited;
+      handover_limit = handover_bound(1'b0);
+    end
+  endtask
+
   // A swap at a service-cycle boundary, once the release walker has left the
   // old bank; the shadow bank gets a new calendar first
   task automatic flip_bank(int unsigned count, bit dense);
-    int unsigned waited;
-    while (cal_release_bank !== cal_active_bank) begin
-      run(1);
-      if (++waited > 1_500_000) fail("release walker never reached the new bank");
-    end
+    wait_handover(1'b1);
     void'(next_release());
     make_calendar(!cal_active_bank, count, dense);
     run(random_range(100, 2000));
@@ -1331,42 +1389,8 @@ module tb_timeline;
     #1;
     cal_active_bank = !cal_active_bank;
     flip_now = now;
+    record_swap();
     run(1);
-  endtask
-
-  // With the walkers left alone, the release walker must reach the new bank
-  // within two service cycles of the swap's boundary, plus however far the
-  // tail then stood beyond now + release_lead_tq. The tail is taken from the
-  // reservations released by then.
-  task automatic check_handover();
-    longint unsigned horizon;
-    longint unsigned late_end;
-    longint unsigned limit;
-    longint unsigned waited;
-    horizon = cycles_add(cycles_of(flip_now), 5 * longint'(cfg.release_lead_tq));
-    late_end = horizon;
-    if (model_tail_valid && cycles_before(late_end, model_tail)) late_end = model_tail;
-    foreach (reservations[i]) begin
-      if (!cycles_before(horizon, reservations[i].astar) &&
-          cycles_before(late_end, reservation_finish(reservations[i]))) begin
-        late_end = reservation_finish(reservations[i]);
-      end
-    end
-    limit = 2 * ((5 * longint'(cfg.cycle_period) + 255) / 256) + cycles_sub(late_end, horizon) +
-            HANDOVER_SLACK;
-    waited = cycles_sub(cycles_of(now), cycles_of(flip_now));
-    while (cal_release_bank !== cal_active_bank) begin
-      run(1);
-      waited = cycles_sub(cycles_of(now), cycles_of(flip_now));
-      if (waited > limit) begin
-        fail($sformatf("release walker still on the old bank %0d cycles after the swap (limit %0d)", waited,
-                       limit));
-      end
-    end
-    if (waited > handover_max) begin
-      handover_max = waited;
-      handover_limit = limit;
-    end
   endtask
 
   task automatic calendar_runs();
@@ -1451,7 +1475,7 @@ module tb_timeline;
       run(random_range(30_000, 60_000));
       for (int flip = 0; flip < 4; flip++) begin
         flip_bank(flip == 2 ? 0 : 1, 1'b0);
-        check_handover();
+        wait_handover(1'b0);
         run(random_range(1_000, 20_000));
       end
       calendar_stop();
@@ -1467,6 +1491,12 @@ module tb_timeline;
     calendar_llids();
     make_calendar(cal_active_bank, 8, 1'b0);
     calendar_start();
+    // The random windows land at the tail, which their own lengths can carry
+    // far past the releases of this phase, so one window is placed from now
+    // first. It covers at least the first whole period the walkers release.
+    disc_valid = 1'b1;
+    disc.length_tq = 16'(cfg.release_lead_tq + 2 * (cfg.cycle_period / 256));
+    disc_since = cycle + 1;
     calendar_traffic(100_000, 20, 20, 2, 2_000, 1'b0);
     calendar_stop();
 
