@@ -596,17 +596,24 @@ module mo_timeline_overlap
       !u_timeline.u_release_path.a_valid_q && !u_timeline.u_release_path.b_valid_q &&
       !u_timeline.u_release_path.c_valid_q && !u_timeline.u_release_path.d_valid_q;
 
-  // The TDMA build never takes a frame request, but an induction step may
-  // start from a state that holds one, so we rule it out in every stage
+  // The TDMA build never takes a frame request, and releases never enter the
+  // request pipeline, but an induction step may start from a state that holds
+  // either, so we rule both out in every stage
   logic no_frame;
 
-  assign no_frame = (!u_timeline.u_input.s1_valid_q || u_timeline.u_input.s1_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.u_lead.s2_valid_q || u_timeline.u_lead.s2_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.u_lead.s3_valid_q || u_timeline.u_lead.s3_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.u_lead.s4_valid_q || u_timeline.u_lead.s4_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.u_place.place_valid_q || u_timeline.u_place.place_desc_q.kind != GRANT_FRAME) &&
-      (!u_timeline.u_output.out_valid_q || u_timeline.u_output.out_desc_q.kind != GRANT_FRAME);
+  function automatic logic request_kind(gate_desc_t desc);
+    return desc.kind != GRANT_FRAME && desc.kind != GRANT_FIXED;
+  endfunction
+
+  assign no_frame = (!u_timeline.u_input.s1_valid_q || request_kind(u_timeline.u_input.s1_desc_q)) &&
+      (!u_timeline.u_lead.s2_valid_q || request_kind(u_timeline.u_lead.s2_desc_q)) &&
+      (!u_timeline.u_lead.s3_valid_q || request_kind(u_timeline.u_lead.s3_desc_q)) &&
+      (!u_timeline.u_lead.s4_valid_q || request_kind(u_timeline.u_lead.s4_desc_q)) &&
+      (!u_timeline.u_lead.s5_valid_q || request_kind(u_timeline.u_lead.s5_desc_q)) &&
+      (!u_timeline.u_place.place_valid_q || request_kind(u_timeline.u_place.place_desc_q)) &&
+      (!u_timeline.u_output.out_valid_q || u_timeline.u_output.out_desc_q.kind != GRANT_FRAME) &&
+      (!u_timeline.u_output.out_valid_q || u_timeline.u_output.out_fixed_q ||
+       u_timeline.u_output.out_desc_q.kind != GRANT_FIXED);
 
   // Helpers on the tracked ends
   logic tail_covers_last;

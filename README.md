@@ -137,10 +137,17 @@ Features and figures not reached yet:
   (`ofdma_fixed_frames`).
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
-- The timeline unit test fails when built with coverage instrumentation
-  (seeds 1 and 2, one at the cycle watchdog, one with a GATE already late
-  when pushed) while its plain build passes. It runs uninstrumented in
-  coverage runs (`dv/coverage/uninstrumented`), and the cause is not found.
+- Under traffic the placement walker can start a period more than one
+  period beyond the later of the tail and `now + release_lead_tq` (38,453
+  cycles past the tail with a period of 29,631 in the `timeline` unit test),
+  because a request waiting on the frontier makes it read on until the next
+  block closes. The specification's calendar hand-over section bounds it at
+  one period, so the hand-over and `STATUS.SWAP_PENDING` can take up to one
+  more period than it says. The unit test allows for it.
+- Verilator 5.052 merges neighbouring inline `$urandom` calls differently
+  in plain and coverage builds, so a testbench that fills fields with them
+  runs different stimulus in the two. The `timeline` testbench draws through
+  out-of-line functions for this reason; other testbenches were not checked.
 - After a discovery window the placement walker reads up to 32
   reservations one a cycle, so a REPORT can wait longer than the 20 cycles
   the cycle budget allows for lower-priority work.
@@ -192,7 +199,7 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
 - The macro path of `mo_ram_sp` has two read-select flops without reset, so
   its read data is unknown until the first read after reset.
 - 20 of the test plan's 71 cover points are harness counts with no
-  `MO_COVER` in the RTL, so coverage does not collect them, and 9 cover
+  `MO_COVER` in the RTL, so coverage does not collect them, and 7 cover
   points are listed in `dv/coverage/known_misses` with their reasons.
 
 Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
