@@ -914,41 +914,30 @@ exclusion follows its line when the file above it changes.
      - Value
    * - measured by
      - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in
-       ``.ci/run`` on a clean clone. In that run the timeline unit test was
-       still instrumented, failed as described below and left no data, so
-       the data matches a run of this version.
+       ``.ci/run`` on a clean clone of this version
    * - lines and branches of ``rtl/``
-     - 1,920 of 1,939 points (99.0%): 800 of 809 line points and 1,120 of
-       1,130 branch points over 48 files
+     - 2,109 of 2,138 points (98.6%)
    * - ``MO_COVER`` points
-     - 138 of 150 hit, 5 excluded and 7 known misses
+     - every point hit but the 7 known misses and the excluded ones
    * - exclusions
-     - 11 (``dv/coverage/exclusions``)
+     - 9 (``dv/coverage/exclusions``)
    * - test plan cover points
-     - 51 of 71 collected, every collected one hit but the known misses
+     - 51 of 71 collected, every collected one hit but the excluded ones
    * - tests in the data
-     - 22 unit tests, 35 TDMA and 6 OFDMA top-level tests
+     - every unit test and the 35 TDMA and 16 OFDMA top-level tests
 
-In that run, on a machine shared with other jobs (load average 10 to 20 on
-8 cores), the instrumented test run took 1,623 s and the coverage report
-4 s. The whole of ``.ci/run`` took 3,209 s and 10,580 s of CPU time, so a
-2-core machine needs about 90 minutes for it. The two top-level models now
-build side by side, which that run did not yet do.
+Every unit test now runs instrumented, and ``dv/coverage/uninstrumented``
+is empty. The timeline unit test used to fail only in its instrumented
+build, because Verilator 5.052 merges neighbouring inline ``$urandom``
+calls differently in the plain and the coverage build, so one seed gave
+two different stimuli. Its testbench now draws every value through
+out-of-line functions, and the two builds run the same stimulus.
 
-The timeline unit test runs without coverage, as listed in
-``dv/coverage/uninstrumented``. Its instrumented build fails with seeds 1
-and 2 (the test's watchdog at cycle 5,000,000, and a GATE already late when
-pushed at cycle 692,279) while the plain build passes with both. We have not
-found the cause yet. Its lines are counted from ``timeline_ofdma`` and the
-top-level tests only.
 The cover points that no test reaches yet are listed with their reasons in
 ``dv/coverage/known_misses``. They are printed as known misses and do not
 fail the target, but one that a test hits fails it until it leaves the
-list. In the last run the missed points outside the units being reworked
-were the saturated OFDMA frame length (``mo_ofdma_allocator``), a cycle
-period below the minimum in ``mo_time_base`` and the saturated byte count
-of ``mo_us_parser``, together with the ``refund_wait_c`` and
-``derive_last_c`` covers.
+list. The 20 test plan points that are not collected are harness counts
+with no ``MO_COVER`` in the RTL.
 
 Formal checks
 =============
@@ -972,25 +961,29 @@ wrappers, their assumptions and what each proof leaves out.
      - ``apart_a``, ``no_overlap_a``, ``after_now_a``, ``fixed_order_a`` and
        19 helper invariants
      - proved by k-induction, depth 16
-     - 290 s
+     - 163 s
    * - ``timeline_overlap_calendar`` (scheduler running, 3 calendar entries
        a bank)
      - the same four and 16 of the helpers
      - no counterexample to depth 14
-     - 125 s
+     - 63 s
    * - ``dba_grant`` (4 LLIDs)
      - ``within_window_a``, ``poll_empty_a``, ``grant_legal_a``,
        ``one_in_service_a``, ``within_tokens_a``
      - no counterexample to depth 25 (ABC ``bmc3``)
-     - 200 s
+     - 121 s
    * - Verilator runs of the three wrappers
      - every property above, and ``within_request_a`` of the DBA
      - pass with seeds 1 and 2
      - included above
 
-The figures come from ``make formal`` in ``.ci/run`` on a clean clone, with
-the proofs running side by side on a machine shared with other jobs (load
-average about 10 on 8 cores). The whole target took 292 s. The running
+The figures come from ``make formal`` in ``.ci/run`` on a clean clone of
+this version, with the proofs running side by side on 8 cores. The whole
+target took 164 s. The stopped proof has a helper invariant that keeps releases
+and frames out of the request pipeline, which holds since releases got a
+path of their own. The DBA's netlist keeps some x constants
+after techmap, which the AIGER writer refuses, so ``dba_grant.sby`` turns
+them into free inputs, which covers every value they could take. The running
 timeline check reaches the walkers' start and bank swaps but no fixed
 burst, pass or trim, and the DBA check reaches the grants that leave in
 steps 23 and 24, so those events are checked in the Verilator runs only.
