@@ -79,26 +79,31 @@ TDMA build unless the test name starts with `ofdma_`:
 | OFDMA corner cases | timestamp wrap, all-zero REPORT, jumbo move with its tag, deregistration with members out, reset in traffic, live swap, rogue burst | each passes with the model's checks | `ofdma_timestamp_wrap_frame`, `ofdma_report_all_bits_zero`, `ofdma_jumbo_move_tag`, `ofdma_deregistration_outstanding`, `ofdma_reset_mid_traffic`, `ofdma_live_reconfiguration`, `ofdma_rogue_burst` |
 | OFDMA enable checks | each bad OFDMA setting refused, a 65,535 TQ frame taken | 6 refused with nothing sent, the 65,535 TQ frame running 265 cycles after its enable | `ofdma_enable_refused` |
 
-`make formal` (outside CI) runs SymbiYosys at four LLIDs. Burst non-overlap
-in `mo_timeline`, every pair of bursts across the main and reservation
-streams, is proved by k-induction at depth 16 with the scheduler stopped.
-With the scheduler running and a small calendar it is a bounded check to
-depth 16 only, which reaches no reservation, trim or pass, so those are
-checked in the Verilator run of the same properties and in the unit and
-top-level tests. The DBA's grant bound, with the token bound, is a bounded
-check to depth 26 with refill rates of zero and narrowed widths.
-`formal/README.rst` has the run times and what each run leaves out.
-`make model` was run for the DBA pipeline model after the token-bucket
-change (two LLIDs, 2,577,384 states, cut down as `doc/protocol_models.rst`
-says). `make coverage` has not been run on this version, so its last figure
-(98.9% of the line and branch points) is not claimed for it.
+`make formal` runs in CI at four LLIDs. Burst non-overlap in `mo_timeline`,
+every pair of bursts across the main and reservation streams, is proved by
+k-induction at depth 16 with the scheduler stopped. With the scheduler
+running and a small calendar it is a bounded check to depth 14 only, which
+reaches no fixed burst, trim or pass, so those are checked in the Verilator
+run of the same properties and in the unit and top-level tests. The DBA's
+grant bound, with the token bound, is a bounded check to depth 25 with
+refill rates of zero and narrowed widths. `formal/README.rst` has the run
+times and what each run leaves out. `make model` (outside CI) was last run
+for the DBA pipeline model after the token-bucket change, and the models
+were not rerun after this version's area rework.
 
-`make mutants` runs the 40 deliberate faults of `dv/mutants/mutants.tsv`
-against their unit tests: 37 are killed, one (m003) is proved equivalent by
+`make coverage` runs in CI on the data of the instrumented test run: 98.6%
+of the 2,138 line and branch points of `rtl/`, every `MO_COVER` point hit
+but the 7 known misses of `dv/coverage/known_misses` and the 9 exclusions
+of `dv/coverage/exclusions`, each with its reason, and 51 of the test
+plan's 71 cover points collected.
+
+`make mutants` runs the 45 deliberate faults of `dv/mutants/mutants.tsv`
+against their unit tests: 42 are killed, one (m003) is proved equivalent by
 a SymbiYosys miter, and two (m026 and m031) survive, each waived with its
-reason in the table. Twelve rows were drawn for this version (eight across
-the units and four from the OFDMA allocator's files), and two rows left the
-table: m027, whose line is gone, and m044, which did not build.
+reason in the table. Eight rows were drawn for this
+version from the reworked registration, GATE builder, burst monitor and DBA
+files, and three rows left the table because their lines are gone (m019,
+m025 and m037).
 
 Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
 without wire delay (`make synth`, `make synth LIST=ofdma` for the OFDMA
@@ -106,19 +111,23 @@ build, and `TOP=<unit>` for one unit):
 
 | Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| TDMA `mo_top` | 338,027 | 1,219.4 ps | 1,972.8 ps |
-| OFDMA `mo_top` | 376,055 | 1,055.4 ps | 1,939.6 ps |
+| TDMA `mo_top` | 223,334 | 1,201.9 ps | 2,009.1 ps |
+| OFDMA `mo_top` | 246,192 | 1,288.9 ps | 1,975.0 ps |
 
-The worst path at the slow corner runs from an LLID picker in registration
-to the LLID pool's free count. `syn/README.rst` has the unit rows, measured
-before this version.
+The worst path at the slow corner runs from the GATE builder's timed-queue
+RAM to a queue counter. The TDMA top was 338,027 cells before this
+version, and the four largest units came down as follows (`make -C syn
+synth TOP=<unit>`): `mo_gate_builder` 98,915 to 15,660, `mo_registration`
+46,226 to 34,079, `mo_dba` 47,246 to 34,337 and `mo_burst_monitor` 35,679
+to 18,022. `syn/README.rst` has every unit's row.
 
 Layout (`make pnr TOP=<unit>`) has been run for `mo_us_parser`, `mo_ds_mux`,
 `mo_time_base`, `mo_timeline`, `mo_statistics`, `mo_config_tables`,
 `mo_registers` and `mo_ranging` on earlier versions of the RTL (every net
 routed, no router DRC violation, positive setup and hold slack at both
 corners). `syn/README.rst` has those figures. The timeline, tables and
-registers have changed since.
+registers have changed since, and the reworked units have not been through
+layout.
 
 ## Known issues
 
@@ -214,8 +223,8 @@ Every check runs from the repository root and writes to `build/`.
 | `make lint` | Verilator `-Wall` (waivers with reasons in `rtl/lint/verilator.vlt`) and slang on each shipped file list, top `mo_top` |
 | `make test` | every unit test in `dv/unit/` and the top-level tests in `dv/top/` on both builds, ending with `N passed, N failed` |
 | `make elab` | Yosys `read_slang` of both builds with the RAM macros as black boxes, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | every test again with line, branch and cover-point counts, checked against 90% and every cover point (not run in CI) |
-| `make formal` | the SymbiYosys runs of `formal/` and their SVA in Verilator (not run in CI) |
+| `make coverage` | line, branch and cover-point counts of the tests, checked against 90%, the exclusions and the known misses of `dv/coverage/`; after `make test COVERAGE=1` it reads that run's data, and otherwise it runs the tests instrumented itself |
+| `make formal` | the SymbiYosys runs of `formal/` and their SVA in Verilator, one line per property with its depth and result, failing on any that does not reach it |
 | `make model` | the Murphi protocol models in `model/` (needs rumur; not run in CI) |
 | `make mutants` | every deliberate fault of `dv/mutants/mutants.tsv` applied to its own copy of the tree and run against its unit test (`dv/mutants/README.rst`) |
 | `make all` | lint, test, elab and mutants |
@@ -224,7 +233,11 @@ Every check runs from the repository root and writes to `build/`.
 | `make pnr` | the flow through detailed routing with the routed checks, `TOP=<unit>` (not run in CI) |
 
 `.ci/run` is what CI runs: it installs missing Debian packages, checks that
-Verilator, slang and Yosys are on the path, and runs `make lint test elab mutants`.
+Verilator, slang, Yosys and SymbiYosys are on the path, and runs lint, the
+tests once with coverage instrumentation, elab, formal, the coverage report
+and mutants, each as its own make, printing each part's time. On a clean
+clone of this version on 8 cores it took 1,783 s, of which the tests took
+1,132 s and the mutants 472 s.
 Tests expected to fail are listed in `dv/known_issues.txt` as `name: reason`;
 they still run and print `XFAIL`. Simulations use
 `--x-assign unique --x-initial unique` and a fixed seed (`SIM_SEED=1`).
