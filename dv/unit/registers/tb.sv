@@ -1825,6 +1825,18 @@ module tb_registers;
     end while (data[TABLE_CTRL_GO]);
   endtask
 
+  task automatic wait_stat_idle();
+    logic [31:0] data;
+    int unsigned polls = 0;
+    do begin
+      axi_read(REG_STAT_CTRL, data);
+      if (++polls > OP_BOUND) begin
+        fail("STAT_CTRL.GO never cleared");
+        break;
+      end
+    end while (data[STAT_CTRL_GO]);
+  endtask
+
   task automatic table_read_check(table_select_e select, logic [7:0] index, logic [127:0] expected);
     logic [31:0] data;
     if (select == TABLE_LLID && index >= NUM_LLIDS) begin
@@ -2020,7 +2032,6 @@ module tb_registers;
   // Counter reads end to end
   task automatic counter_reads();
     logic [31:0] data;
-    int unsigned polls;
     stats_on = 1'b1;
     wait_cycles(3000);
     stats_on = 1'b0;
@@ -2028,14 +2039,7 @@ module tb_registers;
     for (int llid = 0; llid < 8; llid++) begin
       for (int counter = 0; counter < NUM_STAT_COUNTERS; counter++) begin
         axi_write(REG_STAT_CTRL, GO | (counter << STAT_CTRL_COUNTER_LSB) | llid);
-        polls = 0;
-        do begin
-          axi_read(REG_STAT_CTRL, data);
-          if (++polls > OP_BOUND) begin
-            fail("STAT_CTRL.GO never cleared");
-            break;
-          end
-        end while (data[STAT_CTRL_GO]);
+        wait_stat_idle();
         axi_read(REG_STAT_DATA, data);
         if (data != stat_model[llid][counter]) begin
           fail($sformatf(
@@ -2447,7 +2451,6 @@ module tb_registers;
   task automatic writes_while_busy();
     logic [127:0] entry;
     logic [ 31:0] data;
-    int unsigned  polls;
     entry = random_entry(TABLE_SLA);
     apply_reset(3);
     axi_write(REG_STAT_CTRL, GO | (32'd2 << STAT_CTRL_COUNTER_LSB) | 32'd5);
@@ -2470,14 +2473,7 @@ module tb_registers;
     end
 
     wait_table_idle();
-    polls = 0;
-    do begin
-      axi_read(REG_STAT_CTRL, data);
-      if (++polls > OP_BOUND) begin
-        fail("STAT_CTRL.GO never cleared");
-        break;
-      end
-    end while (data[STAT_CTRL_GO]);
+    wait_stat_idle();
     wait_swap_done();
     wait_cycles(4);
     axi_read(REG_TABLE_CTRL, data);
@@ -2492,14 +2488,7 @@ module tb_registers;
     table_read_check(TABLE_SLA, 8'd7, entry);
 
     axi_write(REG_STAT_CTRL, GO | (32'd1 << STAT_CTRL_COUNTER_LSB) | 32'(NUM_LLIDS + 72));
-    polls = 0;
-    do begin
-      axi_read(REG_STAT_CTRL, data);
-      if (++polls > OP_BOUND) begin
-        fail("STAT_CTRL.GO never cleared");
-        break;
-      end
-    end while (data[STAT_CTRL_GO]);
+    wait_stat_idle();
     axi_read(REG_STAT_DATA, data);
     if (data != '0) begin
       fail($sformatf("counter of LLID %0d read 0x%08h, expected zero", NUM_LLIDS + 72, data));
