@@ -144,6 +144,33 @@ void EnvBase::reset(int cycles, const std::function<void()>& first_cycle) {
   if (first_cycle) first_cycle();
 }
 
+bool EnvBase::reset_with_first_cycle_access(int cycles) {
+  AxiDriver::Handle read_id, write_mask;
+  Cycle released = 0;
+  axi.set_max_delay(0);
+  reset(cycles, [&] {
+    released = now_;
+    read_id = axi.read(MO_REG_ID, now_);
+    write_mask = axi.write(MO_REG_IRQ_MASK, 0x5A5, now_);
+  });
+  run_until([&] { return read_id->done && write_mask->done; }, 64, "the AXI accesses made as reset ended");
+  if (stopped()) return false;
+  // The internal reset ends on the second clock edge after rst_ni rises, and the access is taken in the next cycle
+  status().figure(format("AXI read and write presented as rst_ni rose were taken %lld and %lld cycles later",
+                         (long long)(read_id->address_cycle - released),
+                         (long long)(write_mask->address_cycle - released)));
+  if (read_id->address_cycle - released != 2 || write_mask->address_cycle - released != 2)
+    fail("the AXI access was not taken in the first cycle after reset");
+  if (read_id->response != AXI_OKAY || read_id->read_data != MO_ID_RESET)
+    fail(format("ID read in the first cycle after reset returned 0x%08x (response %d)", read_id->read_data,
+                read_id->response));
+  if (write_mask->response != AXI_OKAY) fail("IRQ_MASK write in the first cycle after reset was not OKAY");
+  axi.set_max_delay(2);
+  uint32_t mask = read(MO_REG_IRQ_MASK);
+  if (mask != 0x5A5) fail(format("IRQ_MASK reads 0x%03x after the first-cycle write of 0x5a5", mask));
+  return !stopped();
+}
+
 // Software access
 
 uint32_t EnvBase::read(uint32_t address, int expect_response) {

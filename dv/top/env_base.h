@@ -40,6 +40,9 @@ class EnvBase {
 
   // Reset, with an optional hook that runs before the first cycle out of reset
   void reset(int cycles, const std::function<void()>& first_cycle = nullptr);
+  // Reset with a read of ID and a write of IRQ_MASK offered as it ends, each
+  // checked to be taken in the first cycle out of reset and to see reset values
+  bool reset_with_first_cycle_access(int cycles);
 
   // Software access, blocking
   uint32_t read(uint32_t address, int expect_response = AXI_OKAY);

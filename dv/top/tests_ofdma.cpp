@@ -1024,29 +1024,7 @@ void ofdma_reset_mid_traffic(OfdmaEnv& env) {
                          env.model.figures().members_checked));
 
   // Reset in the middle of frames and data, then an access in the first cycle after it
-  AxiDriver::Handle read_id, write_mask;
-  Cycle released = 0;
-  env.axi.set_max_delay(0);
-  env.reset(12, [&] {
-    released = env.now();
-    read_id = env.axi.read(MO_REG_ID, env.now());
-    write_mask = env.axi.write(MO_REG_IRQ_MASK, 0x5A5, env.now());
-  });
-  env.run_until([&] { return read_id->done && write_mask->done; }, 64, "the AXI accesses made as reset ended");
-  if (env.stopped()) return;
-  // The internal reset ends on the second clock edge after rst_ni rises, and the access is taken in the next cycle
-  status().figure(format("AXI read and write presented as rst_ni rose were taken %lld and %lld cycles later",
-                         (long long)(read_id->address_cycle - released),
-                         (long long)(write_mask->address_cycle - released)));
-  require(read_id->address_cycle - released == 2 && write_mask->address_cycle - released == 2,
-          "the AXI access was not taken in the first cycle after reset");
-  require(read_id->response == AXI_OKAY && read_id->read_data == MO_ID_RESET,
-          format("ID read in the first cycle after reset returned 0x%08x (response %d)", read_id->read_data,
-                 read_id->response));
-  require(write_mask->response == AXI_OKAY, "IRQ_MASK write in the first cycle after reset was not OKAY");
-  env.axi.set_max_delay(2);
-  uint32_t mask = env.read(MO_REG_IRQ_MASK);
-  require(mask == 0x5A5, format("IRQ_MASK reads 0x%03x after the first-cycle write of 0x5a5", mask));
+  if (!env.reset_with_first_cycle_access(12)) return;
   require(env.read(MO_REG_CTRL) == 0, "CTRL is not at its reset value after reset");
   require(env.read(MO_REG_OFDMA_SYMBOL) == MO_OFDMA_SYMBOL_RESET && env.read(MO_REG_OFDMA_FRAME) == MO_OFDMA_FRAME_RESET,
           "the OFDMA settings are not at their reset values after reset");
