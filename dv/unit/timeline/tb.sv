@@ -269,11 +269,13 @@ module tb_timeline;
   // generated period by period from the calendar bank that period uses.
   localparam longint unsigned EXACT_MOD = 64'd1 << 40;
   // A release reaches its push within RELEASE_BOUND cycles of its release
-  // time while every receiver is ready. That is 8 of the 10 TQ that the
-  // release lead leaves the timeline and the GATE builder together, and the
-  // builder keeps the other 2 TQ. Under backpressure the timeline stalls, and
-  // the 540 TQ margin of the release lead bounds the delay.
-  localparam int unsigned RELEASE_BOUND = 40;
+  // time while ranging, the burst monitor and the GATE builder are ready,
+  // whatever the DBA's refund port does. Under backpressure the timeline
+  // stalls, and the 540 TQ margin of the release lead bounds the delay.
+  localparam int unsigned RELEASE_BOUND = 24;
+  // A request behind a discovery window: the timeline's own 18 cycles and
+  // the cycle budget's allowance for lower-priority work
+  localparam int unsigned WINDOW_WAIT_BUDGET = LATENCY_BUDGET + 20;
   // Cycles from the release walker's step to cal_release_bank_o
   localparam int unsigned HANDOVER_SLACK = 20;
   localparam int unsigned RELEASE_SLACK_LOADED = 2_700;
@@ -295,6 +297,11 @@ module tb_timeline;
   } interval_t;
 
   bit cal_model_on;
+  bit model_stopped;
+  bit refund_held;
+  bit start_check;
+  longint unsigned start_after;
+  longint unsigned last_latency;
   longint unsigned first_exact;
   int unsigned generated_periods;
   bit old_bank;
@@ -614,7 +621,9 @@ module tb_timeline;
       earliest = tail_decides ? model_tail : earliest_now;
       start = ((cycles_sub(earliest, rtt) + 4) / 5) % (64'd1 << 32);
       arrival = cycles_add(start * 5, rtt);
-      if (!cal_model_on || request.source == SOURCE_DISC) break;
+      // A trim was decided before the stop, and anything else after it
+      if (!cal_model_on || request.source == SOURCE_DISC || (model_stopped && refund_valid !== 1'b1))
+        break;
       if (!head_block(model_tail_valid ? model_tail : cycles_sub(cycles_of(placed_now), 1),
                       block_start, block_finish)) begin
         break;
@@ -742,6 +751,7 @@ module tb_timeline;
       latency_samples++;
     end
 
+    last_latency = cycle - request.offer_cycle;
     if (tail_decides) at_tail++;
     else at_now++;
     counts[request.source]++;
@@ -824,6 +834,11 @@ module tb_timeline;
         end
       end
       if (u_dut.u_output.trim_start) trim_now = now_before;
+      if (u_dut.u_release_path.release_take && start_check &&
+          cycles_before(cycles_of(u_dut.release_arrival), start_after)) begin
+        fail($sformatf("reservation at %0d released, before now + release_lead_tq at the start (%0d)",
+                       cycles_of(u_dut.release_arrival), start_after));
+      end
       if (u_dut.u_release_path.release_take) begin
         request_t request;
         request = '{
@@ -1060,7 +1075,7 @@ module tb_timeline;
       // Receivers
       expect_ready = random_range(99) < expect_ready_rate;
       gate_ready   = random_range(99) < gate_ready_rate;
-      refund_ready = random_range(99) < expect_ready_rate;
+      refund_ready = random_range(99) < expect_ready_rate && !refund_held;
       expect_index = index_counter;
     end
   end
@@ -1329,11 +1344,8 @@ module tb_timeline;
   // the swap's boundary, plus however far the tail then stood beyond
   // now + release_lead_tq. The model's tail at the swap misses requests that
   // were placed but not yet pushed, so every request offered before the swap
-  // moves the end when it is pushed.
-  // Under traffic we allow a third service cycle and the release lateness of
-  // a loaded run. A request that waits on the frontier makes the placement
-  // walker read on until the block after it closes, which can take the walker
-  // into the period after that block, more than one period beyond the tail.
+  // moves the end when it is pushed. Under traffic we allow the release
+  // lateness of a loaded run on top.
   function automatic void note_swap(longint unsigned offer_cycle);
     if (swap_made && offer_cycle <= swap_cycle && model_tail_valid && cycles_before(swap_end, model_tail)) begin
       swap_end = model_tail;
@@ -1355,7 +1367,7 @@ module tb_timeline;
   endfunction
 
   function automatic longint unsigned handover_bound(bit loaded);
-    return (loaded ? 3 : 2) * ((5 * longint'(cfg.cycle_period) + 255) / 256) +
+    return 2 * ((5 * longint'(cfg.cycle_period) + 255) / 256) +
            cycles_sub(swap_end, swap_horizon) + (loaded ? RELEASE_SLACK_LOADED : HANDOVER_SLACK);
   endfunction
 
@@ -1541,6 +1553,250 @@ module tb_timeline;
     run(2);
   endtask
 
+
+  // Directed cases
+
+  task automatic run_until(longint unsigned target);
+    while (cycles_before(cycles_of(now), target)) run(1);
+  endtask
+
+  // A calendar run with every LLID active
+  task automatic directed_start(int unsigned count, bit dense);
+    calendar_config(dense, 1'b0);
+    calendar_llids();
+    active = '1;
+    make_calendar(cal_active_bank, count, dense);
+    calendar_start();
+  endtask
+
+  // First cycle whose previous now plus the release lead reaches A*
+  function automatic longint unsigned release_cycle(longint unsigned astar);
+    return cycles_add(cycles_sub(astar, 5 * longint'(cfg.release_lead_tq)), 1);
+  endfunction
+
+  // RTT that puts the earliest arrival of a request offered now at the given
+  // time, for a request that reaches the placement stage after the given
+  // number of cycles
+  function automatic longint unsigned rtt_for(longint unsigned arrival, longint unsigned ahead);
+    longint unsigned lead;
+    lead = 5 * (longint'(cfg.proc_margin_tq) + longint'(cfg.gate_lead_tq) + PCS_TX_LATENCY_TQ);
+    return cycles_sub(arrival, cycles_add(cycles_of(now), ahead + lead));
+  endfunction
+
+  task automatic offer_grant(int unsigned llid, bytes_t bytes);
+    grant_valid = 1'b1;
+    grant = random_grant(1'b0);
+    grant.kind = GRANT_DYNAMIC;
+    grant.llid = llid_t'(llid);
+    grant.total_bytes = bytes;
+    grant_since = cycle + 1;
+  endtask
+
+  // +case=NAME runs one directed case alone: stop, bound, window, reset or
+  // trim
+  string only_case;
+
+  function automatic bit case_on(string which);
+    return only_case == "" || only_case == which;
+  endfunction
+
+  task automatic directed_cases();
+    int index;
+    int unsigned llid;
+    int unsigned waited;
+    longint unsigned astar;
+    int unsigned count_before;
+
+    // Stop with a request and a release in the pipeline. The request meets
+    // the reservation's block a few cycles before the release is taken, and
+    // the scheduler stops as the release path takes it. Placed at the tail
+    // once stopped, the request would cover the released reservation.
+    phase_name = "stop with a release in flight";
+    for (int round = 0; round < (case_on("stop") ? 6 : 0); round++) begin
+      directed_start(1, 1'b0);
+      index = next_release();
+      astar = reservations[index].astar;
+      llid = (reservations[index].llid + 1) % MAX_LLIDS;
+      run_until(cycles_sub(release_cycle(astar), 2 + round));
+      rtt_table[llid] = rtt_for(cycles_sub(astar, 5 * 200), 6);
+      offer_grant(llid, 60_000);
+      waited = 0;
+      while (!u_dut.u_release_path.release_take) begin
+        run(1);
+        if (++waited > 100) fail("no release in the stop case");
+      end
+      cfg.sched_enable = 1'b0;
+      model_stopped = 1'b1;
+      count_before = releases;
+      drain();
+      if (releases != count_before + 1) fail("release in flight at the stop not pushed");
+      calendar_stop();
+      model_stopped = 1'b0;
+    end
+    if (case_on("stop")) $display("timeline: stop with a release in flight, no overlap at the receiver");
+
+    // Placement walker within one period at a swap. A request too long for
+    // the first reservation's room waits for its block, and the swap at the
+    // next boundary must reach the release walker within the hand-over bound.
+    phase_name = "walker bound at a swap";
+    if (case_on("bound")) begin
+      directed_start(1, 1'b0);
+      index = next_release();
+      astar = reservations[index].astar;
+      llid = (reservations[index].llid + 1) % MAX_LLIDS;
+      rtt_table[llid] = rtt_for(cycles_sub(astar, 5 * 600), 8);
+      offer_grant(llid, 20'hF_FFFF);
+      run(200);
+      drain();
+      make_calendar(!cal_active_bank, 1, 1'b0);
+      @(posedge clk);
+      while (cycle_boundary !== 1'b1) @(posedge clk);
+      #1;
+      cal_active_bank = !cal_active_bank;
+      flip_now = now;
+      record_swap();
+      run(1);
+      begin
+        longint unsigned max_before;
+        longint unsigned limit_before;
+        max_before = handover_max;
+        limit_before = handover_limit;
+        handover_max = 0;
+        wait_handover(1'b0);
+        $display("timeline: walker bound at a swap, hand-over %0d cycles (limit %0d)", handover_max,
+                 handover_limit);
+        handover_max = max_before;
+        handover_limit = limit_before;
+      end
+      calendar_stop();
+    end
+
+    // A request behind a discovery window over a full 32-entry calendar, with
+    // the window ending inside the block the whole period forms
+    phase_name = "window over a full calendar";
+    if (case_on("window")) begin
+      calendar_config(1'b1, 1'b0);
+      cfg.laser_on_tq = 8'd1;
+      cfg.laser_off_tq = 8'd1;
+      cfg.sync_tq = 8'd2;
+      cfg.guard_tq = 8'd2;
+      cfg.coding_mult = 18'h0_0D33;
+      cfg.min_grant_bytes = 16'd200;
+      cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
+      cfg.cycle_period = 24'(4096 * 256);
+      run(8);
+      calendar_llids();
+      active = '1;
+      cal_banks[cal_active_bank] = '0;
+      for (int i = 0; i < 32; i++) begin
+        cal_banks[cal_active_bank][i].valid = 1'b1;
+        cal_banks[cal_active_bank][i].llid = llid_t'(random_word());
+        cal_banks[cal_active_bank][i].phase_tq = 23'(100 + 50 * i);
+        cal_banks[cal_active_bank][i].length_bytes = 16'(500);
+      end
+      cal_counts[cal_active_bank] = cal_count_t'(32);
+      calendar_start();
+      run(5 * 4096 * 3);
+      begin
+        longint unsigned worst;
+        worst = 0;
+        for (int round = 0; round < 8; round++) begin
+          longint unsigned after;
+          longint unsigned target;
+          drain();
+          // Window end inside the block, a little further each round
+          after = cycles_add(cycles_of(now), 5 * (longint'(cfg.proc_margin_tq) +
+                                                  longint'(cfg.gate_lead_tq) + PCS_TX_LATENCY_TQ) + 8);
+          if (model_tail_valid && cycles_before(after, model_tail)) after = model_tail;
+          target = cycles_add(period_start(generated_periods - 1), 5 * (100 + 50 * (4 * round + 1)));
+          while (cycles_before(target, cycles_add(after, 5 * 60_000))) target = cycles_add(target, 5 * 4096);
+          disc_valid = 1'b1;
+          disc.length_tq = 16'(cycles_sub(target, after) / 5);
+          disc_since = cycle + 1;
+          while (disc_valid) run(1);
+          offer_grant(llid, 100);
+          drain();
+          if (last_latency > worst) worst = last_latency;
+        end
+        $display("timeline: window over a full calendar, request behind it placed within %0d cycles (limit %0d)",
+                 worst, WINDOW_WAIT_BUDGET);
+        if (worst > WINDOW_WAIT_BUDGET) fail("request behind a discovery window waited too long");
+      end
+      calendar_stop();
+    end
+
+    // Scheduler enabled from the first cycle after reset with a calendar
+    phase_name = "enable high after reset";
+    if (case_on("reset")) begin
+      calendar_config(1'b0, 1'b0);
+      calendar_llids();
+      active = '1;
+      make_calendar(cal_active_bank, 4, 1'b0);
+      old_bank = cal_active_bank;
+      switch_periods.delete();
+      switch_banks.delete();
+      reservations.delete();
+      intervals.delete();
+      generated_periods = 0;
+      swap_made = 1'b0;
+      #1;
+      cfg.sched_enable = 1'b1;
+      rst_n = 1'b0;
+      run(3);
+      #1;
+      rst_n = 1'b1;
+      begin
+        longint unsigned exact;
+        start_after = cycles_add(cycles_of(now), 5 * longint'(cfg.release_lead_tq));
+        exact = tb_last_exact;
+        while (!cycles_before(start_after, exact_cycle(exact))) begin
+          exact = (exact + longint'(cfg.cycle_period)) % EXACT_MOD;
+        end
+        first_exact = exact;
+      end
+      cal_model_on = 1'b1;
+      start_check = 1'b1;
+      count_before = releases;
+      for (int i = 0; i < 40; i++) begin
+        offer_grant(random_range(MAX_LLIDS - 1), bytes_t'(random_range(2_000)));
+        run(random_range(500, 3_000));
+      end
+      run(5 * longint'(cfg.release_lead_tq) + 10 * longint'(cfg.cycle_period) / 256);
+      $display("timeline: enable high after reset, %0d releases", releases - count_before);
+      if (releases - count_before < 8) fail("too few releases after a reset with the scheduler enabled");
+      start_check = 1'b0;
+      calendar_stop();
+    end
+
+    // A release behind a trim whose receivers stay not ready. The DBA holds
+    // off the refund, so the trim cannot push.
+    phase_name = "release behind a trim";
+    for (int round = 0; round < (case_on("trim") ? 12 : 0); round++) begin
+      int unsigned late_before;
+      directed_start(1, 1'b0);
+      index = next_release();
+      astar = reservations[index].astar;
+      llid = (reservations[index].llid + 1) % MAX_LLIDS;
+      run_until(cycles_sub(cycles_add(release_cycle(astar), round), 6));
+      refund_held = 1'b1;
+      rtt_table[llid] = rtt_for(cycles_sub(astar, 5 * (min_length() + longint'(cfg.guard_tq) + 40)), 8);
+      offer_grant(llid, 60_000);
+      count_before = releases;
+      late_before = release_late_max;
+      release_late_max = 0;
+      waited = 0;
+      while (releases == count_before) begin
+        run(1);
+        if (++waited > 2_000) fail("release behind a trim not pushed");
+      end
+      $display("timeline: release behind a trim, grant offered %0d cycles from the release time, release pushed %0d cycles after it",
+               round - 6, release_late_max);
+      if (late_before > release_late_max) release_late_max = late_before;
+      refund_held = 1'b0;
+      calendar_stop();
+    end
+  endtask
+
   initial begin
     int unsigned mark;
     fork
@@ -1551,6 +1807,7 @@ module tb_timeline;
     join_none
 
     if (!$value$plusargs("test_name=%s", name)) name = "timeline";
+    if (!$value$plusargs("case=%s", only_case)) only_case = "";
     cfg = '0;
     cfg.sched_enable = 1'b0;
     cal_banks = '0;
@@ -1592,6 +1849,11 @@ module tb_timeline;
     cfg.gate_lead_tq = 16'd200;
     cfg.coding_mult = 18'h0_0D33;
     run(6);
+    if (only_case != "") begin
+      directed_cases();
+      $display("PASS %s", name);
+      $finish;
+    end
 
     // Latency from an idle timeline
     measure_latency = 1'b1;
@@ -1681,6 +1943,7 @@ module tb_timeline;
     if (wraps_inside == 0) fail("no burst spans the TQ wrap");
 
     // Fixed-grant calendar runs
+    directed_cases();
     calendar_runs();
 
     $display("timeline: %0d placements (%0d moves, %0d grants, %0d ack grants, %0d windows)",
