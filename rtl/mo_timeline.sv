@@ -105,6 +105,7 @@ module mo_timeline
   logic  [OVERHEAD_W-1:0] overhead;
   logic  [OVERHEAD_W-1:0] overhead_q;
   time_t                  horizon_q;
+  logic                   horizon_valid_q;
   tq_t                    trim_span_q;
   logic  [  DUR_TQ_W-1:0] min_length_tq;
   logic                   min_length_valid;
@@ -125,6 +126,7 @@ module mo_timeline
       frame_lead_move_q   <= '0;
       overhead_q          <= '0;
       horizon_q           <= '0;
+      horizon_valid_q     <= 1'b0;
       trim_span_q         <= '0;
     end else begin
       accepting_q         <= 1'b1;
@@ -139,6 +141,7 @@ module mo_timeline
       frame_lead_move_q   <= frame_lead_q + MOVE_EXTRA_TQ;
       overhead_q          <= overhead;
       horizon_q           <= '{tq: now_i.tq + TQ_W'(cfg_i.release_lead_tq), phase: now_i.phase};
+      horizon_valid_q     <= 1'b1;
       trim_span_q         <= TQ_W'(min_length_tq) + TQ_W'(cfg_i.guard_tq);
     end
   end
@@ -185,23 +188,59 @@ module mo_timeline
     .tag_o      (min_length_tag)
   );
 
+  // Releases in flight
+  // Counted from the walker's offer to the output stage's take. While the
+  // scheduler is stopped, placements wait for them, because a placement at
+  // the tail would not see their reservations.
+  localparam int unsigned PATH_COUNT_W = 3;
+
+  logic                    release_valid;
+  logic                    release_ready;
+  logic                    fixed_take;
+  logic                    output_busy;
+  logic [PATH_COUNT_W-1:0] releases_in_path_q;
+  logic                    releases_busy;
+
+  assign releases_busy = release_valid || releases_in_path_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      releases_in_path_q <= '0;
+    end else begin
+      releases_in_path_q <= releases_in_path_q + PATH_COUNT_W'(release_valid && release_ready) -
+          PATH_COUNT_W'(fixed_take);
+    end
+  end
+
   // Walker start
   // On enable both walkers start at the first period that begins after
   // now + release_lead_tq, or after the tail when that is later, so that no
   // reservation lands under a burst placed before the stop. The search steps
-  // one period a cycle from the time base's last boundary.
+  // one period a cycle from the time base's last boundary. It ends only once
+  // the output stage and the release path are empty, and it compares with the
+  // tail as it stands then, because a push or a release still settling from
+  // before the enable can move the tail on. The horizon is not known in the
+  // first cycle after reset, so an enable already high then waits a cycle.
   logic   running;
   logic   enabled_q;
   logic   searching_q;
   exact_t search_q;
+  time_t  search_period;
   time_t  search_after_q;
+  logic   search_clear;
   logic   walkers_start;
   logic   search_done;
   time_t  tail;
   logic   tail_valid;
 
-  assign running       = cfg_i.sched_enable;
-  assign search_done   = searching_q && time_before(search_after_q, exact_to_time(search_q));
+  assign running = cfg_i.sched_enable;
+  assign search_period = exact_to_time(search_q);
+  assign search_clear = time_before(
+    search_after_q, search_period
+  ) && (!tail_valid || time_before(
+    tail, search_period
+  ));
+  assign search_done = searching_q && search_clear && !releases_busy && !output_busy;
   assign walkers_start = running && search_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,11 +250,11 @@ module mo_timeline
       search_q       <= '0;
       search_after_q <= '0;
     end else begin
-      enabled_q <= running;
+      enabled_q <= running && horizon_valid_q;
       if (!running) begin
         searching_q <= 1'b0;
       end else if (!enabled_q) begin
-        searching_q <= 1'b1;
+        searching_q <= horizon_valid_q;
         search_q    <= last_boundary_i;
         if (tail_valid && time_before(horizon_q, tail)) begin
           search_after_q <= tail;
@@ -224,7 +263,7 @@ module mo_timeline
         end
       end else if (search_done) begin
         searching_q <= 1'b0;
-      end else if (searching_q) begin
+      end else if (searching_q && !search_clear) begin
         search_q <= search_q + EXACT_W'(cfg_i.cycle_period);
       end
     end
@@ -241,8 +280,6 @@ module mo_timeline
   logic  [PERIOD_NUMBER_W-1:0] switch_period;
   logic                        switch_bank;
   logic                        switch_taken;
-  logic                        release_valid;
-  logic                        release_ready;
   llid_t                       release_llid;
   logic  [         QLEN_W-1:0] release_bytes;
   time_t                       release_arrival;
@@ -398,6 +435,7 @@ module mo_timeline
     .cfg_i          (cfg_i),
     .now_i          (now_i),
     .running_i      (running),
+    .releases_busy_i(releases_busy),
     .trim_span_i    (trim_span_q),
     .valid_i        (lead_valid),
     .take_o         (lead_take),
@@ -423,7 +461,6 @@ module mo_timeline
 
   // Release path
   logic       fixed_valid;
-  logic       fixed_take;
   gate_desc_t fixed_desc;
   logic       fixed_silent;
   time_t      fixed_tail;
@@ -484,6 +521,7 @@ module mo_timeline
     .tail_i              (placed_tail),
     .earliest_i          (placed_earliest),
     .place_clear_o       (place_clear),
+    .busy_o              (output_busy),
     .fixed_valid_i       (fixed_valid),
     .fixed_take_o        (fixed_take),
     .fixed_desc_i        (fixed_desc),
@@ -516,6 +554,8 @@ module mo_timeline
   assign unused_inputs = ^{min_length_valid, min_length_tag};
 
   `MO_ASSERT_KNOWN(bank_known_a, cal_active_bank_i)
+  `MO_ASSERT(path_count_a, fixed_take |-> releases_in_path_q != '0)
+  `MO_ASSERT(path_room_a, releases_in_path_q != '1)
 
 `ifndef SYNTHESIS
   // Period starts of the walkers against the time base's pulses

@@ -6,8 +6,9 @@
 // request it displaced waits in the placement stage. A trim holds the stage
 // while the trim unit works, and then up to TRIM_HOLD_CYCLES for the
 // receivers, after which the request is placed again from scratch so that a
-// trimmed GATE never waits long on an old placement. The stage owns the
-// tail, and in the OFDMA build the entry of the current reservation frame.
+// trimmed GATE never waits long on an old placement. A release waiting behind
+// a trim whose receivers are not ready ends that wait at once. The stage owns
+// the tail, and in the OFDMA build the entry of the current reservation frame.
 module mo_timeline_output
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -31,6 +32,7 @@ module mo_timeline_output
   input  time_t               tail_i,
   input  time_t               earliest_i,
   output logic                place_clear_o,
+  output logic                busy_o,
   // placed release, taken first
   input  logic                fixed_valid_i,
   output logic                fixed_take_o,
@@ -69,6 +71,10 @@ module mo_timeline_output
 
   localparam int unsigned TRIM_HOLD_CYCLES = 16;
   localparam int unsigned TRIM_HOLD_W = $clog2(TRIM_HOLD_CYCLES + 1);
+  // Trim start to result, and the longest a release waits on the stage
+  localparam int unsigned TRIM_CYCLES = 8;
+  localparam int unsigned RELEASE_WAIT_CYCLES = TRIM_CYCLES + 1;
+  localparam int unsigned RELEASE_WAIT_W = 5;
   localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
   localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
@@ -113,8 +119,10 @@ module mo_timeline_output
 
   assign trim_start = out_valid_q && out_decision_q == DECIDE_TRIM && !trimming_q;
   assign trim_result = trim_done || trim_result_q;
+  // A release behind the trim ends the wait for the receivers early, so it
+  // never waits longer than the trim unit takes
   assign trim_abandon = trimming_q && trim_result && !push_trim &&
-                        trim_hold_q == TRIM_HOLD_W'(TRIM_HOLD_CYCLES);
+                        (trim_hold_q == TRIM_HOLD_W'(TRIM_HOLD_CYCLES) || fixed_valid_i);
   assign freeze = trim_start || (trimming_q && !push_trim && !trim_abandon);
   assign out_frame = OFDMA && out_desc_q.kind == GRANT_FRAME;
   assign out_member = OFDMA && out_desc_q.kind == GRANT_FIXED;
@@ -130,6 +138,7 @@ module mo_timeline_output
   assign fixed_hold = out_valid_q && out_fixed_q && !settle;
   assign fixed_take = fixed_valid_i && !freeze && !settle && !fixed_hold;
   assign fixed_take_o = fixed_take;
+  assign busy_o = out_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,6 +364,21 @@ module mo_timeline_output
   `MO_ASSERT(place_not_fixed_a, place_valid_i |-> desc_i.kind != GRANT_FIXED)
   `MO_COVER(release_first_c, fixed_take && place_valid_i && decision_i != DECIDE_WAIT)
   `MO_ASSERT(trim_holds_a, trimming_q |-> out_valid_q && out_decision_q == DECIDE_TRIM)
+
+  // Cycles a release has waited at the stage with no release ahead of it
+  logic [RELEASE_WAIT_W-1:0] release_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_wait_q <= '0;
+    end else if (!fixed_valid_i || fixed_take || fixed_hold) begin
+      release_wait_q <= '0;
+    end else if (release_wait_q != '1) begin
+      release_wait_q <= release_wait_q + 1'b1;
+    end
+  end
+
+  `MO_ASSERT(release_wait_a, release_wait_q <= RELEASE_WAIT_W'(RELEASE_WAIT_CYCLES))
   `MO_COVER(placed_at_tail_c, push && tail_valid_q && out_earliest_q == tail_q)
   `MO_COVER(placed_at_now_c, push && time_before(tail_q, out_earliest_q))
   `MO_COVER(output_stall_c, out_valid_q && !(expect_ready_i && gate_ready_i))

@@ -1,8 +1,10 @@
 // Placement stage of the timeline. The request held here is placed every
 // cycle at the tail or at now + RTT + lead, whichever is later, and compared
 // with the block of reservations that the placement walker presents, which
-// decides whether it is pushed, trimmed, passes the block or waits. The output
-// stage registers the result and clears the stage once the request settles.
+// decides whether it is pushed, trimmed, passes the block or waits. With the
+// scheduler stopped it is pushed at the tail once no release is in flight. The
+// output stage registers the result and clears the stage once the request
+// settles.
 module mo_timeline_place
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -13,6 +15,7 @@ module mo_timeline_place
   input  cfg_t       cfg_i,
   input  time_t      now_i,
   input  logic       running_i,
+  input  logic       releases_busy_i,
   // configuration terms
   input  tq_t        trim_span_i,
   // from stage 5
@@ -156,8 +159,12 @@ module mo_timeline_place
   );
 
 
+  // A stopped scheduler still lets the releases in flight settle, and their
+  // reservations are not at the tail yet
   always_comb begin
-    if (!place_blocks_q || !running_i) begin
+    if (!running_i && releases_busy_i) begin
+      decision = DECIDE_WAIT;
+    end else if (!place_blocks_q || !running_i) begin
       decision = DECIDE_PUSH;
     end else if (!head_valid_i) begin
       decision = DECIDE_WAIT;
