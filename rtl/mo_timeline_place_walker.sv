@@ -3,11 +3,17 @@
 // and merges reservations closer than a minimum grant into blocks. The next
 // block that the tail has not passed is presented to the placement stage, and
 // when no block is ready the walker presents how far it has looked (the
-// frontier). A period behind the tail is skipped in one cycle, and the walker
-// stays within one period of the later of the tail and now + release_lead_tq.
-// It takes the active bank whenever it starts a period, and records the number
-// of the period at which the bank changed for the release walker. In the
-// OFDMA build every reservation is a frame, one TQ longer for rounding.
+// frontier). Periods behind the tail are skipped one or four a cycle, and
+// entries of the period under the tail are passed over in one jump. Once a
+// block has been read in full, its last entry is recorded for the bank, and a
+// later read of the block goes from its first entry straight to its last. The
+// walker reads a
+// whole period and closes its last block at the period's end, but starts the
+// next period only once the later of the tail and now + release_lead_tq has
+// reached the current one. It takes the active bank whenever it starts a
+// period, and records the number of the period at which the bank changed for
+// the release walker. In the OFDMA build every reservation is a frame, one TQ
+// longer for rounding.
 module mo_timeline_place_walker
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -58,14 +64,20 @@ module mo_timeline_place_walker
   localparam int unsigned BLOCK_COUNT_W = BLOCK_INDEX_W + 1;
   localparam int unsigned BLOCK_TARGET = 2;
   localparam int unsigned IN_FLIGHT_W = 3;
+  localparam int unsigned FAR_PERIODS = 4;
   localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
   typedef logic [EXACT_W-1:0] exact_t;
 
+  // A forced item joins the open block whatever its start
   typedef struct packed {
-    logic  marker;
-    time_t arrival;
+    logic                   marker;
+    logic                   period_end;
+    logic                   forced;
+    logic                   bank;
+    logic [CAL_INDEX_W-1:0] index;
+    time_t                  arrival;
   } item_tag_t;
 
   typedef struct packed {
@@ -94,21 +106,32 @@ module mo_timeline_place_walker
   logic                                  bank_q;
   logic            [PERIOD_NUMBER_W-1:0] number_q;
   exact_t                                next_q;
+  exact_t                                far_q;
   time_t                                 period_cycle_q;
   time_t                                 next_cycle_q;
-  logic            [    CAL_INDEX_W-1:0] index_q;
+  time_t                                 far_cycle_q;
+  cal_count_t                            index_q;
+  tq_t                                   first_phase;
+  time_t                                 far_first;
+  logic                                  skip_far;
+  exact_t                                far_span;
+  logic                                  force_q;
+  logic                                  learned_skip;
+  logic            [    CAL_INDEX_W-1:0] learned_last;
   cal_count_t                            count;
   calendar_entry_t                       entry;
   calendar_entry_t                       first;
   time_t                                 arrival;
   time_t                                 next_first;
   logic                                  credit;
-  logic                                  reached_next;
   logic                                  reached_current;
-  logic                                  step_empty;
+  logic                                  period_done;
+  logic                                  ended_q;
+  logic                                  jump;
   logic                                  step_skip;
+  logic                                  step_next;
   logic                                  emit_entry;
-  logic                                  last_entry;
+  logic                                  emit_end;
   logic                                  step;
   logic                                  emit;
   logic            [    IN_FLIGHT_W-1:0] in_flight_q;
@@ -116,39 +139,96 @@ module mo_timeline_place_walker
   logic                                  former_busy;
 
   assign count = cal_counts_i[bank_q];
-  assign entry = cal_banks_i[bank_q][index_q];
+  assign entry = cal_banks_i[bank_q][index_q[CAL_INDEX_W-1:0]];
   assign first = cal_banks_i[bank_q][0];
   assign arrival = plus_tq(period_cycle_q, TQ_W'(entry.phase_tq));
-  assign next_first = plus_tq(next_cycle_q, TQ_W'(first.phase_tq));
+  // An empty bank is skipped like a period whose reservations are all behind
+  assign first_phase = count != '0 ? TQ_W'(first.phase_tq) : '0;
+  assign next_first = plus_tq(next_cycle_q, first_phase);
+  assign far_first = plus_tq(far_cycle_q, first_phase);
+  assign far_span = EXACT_W'(cfg_i.cycle_period) << $clog2(FAR_PERIODS);
   // Every item on its way can close one block, so the queue keeps room for
   // all of them
   assign credit = 32'(block_count_q) < BLOCK_TARGET &&
                   32'(block_count_q) + 32'(in_flight_q) + 32'(former_busy) < BLOCK_DEPTH - 1;
-  assign reached_next = !time_before(
-    horizon_i, next_cycle_q
-  ) || (tail_valid_i && !time_before(
-    tail_i, next_cycle_q
-  ));
   assign reached_current = !time_before(
     horizon_i, period_cycle_q
   ) || (tail_valid_i && !time_before(
     tail_i, period_cycle_q
   ));
-  assign last_entry = 32'(index_q) + 1 >= 32'(count);
+  assign period_done = 32'(index_q) >= 32'(count);
 
-  assign step_empty   = run_i && started_q && count == '0 && credit &&
-                        (reached_next || frontier_wait_i);
-  assign step_skip = run_i && started_q && count != '0 && credit && behind(
+  // Reading a period and starting the next are separate steps. The entries
+  // and the end marker go out as credit allows, but the next period, whose
+  // bank a swap may still change, is started only once the tail or
+  // now + release_lead_tq has reached the current one. A request waiting on
+  // the frontier never moves the walker on, so it stays within one period.
+  assign step_skip = run_i && started_q && credit && behind(
     next_first, tail_i, tail_valid_i, now_i
   );
-  // The last entry of a period, which starts the next one, waits until the
-  // tail or now + release_lead_tq has reached the period. Credit alone lets up
-  // to six items fly, which is six periods ahead on a one-entry calendar, and
-  // a swap would reach the release walker that many periods late.
-  assign emit_entry = run_i && started_q && count != '0 && credit && !step_skip &&
-                      (!last_entry || reached_current || frontier_wait_i);
-  assign step = step_empty || step_skip || (emit_entry && last_entry);
-  assign emit = step_empty || step_skip || emit_entry;
+  assign skip_far = step_skip && behind(far_first, tail_i, tail_valid_i, now_i);
+  assign emit_entry = run_i && started_q && !period_done && credit && !step_skip && !jump;
+  assign emit_end = run_i && started_q && period_done && !ended_q && credit && !step_skip;
+  assign step_next = run_i && started_q && period_done && ended_q && reached_current && !step_skip;
+  assign step = step_skip || step_next;
+  assign emit = step_skip || emit_entry || emit_end;
+
+  // Entries behind the tail
+  // Every entry before the first one whose successor starts after the tail
+  // is passed over in one jump. The offset of the tail in the period is
+  // compared with every phase at once, and the result is used only in the
+  // period it was computed for. The tail never moves back, so a result from
+  // an older tail skips too little rather than too much. The blocks ahead of
+  // the tail are the same as if every entry had been read.
+  logic                       offset_valid_q;
+  logic [PERIOD_NUMBER_W-1:0] offset_number_q;
+  tq_t                        offset_q;
+  logic                       behind_valid_q;
+  logic [PERIOD_NUMBER_W-1:0] behind_number_q;
+  logic [    CAL_ENTRIES-2:0] behind_q;
+  logic                       jump_valid_q;
+  logic [PERIOD_NUMBER_W-1:0] jump_number_q;
+  logic [    CAL_INDEX_W-1:0] jump_index_q;
+  tq_t                        tail_offset;
+  logic [    CAL_INDEX_W-1:0] behind_count;
+
+  assign tail_offset = time_sub(time_add(tail_i, TWO_CYCLES), period_cycle_q).tq;
+
+  always_comb begin
+    behind_count = '0;
+    for (int index = 0; index < CAL_ENTRIES - 1; index++) begin
+      behind_count = behind_count + CAL_INDEX_W'(behind_q[index]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_valid_q <= 1'b0;
+      behind_valid_q <= 1'b0;
+      jump_valid_q   <= 1'b0;
+    end else begin
+      offset_valid_q <= run_i && started_q && tail_valid_i && !time_before(
+        time_add(tail_i, TWO_CYCLES), period_cycle_q
+      );
+      behind_valid_q <= offset_valid_q;
+      jump_valid_q <= behind_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    offset_number_q <= number_q;
+    offset_q        <= tail_offset;
+    behind_number_q <= offset_number_q;
+    for (int index = 0; index < CAL_ENTRIES - 1; index++) begin
+      behind_q[index] <= index + 1 < int'(count) &&
+                         TQ_W'(cal_banks_i[bank_q][index+1].phase_tq) <= offset_q;
+    end
+    jump_number_q <= behind_number_q;
+    jump_index_q  <= behind_count;
+  end
+
+  assign jump = run_i && started_q && !period_done && !step_skip && jump_valid_q &&
+                jump_number_q == number_q && cal_count_t'(jump_index_q) > index_q;
 
   // Bank hand-over record, kept until the release walker takes it
   logic                       switch_valid_q;
@@ -164,9 +244,13 @@ module mo_timeline_place_walker
       bank_q          <= 1'b0;
       number_q        <= '0;
       next_q          <= '0;
+      far_q           <= '0;
       period_cycle_q  <= '0;
       next_cycle_q    <= '0;
+      far_cycle_q     <= '0;
       index_q         <= '0;
+      ended_q         <= 1'b0;
+      force_q         <= 1'b0;
       switch_valid_q  <= 1'b0;
       switch_period_q <= '0;
       switch_bank_q   <= 1'b0;
@@ -179,28 +263,51 @@ module mo_timeline_place_walker
       bank_q         <= cal_active_bank_i;
       number_q       <= '0;
       next_q         <= start_period_i + EXACT_W'(cfg_i.cycle_period);
+      far_q          <= start_period_i + far_span;
       period_cycle_q <= exact_to_time(start_period_i);
       next_cycle_q   <= exact_to_time(start_period_i + EXACT_W'(cfg_i.cycle_period));
+      far_cycle_q    <= exact_to_time(start_period_i + far_span);
       index_q        <= '0;
+      ended_q        <= 1'b0;
+      force_q        <= 1'b0;
       switch_valid_q <= 1'b0;
     end else begin
       if (switch_taken_i) begin
         switch_valid_q <= 1'b0;
       end
-      if (step) begin
+      if (skip_far) begin
+        number_q       <= number_q + PERIOD_NUMBER_W'(FAR_PERIODS);
+        next_q         <= far_q + EXACT_W'(cfg_i.cycle_period);
+        far_q          <= far_q + far_span;
+        period_cycle_q <= far_cycle_q;
+        next_cycle_q   <= exact_to_time(far_q + EXACT_W'(cfg_i.cycle_period));
+        far_cycle_q    <= exact_to_time(far_q + far_span);
+      end else if (step) begin
         number_q       <= number_q + 1'b1;
         next_q         <= next_q + EXACT_W'(cfg_i.cycle_period);
+        far_q          <= far_q + EXACT_W'(cfg_i.cycle_period);
         period_cycle_q <= next_cycle_q;
         next_cycle_q   <= exact_to_time(next_q + EXACT_W'(cfg_i.cycle_period));
-        index_q        <= '0;
-        bank_q         <= cal_active_bank_i;
+        far_cycle_q    <= exact_to_time(far_q + EXACT_W'(cfg_i.cycle_period));
+      end
+      if (step) begin
+        index_q <= '0;
+        ended_q <= 1'b0;
+        force_q <= 1'b0;
+        bank_q  <= cal_active_bank_i;
         if (bank_changes) begin
-          switch_valid_q  <= 1'b1;
-          switch_period_q <= number_q + 1'b1;
-          switch_bank_q   <= cal_active_bank_i;
+          switch_valid_q <= 1'b1;
+          switch_period_q <= number_q + (skip_far ? PERIOD_NUMBER_W'(FAR_PERIODS) : PERIOD_NUMBER_W'(1));
+          switch_bank_q <= cal_active_bank_i;
         end
+      end else if (jump) begin
+        index_q <= cal_count_t'(jump_index_q);
+        force_q <= 1'b0;
       end else if (emit_entry) begin
-        index_q <= index_q + 1'b1;
+        index_q <= learned_skip ? cal_count_t'(learned_last) : index_q + 1'b1;
+        force_q <= learned_skip;
+      end else if (emit_end) begin
+        ended_q <= 1'b1;
       end
     end
   end
@@ -211,19 +318,27 @@ module mo_timeline_place_walker
   assign switch_bank_o   = switch_bank_q;
 
   // Reservation lengths
-  // A step sends a marker instead, which carries the start of the period it
-  // enters. The new period may be on another bank, so nothing later is known.
+  // A skip sends a marker instead, which carries the start of the period it
+  // enters, and the end of a period sends one that carries the earliest start
+  // a reservation of the next period can have. The next period may be on
+  // another bank, so nothing later is known.
   item_tag_t                emit_tag;
   logic                     length_valid;
   logic      [DUR_TQ_W-1:0] length_tq;
   item_tag_t                length_tag;
 
   always_comb begin
-    emit_tag.marker = !emit_entry;
-    if (step_empty) begin
-      emit_tag.arrival = next_cycle_q;
+    emit_tag.marker     = !emit_entry;
+    emit_tag.period_end = emit_end;
+    emit_tag.forced     = force_q && emit_entry;
+    emit_tag.bank       = bank_q;
+    emit_tag.index      = index_q[CAL_INDEX_W-1:0];
+    if (skip_far) begin
+      emit_tag.arrival = far_cycle_q;
     end else if (step_skip) begin
       emit_tag.arrival = next_cycle_q;
+    end else if (emit_end) begin
+      emit_tag.arrival = time_sub(next_cycle_q, TWO_CYCLES);
     end else begin
       emit_tag.arrival = arrival;
     end
@@ -248,12 +363,16 @@ module mo_timeline_place_walker
   // joins its block when it starts before the end plus a minimum grant, two
   // guard times and 2 TQ. An OFDMA frame arrives on the TQ edge at or after
   // A*, so its extent takes one TQ more than the frame.
-  tq_t   guard_q;
-  tq_t   merge_span_q;
-  tq_t   frame_span_q;
-  tq_t   item_length;
-  logic  item_valid_q;
-  logic  item_marker_q;
+  tq_t guard_q;
+  tq_t merge_span_q;
+  tq_t frame_span_q;
+  tq_t item_length;
+  logic item_valid_q;
+  logic item_marker_q;
+  logic item_end_q;
+  logic item_forced_q;
+  logic item_bank_q;
+  logic [CAL_INDEX_W-1:0] item_index_q;
   time_t item_start_q;
   time_t item_finish_q;
   time_t item_limit_q;
@@ -284,6 +403,10 @@ module mo_timeline_place_walker
 
   always_ff @(posedge clk_i) begin
     item_marker_q <= length_tag.marker;
+    item_end_q    <= length_tag.period_end;
+    item_forced_q <= length_tag.forced;
+    item_bank_q   <= length_tag.bank;
+    item_index_q  <= length_tag.index;
     if (length_tag.marker) begin
       item_start_q <= length_tag.arrival;
     end else begin
@@ -309,12 +432,12 @@ module mo_timeline_place_walker
   block_t                     head;
   logic                       head_behind;
 
-  assign joins = item_valid_q && !item_marker_q && open_valid_q && time_before(
-    item_start_q, open_limit_q
-  );
-  assign closes = item_valid_q && open_valid_q && !joins && (!item_marker_q || !time_before(
+  // Every marker closes the open block, so a block never reaches into a
+  // period the walker has not started
+  assign joins = item_valid_q && !item_marker_q && open_valid_q && (item_forced_q || time_before(
     item_start_q, open_limit_q
   ));
+  assign closes = item_valid_q && open_valid_q && !joins;
   assign open_behind = behind(open_q.finish, tail_i, tail_valid_i, now_i);
   assign push = closes && !open_behind;
   assign head = blocks_q[read_q];
@@ -345,6 +468,66 @@ module mo_timeline_place_walker
         read_q <= read_q + 1'b1;
       end
       block_count_q <= block_count_q + BLOCK_COUNT_W'(push) - BLOCK_COUNT_W'(pop);
+    end
+  end
+
+  // Learned block ends
+  // A block read entry by entry in one period, and closed by the next entry
+  // or by the period's end, runs from its first to its last entry in every
+  // period of that bank, because a block never crosses a period's end. The
+  // record of a bank is cleared whenever the walker takes it anew after a
+  // swap, since software may have rewritten it while it was the shadow bank.
+  logic [CAL_INDEX_W-1:0]                                   open_first_q;
+  logic [CAL_INDEX_W-1:0]                                   open_last_q;
+  logic                                                     open_bank_q;
+  logic                                                     open_clean_q;
+  logic [            1:0][CAL_ENTRIES-1:0]                  known_q;
+  logic [            1:0][CAL_ENTRIES-1:0][CAL_INDEX_W-1:0] last_of_q;
+  logic                                                     follows;
+  logic                                                     learn;
+
+  assign follows = item_bank_q == open_bank_q && 32'(item_index_q) == 32'(open_last_q) + 1;
+  assign learn = closes && open_clean_q &&
+                 (item_marker_q ? item_end_q && item_bank_q == open_bank_q : follows);
+  assign learned_skip = known_q[bank_q][index_q[CAL_INDEX_W-1:0]] &&
+                        32'(learned_last) > 32'(index_q) + 1;
+  assign learned_last = last_of_q[bank_q][index_q[CAL_INDEX_W-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= '0;
+    end else if (!run_i || start_i) begin
+      known_q <= '0;
+    end else begin
+      if (learn) begin
+        for (int index = 0; index < CAL_ENTRIES; index++) begin
+          if (index >= int'(open_first_q) && index <= int'(open_last_q)) begin
+            known_q[open_bank_q][index] <= 1'b1;
+          end
+        end
+      end
+      if (bank_changes) begin
+        known_q[cal_active_bank_i] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (learn) begin
+      for (int index = 0; index < CAL_ENTRIES; index++) begin
+        if (index >= int'(open_first_q) && index <= int'(open_last_q)) begin
+          last_of_q[open_bank_q][index] <= open_last_q;
+        end
+      end
+    end
+    if (joins) begin
+      open_last_q  <= item_index_q;
+      open_clean_q <= open_clean_q && follows && !item_forced_q;
+    end else if (item_valid_q && !item_marker_q) begin
+      open_first_q <= item_index_q;
+      open_last_q  <= item_index_q;
+      open_bank_q  <= item_bank_q;
+      open_clean_q <= !item_forced_q;
     end
   end
 
@@ -382,14 +565,29 @@ module mo_timeline_place_walker
 
   assign unused_entries = ^{entry.valid, entry.llid, first.valid, first.llid, first.length_bytes};
 
+  // Period bound
+  // A period is started only once the later of the tail and
+  // now + release_lead_tq has reached the one before it.
+  time_t reach;
+
+  assign reach = tail_valid_i && time_before(horizon_i, tail_i) ? tail_i : horizon_i;
+
   `MO_ASSERT_KNOWN(run_known_a, {run_i, start_i})
+  `MO_ASSERT(period_bound_a, step |-> !time_before(reach, period_cycle_q))
+  `MO_ASSERT(jump_forward_a, jump |-> 32'(jump_index_q) < 32'(count))
+  `MO_ASSERT(learned_range_a, emit_entry && learned_skip |-> 32'(learned_last) < 32'(count))
+  `MO_ASSERT(forced_joins_a, item_valid_q && item_forced_q |-> joins)
   `MO_ASSERT(block_room_a, push |-> block_count_q < BLOCK_COUNT_W'(BLOCK_DEPTH) || pop)
   `MO_ASSERT(one_switch_a, bank_changes |-> !switch_valid_q || switch_taken_i)
   `MO_ASSERT(blocks_in_order_a, push && block_count_q != '0 |-> !time_before(open_q.start,
                                                                              head.start))
   `MO_ASSERT(count_range_a, run_i && started_q |-> count <= cal_count_t'(CAL_ENTRIES))
   `MO_COVER(skip_c, step_skip)
-  `MO_COVER(empty_step_c, step_empty)
+  `MO_COVER(empty_step_c, step_next && count == '0)
+  `MO_COVER(jump_c, jump)
+  `MO_COVER(far_skip_c, skip_far)
+  `MO_COVER(learned_skip_c, emit_entry && learned_skip)
+  `MO_COVER(frontier_wait_c, frontier_wait_i)
   `MO_COVER(merge_c, joins)
   `MO_COVER(bank_switch_c, bank_changes)
 

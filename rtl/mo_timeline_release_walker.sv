@@ -54,7 +54,7 @@ module mo_timeline_release_walker
   exact_t                                next_q;
   time_t                                 period_cycle_q;
   time_t                                 next_cycle_q;
-  logic            [    CAL_INDEX_W-1:0] index_q;
+  cal_count_t                            index_q;
   cal_count_t                            count;
   calendar_entry_t                       entry;
   time_t                                 arrival;
@@ -69,7 +69,8 @@ module mo_timeline_release_walker
   logic                                  takes_switch;
 
   assign count = cal_counts_i[bank_q];
-  assign entry = cal_banks_i[bank_q][index_q];
+  // The index counts to the full 32, so a full bank ends its period
+  assign entry = cal_banks_i[bank_q][index_q[CAL_INDEX_W-1:0]];
   assign arrival = '{tq: period_cycle_q.tq + TQ_W'(entry.phase_tq), phase: period_cycle_q.phase};
   assign slot_free = !held_q || (release_valid_o && release_ready_i);
   assign period_done = 32'(index_q) >= 32'(count);
