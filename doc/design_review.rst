@@ -248,3 +248,55 @@ written yet. Which tests run and pass is stated in the README's results.
        other requests and picked last.
      - ``make -C syn synth TOP=mo_dba`` (slack at both corners), ``dba``
        and ``dba_cases`` unit tests (sweep spacing against the step)
+   * - RD-5
+     - With the scheduler stopped, a request already in the timeline is
+       placed at the tail without looking at the reservations. A release
+       still on its path settles after it, so the request lands on the
+       released reservation.
+     - critical
+     - While stopped, the placement stage waits until no release is on its
+       way, and the walkers start again only once the release path and the
+       output stage are empty, against the tail as it stands then.
+     - ``timeline`` unit test (stop with a release in flight)
+   * - RD-6
+     - A request waiting on the frontier makes the placement walker read on
+       and start periods more than one period beyond the later of the tail
+       and ``now + release_lead_tq`` (38,453 cycles with a period of 29,631
+       in the ``timeline`` unit test), so a swap takes up to a period longer
+       to hand over than the specification states.
+     - major
+     - The walker reads a whole period and closes its last block at the
+       period's end, but starts the next period only once the later of the
+       tail and ``now + release_lead_tq`` has reached the current one,
+       asserted in the walker. The hand-over bound is stated in the
+       specification, and the unit test no longer allows a third period.
+     - ``timeline`` unit test (walker bound at a swap, and the hand-over
+       checks of the bank-change runs)
+   * - RD-7
+     - After a discovery window the placement walker reads up to 32
+       reservations one a cycle, so a REPORT behind the window waits longer
+       than the 20 cycles the cycle budget allows.
+     - major
+     - Periods behind the tail are skipped four at a time, the
+       reservations behind the tail are passed over in one jump, and a
+       block read in full before is read from its first reservation to its
+       last.
+     - ``timeline`` unit test (window over a full calendar)
+   * - RD-8
+     - The timeline's horizon register resets to zero, so a scheduler
+       enable already high in the first cycle after reset starts the
+       walkers at the last boundary, and reservations due before
+       ``now + release_lead_tq`` are released late or land under placed
+       bursts.
+     - major
+     - The horizon carries a valid bit, and the walker start waits for it.
+     - ``timeline`` unit test (enable high after reset)
+   * - RD-9
+     - A trim whose receivers stay not ready holds the output stage, and a
+       release behind it, for up to 16 cycles plus the trim, beyond what
+       the release lead allows the timeline.
+     - major
+     - A release waiting behind a trim ends the trim's wait for its
+       receivers at once. The release-to-push bound (24 cycles) is in the
+       specification and the wait at the output stage is asserted.
+     - ``timeline`` unit test (release behind a trim)

@@ -1014,6 +1014,16 @@ DBA, timeline and builder
      - The trimmed GATE, entry and refund wait together for up to 16
        cycles. After that the request is placed again from scratch, which
        may trim it again or pass the block.
+   * - trimmed grant waiting for its receivers meets a release
+     - The trim is given up at once and the release taken. The request is
+       placed again from scratch after the release has settled.
+   * - scheduler stopped with a release on its path
+     - The release still settles. Requests wait in the placement stage
+       until it has, and are then placed at the tail beyond its
+       reservation.
+   * - scheduler enable high in the first cycle after reset
+     - The timeline takes the enable one cycle later, once it knows
+       ``now + release_lead_tq``, and starts its walkers after it.
    * - calendar swap meets the walkers in mid-period
      - The placement walker takes the new bank at the next period it
        starts and records its number. The release walker reads the old bank

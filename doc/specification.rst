@@ -366,8 +366,10 @@ nine of them at 21 cycles each (189 cycles).
        up to 4 cycles of waiting for phase 0
    * - Timeline, lower-priority work in progress
      - 20
-     - a discovery window placement already started, which advances the
-       placement walker by up to 17 calendar periods (see discovery windows)
+     - a discovery window placement already started, after which the
+       placement walker skips up to 17 calendar periods and the
+       reservations behind the window before it presents the next block
+       (see discovery windows)
    * - Total
      - 86
      - limit 100
@@ -955,13 +957,23 @@ Placement walker
    nor passed by the tail, however far ahead of ``now`` the tail is. It
    reads one reservation a cycle, computes its burst length and merges it
    into blocks, and keeps up to two closed blocks ready ahead of the tail.
-   A period that lies wholly behind the tail is skipped in one cycle, so
-   after a discovery window the walker steps forward one period per cycle
-   until it reaches the window's end. While no block is ready it presents
+   It reads every reservation of the period it is in and closes the
+   period's last block at the period's end, but it starts the next period
+   only once the later of the tail and ``now + release_lead_tq`` has
+   reached the start of the current one. It therefore never starts a
+   period more than one period beyond the later of the two, and a request
+   waiting for it does not move it on. While no block is ready it presents
    its frontier, the time before which it has read every reservation, and
    a placement that does not fit before the frontier waits for the walker.
-   With an empty bank the walker steps one period at a time to stay ahead
-   of both the tail and ``now + release_lead_tq``.
+   An empty bank is read the same way, with the period's end as the
+   frontier, so there a request whose burst and guard are longer than one
+   period can wait until ``now + release_lead_tq`` has moved on, while a
+   shorter one always fits before the frontier. Periods that lie wholly behind the tail are skipped, four in
+   a cycle while the period four ahead is still behind the tail and
+   otherwise one. In the period under the tail the walker jumps over the
+   reservations behind it, and it reads a block it has already read in
+   full from its first reservation straight to its last (see discovery
+   windows).
 
 Release walker
    releases each reservation when ``now + release_lead_tq`` reaches its
@@ -1007,16 +1019,27 @@ still written in arrival order. A request that the placement stage
 placed before a block stays ahead of that block's reservations, because the
 walker drops the block only once the tail has passed it.
 
-From its release time to its push a release therefore takes about 10
-cycles (3 in the release walker and the rest on its path), plus at most one
-trim that the output stage holds when it arrives (about 10 cycles) and one
-settle, while the receivers and ranging are ready. The ``timeline`` unit
-test fails if a release takes more than 40 cycles (8 TQ) with every
-receiver ready, which leaves 2 TQ of the 10 TQ in the release lead margin
-for the GATE builder. Receivers that are not ready add their wait, which the
-rest of the 540 TQ margin covers. In the OFDMA build the members of one
-group are due together and enter the path one after the other, so the last
-member of a large group waits longer.
+A trim that the output stage holds when a release reaches it delays the
+release by the trim unit's 8 cycles at most. If the trim's receivers (the
+burst monitor, the GATE builder and the DBA's refund port) are not ready
+once its result is there, the trim is given up at once and placed again
+after the release, so a release never waits for the refund port or for the
+16 cycles a trim may otherwise hold.
+
+From its release time to its push a release therefore takes at most 24
+cycles (4.8 TQ) while ranging answers its look-up within two cycles and the
+burst monitor and the GATE builder are ready. That is 3 cycles in the
+release walker, about 7 on its path and one to push, at most 9 behind a
+trim, and a few for a settle or a look-up of stage 1 ahead of it. With the
+2 TQ the GATE builder keeps, this fits the 10 TQ of timeline and builder
+latency in the minimum release lead (see the enable checks). The
+``timeline`` unit test checks the 24 cycles on every release while
+ranging, the monitor and the builder are ready, also with the refund port
+held not ready behind a trim. Cycles in which ranging, the monitor or
+the builder keep a release waiting add to it, and the rest of the 540 TQ
+margin covers them. In the OFDMA build the members of one group are due
+together and enter the path one after the other, so the last member of a
+large group waits longer.
 
 A fixed burst arrives within two cycles of A* because of the rounding, A*
 is within one cycle of the exact schedule, and the RTT is exact to one
@@ -1032,6 +1055,15 @@ runs from its first reservation's start to its last reservation's end plus
 the guard time. The block a reservation belongs to does not change when the
 tail passes part of it, and a block is dropped only once the tail is at or
 past its end. A placement passes at most one block.
+
+A block never reaches past the end of its period, because the walker
+closes the last block of a period without reading the next one, whose bank
+a swap may still change. A calendar whose last reservation ends closer to
+the end of the period than the join distance allows for the next period's
+first reservation therefore gives two blocks with a gap below a minimum
+grant between them, and only there can a placement pass two blocks. The
+swap checks allow such a calendar as long as another gap holds a minimum
+grant.
 
 For example, with a guard of 8 TQ and Lmin of 120 TQ the join distance is
 138 TQ. Reservations of 100 TQ at phases 1,000 and 1,200 are merged, because
@@ -1074,7 +1106,12 @@ at the next boundary followed by its refresh. On enable both walkers start
 at the first period that begins after ``now + release_lead_tq``, or after the
 tail if the tail is later, so that no reservation lands under a burst placed
 before a stop. The start steps one period per cycle from the time base's
-last boundary, and placements wait until it is done.
+last boundary, and placements wait until it is done. It ends only once the
+output stage and the release path are empty, and it compares with the tail
+as it stands then, because a request pushed or a release settled after the
+enable moves the tail on. The timeline registers ``now + release_lead_tq``,
+so an enable that is already high in the first cycle after reset is taken
+one cycle later, once that value is known.
 
 The tables give the timeline both banks (``cal_banks``), the number of valid
 entries of each (``cal_counts``) and the bank the last swap made active
@@ -1088,14 +1125,26 @@ walker starts its first period on the new bank two boundaries after the
 swap, the old calendar stays readable by the walkers for those two service
 cycles and software table accesses wait for them.
 
-The placement walker is never more than one period beyond the later of the
-tail and ``now + release_lead_tq``, and the release walker starts a period
-when ``now + release_lead_tq`` reaches it. So when the tail is no later than
-``now + release_lead_tq`` at the swap, the hand-over ends within two
+The placement walker never starts a period more than one period beyond the
+later of the tail and ``now + release_lead_tq`` (an assertion in the walker
+checks this at every step). The period the new bank applies from therefore
+begins at most two periods after the later of the two at the swap, and the
+release walker starts it when ``now + release_lead_tq`` reaches it. The
+hand-over bound, counted from the boundary of the swap to the cycle in
+which the release walker starts its first period on the new bank, is::
+
+   T_handover <= 2 x period + max(0, tail - (now + release_lead_tq))
+
+with the tail and ``now`` taken at the swap, plus the cycles in which the
+release walker waits for its last release of the old bank to be taken.
+``STATUS.SWAP_PENDING`` clears two cycles after the copy that follows, or
+after the last RAM refresh if that is later. So when the tail is no later
+than ``now + release_lead_tq`` at the swap, the hand-over ends within two
 service cycles of the boundary, and ``STATUS.SWAP_PENDING`` clears within
-three. A tail further ahead adds its distance beyond
-``now + release_lead_tq``. The testbench waits three service cycles after
-the boundary plus 20,000 cycles.
+three. The ``timeline`` unit test checks the bound with 20 cycles for the
+release walker's step, and under backpressure with the release lateness of
+a loaded run. The top-level testbench waits three service cycles after the
+boundary plus 20,000 cycles.
 
 Two units count the entries of one LLID in the active bank. The DBA gets the
 count with every table look-up, at the same latency and from the same bank
@@ -1182,7 +1231,9 @@ of four outcomes.
        not fit before
 
 A stopped scheduler places every request at the tail, as the walkers do not
-run then.
+run then. Releases already on their way when it stops still settle, and
+until the last of them has, requests wait in the placement stage, so that
+the tail is past their reservations before anything is placed there.
 
 Trimming and refunds
 --------------------
@@ -1214,7 +1265,9 @@ one cycle, so the push waits for ``refund_ready_i`` as well. The tail moves
 to the block's end, because the leftover room is under a TQ or two. If the
 receivers are not ready within 16 cycles of the trim's result, the request
 is placed again from scratch so that its GATE never leaves on an old
-placement.
+placement. The same happens as soon as the result is there and the
+receivers are not ready while a release waits behind the trim, so that the
+release is taken first.
 
 For example, with 0x0D33 as the multiplier (``trim_bytes_per_tq`` =
 1,271,076, 19.4 bytes per TQ), no overheads and a guard of 8 TQ, a grant of
@@ -1258,11 +1311,33 @@ keep their exact slots, the burst monitor matches in-window bursts to them
 first, and no dynamic grant is placed inside the window. A block that starts
 before the window's close plus the guard and ends after it stays in front of
 the walker, and the next request that reaches it passes it, which moves the
-tail to the block's end. After placing a window the placement walker skips
-one calendar period per cycle until it is past the window. A window of at
-most 65,535 TQ spans at most 17 periods of the smallest legal period
-(4,096 TQ), and the walker then reads up to 32 reservations of the last
-period one a cycle, which bounds the time a REPORT can wait behind it.
+tail to the block's end.
+
+After a window the placement walker catches up with the tail in three
+steps.
+
+1. It skips the periods that lie wholly behind the window, four in a cycle
+   while the period four ahead is still behind the tail and one otherwise.
+   A window of at most 65,535 TQ spans at most 17 periods of the smallest
+   legal period (4,096 TQ), which takes at most 6 cycles.
+2. In the period under the tail it compares the phase of every
+   reservation with the tail at once and jumps over each reservation whose
+   successor starts at or before the tail. The result is ready three
+   cycles after the walker enters the period.
+3. It reads the block under the tail from its first reservation straight
+   to its last, because it records for each bank where every block it has
+   read in full ends. The record of a bank is cleared when the walker takes
+   that bank anew after a swap.
+
+For example, with a full calendar of 32 reservations that form one block
+and a window that ends inside it, a request behind the window reads the
+block's first and last reservations instead of all 32. The timeline unit
+test measures the wait of such a request from its offer to its push and
+checks it against the timeline's 18 cycles plus the 20 the cycle budget
+allows. Until the walker has read a block of the bank in full after a
+start or a swap, nothing is recorded for it, and a block under the tail is
+read one reservation a cycle. A REPORT behind a window in that time can
+wait up to 31 cycles longer than the budget allows.
 
 Other requests
 --------------
