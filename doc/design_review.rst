@@ -248,3 +248,15 @@ written yet. Which tests run and pass is stated in the README's results.
        other requests and picked last.
      - ``make -C syn synth TOP=mo_dba`` (slack at both corners), ``dba``
        and ``dba_cases`` unit tests (sweep spacing against the step)
+   * - RD-20
+     - A fixed burst in an entry of an older epoch (its LLID deregistered
+       after the GATE left) is damaged by a bad frame in a discovery window
+       or by an overlapping start. The monitor pulses ``damaged_fixed_o``
+       although the entry is stale at retirement and gives no other event.
+     - minor
+     - The monitor keeps the LLID and epoch of the entry that the running
+       fixed burst matched and looks the epoch up in the cycle of the
+       damage. Damage to a burst in an entry of an older epoch raises no
+       pulse.
+     - ``burst_monitor`` unit test (overlaps of stale fixed entries, and bad
+       frames of stale fixed entries in windows)

@@ -1047,6 +1047,10 @@ DBA, timeline and builder
        for each.
    * - bad frame in a fixed burst in a window and an overlapping start
      - One pulse for the burst, from whichever comes first.
+   * - damage to a fixed burst meets its LLID's deregistration
+     - The damage is judged with ``epoch_i`` in the cycle of the bad frame
+       or the overlapping start. A burst in an entry of an older epoch
+       raises no pulse, and its entry retires as stale.
    * - fixed release meets a full reservation list or a full timed queue
      - The release waits at the timeline, which stalls. A fixed GATE that
        turns late while it waits is dropped by the builder and counted.

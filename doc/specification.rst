@@ -1686,13 +1686,21 @@ arrive as reserved. It pulses in two cases.
 * A reservation entry that is neither cancelled nor stale retires early,
   late or missing. The pulse comes with the entry's statistics event, in
   the cycle after it retires.
-* A burst matched to a reservation entry is damaged. Either the parser
-  reports a bad frame while the burst lies in an open discovery window, or
-  another burst starts before this one's ``us_burst_end_i`` (an overlap,
-  inside a window or not). The pulse comes two cycles after the bad frame
-  or the overlapping start. A burst gives at most one such pulse, so an
-  overlap after a bad frame of the same burst adds nothing. Staleness is
-  not checked here, because it is judged only at retirement.
+* A burst matched to a live reservation entry is damaged. Either the
+  parser reports a bad frame while the burst lies in an open discovery
+  window, or another burst starts before this one's ``us_burst_end_i`` (an
+  overlap, inside a window or not). The pulse comes two cycles after the
+  bad frame or the overlapping start. A burst gives at most one such pulse,
+  so an overlap after a bad frame of the same burst adds nothing.
+
+Only live entries raise the pulse. At each burst start that matches the
+reservation head, the monitor keeps the entry's LLID and epoch, and it looks
+that epoch up in ``epoch_i`` in the cycle of the bad frame or of the
+overlapping start. A burst in an entry of an older epoch is damaged without
+a pulse, and its entry is counted as a stale burst when it retires. The
+damage and the retirement look the epoch up in different cycles, a few
+apart. If the LLID is deregistered between the two, the damage is judged
+live and the retirement stale, which is the order in which they happened.
 
 A damaged burst sends no statistics event of its own. Its entry keeps the
 result of its start (an on-time start still counts in ``STAT_BURSTS_OK``),
@@ -1714,7 +1722,8 @@ Stale entries
 An entry of either list whose epoch differs from ``epoch_i[llid]`` when it
 retires keeps its window until then. A burst in it is counted as a stale
 burst and is not flagged as rogue. A stale entry gives no completion, no
-statistics event and no missing-burst or damaged-fixed alarm for its result.
+statistics event, no missing-burst or early-or-late event and no
+damaged-fixed pulse, neither for its result nor for damage to its burst.
 The ONU of a deregistered LLID can still send in GATEs it received before it
 heard the deregistration, and those bursts land in such windows. The
 timeline writes an entry only for an epoch that registration has already

@@ -217,6 +217,8 @@ module mo_burst_monitor
   logic       [NUM_LISTS-1:0]            candidate;
   logic       [NUM_LISTS-1:0]            candidate_on_time;
   cycle_t     [NUM_LISTS-1:0]            candidate_arrival;
+  llid_t      [NUM_LISTS-1:0]            candidate_llid;
+  epoch_t     [NUM_LISTS-1:0]            candidate_epoch;
   logic       [NUM_LISTS-1:0]            match;
   logic       [NUM_LISTS-1:0]            slot_cancel;
   logic       [NUM_LISTS-1:0]            slot_strobe;
@@ -240,6 +242,8 @@ module mo_burst_monitor
       .candidate_o        (candidate[list]),
       .candidate_on_time_o(candidate_on_time[list]),
       .candidate_arrival_o(candidate_arrival[list]),
+      .candidate_llid_o   (candidate_llid[list]),
+      .candidate_epoch_o  (candidate_epoch[list]),
       .match_i            (match[list]),
       .cancel_valid_i     (cancel_valid),
       .cancel_i           (cancel_i),
@@ -291,28 +295,43 @@ module mo_burst_monitor
   // cycle after the start. Both go out one cycle later still, which gives the
   // retirement below a cycle to step aside. A burst already flagged by the
   // window is not flagged again for an overlap.
-  logic fixed_running_q;
-  logic fixed_flagged_q;
-  logic started_q;
-  logic window_flags_current;
-  logic overlap;
-  logic overlap_q;
-  logic burst_damage;
+  //
+  // Damage counts only for a live entry. We keep the LLID and epoch of the
+  // entry the running fixed burst matched and look its epoch up every cycle.
+  // The window's flag refers to the burst of the cycle before it, so it takes
+  // the look-up of that cycle.
+  logic   fixed_running_q;
+  logic   fixed_flagged_q;
+  logic   started_q;
+  llid_t  fixed_llid_q;
+  epoch_t fixed_epoch_q;
+  logic   fixed_live;
+  logic   fixed_live_q;
+  logic   window_flags_current;
+  logic   overlap;
+  logic   overlap_q;
+  logic   burst_damage;
 
+  assign fixed_live = 32'(fixed_llid_q) < NUM_LLIDS &&
+                      epoch_i[LLID_INDEX_W'(fixed_llid_q)] == fixed_epoch_q;
   assign window_flags_current = window_damage && !started_q;
   assign overlap = us_burst_start_i && !us_burst_end_i && fixed_running_q && !fixed_flagged_q &&
                    !window_flags_current;
-  assign burst_damage = window_damage || overlap_q;
+  assign burst_damage = (window_damage && fixed_live_q) || overlap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fixed_running_q <= 1'b0;
       fixed_flagged_q <= 1'b0;
       started_q <= 1'b0;
+      fixed_llid_q <= '0;
+      fixed_epoch_q <= '0;
+      fixed_live_q <= 1'b0;
       overlap_q <= 1'b0;
     end else begin
       started_q <= us_burst_start_i;
-      overlap_q <= overlap;
+      fixed_live_q <= fixed_live;
+      overlap_q <= overlap && fixed_live;
       if (us_burst_start_i) begin
         fixed_running_q <= matched_fixed;
         fixed_flagged_q <= 1'b0;
@@ -323,6 +342,10 @@ module mo_burst_monitor
         if (window_flags_current) begin
           fixed_flagged_q <= 1'b1;
         end
+      end
+      if (matched_fixed) begin
+        fixed_llid_q  <= candidate_llid[LIST_RESERVATION];
+        fixed_epoch_q <= candidate_epoch[LIST_RESERVATION];
       end
     end
   end
@@ -483,7 +506,8 @@ module mo_burst_monitor
   assign unused_chosen = ^{chosen.valid, chosen.entry, chosen.arrival, chosen.strobe_done,
                            chosen.resolved};
   assign unused_completion_count = ^completion_count;
-  assign unused_bookkeeping = ^{slot_index, resolving};
+  assign unused_bookkeeping = ^{slot_index, resolving, candidate_llid[LIST_MAIN],
+                                candidate_epoch[LIST_MAIN]};
 
   // Assertions
   `MO_ASSERT_KNOWN(burst_known_a, {us_burst_start_i, us_burst_end_i, frame_valid_i})

@@ -22,6 +22,8 @@ module mo_burst_monitor_slots
   output logic                   candidate_o,
   output logic                   candidate_on_time_o,
   output cycle_t                 candidate_arrival_o,
+  output llid_t                  candidate_llid_o,
+  output epoch_t                 candidate_epoch_o,
   input  logic                   match_i,
   // cancels from GATE builder
   input  logic                   cancel_valid_i,
@@ -111,6 +113,8 @@ module mo_burst_monitor_slots
   assign candidate_o = target_found && !too_early;
   assign candidate_on_time_o = !early && !late;
   assign candidate_arrival_o = target_arrival;
+  assign candidate_llid_o = slot_q[target].llid;
+  assign candidate_epoch_o = slot_q[target].epoch;
   assign matched = match_i && candidate_o;
   assign strobe_o = strobe_found && !cycle_before(edges_i.strobe, strobe_arrival);
 

@@ -270,6 +270,8 @@ module tb_burst_monitor;
   int             count_race_taken;
   int             count_fixed_damaged;
   int             count_overlaps;
+  int             count_stale_overlaps;
+  int             count_stale_window_damage;
   int             count_both_heads;
   int             count_epoch_held;
   int             count_full_lists;
@@ -721,11 +723,14 @@ module tb_burst_monitor;
             any_burst = 1'b1;
             collision |= any_bad || !any_good;
           end else if (!window.cancelled) begin
-            // A reserved burst inside the window: a bad frame damages it
+            // A reserved burst inside the window: a bad frame damages it,
+            // unless its entry is stale
             collision |= any_bad || !any_good;
-            if (any_bad) begin
+            if (any_bad && fixed.epoch == llid_epoch[fixed.llid]) begin
               damaged_at[first_bad+2] = 1'b1;
               count_damaged++;
+            end else if (any_bad) begin
+              count_stale_window_damage++;
             end
           end
         end
@@ -957,6 +962,49 @@ module tb_burst_monitor;
     last_event = max2(last_event, fixed.port_arrival + late_window + 2);
   endfunction
 
+  // The same overlap on a fixed entry of an epoch that has moved on. The entry
+  // is stale when it retires, so the burst in it is counted as stale and its
+  // damage raises nothing.
+  function automatic void add_overlapped_stale_fixed(longint earliest_push);
+    entry_t fixed;
+    longint start;
+    longint second;
+    longint finish;
+
+    fixed = new_entry(GRANT_FIXED, max2(cursor, busy_until + 1) + early_window + rand_range(0, 20));
+    fixed.epoch = llid_epoch[fixed.llid] - 1'b1;
+    fixed.outcome = OUT_ON_TIME;
+    start = fixed.port_arrival + start_offset(OUT_ON_TIME);
+    second = start + rand_range(1, 9);
+    finish = second + rand_range(2, 8);
+    start_at[start] = 1'b1;
+    end_at[start+10] = 1'b1;
+    start_at[second] = 1'b1;
+    end_at[finish] = 1'b1;
+    rogue_at[second+1] = 1'b1;
+    count_rogue++;
+    count_stale_overlaps++;
+    busy_until = max2(start + 10, finish) + 6;
+    last_event = max2(last_event, busy_until);
+
+    set_push_time(fixed, earliest_push);
+    push_entry(fixed);
+    expect_entry_results(fixed);
+    cursor = max2(fixed.port_arrival + late_window + 1, busy_until + 1) + rand_range(8, 80);
+    last_event = max2(last_event, fixed.port_arrival + late_window + 2);
+  endfunction
+
+  function automatic void generate_stale_overlaps(int count, longint first_push);
+    int first;
+    first  = entries.size();
+    cursor = max2(cycle + 700, busy_until + 1);
+    for (int i = 0; i < count; i++) begin
+      if (i % 2 == 0) add_overlapped_stale_fixed(first_push);
+      else add_overlapped_fixed(first_push);
+    end
+    entries[first].push_at = first_push;
+  endfunction
+
   function automatic void generate_heads(int count, longint first_push);
     int first;
     first  = entries.size();
@@ -990,6 +1038,8 @@ module tb_burst_monitor;
                         cursor + early_window + rand_range(0, 30));
       entry.llid = llid_t'(llid);
       entry.epoch = llid_epoch[llid];
+      // The tag new_entry drew belongs to the LLID it drew first
+      if (entry.kind inside {GRANT_DYNAMIC, GRANT_POLL}) entry.tag = next_tag[llid];
       entry.cancelled = 1'b1;
       entry.drop = 1'b1;
       entry.push_at = first_push + 2 * i;
@@ -1500,6 +1550,10 @@ module tb_burst_monitor;
     generate_heads(40, cycle + 1);
     wait_done(cycle + 200000);
 
+    // Bursts overlapping fixed ones, half of them in stale entries
+    generate_stale_overlaps(12, cycle + 1);
+    wait_done(cycle + 200000);
+
     // Entries of a new epoch held until the change has reached the monitor
     generate_epoch_hold(cycle + 1);
     wait_done(cycle + 200000);
@@ -1560,6 +1614,8 @@ module tb_burst_monitor;
     $display("race cancels: %0d refused, %0d taken", count_race_refused, count_race_taken);
     $display("fixed results damaged %0d, overlaps %0d, both heads %0d, held for epoch %0d",
              count_fixed_damaged, count_overlaps, count_both_heads, count_epoch_held);
+    $display("overlaps of stale fixed entries %0d, bad frames of stale fixed entries in windows %0d",
+             count_stale_overlaps, count_stale_window_damage);
     $display("cancels kept in the cancel RAM %0d, in the read-ahead %0d", count_cancel_ram,
              count_cancel_read_ahead);
     $display("both lists full: %0b", both_full);
@@ -1570,7 +1626,7 @@ module tb_burst_monitor;
         count_held < int'(NUM_SEEDS) || count_race_refused == 0 || count_race_taken == 0 ||
         count_fixed_damaged == 0 || count_overlaps == 0 || count_both_heads == 0 ||
         count_epoch_held < int'(NUM_SEEDS) || !both_full || count_cancel_ram == 0 ||
-        count_cancel_read_ahead == 0) begin
+        count_cancel_read_ahead == 0 || count_stale_overlaps == 0) begin
       fail("a case was never exercised");
     end
     $display("PASS %s", name);
