@@ -260,3 +260,43 @@ written yet. Which tests run and pass is stated in the README's results.
        pulse.
      - ``burst_monitor`` unit test (overlaps of stale fixed entries, and bad
        frames of stale fixed entries in windows)
+   * - RD-21
+     - OFDMA: a dynamic frame whose members were all cancelled keeps its
+       entry and is counted missing. A reservation frame whose only sending
+       member was deregistered after its GATE left is never stale, so it is
+       counted missing and raises the damaged-fixed pulse.
+     - major
+     - A frame with no live member raises no event, and its start counts
+       as a stale burst. The allocator judges a dynamic frame's members
+       when its completion walk reads them and sends the monitor a verdict,
+       which carries the frame's events. A reservation frame's entry is
+       judged by the member that pushed it, like a TDMA fixed entry. The
+       group's other members are not known to the monitor, so a group
+       whose first sending member was deregistered while others still send
+       raises no event (open).
+     - ``burst_monitor_ofdma`` unit test (frames with no live member, stale
+       reservation frames), ``ofdma_allocator`` unit test (verdicts)
+   * - RD-22
+     - OFDMA: a member slot is used again once its frame completes. A
+       cancel that the builder sends after the frame's arrival, for a GATE
+       held past its latest egress, cancels or drops the later member now
+       in the slot.
+     - major
+     - Member GATEs and their cancels carry the slot's generation, the four
+       ring pointer bits above the slot. A cancel whose generation differs
+       from the slot's is refused and counted in ``COUNT_STALE_CANCELS``.
+     - ``ofdma_allocator`` unit test (drop cancel after the slot went to a
+       later member), ``gate_builder`` unit test (generation returned in the
+       cancel)
+   * - RD-23
+     - OFDMA: members of frames update no per-LLID burst counters, so
+       ``STAT_BURSTS_OK`` and ``STAT_BURSTS_BAD`` stay at zero for every
+       LLID that sends only in frames.
+     - major
+     - Each live member of a dynamic frame counts the frame's result for
+       its own LLID, and each dropped member counts a bad burst, from the
+       allocator's completion walk through a statistics source of its own
+       that waits for room. A reservation frame counts for the member that
+       pushed its entry.
+     - ``ofdma_allocator`` unit test (member results against the model),
+       ``burst_monitor_ofdma`` unit test (reservation frame events)

@@ -812,6 +812,16 @@ The value is the counter before or after any concurrent update, never a
 mix. A write to ``STAT_CTRL`` while GO reads 1 is ignored. A request during
 the reset walk waits until the walk is done and returns zero.
 
+In the OFDMA build a frame's result counts in ``STAT_BURSTS_OK`` or
+``STAT_BURSTS_BAD`` of every live member, the members that were not moved
+or dropped and whose LLID was not deregistered since their grant. A dropped
+member counts in ``STAT_BURSTS_BAD``. The frame raises the missing-burst or
+early-or-late cause once, and only with a live member, and a start in a
+frame without one counts as a stale burst. A reservation frame is judged by
+the member that pushed its entry, and only that member's LLID counts it. A
+member cancel refused because the member's slot has gone to a later member
+counts in ``COUNT_STALE_CANCELS`` and raises no cause.
+
 Requests that meet
 ==================
 
@@ -1067,6 +1077,16 @@ DBA, timeline and builder
      - The completion wins in the allocator. A cancel in the cycle the
        completion is taken, or later, is refused, no move is made and the
        member completes with the frame's result.
+   * - OFDMA: member cancel comes after its frame has completed and its
+       slot has gone to a later member
+     - The generation in the cancel differs from the slot's. The cancel is
+       refused and counted in ``COUNT_STALE_CANCELS``, and the later member
+       keeps its slot and completes with its own frame.
+   * - OFDMA: frame verdict meets an entry ready to retire in the monitor
+     - The entry waits one cycle, so their events never share a cycle.
+   * - OFDMA: member result meets a full statistics FIFO
+     - The allocator's completion walk and drop reads wait. No result is
+       lost.
    * - OFDMA: drop cancel meets four drops waiting for their member read
      - The drop is refused, and the member completes with its frame's
        result, most often missing because its GATE was not sent.

@@ -250,8 +250,8 @@ Register map
      - RO
      - 0x00000000
      - value of the last counter read
-   * - 0x140 to 0x190
-     - ``COUNT0`` to ``COUNT20``
+   * - 0x140 to 0x194
+     - ``COUNT0`` to ``COUNT21``
      - RO
      - 0x00000000
      - global event counters, one word each
@@ -604,6 +604,11 @@ wraps.
      - 0x190
      - ``COUNT_LATE_GATE_DROPS``
      - GATEs dropped for being late after a move, and late discovery GATEs
+   * - 21
+     - 0x194
+     - ``COUNT_STALE_CANCELS``
+     - OFDMA member cancels refused because the member's slot has been
+       given to a later member (always zero in the TDMA build)
 
 Table access
 ============
@@ -799,10 +804,13 @@ at or above ``NUM_LLIDS`` reads zero.
      - bytes granted
    * - 5
      - ``STAT_BURSTS_OK``
-     - bursts on time
+     - bursts on time, and in the OFDMA build frames on time for each live
+       member
    * - 6
      - ``STAT_BURSTS_BAD``
-     - bursts early, late, missing or dropped
+     - bursts early, late, missing or dropped, and in the OFDMA build
+       frames early, late or missing for each live member and dropped
+       members
    * - 7
      - ``STAT_ERRORS``
      - MPCPDUs dropped and payload frames with a bad FCS or truncated, with

@@ -2077,13 +2077,14 @@ timeline's releases of reservations, and it is served first (see the other
 units below). The allocator issues the look-up when it takes a request, and
 the response comes two cycles after the look-up is accepted, as for the
 timeline.
-The allocator reads neither ``active`` nor ``epoch``, because the builder
-drops the GATE of a stale member and the DBA ignores completions of another
-epoch.
+A grant is placed without looking at ``active`` or ``epoch``, because the
+builder drops the GATE of a stale member and the DBA ignores completions of
+another epoch. The allocator reads ``epoch`` only when a frame completes, to
+tell its live members (see below).
 
 The latency from a grant taken to its GATE descriptor offered to the
 builder is 8 cycles when the grant joins the open frame, plus the timeline's
-placement of a frame when it opens one. We measure 8 to 20 cycles in the
+placement of a frame when it opens one. We measure 8 to 24 cycles in the
 unit test with no backpressure.
 
 Allocator interface
@@ -2121,7 +2122,8 @@ allocator's own types.
      - a member GATE, fields below
    * - ``cancel_t``, ``cancel_refused``
      - builder to allocator, and back one cycle later
-     - a member cancel, with the member slot as its index
+     - a member cancel, with the member slot as its index and the slot's
+       generation
    * - ``refund_t``
      - allocator to DBA (valid/ready)
      - the bytes trimmed off a grant
@@ -2129,6 +2131,20 @@ allocator's own types.
      - monitor to allocator, allocator to DBA (valid/ready)
      - frame completions in, member completions and every other
        completion out
+   * - ``frame_verdict_t``
+     - allocator to monitor (pulse)
+     - for each completed frame, in frame order, whether any member was
+       live and the frame's result
+   * - ``stat_event_t``
+     - allocator to statistics (valid/ready)
+     - the result of each live member for its LLID's counters
+   * - ``stale_cancel``
+     - allocator to registers (pulse)
+     - a member cancel refused as stale, counted in
+       ``COUNT_STALE_CANCELS``
+   * - ``epoch``
+     - registration to allocator
+     - every LLID's epoch, read when a member completes
    * - ``rtt_req``, ``rtt_rsp``
      - allocator to ranging and back
      - RTT look-up, as the timeline's in TDMA
@@ -2157,6 +2173,9 @@ are those of the grant, trimmed where it was trimmed.
    * - ``expect_index``
      - the member's slot in the member list (0 to 511), not an index of the
        monitor's lists
+   * - ``generation``
+     - the slot's generation, which the builder returns in the member's
+       cancel
    * - ``block_first``, ``block_last``
      - SC-INI and SC-FIN
    * - ``moved``
@@ -2183,9 +2202,55 @@ result, and the allocator sends those completions to the DBA one per cycle.
 A frame with no start completes its members as missing. Every completion of
 another kind passes through the allocator to the DBA unchanged.
 
+Live members
+~~~~~~~~~~~~
+
+A member is live when it was not cancelled and its epoch still equals
+``epoch[llid]`` when the completion walk reads it, which is a few cycles
+after the frame's completion is taken. A member that was moved or dropped,
+or whose LLID was deregistered (or registered again) after its grant, is
+not live. The allocator judges the frame by its live members, as the
+monitor judges an entry in TDMA.
+
+* Each live member sends one statistics event for its own LLID,
+  ``STAT_BURSTS_OK`` when the frame was on time and ``STAT_BURSTS_BAD``
+  when it was early, late or missing. A member that is not live sends
+  none, and neither does the frame.
+* A member taken by a drop cancel sends ``STAT_BURSTS_BAD`` for its LLID
+  when its drop is read, if its epoch is still its LLID's then, like a
+  dropped TDMA entry. A member taken by a move cancel counts nothing here,
+  because its grant is counted from the frame it moves to.
+* When the walk has read the frame's last member, the allocator sends the
+  monitor the frame's verdict (``frame_verdict_t``), with ``live`` set if
+  any member was live and the frame's result. The monitor then raises the
+  missing-burst or early-or-late event of a live frame, counts a stale
+  burst for a frame with no live member that had a start, and raises
+  nothing else. A frame whose members were all cancelled therefore raises
+  no event.
+
+The DBA's ``STAT_GRANT_BYTES`` event is sent when the grant is issued, in
+both builds, and the allocator's trim does not change it. For example, a
+frame at A with members of LLIDs 4, 9 and 12 completes late after LLID 9
+was deregistered and LLID 12's GATE was moved. LLID 4 counts one
+``STAT_BURSTS_BAD``, LLIDs 9 and 12 count nothing, the frame raises one
+early-or-late event, and the completions of LLIDs 4 and 9 go to the DBA,
+which ignores the one of an old epoch.
+
+The member results wait for room in their statistics FIFO, because the walk
+can read one member every cycle and the counters take one event every two
+cycles. The walk and the drops stop while four results are on their way.
+
+Cancels
+~~~~~~~
+
 A late member GATE cancels that member only, and the frame's entry stays.
 The builder sends the cancel to the allocator, which takes it unless the
-member is already resolved.
+member is already resolved. The cancel names the member by its slot and the
+slot's generation. The ring pointers carry four bits above the slot, which
+change each time the ring wraps, and the generation of a member is those
+bits of the pointer it was given. A slot in use has the generation of the
+pointer that reaches it from the ring's tail, and a free slot the one before
+it, its last member's.
 
 .. list-table::
    :header-rows: 1
@@ -2205,6 +2270,10 @@ member is already resolved.
        completes with its frame's result.
    * - drop, four drops already waiting
      - refused in the same way, to avoid a queue without back-pressure.
+   * - any, generation differs from the slot's
+     - stale. The slot has gone to a later member since, which keeps it.
+       The cancel is refused and counted in ``COUNT_STALE_CANCELS``, and
+       the named member has already completed with its frame.
 
 A member is resolved once its frame's completion has been taken, and a
 cancel in the same cycle as the completion is refused. A move never joins
@@ -2216,9 +2285,11 @@ does for a TDMA move.
 The allocator holds up to 256 frame records and 512 members. It asks for no
 frame while 256 records are in use and allocates no member while 512 are,
 and a record and its members are freed as the completion walk passes them.
-The builder must decide on a member GATE before its frame's arrival A, which
-the latest egress check ensures, because a member slot is used again once
-its frame has completed.
+A member slot is used again once its frame has completed, so a cancel that
+the builder sends after its frame's arrival A, for a GATE it held past its
+latest egress, can find the slot given to a later member. The generation
+tells the two apart unless the ring has wrapped 16 times since the GATE was
+made, which takes at least 8,192 members and 16,384 cycles.
 
 Other units in the OFDMA build
 ------------------------------
@@ -2281,20 +2352,28 @@ The builder asks the mux to fill the wait time from
 ``start_tq`` for every GATE it sends except discovery GATEs, so dynamic,
 poll, REGISTER_ACK and reservation members all carry a wait time.
 
-The burst monitor treats a ``GRANT_FRAME`` entry, and in the OFDMA build a
-reservation frame's ``GRANT_FIXED`` entry too, as follows.
+The burst monitor treats the entries of OFDMA frames as follows.
 
-* It belongs to no LLID. It is never stale. The completion of a
-  ``GRANT_FRAME`` entry carries the frame record index in ``llid``, and
-  that of a reservation frame carries the LLID of the member that pushed
-  the entry.
-* It sends no per-LLID statistics event, so ``STAT_BURSTS_OK`` and
-  ``STAT_BURSTS_BAD`` do not count frames. A missing, early or late frame
-  raises the missing-burst or early-or-late event like any other entry,
-  and a reservation frame raises ``damaged_fixed_o`` once as well, as the
-  damaged fixed bursts section says for every reservation entry.
-* It takes no cancel, so a frame's entry is consumed by its burst start or
-  as missing. A ``GRANT_FRAME`` entry never sees one. A cancel of a
+* A ``GRANT_FRAME`` entry belongs to no LLID and is never stale in the
+  monitor. Its completion carries the frame record index in ``llid`` and
+  always goes to the allocator. It sends no statistics event and no
+  missing-burst or early-or-late event when it retires. Those follow the
+  allocator's verdict on the frame's members (see live members above).
+  The monitor retires no entry in the cycle of a verdict, so the verdict's
+  event and an entry's event never share a cycle.
+* A reservation frame's ``GRANT_FIXED`` entry carries the LLID and epoch of
+  the member that pushed it, the first member of the group that sends, and
+  the monitor judges it by that member like a TDMA fixed entry. When the
+  member is live, the frame completes with that LLID, sends that LLID's
+  ``STAT_BURSTS_OK`` or ``STAT_BURSTS_BAD`` event, and a missing, early or
+  late frame raises its event and ``damaged_fixed_o`` once, as the damaged
+  fixed bursts section says. When that member's epoch has moved on, the
+  entry is stale. It completes nothing and raises nothing, and a start in
+  it counts as a stale burst. The monitor does not know the group's other
+  members, so they count in no per-LLID counter and do not make the frame
+  live.
+* Neither takes a cancel, so a frame's entry is consumed by its burst start
+  or as missing. A ``GRANT_FRAME`` entry never sees one. A cancel of a
   reservation frame's entry (bit 8 of the index set) is always refused with
   ``cancel_refused``, because the frame's other members still send in it.
 
@@ -2401,18 +2480,22 @@ before A.
 
 The members arrive within two cycles of A, so a reservation frame starts
 between A* - 2 and A* + 6 cycles. Its entry is matched with the same
-windows as any other entry. A missing, early or late reservation frame
-raises ``damaged_fixed_o`` once, with the missing-burst or early-or-late
-event and no per-LLID statistics event. Its completion passes through the
-allocator to the DBA, which ignores it.
+windows as any other entry and judged by the member that pushed it, as the
+burst monitor section above says. A missing, early or late reservation
+frame whose entry is live raises ``damaged_fixed_o`` once, with the
+missing-burst or early-or-late event and the statistics event of that
+member's LLID. Its completion passes through the allocator to the DBA,
+which ignores it.
 
 A member GATE that the builder finds late is dropped and counted in
 ``fixed_gate_drop`` as in TDMA, and it is never moved. Its drop cancel names
 the frame's entry, and the monitor refuses it, because the other members
 still send in the frame and the entry must stay. The builder needs no answer
 to a drop cancel, so the refusal changes nothing there. A stale member is
-dropped in the same way. A frame whose members were all dropped is missing
-and raises the damaged-fixed pulse.
+dropped in the same way. A frame whose members were all dropped late is
+missing and raises the damaged-fixed pulse, because its entry's member is
+still live. A frame whose entry's member was deregistered, before its GATE
+left or after, is stale and raises nothing.
 
 A release makes one RTT look-up, which waits at most one cycle behind the
 allocator's, and otherwise takes its own path as in TDMA, so the 540 TQ
@@ -2653,11 +2736,15 @@ Each LLID has one 256-bit word in the counter RAM, eight 32-bit counters in
 the order of ``stat_counter_e``. ``STAT_RX_FRAMES`` adds one to the frame
 count and the amount to ``STAT_RX_BYTES``, and every other counter adds its
 amount. Counters wrap. Five units (parser, ranging, DBA, builder, burst
-monitor) send events, each into a FIFO of depth 4, and one
+monitor) send events, and in the OFDMA build the allocator sends its
+members' results as a sixth. Each source has a FIFO of depth 4, and one
 read-modify-write pipeline applies one event every 2 cycles, forwarding the
-result when two events for one LLID follow each other. The source rates keep
-the FIFOs from filling. If one ever does, the event is lost, the sticky
-overflow flag is set and an assertion fires. A software read returns the
+result when two events for one LLID follow each other. The rates of the
+first five keep their FIFOs from filling. If one ever does, the event is
+lost, the sticky overflow flag is set and an assertion fires. The
+allocator's completion walk can send one result a cycle, so that source
+waits for a ready that the statistics unit raises while its FIFO has room
+for one more event behind the one in its input register. A software read returns the
 counter's value before or after a concurrent update, never a mix.
 
 Errors and counters
@@ -2781,6 +2868,11 @@ updated only for an LLID below ``NUM_LLIDS``.
      - ``COUNT_MISSING_BURSTS``
      - ``STAT_BURSTS_BAD``
      - ``IRQ_MISSING_BURST``
+   * - OFDMA member cancel for a slot given to a later member
+     - refused
+     - ``COUNT_STALE_CANCELS``
+     - none
+     - none
    * - rogue burst
      - flagged
      - ``COUNT_ROGUE_BURSTS``
@@ -2801,6 +2893,12 @@ updated only for an LLID below ``NUM_LLIDS``.
      - none
      - none
      - none
+
+In the OFDMA build the per-LLID counters of the burst rows count each live
+member of a frame for its own LLID, as the live members section describes,
+and the global counters and causes count each frame once, and only when it
+has a live member. A reservation frame counts for the member that pushed
+its entry.
 
 The watchdog, the ACK timeout and a nack are counted as deregistrations,
 and a configuration error also sets ``STATUS.CONFIG_ERROR``. A late GATE

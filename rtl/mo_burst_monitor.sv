@@ -6,9 +6,9 @@
 // are resolved in place and retire in list order, which is when completions,
 // statistics and events go out. A cancel from the GATE builder and the
 // resolution of its entry meet in the slot update, and a cancel that finds its
-// entry already decided is refused in the next cycle. An OFDMA frame's entry,
-// a reservation frame's included, belongs to no LLID, so it is never stale and
-// sends no statistics event.
+// entry already decided is refused in the next cycle. An OFDMA frame's entry
+// belongs to no LLID. It is never stale here, and its events wait for the
+// allocator's verdict on its members.
 module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -42,6 +42,9 @@ module mo_burst_monitor
   output logic                              completion_valid_o,
   input  logic                              completion_ready_i,
   output completion_t                       completion_o,
+  // OFDMA frame verdicts from the allocator
+  input  logic                              verdict_valid_i,
+  input  frame_verdict_t                    verdict_i,
   // discovery window results to registration
   output logic                              disc_result_valid_o,
   output discovery_result_t                 disc_result_o,
@@ -382,13 +385,13 @@ module mo_burst_monitor
 
   assign chosen = front[retire_reservation];
   assign chosen_llid_index = LLID_INDEX_W'(chosen.llid);
-  assign chosen_stale = !(OFDMA && chosen.kind inside {GRANT_FRAME, GRANT_FIXED}) &&
+  assign chosen_stale = !(OFDMA && chosen.kind == GRANT_FRAME) &&
                         (32'(chosen.llid) >= NUM_LLIDS ||
                          epoch_i[chosen_llid_index] != chosen.epoch);
   assign chosen_held = front_damaging[retire_reservation] && !chosen_stale && burst_damage;
   assign chosen_done = front_done[retire_reservation] && !chosen_held;
   assign needs_completion = chosen.cancelled ? chosen.drop : !chosen_stale;
-  assign retire = chosen_done && (!needs_completion || completion_push_ready);
+  assign retire = chosen_done && (!needs_completion || completion_push_ready) && !verdict_valid_i;
   assign slot_retire[LIST_MAIN] = retire && !retire_reservation;
   assign slot_retire[LIST_RESERVATION] = retire && retire_reservation;
 
@@ -453,9 +456,10 @@ module mo_burst_monitor
   logic        damaged_fixed_q;
 
   // A dropped entry counts as a bad burst, and one cancelled for a move is not
-  // counted because its grant completes again from the later entry
+  // counted because its grant completes again from the later entry. A frame's
+  // events come from its verdict, in a cycle in which nothing retires.
   assign counted = retire && !chosen_stale && (!chosen.cancelled || chosen.drop);
-  assign chosen_frame = OFDMA && chosen.kind inside {GRANT_FRAME, GRANT_FIXED};
+  assign chosen_frame = OFDMA && chosen.kind == GRANT_FRAME;
   assign chosen_bad = chosen.cancelled || chosen.result != BURST_ON_TIME;
   assign result_damage = counted && front_damaging[retire_reservation];
 
@@ -478,11 +482,16 @@ module mo_burst_monitor
         stat_q.counter <= chosen_bad ? STAT_BURSTS_BAD : STAT_BURSTS_OK;
         stat_q.amount <= STAT_AMOUNT_W'(1);
       end
-      stale_burst_q <= retire && !chosen.cancelled && chosen_stale &&
-                       chosen.result != BURST_MISSING;
-      missing_burst_q <= counted && !chosen.cancelled && chosen.result == BURST_MISSING;
-      early_late_burst_q <= counted && !chosen.cancelled &&
-                            chosen.result inside {BURST_EARLY, BURST_LATE};
+      stale_burst_q <= (retire && !chosen.cancelled && chosen_stale &&
+                        chosen.result != BURST_MISSING) ||
+                       (verdict_valid_i && !verdict_i.live && verdict_i.result != BURST_MISSING);
+      missing_burst_q <= (counted && !chosen_frame && !chosen.cancelled &&
+                          chosen.result == BURST_MISSING) ||
+                         (verdict_valid_i && verdict_i.live && verdict_i.result == BURST_MISSING);
+      early_late_burst_q <= (counted && !chosen_frame && !chosen.cancelled &&
+                             chosen.result inside {BURST_EARLY, BURST_LATE}) ||
+                            (verdict_valid_i && verdict_i.live &&
+                             verdict_i.result inside {BURST_EARLY, BURST_LATE});
       damaged_fixed_q <= burst_damage || result_damage;
     end
   end
@@ -524,7 +533,13 @@ module mo_burst_monitor
   `MO_ASSERT(main_no_fixed_a, front[LIST_MAIN].valid |-> front[LIST_MAIN].kind != GRANT_FIXED)
   if (!OFDMA) begin : g_tdma_checks
     `MO_ASSERT(no_frame_a, !(expect_valid_i && expect_i.kind == GRANT_FRAME))
+    `MO_ASSERT(no_verdict_a, !verdict_valid_i)
   end
+  `MO_ASSERT_KNOWN(verdict_valid_known_a, verdict_valid_i)
+  `MO_ASSERT(
+    verdict_result_a,
+    verdict_valid_i |-> verdict_i.result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE, BURST_MISSING})
+  `MO_COVER(verdict_holds_retire_c, verdict_valid_i && chosen_done)
   `MO_COVER(frame_retired_c, retire && chosen_frame)
 
   // Every cancel takes effect or is refused in the next cycle, never both

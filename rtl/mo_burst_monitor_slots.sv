@@ -225,6 +225,10 @@ module mo_burst_monitor_slots
   assign unused_landing = ^{landing_i.index[LIST_INDEX_W], landing_i.window_close,
                             landing_i.strobe};
 
+  // Only member cancels of the OFDMA allocator carry a generation
+  logic unused_generation;
+  assign unused_generation = ^cancel_i.generation;
+
   // Assertions
   `MO_ASSERT(strobe_exact_a, strobe_o |-> edges_i.strobe == strobe_arrival)
   `MO_ASSERT(landing_list_a, land_i |-> landing_i.index[LIST_INDEX_W] == LIST)

@@ -199,7 +199,7 @@ module mo_burst_monitor_window
   // Fields of the entry a window does not use
   logic unused_entry;
   assign unused_entry = ^{entry_i.kind, entry_i.llid, entry_i.epoch, entry_i.tag, entry_i.drop,
-                          frame_i.mpcpdu, cancel_i.drop};
+                          frame_i.mpcpdu, cancel_i.drop, cancel_i.generation};
 
   // Assertions
   `MO_ASSERT_KNOWN(start_known_a, {us_burst_start_i, us_burst_end_i, frame_valid_i})

@@ -629,8 +629,9 @@ module mo_gate_builder
       move_payload_q <= store_rdata;
     end
     if (drop || move) begin
-      cancel_q.index <= selected_gate.expect_index;
-      cancel_q.drop  <= drop;
+      cancel_q.index      <= selected_gate.expect_index;
+      cancel_q.generation <= selected_gate.generation;
+      cancel_q.drop       <= drop;
     end
     if (eof_accept) begin
       stat_llid_q <= out_check_q.llid;
@@ -653,6 +654,7 @@ module mo_gate_builder
     move_o.arrival          = move_payload_q.arrival;
     move_o.latest_egress_tq = move_check_q.latest_egress_tq;
     move_o.expect_index     = move_check_q.expect_index;
+    move_o.generation       = move_check_q.generation;
     move_o.moved            = 1'b1;
     move_o.block_first      = move_payload_q.block_first;
     move_o.block_last       = move_payload_q.block_last;
@@ -677,6 +679,7 @@ module mo_gate_builder
   logic unused_register_count;
   assign unused_cfg = ^cfg_i;
   assign unused_out = ^{out_check_q.kind, out_check_q.latest_egress_tq, out_check_q.expect_index,
+                        out_check_q.generation,
                         out_check_q.moved, out_payload_q.tag, out_payload_q.total_bytes,
                         out_payload_q.arrival};
   assign unused_move = ^{move_check_q.moved, move_check_q.start_tq};

@@ -29,6 +29,7 @@ package mo_gate_builder_pkg;
     epoch_t      epoch;
     tq_t         latest_egress_tq;
     exp_index_t  expect_index;
+    generation_t generation;
     logic        moved;
     tq_t         start_tq;
   } gate_check_t;

@@ -76,6 +76,7 @@ module mo_gate_builder_store
     incoming_check.epoch            = incoming.epoch;
     incoming_check.latest_egress_tq = incoming.latest_egress_tq;
     incoming_check.expect_index     = incoming.expect_index;
+    incoming_check.generation       = incoming.generation;
     incoming_check.moved            = incoming.moved;
     incoming_check.start_tq         = incoming.start_tq;
 

@@ -8,54 +8,65 @@ module mo_ofdma_allocator
   import mo_pkg::*;
   import mo_reg_pkg::*;
   import mo_ofdma_pkg::*;
-(
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  time_t               now_i,
-  input  cfg_t                cfg_i,
+#(
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  time_t                               now_i,
+  input  cfg_t                                cfg_i,
+  input  epoch_t              [NUM_LLIDS-1:0] epoch_i,
   // grants from the DBA and registration
-  input  logic                grant_valid_i,
-  output logic                grant_ready_o,
-  input  grant_req_t          grant_i,
-  input  logic                ack_grant_valid_i,
-  output logic                ack_grant_ready_o,
-  input  grant_req_t          ack_grant_i,
+  input  logic                                grant_valid_i,
+  output logic                                grant_ready_o,
+  input  grant_req_t                          grant_i,
+  input  logic                                ack_grant_valid_i,
+  output logic                                ack_grant_ready_o,
+  input  grant_req_t                          ack_grant_i,
   // moves and cancels from the GATE builder
-  input  logic                move_valid_i,
-  output logic                move_ready_o,
-  input  gate_desc_t          move_i,
-  input  logic                move_pending_i,
-  input  logic                cancel_valid_i,
-  input  cancel_t             cancel_i,
-  output logic                cancel_refused_o,
+  input  logic                                move_valid_i,
+  output logic                                move_ready_o,
+  input  gate_desc_t                          move_i,
+  input  logic                                move_pending_i,
+  input  logic                                cancel_valid_i,
+  input  cancel_t                             cancel_i,
+  output logic                                cancel_refused_o,
+  output logic                                stale_cancel_o,
   // RTT look-up
-  output logic                rtt_req_valid_o,
-  input  logic                rtt_req_ready_i,
-  output llid_t               rtt_req_llid_o,
-  input  logic                rtt_rsp_valid_i,
-  input  rtt_t                rtt_rsp_i,
+  output logic                                rtt_req_valid_o,
+  input  logic                                rtt_req_ready_i,
+  output llid_t                               rtt_req_llid_o,
+  input  logic                                rtt_rsp_valid_i,
+  input  rtt_t                                rtt_rsp_i,
   // frames placed by the timeline
-  output logic                frame_req_valid_o,
-  input  logic                frame_req_ready_i,
-  output ofdma_frame_req_t    frame_req_o,
-  input  logic                frame_placed_valid_i,
-  input  ofdma_frame_placed_t frame_placed_i,
+  output logic                                frame_req_valid_o,
+  input  logic                                frame_req_ready_i,
+  output ofdma_frame_req_t                    frame_req_o,
+  input  logic                                frame_placed_valid_i,
+  input  ofdma_frame_placed_t                 frame_placed_i,
   // member GATE descriptors to the GATE builder
-  output logic                gate_valid_o,
-  input  logic                gate_ready_i,
-  output gate_desc_t          gate_o,
-  output logic                gate_waiting_o,
+  output logic                                gate_valid_o,
+  input  logic                                gate_ready_i,
+  output gate_desc_t                          gate_o,
+  output logic                                gate_waiting_o,
   // trimmed bytes back to the DBA
-  output logic                refund_valid_o,
-  input  logic                refund_ready_i,
-  output refund_t             refund_o,
+  output logic                                refund_valid_o,
+  input  logic                                refund_ready_i,
+  output refund_t                             refund_o,
   // frame completions in, member completions out
-  input  logic                monitor_valid_i,
-  output logic                monitor_ready_o,
-  input  completion_t         monitor_i,
-  output logic                completion_valid_o,
-  input  logic                completion_ready_i,
-  output completion_t         completion_o
+  input  logic                                monitor_valid_i,
+  output logic                                monitor_ready_o,
+  input  completion_t                         monitor_i,
+  output logic                                completion_valid_o,
+  input  logic                                completion_ready_i,
+  output completion_t                         completion_o,
+  // frame verdicts to the burst monitor
+  output logic                                verdict_valid_o,
+  output frame_verdict_t                      verdict_o,
+  // member results to statistics
+  output logic                                stat_valid_o,
+  input  logic                                stat_ready_i,
+  output stat_event_t                         stat_o
 );
 
   `include "mo_assert.svh"
@@ -138,6 +149,7 @@ module mo_ofdma_allocator
   logic                member_valid;
   ofdma_member_t       member;
   member_index_t       member_slot;
+  generation_t         member_generation;
   logic                member_room;
   logic                frame_take;
   frame_index_t        frame_slot;
@@ -145,27 +157,37 @@ module mo_ofdma_allocator
   logic                frame_close;
   ofdma_frame_record_t frame_record;
 
-  mo_ofdma_members u_members (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .member_valid_i    (member_valid),
-    .member_i          (member),
-    .member_slot_o     (member_slot),
-    .member_room_o     (member_room),
-    .frame_take_i      (frame_take),
-    .frame_slot_o      (frame_slot),
-    .frame_room_o      (frame_room),
-    .frame_close_i     (frame_close),
-    .frame_record_i    (frame_record),
-    .cancel_valid_i    (cancel_valid_i),
-    .cancel_i          (cancel_i),
-    .cancel_refused_o  (cancel_refused_o),
-    .monitor_valid_i   (monitor_valid_i),
-    .monitor_ready_o   (monitor_ready_o),
-    .monitor_i         (monitor_i),
-    .completion_valid_o(completion_valid_o),
-    .completion_ready_i(completion_ready_i),
-    .completion_o      (completion_o)
+  mo_ofdma_members #(
+    .NUM_LLIDS(NUM_LLIDS)
+  ) u_members (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .epoch_i            (epoch_i),
+    .member_valid_i     (member_valid),
+    .member_i           (member),
+    .member_slot_o      (member_slot),
+    .member_generation_o(member_generation),
+    .member_room_o      (member_room),
+    .frame_take_i       (frame_take),
+    .frame_slot_o       (frame_slot),
+    .frame_room_o       (frame_room),
+    .frame_close_i      (frame_close),
+    .frame_record_i     (frame_record),
+    .cancel_valid_i     (cancel_valid_i),
+    .cancel_i           (cancel_i),
+    .cancel_refused_o   (cancel_refused_o),
+    .stale_cancel_o     (stale_cancel_o),
+    .monitor_valid_i    (monitor_valid_i),
+    .monitor_ready_o    (monitor_ready_o),
+    .monitor_i          (monitor_i),
+    .completion_valid_o (completion_valid_o),
+    .completion_ready_i (completion_ready_i),
+    .completion_o       (completion_o),
+    .verdict_valid_o    (verdict_valid_o),
+    .verdict_o          (verdict_o),
+    .stat_valid_o       (stat_valid_o),
+    .stat_ready_i       (stat_ready_i),
+    .stat_o             (stat_o)
   );
 
   // Open frame
@@ -311,6 +333,7 @@ module mo_ofdma_allocator
       out_q.arrival          <= tq_to_time(arrival_q);
       out_q.latest_egress_tq <= arrival_q - TQ_W'(sized.egress_offset);
       out_q.expect_index     <= exp_index_t'(member_slot);
+      out_q.generation       <= member_generation;
       out_q.moved            <= sized.moved;
       out_q.block_first      <= BLOCK_W'(next_block_q);
       out_q.block_last       <= BLOCK_W'(end_block - 1'b1);

@@ -5,41 +5,63 @@
 // a walk then completes every member that was not cancelled, one per cycle,
 // freeing the run as it goes. Cancels from the GATE builder name a member
 // slot, are refused once the member is resolved, and a drop completes its
-// member at once.
+// member at once. A member is live when it was not cancelled and its epoch is
+// still its LLID's. Each live member's result goes to its LLID's counters, and
+// a frame's verdict tells the burst monitor whether any member was live.
 module mo_ofdma_members
   import mo_pkg::*;
   import mo_ofdma_pkg::*;
-(
-  input  logic                clk_i,
-  input  logic                rst_ni,
+#(
+  parameter int unsigned NUM_LLIDS = MAX_LLIDS
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  // LLID state
+  input  epoch_t              [NUM_LLIDS-1:0] epoch_i,
   // new member in the open frame
-  input  logic                member_valid_i,
-  input  ofdma_member_t       member_i,
-  output member_index_t       member_slot_o,
-  output logic                member_room_o,
+  input  logic                                member_valid_i,
+  input  ofdma_member_t                       member_i,
+  output member_index_t                       member_slot_o,
+  output generation_t                         member_generation_o,
+  output logic                                member_room_o,
   // frame records
-  input  logic                frame_take_i,
-  output frame_index_t        frame_slot_o,
-  output logic                frame_room_o,
-  input  logic                frame_close_i,
-  input  ofdma_frame_record_t frame_record_i,
+  input  logic                                frame_take_i,
+  output frame_index_t                        frame_slot_o,
+  output logic                                frame_room_o,
+  input  logic                                frame_close_i,
+  input  ofdma_frame_record_t                 frame_record_i,
   // cancels from the GATE builder
-  input  logic                cancel_valid_i,
-  input  cancel_t             cancel_i,
-  output logic                cancel_refused_o,
+  input  logic                                cancel_valid_i,
+  input  cancel_t                             cancel_i,
+  output logic                                cancel_refused_o,
+  output logic                                stale_cancel_o,
   // completions from the burst monitor
-  input  logic                monitor_valid_i,
-  output logic                monitor_ready_o,
-  input  completion_t         monitor_i,
+  input  logic                                monitor_valid_i,
+  output logic                                monitor_ready_o,
+  input  completion_t                         monitor_i,
   // completions to the DBA
-  output logic                completion_valid_o,
-  input  logic                completion_ready_i,
-  output completion_t         completion_o
+  output logic                                completion_valid_o,
+  input  logic                                completion_ready_i,
+  output completion_t                         completion_o,
+  // frame verdicts to the burst monitor
+  output logic                                verdict_valid_o,
+  output frame_verdict_t                      verdict_o,
+  // member results to statistics
+  output logic                                stat_valid_o,
+  input  logic                                stat_ready_i,
+  output stat_event_t                         stat_o
 );
 
   `include "mo_assert.svh"
 
-  localparam int unsigned MEMBER_PTR_W = MEMBER_INDEX_W + 1;
+  localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
+  localparam int unsigned STAT_DEPTH = 4;
+  localparam int unsigned STAT_COUNT_W = $clog2(STAT_DEPTH + 1);
+
+  // Ring pointers carry the generation above the slot. A slot's generation
+  // changes each time the ring wraps, so a cancel that names a member whose
+  // slot has since been given to another is told apart.
+  localparam int unsigned MEMBER_PTR_W = MEMBER_INDEX_W + GENERATION_W;
   localparam int unsigned FRAME_PTR_W = FRAME_INDEX_W + 1;
   localparam int unsigned MEMBER_WORD_W = 64;
   localparam int unsigned RECORD_W = $bits(ofdma_frame_record_t);
@@ -58,7 +80,6 @@ module mo_ofdma_members
     ISSUE_PASS
   } issue_e;
 
-  // Ring pointers carry a wrap bit, so full and empty differ
   member_ptr_t member_head_q;
   member_ptr_t member_tail_q;
   member_ptr_t resolved_end_q;
@@ -68,12 +89,13 @@ module mo_ofdma_members
   member_ptr_t members_used;
   frame_ptr_t  frames_used;
 
-  assign members_used  = member_head_q - member_tail_q;
-  assign frames_used   = frame_head_q - frame_tail_q;
+  assign members_used = member_head_q - member_tail_q;
+  assign frames_used = frame_head_q - frame_tail_q;
   assign member_slot_o = member_head_q[MEMBER_INDEX_W-1:0];
+  assign member_generation_o = member_head_q[MEMBER_PTR_W-1-:GENERATION_W];
   assign member_room_o = members_used != member_ptr_t'(MEMBERS);
-  assign frame_slot_o  = frame_head_q[FRAME_INDEX_W-1:0];
-  assign frame_room_o  = frames_used != frame_ptr_t'(FRAME_RECORDS);
+  assign frame_slot_o = frame_head_q[FRAME_INDEX_W-1:0];
+  assign frame_room_o = frames_used != frame_ptr_t'(FRAME_RECORDS);
 
   // Frame record RAM
   // A close writes at once, and the oldest record is read ahead so that its
@@ -121,12 +143,19 @@ module mo_ofdma_members
   // Cancels
   // A cancel is refused when its member is already resolved, in the cycle of
   // its frame's completion too, or when a drop finds no room to wait for its
-  // read. The member then completes with its frame's result.
+  // read. The member then completes with its frame's result. A cancel is
+  // stale when its slot has been given to a later member since, which the
+  // generation tells. A slot in the ring holds the generation of the pointer
+  // that reaches it from the tail, and a free slot the one before. A stale
+  // cancel is refused and counted.
   member_index_t                    cancel_slot;
   member_index_t                    cancel_distance;
   member_ptr_t                      cancel_offset;
+  member_ptr_t                      cancel_pointer;
+  generation_t                      slot_generation;
   member_ptr_t                      resolved_span;
   logic                             cancel_live;
+  logic                             cancel_stale;
   logic                             cancel_resolved;
   logic                             cancel_refuse;
   logic                             cancel_take;
@@ -137,14 +166,20 @@ module mo_ofdma_members
   logic          [DROP_COUNT_W-1:0] drop_count;
   logic          [     MEMBERS-1:0] cancelled_q;
   logic                             cancel_refused_q;
+  logic                             stale_cancel_q;
 
-  assign cancel_slot = cancel_i.index;
+  assign cancel_slot = MEMBER_INDEX_W'(cancel_i.index);
   assign cancel_distance = cancel_slot - member_tail_q[MEMBER_INDEX_W-1:0];
-  assign cancel_offset = {1'b0, cancel_distance};
+  assign cancel_offset = member_ptr_t'(cancel_distance);
+  assign cancel_pointer = member_tail_q + cancel_offset;
   assign resolved_span = unresolved_start - member_tail_q;
   assign cancel_live = cancel_offset < members_used;
+  assign slot_generation = cancel_pointer[MEMBER_PTR_W-1-:GENERATION_W] -
+                           generation_t'(!cancel_live);
+  assign cancel_stale = slot_generation != cancel_i.generation;
   assign cancel_resolved = cancel_offset < resolved_span;
-  assign cancel_refuse   = !cancel_live || cancel_resolved || cancelled_q[cancel_slot] ||
+  assign cancel_refuse   = !cancel_live || cancel_stale || cancel_resolved ||
+                           cancelled_q[cancel_slot] ||
                            (cancel_i.drop && !drop_room);
   assign cancel_take = cancel_valid_i && !cancel_refuse;
 
@@ -171,6 +206,8 @@ module mo_ofdma_members
   // grant before the drop's read.
   logic          [  OUT_COUNT_W-1:0] out_count;
   logic                              out_credit;
+  logic          [ STAT_COUNT_W-1:0] stat_count;
+  logic                              stat_credit;
   logic                              ram_free;
   member_index_t                     walk_slot;
   logic                              walk_skip;
@@ -183,11 +220,13 @@ module mo_ofdma_members
   logic          [MEMBER_WORD_W-1:0] member_rdata;
 
   assign out_credit = 32'(out_count) + 32'(issue_q != ISSUE_NONE) < OUT_DEPTH;
+  assign stat_credit = 32'(stat_count) + 32'(issue_q inside {ISSUE_DROP, ISSUE_WALK}) < STAT_DEPTH;
   assign ram_free = !member_valid_i;
   assign walk_slot = member_tail_q[MEMBER_INDEX_W-1:0];
-  assign drop_pop = drop_valid && ram_free && out_credit;
+  assign drop_pop = drop_valid && ram_free && out_credit && stat_credit;
   assign walk_skip = !drop_valid && walk_active && cancelled_q[walk_slot];
-  assign walk_read = !drop_valid && walk_active && !cancelled_q[walk_slot] && ram_free && out_credit;
+  assign walk_read = !drop_valid && walk_active && !cancelled_q[walk_slot] && ram_free &&
+                     out_credit && stat_credit;
   assign walk_step = walk_skip || walk_read;
   assign pass_accept = monitor_valid_i && !frame_completion && !drop_pop && !walk_read && out_credit;
 
@@ -233,6 +272,7 @@ module mo_ofdma_members
       walk_result_q    <= BURST_ON_TIME;
       cancelled_q      <= '0;
       cancel_refused_q <= 1'b0;
+      stale_cancel_q   <= 1'b0;
       issue_q          <= ISSUE_NONE;
       issue_result_q   <= BURST_ON_TIME;
       pass_q           <= '0;
@@ -272,6 +312,7 @@ module mo_ofdma_members
         cancelled_q[cancel_slot] <= 1'b1;
       end
       cancel_refused_q <= cancel_valid_i && cancel_refuse;
+      stale_cancel_q <= cancel_valid_i && cancel_stale;
 
       issue_q <= issue;
       if (drop_pop) begin
@@ -286,6 +327,7 @@ module mo_ofdma_members
   end
 
   assign cancel_refused_o = cancel_refused_q;
+  assign stale_cancel_o   = stale_cancel_q;
 
   // Completions out
   ofdma_member_t member_read;
@@ -321,6 +363,81 @@ module mo_ofdma_members
     .count_o     (out_count)
   );
 
+  // Member results to statistics
+  // A read member is live when its epoch is still its LLID's. A live member
+  // counts its frame's result, and a live dropped member counts as bad.
+  logic        member_live;
+  logic        stat_push;
+  logic        stat_push_ready;
+  stat_event_t stat_event;
+
+  assign member_live = 32'(member_read.llid) < NUM_LLIDS &&
+                       epoch_i[LLID_INDEX_W'(member_read.llid)] == member_read.epoch;
+  assign stat_push = issue_q inside {ISSUE_DROP, ISSUE_WALK} && member_live;
+
+  always_comb begin
+    stat_event.llid    = member_read.llid;
+    stat_event.counter = (issue_result_q == BURST_ON_TIME) ? STAT_BURSTS_OK : STAT_BURSTS_BAD;
+    stat_event.amount  = STAT_AMOUNT_W'(1);
+  end
+
+  mo_fifo #(
+    .WIDTH($bits(stat_event_t)),
+    .DEPTH(STAT_DEPTH)
+  ) u_stats (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(stat_push),
+    .push_ready_o(stat_push_ready),
+    .push_data_i (stat_event),
+    .pop_valid_o (stat_valid_o),
+    .pop_ready_i (stat_ready_i),
+    .pop_data_o  (stat_o),
+    .count_o     (stat_count)
+  );
+
+  // Frame verdicts
+  // The verdict goes out in the cycle after the walk's last member is read,
+  // when that member's epoch is known. The frame's result is kept from the
+  // last step, because the next frame's completion can be taken in the cycle
+  // after it.
+  logic           walk_last;
+  logic           walk_end_q;
+  logic           live_seen_q;
+  logic           live_now;
+  burst_result_e  verdict_result_q;
+  logic           verdict_valid_q;
+  frame_verdict_t verdict_q;
+
+  assign walk_last = walk_step && member_tail_q + 1'b1 == resolved_end_q;
+  assign live_now  = issue_q == ISSUE_WALK && member_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_end_q       <= 1'b0;
+      live_seen_q      <= 1'b0;
+      verdict_result_q <= BURST_ON_TIME;
+      verdict_valid_q  <= 1'b0;
+      verdict_q        <= '0;
+    end else begin
+      walk_end_q      <= walk_last;
+      verdict_valid_q <= walk_end_q;
+      if (walk_last) begin
+        verdict_result_q <= walk_result_q;
+      end
+      if (walk_end_q) begin
+        live_seen_q      <= 1'b0;
+        verdict_q.live   <= live_seen_q || live_now;
+        verdict_q.result <= verdict_result_q;
+      end else if (live_now) begin
+        live_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign verdict_valid_o = verdict_valid_q;
+  assign verdict_o       = verdict_q;
+
   // Assertions
   logic          unused_words;
   member_index_t drop_distance;
@@ -329,7 +446,7 @@ module mo_ofdma_members
 
   assign unused_words = ^{member_rdata[MEMBER_WORD_W-1:$bits(
     ofdma_member_t
-  )], drop_count, head_first_q, out_ready, drop_distance};
+  )], drop_count, head_first_q, out_ready, drop_distance, cancel_pointer[MEMBER_INDEX_W-1:0]};
 
   `MO_ASSERT_KNOWN(cancel_valid_known_a, cancel_valid_i)
   `MO_ASSERT_KNOWN(cancel_known_a, cancel_i, cancel_valid_i)
@@ -357,17 +474,24 @@ module mo_ofdma_members
   `MO_ASSERT(
     frame_result_a,
     monitor_valid_i && frame_completion |-> monitor_i.result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE, BURST_MISSING})
-  `MO_ASSERT(cancel_once_a,
-             cancel_valid_i && cancel_live && !cancel_resolved |-> !cancelled_q[cancel_slot])
-  `MO_ASSERT(drop_read_live_a, drop_pop |-> {1'b0, drop_distance} < members_used)
+  `MO_ASSERT(
+    cancel_once_a,
+    cancel_valid_i && cancel_live && !cancel_stale && !cancel_resolved |-> !cancelled_q[cancel_slot])
+  `MO_ASSERT(drop_read_live_a, drop_pop |-> member_ptr_t'(drop_distance) < members_used)
   `MO_ASSERT(read_or_write_a, !(member_valid_i && (drop_pop || walk_read)))
   `MO_ASSERT(out_room_a, issue_q != ISSUE_NONE |-> out_ready)
+  `MO_ASSERT(stat_room_a, stat_push |-> stat_push_ready)
+  `MO_ASSERT_HANDSHAKE(stat_handshake_a, stat_valid_o, stat_ready_i, stat_o)
+  `MO_ASSERT(walk_in_frame_a, walk_end_q |-> !walk_last)
   `MO_COVER(drop_refused_c,
             cancel_valid_i && cancel_i.drop && cancel_live && !cancel_resolved && !drop_room)
   `MO_COVER(
     cancel_at_completion_c,
     cancel_valid_i && frame_accept && cancel_live && cancel_offset >= resolved_end_q - member_tail_q && cancel_resolved)
   `MO_COVER(walk_skip_c, walk_skip)
+  `MO_COVER(stale_cancel_c, cancel_valid_i && cancel_stale && cancel_live)
+  `MO_COVER(frame_without_live_member_c, verdict_valid_o && !verdict_o.live)
+  `MO_COVER(stat_wait_c, (drop_valid || walk_active) && !stat_credit)
   `MO_COVER(members_full_c, !member_room_o)
   `MO_COVER(frames_full_c, !frame_room_o)
 

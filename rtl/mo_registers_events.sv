@@ -58,6 +58,7 @@ module mo_registers_events
     count_event[COUNT_DAMAGED_FIXED]      = events_q.damaged_fixed;
     count_event[COUNT_STALE_MPCPDUS]      = events_q.stale_mpcpdu;
     count_event[COUNT_LATE_GATE_DROPS]    = events_q.late_gate_drop;
+    count_event[COUNT_STALE_CANCELS]      = events_q.stale_cancel;
   end
 
   // Events to interrupt causes

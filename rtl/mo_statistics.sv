@@ -17,6 +17,7 @@ module mo_statistics
   // events
   input  logic          [   NUM_SOURCES-1:0] stat_valid_i,
   input  stat_event_t   [   NUM_SOURCES-1:0] stat_i,
+  output logic          [   NUM_SOURCES-1:0] stat_ready_o,
   // software read
   input  logic                               read_valid_i,
   input  llid_t                              read_llid_i,
@@ -152,6 +153,14 @@ module mo_statistics
   end
 
   assign lost = in_valid_q & ~push_ready;
+
+  // Room for one more event behind the one in the input stage, for a source
+  // that waits on it. The other sources never look.
+  always_comb begin
+    for (int unsigned source = 0; source < NUM_SOURCES; source++) begin
+      stat_ready_o[source] = 32'(fifo_count[source]) + 32'(in_valid_q[source]) < FIFO_DEPTH;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -210,6 +210,8 @@ module mo_top
   logic                                   member_waiting;
   logic                                   member_cancel_valid;
   logic                                   member_cancel_refused;
+  logic                                   verdict_valid;
+  frame_verdict_t                         verdict;
 
   // Control frames to the mux
   logic                                   ctl_valid;
@@ -262,10 +264,12 @@ module mo_top
     SOURCE_RANGING      = 2,
     SOURCE_DBA          = 3,
     SOURCE_BUILDER      = 4,
-    SOURCE_MONITOR      = 5
+    SOURCE_MONITOR      = 5,
+    SOURCE_MEMBERS      = 6
   } stat_source_e;
 
   logic        [NUM_STAT_SOURCES-1:0] stat_valid;
+  logic        [NUM_STAT_SOURCES-1:0] stat_ready;
   stat_event_t [NUM_STAT_SOURCES-1:0] stat;
 
   // Status and events
@@ -439,11 +443,14 @@ module mo_top
     llid_t allocator_rtt_req_llid;
     logic  allocator_rtt_rsp_valid;
 
-    mo_ofdma_allocator u_ofdma_allocator (
+    mo_ofdma_allocator #(
+      .NUM_LLIDS(NUM_LLIDS)
+    ) u_ofdma_allocator (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .now_i               (now),
       .cfg_i               (cfg),
+      .epoch_i             (epoch),
       .grant_valid_i       (grant_valid),
       .grant_ready_o       (grant_ready),
       .grant_i             (grant),
@@ -457,6 +464,7 @@ module mo_top
       .cancel_valid_i      (member_cancel_valid),
       .cancel_i            (cancel),
       .cancel_refused_o    (member_cancel_refused),
+      .stale_cancel_o      (events.stale_cancel),
       .rtt_req_valid_o     (allocator_rtt_req_valid),
       .rtt_req_ready_i     (allocator_rtt_req_ready),
       .rtt_req_llid_o      (allocator_rtt_req_llid),
@@ -479,7 +487,12 @@ module mo_top
       .monitor_i           (monitor_completion),
       .completion_valid_o  (completion_valid),
       .completion_ready_i  (completion_ready),
-      .completion_o        (completion)
+      .completion_o        (completion),
+      .verdict_valid_o     (verdict_valid),
+      .verdict_o           (verdict),
+      .stat_valid_o        (stat_valid[SOURCE_MEMBERS]),
+      .stat_ready_i        (stat_ready[SOURCE_MEMBERS]),
+      .stat_o              (stat[SOURCE_MEMBERS])
     );
 
     mo_ofdma_rtt_arbiter u_rtt_arbiter (
@@ -531,9 +544,15 @@ module mo_top
     assign member                   = '0;
     assign member_waiting           = 1'b0;
     assign member_cancel_refused    = 1'b0;
+    assign events.stale_cancel      = 1'b0;
+    assign verdict_valid            = 1'b0;
+    assign verdict                  = '0;
+    assign stat_valid[SOURCE_MEMBERS] = 1'b0;
+    assign stat[SOURCE_MEMBERS]     = '0;
 
     logic unused_ofdma;
     assign unused_ofdma = ^{frame_req_ready, frame_placed_valid, frame_placed, member_ready,
+                            stat_ready[SOURCE_MEMBERS],
                             member_cancel_valid};
   end
 
@@ -694,6 +713,8 @@ module mo_top
     .completion_valid_o (monitor_completion_valid),
     .completion_ready_i (monitor_completion_ready),
     .completion_o       (monitor_completion),
+    .verdict_valid_i    (verdict_valid),
+    .verdict_i          (verdict),
     .disc_result_valid_o(disc_result_valid),
     .disc_result_o      (disc_result),
     .brx_reset_o        (brx_reset_o),
@@ -714,6 +735,7 @@ module mo_top
     .rst_ni        (rst_n),
     .stat_valid_i  (stat_valid),
     .stat_i        (stat),
+    .stat_ready_o  (stat_ready),
     .read_valid_i  (stat_read_valid),
     .read_llid_i   (stat_read_llid),
     .read_counter_i(stat_read_counter),
@@ -722,6 +744,10 @@ module mo_top
     .init_done_o   (init_done_statistics),
     .overflow_o    (statistics_overflow)
   );
+
+  // Only the allocator's member results wait for room
+  logic unused_stat_ready;
+  assign unused_stat_ready = ^stat_ready[SOURCE_MONITOR:SOURCE_PARSER];
 
   mo_config_tables #(
     .VARIANT(VARIANT)

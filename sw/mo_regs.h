@@ -49,7 +49,7 @@
 #define MO_REG_STAT_CTRL            0x120u
 #define MO_REG_STAT_DATA            0x124u
 #define MO_REG_COUNT_BASE           0x140u
-#define MO_NUM_GLOBAL_COUNTERS      21u
+#define MO_NUM_GLOBAL_COUNTERS      22u
 #define MO_REG_COUNT(counter)       (MO_REG_COUNT_BASE + 4u * (uint32_t)(counter))
 #define MO_REG_TABLE_DATA(word)     (MO_REG_TABLE_DATA0 + 4u * (uint32_t)(word))
 
@@ -287,7 +287,8 @@ typedef enum {
   MO_COUNT_MISSING_BURSTS     = 17,
   MO_COUNT_DAMAGED_FIXED      = 18,
   MO_COUNT_STALE_MPCPDUS      = 19,
-  MO_COUNT_LATE_GATE_DROPS    = 20
+  MO_COUNT_LATE_GATE_DROPS    = 20,
+  MO_COUNT_STALE_CANCELS      = 21
 } mo_global_counter_t;
 
 /* Service classes in a service-level entry */

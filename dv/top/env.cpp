@@ -153,7 +153,7 @@ void Env::check_counters() {
       "DROP_FCS",     "DROP_LENGTH",      "DROP_TRUNCATED", "DROP_OPCODE",   "DROP_FIELDS",        "DROP_LLID",
       "UNREGISTERED", "REQ_OUTSIDE_WINDOW", "REGISTER_REFUSALS", "COLLISIONS", "ROGUE_BURSTS",       "STALE_BURSTS",
       "GATE_MOVES",   "FIXED_GATE_DROPS", "DRIFT_ALARMS",   "DEREGISTRATIONS", "REGISTRATIONS",    "MISSING_BURSTS",
-      "DAMAGED_FIXED", "STALE_MPCPDUS"};
+      "DAMAGED_FIXED", "STALE_MPCPDUS",    "LATE_GATE_DROPS", "STALE_CANCELS"};
   static const char* llid_names[] = {"RX_FRAMES",   "RX_BYTES",  "RX_MPCPDUS",  "TX_GATES",
                                      "GRANT_BYTES", "BURSTS_OK", "BURSTS_BAD", "ERRORS"};
   const ModelCounts& counts = model.counts();

@@ -722,7 +722,26 @@ void OfdmaModel::on_frame_start(Cycle now) {
 void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
   frame.started = true;
   check_placement(frame);
-  if (missing) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  // A member whose LLID is still registered is live and counts the frame's result. A reservation frame is judged
+  // by its first sending member, the one with the lowest blocks, whose entry the monitor holds. A frame with no
+  // live member raises no missing-burst event, and its start counts as a stale burst.
+  bool live = false;
+  const Member* first_fixed = nullptr;
+  for (const auto& member : frame.members) {
+    if (member.kind == Kind::FIXED) {
+      if (!first_fixed || member.block_first < first_fixed->block_first) first_fixed = &member;
+      continue;
+    }
+    if (llids_[member.llid].state == Llid::State::FREE) continue;
+    live = true;
+    counts_.llid[member.llid][missing ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
+  }
+  if (first_fixed && llids_[first_fixed->llid].state != Llid::State::FREE) {
+    live = true;
+    counts_.llid[first_fixed->llid][missing ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
+  }
+  if (missing && live) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  if (!missing && !live) counts_.global[MO_COUNT_STALE_BURSTS]++;
   for (const auto& member : frame.members) {
     if (member.kind == Kind::FIXED) continue;
     Llid& llid = llids_[member.llid];

@@ -26,11 +26,12 @@ package mo_pkg;
   localparam int unsigned CAL_COUNT_W = CAL_INDEX_W + 1;
   localparam int unsigned NUM_BLOCKS = 64;
   localparam int unsigned BLOCK_W = 6;
+  localparam int unsigned GENERATION_W = 4;
   localparam int unsigned WIRE_LLID_W = 16;
   localparam int unsigned MAC_W = 48;
   localparam int unsigned STAT_AMOUNT_W = 16;
   localparam int unsigned TABLE_READ_LATENCY = 4;
-  localparam int unsigned NUM_STAT_SOURCES = 6;
+  localparam int unsigned NUM_STAT_SOURCES = 7;
 
   // Wire LLIDs
   localparam logic [WIRE_LLID_W-1:0] LLID_BROADCAST = 16'h7FFF;
@@ -69,6 +70,7 @@ package mo_pkg;
   typedef qlen_t [NUM_QUEUES-1:0] qlens_t;
   typedef logic [BYTES_W-1:0] bytes_t;
   typedef logic [EXP_INDEX_W-1:0] exp_index_t;
+  typedef logic [GENERATION_W-1:0] generation_t;
   typedef logic [MAC_W-1:0] mac_t;
   typedef logic [WIRE_LLID_W-1:0] wire_llid_t;
 
@@ -257,6 +259,7 @@ package mo_pkg;
     time_t               arrival;
     tq_t                 latest_egress_tq;
     exp_index_t          expect_index;
+    generation_t         generation;
     logic                moved;
     logic [BLOCK_W-1:0]  block_first;
     logic [BLOCK_W-1:0]  block_last;
@@ -292,10 +295,12 @@ package mo_pkg;
     logic [DUR_TQ_W-1:0] length_tq;
   } expect_t;
 
-  // GATE builder to burst monitor
+  // GATE builder to burst monitor or OFDMA allocator. Only a member cancel
+  // carries a generation.
   typedef struct packed {
-    exp_index_t index;
-    logic       drop;
+    exp_index_t  index;
+    generation_t generation;
+    logic        drop;
   } cancel_t;
 
   // Burst monitor to DBA and statistics
@@ -306,6 +311,13 @@ package mo_pkg;
     tag_t          tag;
     burst_result_e result;
   } completion_t;
+
+  // OFDMA allocator to burst monitor, once a frame's members are completed:
+  // whether any member was live, and the frame's result
+  typedef struct packed {
+    logic          live;
+    burst_result_e result;
+  } frame_verdict_t;
 
   // Burst monitor to registration, at the end of each discovery window
   typedef struct packed {

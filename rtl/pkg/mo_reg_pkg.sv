@@ -73,7 +73,7 @@ package mo_reg_pkg;
 
   // Global counters, read-only, wrapping
   localparam reg_addr_t REG_COUNT_BASE = 12'h140;
-  localparam int unsigned NUM_GLOBAL_COUNTERS = 21;
+  localparam int unsigned NUM_GLOBAL_COUNTERS = 22;
 
   typedef enum logic [4:0] {
     COUNT_DROP_FCS           = 5'd0,
@@ -96,7 +96,8 @@ package mo_reg_pkg;
     COUNT_MISSING_BURSTS     = 5'd17,
     COUNT_DAMAGED_FIXED      = 5'd18,
     COUNT_STALE_MPCPDUS      = 5'd19,
-    COUNT_LATE_GATE_DROPS    = 5'd20
+    COUNT_LATE_GATE_DROPS    = 5'd20,
+    COUNT_STALE_CANCELS      = 5'd21
   } global_counter_e;
 
   // Register reset values
@@ -204,6 +205,7 @@ package mo_reg_pkg;
     logic gate_move;
     logic fixed_gate_drop;
     logic late_gate_drop;
+    logic stale_cancel;
     logic drift_alarm;
     logic deregistration;
     logic registration;

@@ -89,6 +89,8 @@ module tb_burst_monitor;
       .completion_valid_o (completion_valid),
       .completion_ready_i (completion_ready),
       .completion_o       (completion),
+      .verdict_valid_i    (1'b0),
+      .verdict_i          ('0),
       .disc_result_valid_o(disc_result_valid),
       .disc_result_o      (disc_result),
       .brx_reset_o        (brx_reset),

@@ -1,11 +1,13 @@
-// Unit test of mo_burst_monitor in the OFDMA build: frame entries and
-// reservation frame entries
+// Unit test of mo_burst_monitor in the OFDMA build: frame entries with their
+// verdicts, and reservation frame entries
 module tb_burst_monitor_ofdma;
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
   localparam int unsigned NUM_LLIDS = MAX_LLIDS;
-  localparam int unsigned ENTRIES = 10;
+  localparam int unsigned ENTRIES = 13;
+  localparam int unsigned STALE_ENTRIES = 2;
+  localparam int unsigned VERDICT_DELAY = 3;
   // A reservation frame whose member GATE was dropped late
   localparam int unsigned DROPPED_MEMBER = 8;
   localparam longint CANCEL_CYCLE = 5_900;
@@ -51,6 +53,8 @@ module tb_burst_monitor_ofdma;
   logic                   missing_burst;
   logic                   early_late_burst;
   logic                   damaged_fixed;
+  logic                   verdict_valid;
+  frame_verdict_t         verdict;
 
   always #5 clk = ~clk;
 
@@ -78,6 +82,8 @@ module tb_burst_monitor_ofdma;
     .completion_valid_o (completion_valid),
     .completion_ready_i (1'b1),
     .completion_o       (completion),
+    .verdict_valid_i    (verdict_valid),
+    .verdict_i          (verdict),
     .disc_result_valid_o(disc_result_valid),
     .disc_result_o      (disc_result),
     .brx_reset_o        (brx_reset),
@@ -100,6 +106,12 @@ module tb_burst_monitor_ofdma;
   int unsigned     starts;
   int unsigned     damaged;
   int unsigned     refusals;
+  int unsigned     stales;
+  int unsigned     completed;
+  bit              member_live [NUM_LLIDS];
+  longint          verdict_at  [$];
+  frame_verdict_t  verdicts    [$];
+  stat_event_t     stats_due   [$];
 
   function automatic void fail(string reason);
     $display("FAIL %s: cycle %0d: %s", name, cycle, reason);
@@ -136,14 +148,27 @@ module tb_burst_monitor_ofdma;
     cancel.drop  = 1'b1;
   end
 
-  // Frames complete with their record index or first member's LLID and no
-  // statistics event, and a reservation frame that is not on time raises
-  // damaged-fixed once
+  // The allocator's verdict on each frame completion, a few cycles later.
+  // Frame records 9 and 10 have no live member.
+  always @(negedge clk) begin
+    verdict_valid = 1'b0;
+    if (verdict_at.size() != 0 && verdict_at[0] == cycle) begin
+      void'(verdict_at.pop_front());
+      verdict_valid = 1'b1;
+      verdict = verdicts.pop_front();
+    end
+  end
+
+  // Frames complete with their record index and no statistics event, and
+  // their events follow their verdicts. A reservation frame completes with
+  // its first member's LLID, counts for that LLID, and raises damaged-fixed
+  // once when it is not on time. A stale entry gives no completion.
   always @(negedge clk) begin
     if (rst_n) begin
-      if (rogue_burst || stale_burst || disc_result_valid) begin
+      if (rogue_burst || disc_result_valid) begin
         fail("unexpected event");
       end
+      if (stale_burst) stales++;
       if (cancel_refused) begin
         if (cycle != CANCEL_CYCLE + 1) fail("refusal without a cancel");
         refusals++;
@@ -159,21 +184,31 @@ module tb_burst_monitor_ofdma;
       if (missing_burst) missing++;
       if (early_late_burst) early_late++;
       if (stat_valid) begin
-        if (stat.llid != cases[4].llid || stat.counter != STAT_BURSTS_OK) begin
+        if (stats_due.size() == 0 || stat != stats_due[0]) begin
           fail($sformatf("statistics event %p", stat));
         end
+        void'(stats_due.pop_front());
         stats++;
       end
       if (completion_valid) begin
         case_t expected;
-        if (completions >= ENTRIES) fail("extra completion");
-        expected = cases[completions];
+        while (completed < ENTRIES && cases[completed].kind != GRANT_FRAME &&
+               cases[completed].epoch != epoch[cases[completed].llid]) begin
+          completed++;
+        end
+        if (completed >= ENTRIES) fail("extra completion");
+        expected = cases[completed];
         if (completion.kind != expected.kind || completion.llid != expected.llid ||
             completion.epoch != expected.epoch || completion.tag != '0 ||
             completion.result != expected.result) begin
           fail($sformatf("completion %p, expected %p", completion, expected));
         end
+        if (completion.kind == GRANT_FRAME) begin
+          verdict_at.push_back(cycle + VERDICT_DELAY);
+          verdicts.push_back('{live: member_live[completion.llid], result: completion.result});
+        end
         completions++;
+        completed++;
       end
     end
   end
@@ -199,6 +234,11 @@ module tb_burst_monitor_ofdma;
     starts                  = 0;
     damaged                 = 0;
     refusals                = 0;
+    stales                  = 0;
+    completed               = 0;
+    verdict_valid           = 1'b0;
+    verdict                 = '0;
+    for (int llid = 0; llid < NUM_LLIDS; llid++) member_live[llid] = 1'b1;
     dropped_index           = '0;
     cancel_valid            = 1'b0;
     cancel                  = '0;
@@ -214,13 +254,30 @@ module tb_burst_monitor_ofdma;
     cases[3] = '{GRANT_FRAME, 8'd201, 8'd0, 3_500, -5, BURST_EARLY};
     cases[4] = '{GRANT_DYNAMIC, 8'd3, 8'd2, 4_000, 0, BURST_ON_TIME};
     // Reservation frames carry their first sending member's LLID and epoch.
-    // LLID 10's epoch has moved on, which would make a TDMA entry stale.
+    // LLID 10's epoch has moved on, so that frame has no live member and its
+    // start counts as a stale burst.
     epoch[10] = 8'd4;
     cases[5] = '{GRANT_FIXED, 8'd10, 8'd3, 4_500, 0, BURST_ON_TIME};
     cases[6] = '{GRANT_FIXED, 8'd11, 8'd0, 5_000, 0, BURST_MISSING};
     cases[7] = '{GRANT_FIXED, 8'd12, 8'd0, 5_500, 6, BURST_LATE};
     cases[8] = '{GRANT_FIXED, 8'd13, 8'd0, 6_000, 1, BURST_ON_TIME};
     cases[9] = '{GRANT_FIXED, 8'd14, 8'd0, 6_500, -5, BURST_EARLY};
+    // Frames whose members were all cancelled or deregistered, one with no
+    // start and one with its start, which counts as a stale burst
+    member_live[9]  = 1'b0;
+    member_live[10] = 1'b0;
+    cases[10] = '{GRANT_FRAME, 8'd9, 8'd0, 7_000, 0, BURST_MISSING};
+    cases[11] = '{GRANT_FRAME, 8'd10, 8'd0, 7_500, 0, BURST_ON_TIME};
+    // A reservation frame whose only sending member was deregistered after
+    // its GATE left, with no start
+    epoch[15] = 8'd1;
+    cases[12] = '{GRANT_FIXED, 8'd15, 8'd0, 8_000, 0, BURST_MISSING};
+    // Per-LLID events of the dynamic entry and of the live reservation frames
+    stats_due.push_back('{llid: 8'd3, counter: STAT_BURSTS_OK, amount: 16'd1});
+    stats_due.push_back('{llid: 8'd11, counter: STAT_BURSTS_BAD, amount: 16'd1});
+    stats_due.push_back('{llid: 8'd12, counter: STAT_BURSTS_BAD, amount: 16'd1});
+    stats_due.push_back('{llid: 8'd13, counter: STAT_BURSTS_OK, amount: 16'd1});
+    stats_due.push_back('{llid: 8'd14, counter: STAT_BURSTS_BAD, amount: 16'd1});
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -243,11 +300,11 @@ module tb_burst_monitor_ofdma;
     end
     if (!dropped_index[EXP_INDEX_W-1]) fail("reservation frame not in the reservation list");
 
-    repeat (7_000) @(posedge clk);
-    $display("burst_monitor_ofdma: %0d starts, %0d completions, %0d statistics events, %0d missing, %0d early or late, %0d damaged fixed, %0d refused cancels",
-             starts, completions, stats, missing, early_late, damaged, refusals);
-    if (starts != ENTRIES - 2 || completions != ENTRIES || stats != 1 || missing != 2 ||
-        early_late != 4 || damaged != 3 || refusals != 1) begin
+    repeat (9_000) @(posedge clk);
+    $display("burst_monitor_ofdma: %0d starts, %0d completions, %0d statistics events, %0d missing, %0d early or late, %0d damaged fixed, %0d stale, %0d refused cancels",
+             starts, completions, stats, missing, early_late, damaged, stales, refusals);
+    if (starts != ENTRIES - 4 || completions != ENTRIES - STALE_ENTRIES || stats != 5 ||
+        missing != 2 || early_late != 4 || damaged != 3 || stales != 2 || refusals != 1) begin
       fail("wrong number of results");
     end
     $display("PASS %s", name);

@@ -507,6 +507,9 @@ module tb_gate_builder;
     item.desc.arrival.tq = item.desc.latest_egress_tq + tq_t'(rand_range(20, 400));
     item.desc.arrival.phase = phase_t'(rand_range(0, 4));
     item.desc.expect_index = exp_index_t'(next_index++);
+    // A member slot's generation goes back with its cancel. The timed queue
+    // keeps none, because a fixed GATE is never a member of the allocator.
+    item.desc.generation = (kind == GRANT_FIXED) ? '0 : generation_t'(rand32());
     item.desc.moved = 1'b0;
     item.desc.block_first = 6'(rand32());
     item.desc.block_last = 6'(rand32());
@@ -669,6 +672,7 @@ module tb_gate_builder;
              ));
       end
       if (expect_cancel && (cancel[v].index !== expect_choice.item.desc.expect_index ||
+                            cancel[v].generation !== expect_choice.item.desc.generation ||
                             cancel[v].drop !== (expect_choice.action == ACT_DROP))) begin
         fail($sformatf(
              "cycle %0d variant %0d: cancel {%0d, %b}, expected {%0d, %b}",

@@ -36,6 +36,7 @@ module tb_ofdma_allocator;
     burst_result_e   result;
     int unsigned     next_block;
     member_c         members[$];
+    bit              live;
   endclass
 
   // One request taken by the allocator, with what we expect of it
@@ -90,6 +91,13 @@ module tb_ofdma_allocator;
   logic                completion_valid;
   logic                completion_ready;
   completion_t         completion;
+  epoch_t [MAX_LLIDS-1:0] epochs;
+  logic                stale_cancel;
+  logic                verdict_valid;
+  frame_verdict_t      verdict;
+  logic                stat_valid;
+  logic                stat_ready;
+  stat_event_t         stat;
 
   always #1.6 clk = ~clk;
 
@@ -98,6 +106,7 @@ module tb_ofdma_allocator;
     .rst_ni              (rst_n),
     .now_i               (now),
     .cfg_i               (cfg),
+    .epoch_i             (epochs),
     .grant_valid_i       (grant_valid),
     .grant_ready_o       (grant_ready),
     .grant_i             (grant),
@@ -111,6 +120,7 @@ module tb_ofdma_allocator;
     .cancel_valid_i      (cancel_valid),
     .cancel_i            (cancel),
     .cancel_refused_o    (cancel_refused),
+    .stale_cancel_o      (stale_cancel),
     .rtt_req_valid_o     (lookup_valid),
     .rtt_req_ready_i     (lookup_ready),
     .rtt_req_llid_o      (lookup_llid),
@@ -133,7 +143,12 @@ module tb_ofdma_allocator;
     .monitor_i           (monitor),
     .completion_valid_o  (completion_valid),
     .completion_ready_i  (completion_ready),
-    .completion_o        (completion)
+    .completion_o        (completion),
+    .verdict_valid_o     (verdict_valid),
+    .verdict_o           (verdict),
+    .stat_valid_o        (stat_valid),
+    .stat_ready_i        (stat_ready),
+    .stat_o              (stat)
   );
 
   string name;
@@ -249,6 +264,12 @@ module tb_ofdma_allocator;
   member_c         cancel_pool[$];
   member_c         move_member;
   member_c         cancel_member;
+  member_c         forced_cancel;
+  member_c         last_member;
+  bit              cancel_stale_expected;
+  frame_c          verdicts_due[$];
+  int unsigned     stats_due[int unsigned];
+  int unsigned     stats_seen[int unsigned];
   grant_req_t      directed[$];
   tq_t             tail;
   bit              tail_valid;
@@ -295,6 +316,12 @@ module tb_ofdma_allocator;
   int unsigned resets_in_traffic;
   int unsigned example_targets;
   int unsigned late_gates;
+  int unsigned live_verdicts;
+  int unsigned dead_verdicts;
+  int unsigned member_stats;
+  int unsigned stale_cancels;
+  int unsigned stale_cancels_refused;
+  int unsigned stat_percent;
 
   function automatic void clear_model();
     requests.delete();
@@ -306,6 +333,10 @@ module tb_ofdma_allocator;
     for (int slot = 0; slot < MEMBERS; slot++) slot_owner[slot] = null;
     move_member = null;
     cancel_member = null;
+    forced_cancel = null;
+    verdicts_due.delete();
+    stats_due.delete();
+    stats_seen.delete();
     tail = '0;
     tail_valid = 1'b0;
     frames_requested = 0;
@@ -326,7 +357,9 @@ module tb_ofdma_allocator;
     longint unsigned sum;
     result = '0;
     result.llid = llid_t'($urandom);
-    result.epoch = epoch_t'($urandom);
+    // Mostly the LLID's epoch, and now and then one from before a
+    // deregistration
+    result.epoch = chance(85) ? epochs[result.llid] : epochs[result.llid] - 1'b1;
     result.tag = tag_t'($urandom);
     result.force_report = qmask_t'($urandom);
     if (ack_port) begin
@@ -388,6 +421,40 @@ module tb_ofdma_allocator;
     tail = arrival + tq_t'(frame_length()) + tq_t'(cfg.guard_tq) + 1;
     tail_valid = 1'b1;
     return arrival;
+  endfunction
+
+  // Member results as statistics count them: a live member, one whose epoch
+  // is still its LLID's, counts its frame's result or its drop
+  function automatic bit live_member(gate_desc_t member_gate);
+    return member_gate.epoch == epochs[member_gate.llid];
+  endfunction
+
+  function automatic int unsigned stat_key(llid_t llid, stat_counter_e counter);
+    return {llid, 8'(counter)};
+  endfunction
+
+  function automatic void expect_stat(gate_desc_t member_gate, burst_result_e result);
+    int unsigned key;
+    if (!live_member(member_gate)) return;
+    key = stat_key(member_gate.llid, result == BURST_ON_TIME ? STAT_BURSTS_OK : STAT_BURSTS_BAD);
+    if (stats_due.exists(key)) stats_due[key]++;
+    else stats_due[key] = 1;
+  endfunction
+
+  function automatic void check_stats();
+    foreach (stats_due[key]) begin
+      if (!stats_seen.exists(key) || stats_seen[key] != stats_due[key]) begin
+        fail($sformatf("LLID %0d counter %0d: %0d member results, expected %0d", key >> 8,
+                       key & 8'hFF, stats_seen.exists(key) ? stats_seen[key] : 0,
+                       stats_due[key]));
+      end
+    end
+    foreach (stats_seen[key]) begin
+      if (!stats_due.exists(key)) begin
+        fail($sformatf("LLID %0d counter %0d: %0d member results, expected none", key >> 8,
+                       key & 8'hFF, stats_seen[key]));
+      end
+    end
   endfunction
 
   // Checks of one member GATE
@@ -488,6 +555,7 @@ module tb_ofdma_allocator;
     member = new();
     member.gate = received;
     member.frame = frame;
+    last_member = member;
     frame.members.push_back(member);
     slot_owner[received.expect_index] = member;
     cancel_pool.push_back(member);
@@ -503,7 +571,9 @@ module tb_ofdma_allocator;
       expected.tag = received.tag;
       expected.result = frame.result;
       completions_due.push_back(expected);
+      expect_stat(received, frame.result);
       late_gates++;
+      if (live_member(received)) frame.live = 1'b1;
       return;
     end
     members_live++;
@@ -535,9 +605,13 @@ module tb_ofdma_allocator;
     frame.complete_cycle = cycle;
     frame.result = result;
     frames_completed++;
+    frame.live = 1'b0;
+    verdicts_due.push_back(frame);
     foreach (frame.members[i]) begin
       members_live--;
       if (!frame.members[i].cancelled) begin
+        expect_stat(frame.members[i].gate, result);
+        if (live_member(frame.members[i].gate)) frame.live = 1'b1;
         expected.kind = frame.members[i].gate.kind;
         expected.llid = frame.members[i].gate.llid;
         expected.epoch = frame.members[i].gate.epoch;
@@ -594,6 +668,14 @@ module tb_ofdma_allocator;
       clear_model();
     end else begin
       // Cancel answers, ahead of the frame completions of this cycle
+      if (stale_cancel) begin
+        if (cancel_stage != 2 || !cancel_stale_expected) begin
+          fail("cancel counted stale while its member holds its slot");
+        end
+        stale_cancels++;
+      end else if (cancel_stage == 2 && cancel_stale_expected) begin
+        fail("cancel of a member whose slot was given again not counted stale");
+      end
       if (cancel_stage == 2) begin
         bit resolved;
         resolved = cancel_member.frame.completed && cancel_member.frame.complete_cycle <= cancel_cycle;
@@ -608,7 +690,10 @@ module tb_ofdma_allocator;
             expected.tag = cancel_member.gate.tag;
             expected.result = BURST_DROPPED;
             completions_due.push_back(expected);
+            expect_stat(cancel_member.gate, BURST_DROPPED);
             drops_taken++;
+          end else if (cancel_stale_expected) begin
+            stale_cancels_refused++;
           end else if (resolved) begin
             drops_refused_resolved++;
           end else begin
@@ -632,7 +717,13 @@ module tb_ofdma_allocator;
       end else if (cancel_refused) begin
         fail("cancel refused without a cancel");
       end
-      if (cancel_stage == 1) cancel_stage = 2;
+      // The slot has gone to a later member once the builder has its GATE,
+      // or while the allocator offers it
+      if (cancel_stage == 1) begin
+        cancel_stale_expected = slot_owner[cancel_member.gate.expect_index] != cancel_member ||
+                                (gate_valid && gate.expect_index == cancel_member.gate.expect_index);
+        cancel_stage = 2;
+      end
 
       // Requests taken
       if (move_valid && move_ready) begin
@@ -768,18 +859,56 @@ module tb_ofdma_allocator;
         end
       end
 
+      // Frame verdicts in frame order. The member GATE still waiting for the
+      // builder may belong to the frame and decide it.
+      if (verdict_valid) begin
+        frame_c frame;
+        bit live;
+        if (verdicts_due.size() == 0) fail("verdict without a frame completion");
+        frame = verdicts_due.pop_front();
+        live = frame.live || (gate_valid && !gate_ready && gate.arrival.tq == frame.arrival &&
+                              live_member(gate));
+        if (verdict.result != frame.result || verdict.live != live) begin
+          fail($sformatf("verdict live %0b result %0d for the frame at %0d, expected %0b %0d",
+                         verdict.live, verdict.result, frame.arrival, live, frame.result));
+        end
+        if (verdict.live) live_verdicts++;
+        else dead_verdicts++;
+      end
+
+      // Member results to statistics
+      if (stat_valid && stat_ready) begin
+        int unsigned key;
+        key = stat_key(stat.llid, stat.counter);
+        if (stat.amount != 16'd1) fail("member result amount");
+        if (stats_seen.exists(key)) stats_seen[key]++;
+        else stats_seen[key] = 1;
+        member_stats++;
+      end
+      stat_ready <= chance(stat_percent);
+
       // Completions to the DBA
       if (completion_valid && completion_ready) take_completion(completion);
       completion_ready <= chance(completion_ready_percent);
 
       // Cancels from the builder: a drop, or a cancel and then a move
       cancel_valid <= 1'b0;
-      if (cancel_stage == 0 && !move_valid && chance(cancel_percent)) begin
+      if (cancel_stage == 0 && !move_valid && forced_cancel != null) begin
+        cancel_drop = 1'b1;
+        cancel_member = forced_cancel;
+        forced_cancel = null;
+        cancel_valid <= 1'b1;
+        cancel <= '{index: cancel_member.gate.expect_index, generation: cancel_member.gate.generation,
+                    drop: 1'b1};
+        cancel_cycle = cycle + 1;
+        cancel_stage = 1;
+      end else if (cancel_stage == 0 && !move_valid && chance(cancel_percent)) begin
         cancel_drop = chance(drop_percent);
         cancel_member = pick_member(!cancel_drop);
         if (cancel_member != null) begin
           cancel_valid <= 1'b1;
-          cancel <= '{index: cancel_member.gate.expect_index, drop: cancel_drop};
+          cancel <= '{index: cancel_member.gate.expect_index,
+                      generation: cancel_member.gate.generation, drop: cancel_drop};
           move_pending <= !cancel_drop;
           cancel_cycle = cycle + 1;
           cancel_stage = 1;
@@ -825,7 +954,8 @@ module tb_ofdma_allocator;
     return requests.size() == 0 && refunds_due.size() == 0 && completions_due.size() == 0 &&
            frames.size() == 0 && answer_frame == null && !grant_valid && !ack_valid &&
            !move_valid && !move_pending && cancel_stage == 0 && !monitor_valid && !gate_valid &&
-           !refund_valid && !completion_valid && !frame_valid;
+           !refund_valid && !completion_valid && !frame_valid && !stat_valid &&
+           verdicts_due.size() == 0;
   endfunction
 
   // Stop the sources, release every hold and wait until everything is
@@ -842,6 +972,7 @@ module tb_ofdma_allocator;
                        requests.size(), completions_due.size(), frames.size()));
       end
     end
+    check_stats();
     cancel_percent = 0;
   endtask
 
@@ -893,6 +1024,47 @@ module tb_ofdma_allocator;
     completion_ready_percent = percent;
     frame_ready_percent = percent;
     lookup_ready_percent = percent;
+    stat_percent = percent;
+  endtask
+
+  // A drop cancel that comes after its member's frame has completed and the
+  // member's slot has gone to a later member, which must keep it. The cancel
+  // is refused and counted stale, and the later member completes with its
+  // own frame.
+  task automatic stale_cancel_case();
+    member_c first;
+    longint unsigned start;
+    random_config(1'b1);
+    random_rtts();
+    size_mode = SIZE_TINY;
+    grant_percent = 100;
+    ack_percent = 0;
+    cancel_percent = 0;
+    readies(100);
+    last_member = null;
+    grants_to_send = 4_000;
+    start = cycle;
+    while (last_member == null) begin
+      run(1);
+      if (cycle - start > PHASE_LIMIT) fail("no member GATE");
+    end
+    first = last_member;
+    while (slot_owner[first.gate.expect_index] == first ||
+           slot_owner[first.gate.expect_index].frame.completed) begin
+      run(1);
+      if (cycle - start > PHASE_LIMIT) fail("member slot never given again");
+    end
+    hold_completions = 1'b1;
+    forced_cancel = first;
+    run(1);
+    while (cancel_stage != 0) run(1);
+    $display("ofdma_allocator: drop cancel of slot %0d generation %0d after the slot went to generation %0d: %0d stale, %0d refused",
+             first.gate.expect_index, first.gate.generation,
+             slot_owner[first.gate.expect_index].gate.generation, stale_cancels,
+             stale_cancels_refused);
+    if (stale_cancels != 1 || stale_cancels_refused != 1) fail("stale cancel not refused and counted");
+    drain();
+    size_mode = SIZE_MIXED;
   endtask
 
   // Three ONUs of the worked example and a fourth at ONU 2's RTT, in one
@@ -1022,6 +1194,9 @@ module tb_ofdma_allocator;
     gate_ready = 1'b1;
     refund_ready = 1'b1;
     completion_ready = 1'b1;
+    stat_ready = 1'b1;
+    stat_percent = 100;
+    for (int llid = 0; llid < MAX_LLIDS; llid++) epochs[llid] = epoch_t'($urandom);
     grant_percent = 50;
     ack_percent = 5;
     cancel_percent = 0;
@@ -1039,6 +1214,8 @@ module tb_ofdma_allocator;
     rst_n = 1'b0;
     #1;
     reset_dut(3);
+
+    stale_cancel_case();
 
     worked_example();
 
@@ -1126,9 +1303,12 @@ module tb_ofdma_allocator;
              completions_seen, missing_frames, passed, max_frames, max_members);
     $display("ofdma_allocator: %0d resets in traffic, %0d GATEs taken after their frame completed",
              resets_in_traffic, late_gates);
+    $display("ofdma_allocator: %0d frame verdicts with a live member, %0d without, %0d member results counted",
+             live_verdicts, dead_verdicts, member_stats);
     if (trims < 50 || moves_taken < 50 || drops_taken < 50 || drops_refused_resolved + moves_refused == 0 ||
         missing_frames < 20 || passed < 20 || closed_by_room < 50 || closed_by_time < 10 ||
-        max_frames != FRAME_LIMIT || max_members != MEMBER_LIMIT || acks_sent < 50) begin
+        max_frames != FRAME_LIMIT || max_members != MEMBER_LIMIT || acks_sent < 50 ||
+        live_verdicts < 50 || dead_verdicts < 10 || member_stats < 100) begin
       fail("coverage goals not met");
     end
     $display("PASS %s", name);

@@ -789,6 +789,7 @@ module tb_registers;
     result[COUNT_DAMAGED_FIXED]      = pulses.damaged_fixed;
     result[COUNT_STALE_MPCPDUS]      = pulses.stale_mpcpdu;
     result[COUNT_LATE_GATE_DROPS]    = pulses.late_gate_drop;
+    result[COUNT_STALE_CANCELS]      = pulses.stale_cancel;
     return result;
   endfunction
 
