@@ -6,9 +6,9 @@
 // are resolved in place and retire in list order, which is when completions,
 // statistics and events go out. A cancel from the GATE builder and the
 // resolution of its entry meet in the slot update, and a cancel that finds its
-// entry already decided is refused in the next cycle. An OFDMA frame's entry,
-// a reservation frame's included, belongs to no LLID, so it is never stale and
-// sends no statistics event.
+// entry already decided is refused in the next cycle. An OFDMA frame's entry
+// belongs to no LLID. It is never stale here, and its events wait for the
+// allocator's verdict on its members.
 module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -42,6 +42,9 @@ module mo_burst_monitor
   output logic                              completion_valid_o,
   input  logic                              completion_ready_i,
   output completion_t                       completion_o,
+  // OFDMA frame verdicts from the allocator
+  input  logic                              verdict_valid_i,
+  input  frame_verdict_t                    verdict_i,
   // discovery window results to registration
   output logic                              disc_result_valid_o,
   output discovery_result_t                 disc_result_o,
@@ -217,6 +220,8 @@ module mo_burst_monitor
   logic       [NUM_LISTS-1:0]            candidate;
   logic       [NUM_LISTS-1:0]            candidate_on_time;
   cycle_t     [NUM_LISTS-1:0]            candidate_arrival;
+  llid_t      [NUM_LISTS-1:0]            candidate_llid;
+  epoch_t     [NUM_LISTS-1:0]            candidate_epoch;
   logic       [NUM_LISTS-1:0]            match;
   logic       [NUM_LISTS-1:0]            slot_cancel;
   logic       [NUM_LISTS-1:0]            slot_strobe;
@@ -240,6 +245,8 @@ module mo_burst_monitor
       .candidate_o        (candidate[list]),
       .candidate_on_time_o(candidate_on_time[list]),
       .candidate_arrival_o(candidate_arrival[list]),
+      .candidate_llid_o   (candidate_llid[list]),
+      .candidate_epoch_o  (candidate_epoch[list]),
       .match_i            (match[list]),
       .cancel_valid_i     (cancel_valid),
       .cancel_i           (cancel_i),
@@ -291,28 +298,43 @@ module mo_burst_monitor
   // cycle after the start. Both go out one cycle later still, which gives the
   // retirement below a cycle to step aside. A burst already flagged by the
   // window is not flagged again for an overlap.
-  logic fixed_running_q;
-  logic fixed_flagged_q;
-  logic started_q;
-  logic window_flags_current;
-  logic overlap;
-  logic overlap_q;
-  logic burst_damage;
+  //
+  // Damage counts only for a live entry. We keep the LLID and epoch of the
+  // entry the running fixed burst matched and look its epoch up every cycle.
+  // The window's flag refers to the burst of the cycle before it, so it takes
+  // the look-up of that cycle.
+  logic   fixed_running_q;
+  logic   fixed_flagged_q;
+  logic   started_q;
+  llid_t  fixed_llid_q;
+  epoch_t fixed_epoch_q;
+  logic   fixed_live;
+  logic   fixed_live_q;
+  logic   window_flags_current;
+  logic   overlap;
+  logic   overlap_q;
+  logic   burst_damage;
 
+  assign fixed_live = 32'(fixed_llid_q) < NUM_LLIDS &&
+                      epoch_i[LLID_INDEX_W'(fixed_llid_q)] == fixed_epoch_q;
   assign window_flags_current = window_damage && !started_q;
   assign overlap = us_burst_start_i && !us_burst_end_i && fixed_running_q && !fixed_flagged_q &&
                    !window_flags_current;
-  assign burst_damage = window_damage || overlap_q;
+  assign burst_damage = (window_damage && fixed_live_q) || overlap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fixed_running_q <= 1'b0;
       fixed_flagged_q <= 1'b0;
       started_q <= 1'b0;
+      fixed_llid_q <= '0;
+      fixed_epoch_q <= '0;
+      fixed_live_q <= 1'b0;
       overlap_q <= 1'b0;
     end else begin
       started_q <= us_burst_start_i;
-      overlap_q <= overlap;
+      fixed_live_q <= fixed_live;
+      overlap_q <= overlap && fixed_live;
       if (us_burst_start_i) begin
         fixed_running_q <= matched_fixed;
         fixed_flagged_q <= 1'b0;
@@ -323,6 +345,10 @@ module mo_burst_monitor
         if (window_flags_current) begin
           fixed_flagged_q <= 1'b1;
         end
+      end
+      if (matched_fixed) begin
+        fixed_llid_q  <= candidate_llid[LIST_RESERVATION];
+        fixed_epoch_q <= candidate_epoch[LIST_RESERVATION];
       end
     end
   end
@@ -359,13 +385,13 @@ module mo_burst_monitor
 
   assign chosen = front[retire_reservation];
   assign chosen_llid_index = LLID_INDEX_W'(chosen.llid);
-  assign chosen_stale = !(OFDMA && chosen.kind inside {GRANT_FRAME, GRANT_FIXED}) &&
+  assign chosen_stale = !(OFDMA && chosen.kind == GRANT_FRAME) &&
                         (32'(chosen.llid) >= NUM_LLIDS ||
                          epoch_i[chosen_llid_index] != chosen.epoch);
   assign chosen_held = front_damaging[retire_reservation] && !chosen_stale && burst_damage;
   assign chosen_done = front_done[retire_reservation] && !chosen_held;
   assign needs_completion = chosen.cancelled ? chosen.drop : !chosen_stale;
-  assign retire = chosen_done && (!needs_completion || completion_push_ready);
+  assign retire = chosen_done && (!needs_completion || completion_push_ready) && !verdict_valid_i;
   assign slot_retire[LIST_MAIN] = retire && !retire_reservation;
   assign slot_retire[LIST_RESERVATION] = retire && retire_reservation;
 
@@ -430,9 +456,10 @@ module mo_burst_monitor
   logic        damaged_fixed_q;
 
   // A dropped entry counts as a bad burst, and one cancelled for a move is not
-  // counted because its grant completes again from the later entry
+  // counted because its grant completes again from the later entry. A frame's
+  // events come from its verdict, in a cycle in which nothing retires.
   assign counted = retire && !chosen_stale && (!chosen.cancelled || chosen.drop);
-  assign chosen_frame = OFDMA && chosen.kind inside {GRANT_FRAME, GRANT_FIXED};
+  assign chosen_frame = OFDMA && chosen.kind == GRANT_FRAME;
   assign chosen_bad = chosen.cancelled || chosen.result != BURST_ON_TIME;
   assign result_damage = counted && front_damaging[retire_reservation];
 
@@ -455,11 +482,16 @@ module mo_burst_monitor
         stat_q.counter <= chosen_bad ? STAT_BURSTS_BAD : STAT_BURSTS_OK;
         stat_q.amount <= STAT_AMOUNT_W'(1);
       end
-      stale_burst_q <= retire && !chosen.cancelled && chosen_stale &&
-                       chosen.result != BURST_MISSING;
-      missing_burst_q <= counted && !chosen.cancelled && chosen.result == BURST_MISSING;
-      early_late_burst_q <= counted && !chosen.cancelled &&
-                            chosen.result inside {BURST_EARLY, BURST_LATE};
+      stale_burst_q <= (retire && !chosen.cancelled && chosen_stale &&
+                        chosen.result != BURST_MISSING) ||
+                       (verdict_valid_i && !verdict_i.live && verdict_i.result != BURST_MISSING);
+      missing_burst_q <= (counted && !chosen_frame && !chosen.cancelled &&
+                          chosen.result == BURST_MISSING) ||
+                         (verdict_valid_i && verdict_i.live && verdict_i.result == BURST_MISSING);
+      early_late_burst_q <= (counted && !chosen_frame && !chosen.cancelled &&
+                             chosen.result inside {BURST_EARLY, BURST_LATE}) ||
+                            (verdict_valid_i && verdict_i.live &&
+                             verdict_i.result inside {BURST_EARLY, BURST_LATE});
       damaged_fixed_q <= burst_damage || result_damage;
     end
   end
@@ -483,7 +515,8 @@ module mo_burst_monitor
   assign unused_chosen = ^{chosen.valid, chosen.entry, chosen.arrival, chosen.strobe_done,
                            chosen.resolved};
   assign unused_completion_count = ^completion_count;
-  assign unused_bookkeeping = ^{slot_index, resolving};
+  assign unused_bookkeeping = ^{slot_index, resolving, candidate_llid[LIST_MAIN],
+                                candidate_epoch[LIST_MAIN]};
 
   // Assertions
   `MO_ASSERT_KNOWN(burst_known_a, {us_burst_start_i, us_burst_end_i, frame_valid_i})
@@ -500,7 +533,13 @@ module mo_burst_monitor
   `MO_ASSERT(main_no_fixed_a, front[LIST_MAIN].valid |-> front[LIST_MAIN].kind != GRANT_FIXED)
   if (!OFDMA) begin : g_tdma_checks
     `MO_ASSERT(no_frame_a, !(expect_valid_i && expect_i.kind == GRANT_FRAME))
+    `MO_ASSERT(no_verdict_a, !verdict_valid_i)
   end
+  `MO_ASSERT_KNOWN(verdict_valid_known_a, verdict_valid_i)
+  `MO_ASSERT(
+    verdict_result_a,
+    verdict_valid_i |-> verdict_i.result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE, BURST_MISSING})
+  `MO_COVER(verdict_holds_retire_c, verdict_valid_i && chosen_done)
   `MO_COVER(frame_retired_c, retire && chosen_frame)
 
   // Every cancel takes effect or is refused in the next cycle, never both

@@ -22,6 +22,8 @@ module mo_burst_monitor_slots
   output logic                   candidate_o,
   output logic                   candidate_on_time_o,
   output cycle_t                 candidate_arrival_o,
+  output llid_t                  candidate_llid_o,
+  output epoch_t                 candidate_epoch_o,
   input  logic                   match_i,
   // cancels from GATE builder
   input  logic                   cancel_valid_i,
@@ -111,6 +113,8 @@ module mo_burst_monitor_slots
   assign candidate_o = target_found && !too_early;
   assign candidate_on_time_o = !early && !late;
   assign candidate_arrival_o = target_arrival;
+  assign candidate_llid_o = slot_q[target].llid;
+  assign candidate_epoch_o = slot_q[target].epoch;
   assign matched = match_i && candidate_o;
   assign strobe_o = strobe_found && !cycle_before(edges_i.strobe, strobe_arrival);
 
@@ -220,6 +224,10 @@ module mo_burst_monitor_slots
   logic unused_landing;
   assign unused_landing = ^{landing_i.index[LIST_INDEX_W], landing_i.window_close,
                             landing_i.strobe};
+
+  // Only member cancels of the OFDMA allocator carry a generation
+  logic unused_generation;
+  assign unused_generation = ^cancel_i.generation;
 
   // Assertions
   `MO_ASSERT(strobe_exact_a, strobe_o |-> edges_i.strobe == strobe_arrival)
