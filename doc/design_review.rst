@@ -248,3 +248,17 @@ written yet. Which tests run and pass is stated in the README's results.
        other requests and picked last.
      - ``make -C syn synth TOP=mo_dba`` (slack at both corners), ``dba``
        and ``dba_cases`` unit tests (sweep spacing against the step)
+   * - RD-30
+     - A REGISTER_REQ is picked as soon as the REGISTER slots are full,
+       even while the range queue is full, and refused at its decision. A
+       slot the builder frees while the range queue drains comes too late,
+       so an ONU that could be served waits for a later window. The
+       watchdog walk's bound under load was given as one figure without
+       the way it was worked out.
+     - minor
+     - A REGISTER_REQ that can take an LLID waits for range room as a
+       REPORT does, and its slot is counted at the decision, so a slot
+       freed by the pick cycle serves it. The specification defines when a
+       slot is in time and works out the walk's bound in cycles (1,026
+       idle and 1,174 under a REPORT flood at 256 LLIDs).
+     - ``registration`` unit test (``reg_slot_frees_before_pick``)

@@ -930,8 +930,10 @@ Registration
      - They are handled in arrival order. The first gets the LLID and the
        second is refused.
    * - REGISTER_REQ while registration's four REGISTER slots are full
-     - Refused without a REGISTER frame and counted as a refusal. The ONU
-       hears nothing and answers a later window.
+     - It waits for room in the range queue as a REPORT does. It is served
+       if the builder has taken a REGISTER by the cycle it is picked, and
+       is otherwise refused without a REGISTER frame and counted as a
+       refusal. The ONU then hears nothing and answers a later window.
    * - REGISTER_REQ at a window's edge
      - Its arrival stamp decides. The open time is inside the window and
        the close time is not.

@@ -1862,10 +1862,18 @@ rather than size the queue for the worst case, because refusals with a
 frame have no bound (every REGISTER_REQ of a window can be refused) and a
 held request would block the REPORTs behind it.
 
-The slots are counted in the decision cycle. A REGISTER_REQ is only picked
-with room for its range event, with no free LLID or with its REGISTER slots
-full, so one whose slot comes free between the pick and the decision while
-the range queue is still full is refused the same way.
+The slots are counted in the decision cycle. A REGISTER_REQ that can take
+an LLID waits at the head of the MPCPDU queue until the range queue has room
+for its range event, as a REPORT does, and is picked then. A slot comes free
+in time when the builder takes a REGISTER from the queue in the pick cycle or
+earlier, because the queue shows the room in the next cycle, which is the
+decision cycle. The REGISTER_REQ is then served. A slot that frees in the
+decision cycle comes too late and the REGISTER_REQ is refused. For example,
+a REGISTER_REQ that arrives with both the REGISTER and range queues full
+takes an LLID if the builder takes a REGISTER before ranging takes the next
+range event. A REGISTER_REQ that finds no free LLID does not wait for range
+room. If a window close returns LLIDs to the pool between its pick and its
+decision while the range queue is full, it is refused without a frame.
 
 At registration the declared pending-grant count is checked against the
 fixed grants the ONU will hold. An ONU holds at most
@@ -1919,13 +1927,52 @@ at a time. It reads the LLID's word, takes the time since the last-seen
 time, compares it with the timeout that applies and asks the arbiter to
 deregister an LLID whose timeout has run out. A write to the LLID after the
 read cancels the request, so a REPORT that lands in between keeps its LLID.
-The walk's read goes ahead of every source but an MPCPDU. A visit takes
-4 cycles, one more when the read meets a decision and two more for each
-MPCPDU taken first. An expiry is therefore found at most
-``NUM_LLIDS x 4`` cycles (1,024 at 256 LLIDs) after the timeout on an idle
-unit, and at most 1,470 cycles after it at 256 LLIDs with the arbiter busy
-and one MPCPDU every 16 cycles. A software
-command does not wait for the walk. It is applied after any MPCPDU,
+The walk's read goes ahead of every source but an MPCPDU.
+
+A visit takes 4 cycles (read, elapsed time, compare, request). An action
+that the arbiter picks in the cycle the walk wants the port costs the walk
+that cycle and the decision cycle after it, and one picked in the cycle
+before costs the decision cycle only, so each action delays the walk by at
+most 2 cycles. Actions picked while the walk computes cost nothing.
+The bound counts from the first cycle in which the LLID's timeout has run
+out to the cycle that decides its deregistration. The walk takes the time
+in the cycle after its read, so in the worst case it read the LLID 2 cycles
+before the timeout ran out. It reads the LLID again after a full lap of
+``NUM_LLIDS`` visits, takes 3 more cycles to request, and the arbiter picks
+the request in that cycle and decides it in the next, with the DBA's queue
+not full.
+With A the number of actions taken in that time, the bound is
+``4 x NUM_LLIDS + 2 + 2 x A`` cycles. On an idle unit (A = 0) it is 1,026
+cycles at 256 LLIDs.
+
+Under a REPORT flood the MPCPDUs are the only actions, and the parser
+delivers at most one every 16 cycles, so an interval of T cycles holds at
+most ``floor(T / 16) + 1`` of them. The time T from the walk's last read of
+the LLID to the decision therefore meets
+``T <= 4 x 256 + 4 + 2 x (floor(T / 16) + 1)``, which holds up to
+T = 1,176 and for no larger T, and the timeout runs out 2 cycles after that
+read at the earliest. At 256 LLIDs the bounds are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Load
+     - Timeout to deregistration decision
+   * - idle
+     - at most 1,026 cycles
+   * - one MPCPDU every 16 cycles, no other work
+     - at most 1,174 cycles
+
+``deregistration_o`` and the deregistration on ``llid_ctrl`` follow one
+cycle after the decision. A silent LLID whose last accepted MPCPDU was
+decided in cycle c is deregistered by cycle c + 5 x ``watchdog_timeout_tq``
++ 1,174 under the flood, because its last-seen time is the TQ of cycle c.
+REGISTER-sent pulses, drift alarms, commands and owed REGISTERs taken during
+the lap add up to 2 cycles each to this bound, and a backlog in the MPCPDU
+queue (after ranging held it) adds 2 cycles per queued MPCPDU.
+
+A software command does not wait for the walk. It is applied after any MPCPDU,
 REGISTER-sent pulse or drift alarm already waiting, and with nothing else
 waiting and the DBA ready, its deregistration reaches the DBA 5 cycles
 after the command, or 6 when it meets a read of the walk (the unit test

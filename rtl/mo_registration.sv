@@ -353,17 +353,20 @@ module mo_registration
   assign head_nack = message.kind == MPCP_REGISTER_ACK && !message.flag_set;
   assign head_register = message.kind == MPCP_REGISTER_REQ && message.flag_set;
   assign head_allocates = head_register && message.in_window;
-  assign {head_pending, head_mac} = message.payload[MAC_W+7:0];  // A REGISTER_REQ that finds the REGISTER queue full is refused on the spot
-  // rather than held, so it never blocks the MPCPDUs behind it. Its REGISTER
-  // room can come back before the decision, but then the range queue is
-  // still full and it is refused as picked.
+  assign {head_pending, head_mac} = message.payload[MAC_W+7:0];
+
+  // A REGISTER_REQ that could take an LLID waits for range room as a REPORT
+  // does, and its REGISTER slot is counted only at the decision, so a slot
+  // that frees up to the pick cycle still serves it. With the slots still
+  // full at the decision it is refused on the spot rather than held, so it
+  // never blocks the MPCPDUs behind it.
   always_comb begin
     if (head_report) begin
       head_room = range_room;
     end else if (head_ack) begin
       head_room = range_room && control_room;
     end else if (head_allocates) begin
-      head_room = !register_room || !pool_any || range_room;
+      head_room = !pool_any || range_room;
     end else if (head_register) begin
       head_room = 1'b1;
     end else begin

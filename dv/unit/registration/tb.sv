@@ -2302,6 +2302,55 @@ module registration_harness
     deregister_all();
   endtask
 
+  // A REGISTER_REQ arrives with the REGISTER and range queues both full. The
+  // builder then takes one REGISTER and ranging resumes some cycles later.
+  // The slot is free before the request can be picked, so it takes an LLID.
+  task automatic reg_slot_frees_before_pick();
+    int refusals;
+    int unsigned cycles = 0;
+    longint arrival;
+    note("reg_slot_frees_before_pick");
+    set_discovery(1, 40, 2000, 16, 4);
+    onu_policy = ONU_SILENT;
+    release_held();
+    open_window();
+    force_range_ready = 1;
+    register_hold = 1;
+    range_pace = 1 << 30;
+
+    // Four allocations fill both queues
+    for (int i = 0; i < REGISTER_QUEUE_DEPTH; i++) begin
+      arrival = window_arrival();
+      send_mpcp(make_request(arrival, 8'd2), arrival);
+    end
+    wait_cycles(2 * MPCP_GAP);
+    if (!range_valid || !register_valid) fail("slot before pick: queues not filled");
+    refusals = seen_events[EV_REFUSAL];
+    arrival = window_arrival();
+    send_mpcp(make_request(arrival, 8'd2), arrival);
+    wait_cycles(2 * MPCP_GAP);
+
+    // One REGISTER leaves, then ranging takes events again
+    register_hold = 0;
+    do begin
+      next_cycle();
+      if (++cycles > SETTLE_LIMIT) fail("slot before pick: the builder took no REGISTER");
+    end while (!(register_valid && register_ready));
+    register_hold = 1;
+    wait_cycles(2 * MPCP_GAP);
+    range_pace = 0;
+    wait_cycles(4 * MPCP_GAP);
+    if (seen_events[EV_REFUSAL] != refusals) begin
+      fail("slot before pick: REGISTER_REQ refused with a REGISTER slot free before its pick");
+    end
+    register_hold = 0;
+    force_range_ready = 0;
+    settle_and_check("REGISTER slot free before the pick");
+    $display("registration %s LLIDs: REGISTER_REQ served by a slot freed before its pick", NAME);
+    close_window(1'b0);
+    deregister_all();
+  endtask
+
   // Two causes for one LLID in one cycle
   task automatic test_two_causes();
     int l;
@@ -2459,6 +2508,7 @@ module registration_harness
     test_drift();
     test_register_stall();
     reg_request_meets_owed();
+    reg_slot_frees_before_pick();
     reg_lost_deregister_recovers();
     reg_epoch_reuse_spacing();
     deregister_all();
