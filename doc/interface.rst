@@ -21,8 +21,7 @@ Parameters
      - Meaning
    * - ``NUM_LLIDS``
      - 2 to 16, or 256 (default)
-     - number of LLIDs. Sizes from 17 to 255 have no RAM macro. The formal
-       runs use 4.
+     - number of LLIDs. The formal runs use 4.
    * - ``VARIANT``
      - ``VARIANT_TDMA`` (default), ``VARIANT_OFDMA``
      - selects the TDMA or OFDMA build. The default is ``VARIANT_OFDMA``

@@ -1401,10 +1401,11 @@ and each further push in a row holds the next head back one more cycle.
 Both delays are small against the release lead, which is sized for a
 9,600-byte frame and nine control frames ahead of the GATE.
 
-The RAMs sit behind ``mo_ram_sp``, whose macros have 256 rows, so the
-timed queue uses 32 rows of a 256 x 256 and a 256 x 32 macro (a 256 x 64
-macro in the OFDMA build) and the payload RAM 12 rows of a 256 x 256 and
-a 256 x 32 macro. In the TDMA build ``ctl_wait_target_o`` is zero, because
+The RAMs sit behind ``mo_ram_sp``, which keeps an array of up to 4,096
+bits in flops and builds a larger one from the platform macro that holds it
+in the least area. The payload RAM (12 words of 261 bits) is therefore kept
+in flops, and the timed queue (32 words of 284 bits, 296 in the OFDMA
+build) is seven 32 x 46 macros side by side. In the TDMA build ``ctl_wait_target_o`` is zero, because
 the start time is not kept in flops there and the mux ignores the target.
 
 Checks at selection
@@ -1577,9 +1578,8 @@ low for one cycle after each push. Pushes to the two lists can come in
 consecutive cycles.
 
 Each list also has a cancel RAM of 256 words, one per entry, that holds the
-cancel and drop bits of entries not read yet. It is a 256 x 32 RAM, because
-the flow has no narrower macro of 256 words, and only two bits of each word
-are used. The list RAM cannot take these bits, because a cancel can come in
+cancel and drop bits of entries not read yet. Its 512 bits are kept in
+flops. The list RAM cannot take these bits, because a cancel can come in
 the cycle of a push and the macros have no bit write enables. A cancel for
 an entry still in the list RAM writes its word and has the cancel RAM's port
 first. A read takes the entry from both RAMs in the same cycle, so the

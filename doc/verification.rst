@@ -106,7 +106,10 @@ Unit tests
      - What it checks
    * - ``ram_sp``
      - write and read at every address, read data held after cycles that
-       are not reads, and the same results through the macro models
+       are not reads, and the same results through the macro models, with
+       one shape kept in flops at the 4,096-bit limit and one shape for
+       each macro of the platform table, whose tiles are checked to hold
+       the written words
    * - ``fifo``
      - push and pop in random order against a queue model, full and empty
        flags, handshake rules, ready low in and just after reset

@@ -153,6 +153,7 @@ module mo_burst_monitor_list
     .WIDTH(LIST_WORD_W)
   ) u_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (push || read),
     .we_i   (push),
     .addr_i (push ? write_ptr_q : read_ptr_q),
@@ -165,7 +166,7 @@ module mo_burst_monitor_list
   // read, and is cleared after the read in a cycle the port is free. The
   // words read and not cleared yet lie just behind read_ptr_q, and they count
   // against the room of the list, so an entry is always pushed onto a clear
-  // word. Two bits would do, but 32 is the narrowest macro.
+  // word.
   cancel_word_t cancel_word;
   cancel_word_t read_cancel_word;
   list_index_t  cancel_address;
@@ -187,6 +188,7 @@ module mo_burst_monitor_list
     .WIDTH(CANCEL_WORD_W)
   ) u_cancel_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (cancel_write || clear || read),
     .we_i   (cancel_write || clear),
     .addr_i (cancel_address),
@@ -389,7 +391,7 @@ module mo_burst_monitor_list
   logic unused_marks;
   assign unused_cfg   = ^cfg_i;
   assign unused_phase = ^now_i.phase;
-  assign unused_marks = ^{read_mark_q.entry, read_cancel_word.spare};
+  assign unused_marks = ^read_mark_q.entry;
 
   // Assertions
 `ifndef SYNTHESIS

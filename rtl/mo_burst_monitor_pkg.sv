@@ -32,12 +32,11 @@ package mo_burst_monitor_pkg;
   } list_word_t;
 
   // Cancel word as stored in the cancel RAM
-  localparam int unsigned CANCEL_WORD_W = 32;
+  localparam int unsigned CANCEL_WORD_W = 2;
 
   typedef struct packed {
-    logic [CANCEL_WORD_W-3:0] spare;
-    logic                     drop;
-    logic                     cancelled;
+    logic drop;
+    logic cancelled;
   } cancel_word_t;
 
   // Cancel state of an entry in the read-ahead pipeline

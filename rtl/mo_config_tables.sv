@@ -178,6 +178,7 @@ module mo_config_tables
       .WIDTH(SLA_W)
     ) u_sla_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req[SLA][bank]),
       .we_i   (ram_we[SLA][bank]),
       .addr_i (ram_addr[SLA][bank]),
@@ -190,6 +191,7 @@ module mo_config_tables
       .WIDTH(LLID_ENTRY_W)
     ) u_llid_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req[LLID][bank]),
       .we_i   (ram_we[LLID][bank]),
       .addr_i (ram_addr[LLID][bank]),

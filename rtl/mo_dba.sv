@@ -469,6 +469,7 @@ module mo_dba
     .WIDTH(CONTEXT_W)
   ) u_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),

@@ -245,11 +245,12 @@ module mo_gate_builder_store
     end
   end
 
-  mo_gate_builder_ram #(
-    .WIDTH ($bits(gate_payload_t)),
-    .ADDR_W(SLOT_W)
+  mo_ram_sp #(
+    .DEPTH(IMMEDIATE_DEPTH + SMALL_DEPTH),
+    .WIDTH($bits(gate_payload_t))
   ) u_payload (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (write || read_i),
     .we_i   (write),
     .addr_i (address),

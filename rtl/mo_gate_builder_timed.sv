@@ -74,11 +74,12 @@ module mo_gate_builder_timed #(
   end
 
   // Storage
-  mo_gate_builder_ram #(
-    .WIDTH (WIDTH),
-    .ADDR_W(PTR_W)
+  mo_ram_sp #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
   ) u_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (push || read),
     .we_i   (push),
     .addr_i (push ? write_ptr_q : read_ptr_q),

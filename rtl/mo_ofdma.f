@@ -33,7 +33,6 @@ rtl/mo_registers_events.sv
 rtl/mo_registers_derive.sv
 rtl/mo_registers.sv
 rtl/mo_gate_builder_pkg.sv
-rtl/mo_gate_builder_ram.sv
 rtl/mo_gate_builder_timed.sv
 rtl/mo_gate_builder_store.sv
 rtl/mo_gate_builder.sv

@@ -96,6 +96,7 @@ module mo_ofdma_members
     .WIDTH(RECORD_W)
   ) u_records (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (frame_close_i || record_read),
     .we_i   (frame_close_i),
     .addr_i (frame_close_i ? frame_closed_q[FRAME_INDEX_W-1:0] : frame_tail_q[FRAME_INDEX_W-1:0]),
@@ -210,6 +211,7 @@ module mo_ofdma_members
     .WIDTH(MEMBER_WORD_W)
   ) u_members (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (member_valid_i || drop_pop || walk_read),
     .we_i   (member_valid_i),
     .addr_i (member_valid_i ? member_slot_o : (drop_pop ? drop_slot : walk_slot)),

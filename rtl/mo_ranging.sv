@@ -165,6 +165,7 @@ module mo_ranging
     .WIDTH(WORD_W)
   ) u_rtt_table (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),

@@ -52,6 +52,7 @@ module mo_registration_state
     .WIDTH(LLID_WORD_W)
   ) u_table (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (table_req),
     .we_i   (table_we),
     .addr_i (table_addr),

@@ -371,6 +371,7 @@ module mo_statistics
     .WIDTH(WORD_W)
   ) u_ram (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .req_i  (ram_req),
     .we_i   (ram_we),
     .addr_i (ram_addr),

@@ -34,7 +34,9 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
 # RAM macros
-MO_MACROS = fakeram_256x128 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram_256x64
+MO_MACROS = fakeram_32x46 fakeram_64x20 fakeram7_64x21 fakeram_64x22 fakeram7_64x25 \
+  fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram_256x64 \
+  fakeram_256x128 fakeram7_256x256 fakeram_512x8 fakeram7_2048x39
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MO_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MO_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
