@@ -1,5 +1,39 @@
 // Unit test of mo_crc32 and mo_crc32_pkg::crc32_step
 module tb;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_crc32_pkg::*;
 
   localparam int unsigned FRAMES = 3000;
@@ -112,10 +146,10 @@ module tb;
 
   // Stimulus
   task automatic idle_cycle();
-    start = 1'($urandom);
+    start = 1'(random_word());
     valid = 1'b0;
-    data  = $urandom;
-    keep  = 4'($urandom);
+    data  = random_word();
+    keep  = 4'(random_word());
     @(posedge clk);
     #1;
     check_outputs("idle");
@@ -145,10 +179,10 @@ module tb;
       int unsigned count;
       logic [31:0] beat_data;
       count = (bytes.size() - offset >= 4) ? 4 : bytes.size() - offset;
-      beat_data = $urandom;
+      beat_data = random_word();
       for (int unsigned i = 0; i < count; i++) beat_data[8*i+:8] = bytes[offset+i];
-      if (gaps && $urandom_range(3) == 0) begin
-        repeat ($urandom_range(3, 1)) idle_cycle();
+      if (gaps && random_range(3) == 0) begin
+        repeat (random_range(3, 1)) idle_cycle();
       end
       send_beat(use_start && offset == 0, beat_data, count);
       offset += count;
@@ -160,7 +194,7 @@ module tb;
     rst_n = 1'b0;
     #1;
     if (crc !== 32'h0 || residue_ok !== 1'b0) fail("outputs not cleared by reset");
-    repeat ($urandom_range(3, 1)) @(posedge clk);
+    repeat (random_range(3, 1)) @(posedge clk);
     #1;
     rst_n = 1'b1;
     ref_restart();
@@ -189,9 +223,9 @@ module tb;
       int unsigned count;
       logic [31:0] register;
       logic [31:0] result;
-      state = $urandom;
-      beat_data = $urandom;
-      count = $urandom_range(4, 1);
+      state = random_word();
+      beat_data = random_word();
+      count = random_range(4, 1);
       register = reverse32(state);
       for (int unsigned i = 0; i < count; i++) register = ref_byte(register, beat_data[8*i+:8]);
       result = crc32_step(state, beat_data, 4'((1 << count) - 1));
@@ -216,16 +250,16 @@ module tb;
       logic [31:0] register;
       int unsigned length;
       int unsigned kind;
-      length = ($urandom_range(7) == 0) ? $urandom_range(3) : $urandom_range(MAX_PAYLOAD, 1);
-      for (int unsigned i = 0; i < length; i++) bytes.push_back(8'($urandom));
-      kind = $urandom_range(99);
+      length = (random_range(7) == 0) ? random_range(3) : random_range(MAX_PAYLOAD, 1);
+      for (int unsigned i = 0; i < length; i++) bytes.push_back(8'(random_word()));
+      kind = random_range(99);
       if (kind < 80) begin
         logic [31:0] fcs;
         register = 32'hFFFF_FFFF;
         foreach (bytes[i]) register = ref_byte(register, bytes[i]);
         fcs = ref_fcs(register);
         // Corrupt one bit of the FCS now and then
-        if (kind >= 65) fcs[$urandom_range(31)] ^= 1'b1;
+        if (kind >= 65) fcs[random_range(31)] ^= 1'b1;
         for (int i = 0; i < 4; i++) bytes.push_back(fcs[8*i+:8]);
         if (kind < 65) good_frames++;
         else bad_frames++;
@@ -233,15 +267,15 @@ module tb;
       send_frame(bytes, 1'b1, 1'b1);
       if (kind < 65 && residue_ok !== 1'b1) fail("good frame not recognised");
       if (kind >= 65 && kind < 80 && residue_ok !== 1'b0) fail("corrupted FCS accepted");
-      if ($urandom_range(40) == 0) begin
+      if (random_range(40) == 0) begin
         // Reset in mid-frame, then a frame without start in the first cycle
         // after reset ends, which must fold from the initial value
         bytes.delete();
-        repeat ($urandom_range(12, 1)) bytes.push_back(8'($urandom));
+        repeat (random_range(12, 1)) bytes.push_back(8'(random_word()));
         send_frame(bytes, 1'b1, 1'b0);
         apply_reset();
         bytes.delete();
-        repeat ($urandom_range(12, 1)) bytes.push_back(8'($urandom));
+        repeat (random_range(12, 1)) bytes.push_back(8'(random_word()));
         send_frame(bytes, 1'b0, 1'b0);
       end
     end

@@ -8,6 +8,40 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off PROCASSINIT */
 module tb_dba;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -403,18 +437,18 @@ module tb_dba;
     result.llid = llid;
     result.epoch = report_epoch;
     result.lengths = '0;
-    if ($urandom_range(99) < zero_report_rate) begin
-      result.bitmap = ($urandom_range(1) == 0) ? 8'hFF : 8'h00;
+    if (random_range(99) < zero_report_rate) begin
+      result.bitmap = (random_range(1) == 0) ? 8'hFF : 8'h00;
     end else begin
-      result.bitmap = qmask_t'($urandom_range(1, 255));
+      result.bitmap = qmask_t'(random_range(1, 255));
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (result.bitmap[q] && $urandom_range(5) != 0) begin
-          result.lengths[q] = qlen_t'($urandom_range(max_length));
+        if (result.bitmap[q] && random_range(5) != 0) begin
+          result.lengths[q] = qlen_t'(random_range(max_length));
         end
       end
       if (sum_of(result.lengths) == '0) begin
         result.bitmap[0]  = 1'b1;
-        result.lengths[0] = qlen_t'($urandom_range(1, max_length));
+        result.lengths[0] = qlen_t'(random_range(1, max_length));
       end
     end
     return result;
@@ -908,7 +942,7 @@ module tb_dba;
       measuring = 1'b0;
     end
 
-    placed.push_back('{grant: grant, due: cycle + $urandom_range(complete_min, complete_max),
+    placed.push_back('{grant: grant, due: cycle + random_range(complete_min, complete_max),
                      moved: 1'b0});
   endfunction
 
@@ -997,17 +1031,17 @@ module tb_dba;
     completion_t result;
     tag_t seen;
     result.llid = llid;
-    result.result = burst_result_e'($urandom_range(4));
-    result.tag = tag_t'($urandom);
-    result.kind = ($urandom_range(1) == 0) ? GRANT_DYNAMIC : GRANT_POLL;
+    result.result = burst_result_e'(random_range(4));
+    result.tag = tag_t'(random_word());
+    result.kind = (random_range(1) == 0) ? GRANT_DYNAMIC : GRANT_POLL;
     result.epoch = epoch[llid];
     seen = (last_tag_epoch[llid] == epoch[llid]) ? last_tag_out[llid] : '0;
-    unique case ($urandom_range(
+    unique case (random_range(
       2
     ))
-      0: result.kind = grant_kind_e'($urandom_range(2, 4));
+      0: result.kind = grant_kind_e'(random_range(2, 4));
       1: result.epoch = epoch[llid] + 8'd128;
-      default: result.tag = seen + 2'd2 + tag_t'($urandom_range(1));
+      default: result.tag = seen + 2'd2 + tag_t'(random_range(1));
     endcase
     return result;
   endfunction
@@ -1034,29 +1068,29 @@ module tb_dba;
   function automatic void random_traffic();
     llid_t llid;
     if (!traffic_on || hot.size() == 0) return;
-    llid = llid_t'(hot[$urandom_range(hot.size()-1)]);
-    if ($urandom_range(9_999) < new_report_rate && report_queue.size() < 6) begin
+    llid = llid_t'(hot[random_range(hot.size()-1)]);
+    if (random_range(9_999) < new_report_rate && report_queue.size() < 6) begin
       epoch_t report_epoch;
       report_epoch = epoch[llid];
-      if ($urandom_range(9) == 0) report_epoch = report_epoch - 1'b1;
+      if (random_range(9) == 0) report_epoch = report_epoch - 1'b1;
       report_queue.push_back(random_report(llid, report_epoch));
     end
-    llid = llid_t'(hot[$urandom_range(hot.size()-1)]);
-    if ($urandom_range(9_999) < churn_rate && cycle - last_churn[llid] > CHURN_GAP) begin
+    llid = llid_t'(hot[random_range(hot.size()-1)]);
+    if (random_range(9_999) < churn_rate && cycle - last_churn[llid] > CHURN_GAP) begin
       actions.push_back('{action: active[llid] ? ACTION_DEREGISTER : ACTION_ACTIVATE, llid: llid
                         });
       last_churn[llid] = cycle;
     end
-    llid = llid_t'(hot[$urandom_range(hot.size()-1)]);
-    if ($urandom_range(9_999) < new_refund_rate && refund_queue.size() < 4) begin
+    llid = llid_t'(hot[random_range(hot.size()-1)]);
+    if (random_range(9_999) < new_refund_rate && refund_queue.size() < 4) begin
       refund_t item;
       item.llid  = llid;
-      item.epoch = ($urandom_range(4) == 0) ? epoch[llid] - 1'b1 : epoch[llid];
-      item.bytes = ($urandom_range(1) == 0) ? bytes_t'($urandom_range(3000)) : bytes_t'($urandom);
+      item.epoch = (random_range(4) == 0) ? epoch[llid] - 1'b1 : epoch[llid];
+      item.bytes = (random_range(1) == 0) ? bytes_t'(random_range(3000)) : bytes_t'(random_word());
       refund_queue.push_back(item);
     end
-    llid = llid_t'(hot[$urandom_range(hot.size()-1)]);
-    if ($urandom_range(9_999) < stale_rate && completion_queue.size() < 4) begin
+    llid = llid_t'(hot[random_range(hot.size()-1)]);
+    if (random_range(9_999) < stale_rate && completion_queue.size() < 4) begin
       completion_queue.push_back(stale_completion(llid));
     end
   endfunction
@@ -1072,19 +1106,19 @@ module tb_dba;
         placed_grant = placed[i].grant;
         llid = placed_grant.llid;
         if (!(active[llid] && epoch[llid] == placed_grant.epoch)) begin
-          if ($urandom_range(1) == 0) begin
+          if (random_range(1) == 0) begin
             completion_queue.push_back('{kind: placed_grant.kind, llid: llid,
                                        epoch: placed_grant.epoch, tag: placed_grant.tag,
                                        result: BURST_DROPPED});
           end
           placed.delete(i);
-        end else if (!placed[i].moved && $urandom_range(99) < move_rate) begin
+        end else if (!placed[i].moved && random_range(99) < move_rate) begin
           placed[i].moved = 1'b1;
-          placed[i].due   = cycle + $urandom_range(complete_min, complete_max);
+          placed[i].due   = cycle + random_range(complete_min, complete_max);
           moves++;
         end else begin
           burst_result_e result;
-          unique case ($urandom_range(
+          unique case (random_range(
             8
           ))
             0: result = BURST_EARLY;
@@ -1096,11 +1130,11 @@ module tb_dba;
           completion_queue.push_back('{kind: placed_grant.kind, llid: llid,
                                      epoch: placed_grant.epoch, tag: placed_grant.tag,
                                      result: result});
-          if (result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE} && $urandom_range(
+          if (result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE} && random_range(
               99
             ) < burst_report_rate) begin
             report_queue.push_back(random_report(llid, epoch[llid]));
-            if ($urandom_range(99) < second_report_rate) begin
+            if (random_range(99) < second_report_rate) begin
               report_queue.push_back(random_report(llid, epoch[llid]));
             end
           end
@@ -1112,31 +1146,31 @@ module tb_dba;
   endfunction
 
   function automatic void offer();
-    if (!control_valid && control_queue.size() != 0 && $urandom_range(99) < control_rate) begin
+    if (!control_valid && control_queue.size() != 0 && random_range(99) < control_rate) begin
       control_valid = 1'b1;
       control = control_queue[0];
     end
-    if (!report_valid && report_queue.size() != 0 && $urandom_range(99) < report_rate) begin
+    if (!report_valid && report_queue.size() != 0 && random_range(99) < report_rate) begin
       report_valid = 1'b1;
       report = report_queue[0];
       report_since = cycle + 1;
     end
-    if (!completion_valid && completion_queue.size() != 0 && $urandom_range(
+    if (!completion_valid && completion_queue.size() != 0 && random_range(
         99
       ) < completion_rate) begin
       completion_valid = 1'b1;
       completion = completion_queue[0];
     end
-    if (!refund_valid && refund_queue.size() != 0 && $urandom_range(99) < refund_rate) begin
+    if (!refund_valid && refund_queue.size() != 0 && random_range(99) < refund_rate) begin
       refund_valid = 1'b1;
       refund = refund_queue[0];
     end
-    if (!control_valid) control = llid_ctrl_t'($urandom);
+    if (!control_valid) control = llid_ctrl_t'(random_word());
     if (!report_valid) begin
-      for (int i = 0; i < $bits(report_t); i += 32) report[i+:32] = $urandom;
+      for (int i = 0; i < $bits(report_t); i += 32) report[i+:32] = random_word();
     end
-    if (!completion_valid) completion = completion_t'($urandom);
-    if (!refund_valid) refund = refund_t'($urandom);
+    if (!completion_valid) completion = completion_t'(random_word());
+    if (!refund_valid) refund = refund_t'(random_word());
   endfunction
 
   function automatic void clear_all();
@@ -1231,13 +1265,13 @@ module tb_dba;
       random_traffic();
       timeline();
       offer();
-      grant_ready = $urandom_range(99) < grant_ready_rate;
+      grant_ready = random_range(99) < grant_ready_rate;
     end
 
     // Table entries, four cycles after the look-up and noise otherwise
-    for (int i = 0; i < $bits(sla_entry_t); i += 32) table_sla[i+:32] = $urandom;
-    table_entry = llid_entry_t'({$urandom, $urandom});
-    table_cal_count = cal_count_t'($urandom);
+    for (int i = 0; i < $bits(sla_entry_t); i += 32) table_sla[i+:32] = random_word();
+    table_entry = llid_entry_t'({random_word(), random_word()});
+    table_cal_count = cal_count_t'(random_word());
     foreach (flight[i]) begin
       if (flight[i].issue_cycle + TABLE_READ_LATENCY == cycle + 1) begin
         table_sla       = flight[i].sla;
@@ -1250,7 +1284,7 @@ module tb_dba;
     boundary = 1'b0;
     if (boundary_gap != 0 && cycle + 1 >= next_boundary) begin
       boundary = 1'b1;
-      next_boundary = cycle + 1 + longint'($urandom_range(boundary_gap / 2, boundary_gap));
+      next_boundary = cycle + 1 + longint'(random_range(boundary_gap / 2, boundary_gap));
     end
   end
 
@@ -1412,11 +1446,11 @@ module tb_dba;
     sla = '0;
     sla.sla_class = sla_class;
     sla.max_window = window;
-    sla.excess_cap = 16'($urandom);
-    sla.cir_rate = 24'($urandom);
-    sla.pir_rate = 24'($urandom);
-    sla.cir_depth = 20'($urandom_range(1622, 1_000_000));
-    sla.pir_depth = 20'($urandom_range(1622, 1_000_000));
+    sla.excess_cap = 16'(random_word());
+    sla.cir_rate = 24'(random_word());
+    sla.pir_rate = 24'(random_word());
+    sla.cir_depth = 20'(random_range(1622, 1_000_000));
+    sla.pir_depth = 20'(random_range(1622, 1_000_000));
     entry = '0;
     entry.enable = enable;
     entry.poll_interval = poll_interval;
@@ -1432,8 +1466,8 @@ module tb_dba;
     for (int l = 0; l < LLIDS; l++) begin
       sla_entry_t  sla;
       llid_entry_t entry;
-      for (int i = 0; i < $bits(sla_entry_t); i += 32) sla[i+:32] = $urandom;
-      unique case ($urandom_range(
+      for (int i = 0; i < $bits(sla_entry_t); i += 32) sla[i+:32] = random_word();
+      unique case (random_range(
         9
       ))
         0: sla.sla_class = CLASS_DISABLED;
@@ -1441,34 +1475,34 @@ module tb_dba;
         2, 3, 4, 5: sla.sla_class = CLASS_ASSURED;
         default: sla.sla_class = CLASS_BEST_EFFORT;
       endcase
-      unique case ($urandom_range(
+      unique case (random_range(
         19
       ))
         0: sla.max_window = '0;
-        1, 2: sla.max_window = 16'($urandom_range(1, 1622));
-        default: sla.max_window = 16'($urandom_range(1622, 65_535));
+        1, 2: sla.max_window = 16'(random_range(1, 1622));
+        default: sla.max_window = 16'(random_range(1622, 65_535));
       endcase
-      if ($urandom_range(3) == 0) sla.cir_depth = 20'($urandom_range(1622, 20_000));
-      if ($urandom_range(3) == 0) sla.pir_depth = 20'($urandom_range(1622, 20_000));
-      if ($urandom_range(9) == 0) sla.pir_depth = 20'($urandom_range(0, 1621));
+      if (random_range(3) == 0) sla.cir_depth = 20'(random_range(1622, 20_000));
+      if (random_range(3) == 0) sla.pir_depth = 20'(random_range(1622, 20_000));
+      if (random_range(9) == 0) sla.pir_depth = 20'(random_range(0, 1621));
       // Slow rates, so that the minimum-grant rule and the peak bucket bite
-      unique case ($urandom_range(3))
-        0: sla.cir_rate = 24'($urandom_range(0, 2_000));
-        1: sla.cir_rate = 24'($urandom_range(0, 40_000));
+      unique case (random_range(3))
+        0: sla.cir_rate = 24'(random_range(0, 2_000));
+        1: sla.cir_rate = 24'(random_range(0, 40_000));
         default: ;
       endcase
-      unique case ($urandom_range(3))
-        0: sla.pir_rate = 24'($urandom_range(0, 4_000));
-        1: sla.pir_rate = 24'($urandom_range(0, 80_000));
+      unique case (random_range(3))
+        0: sla.pir_rate = 24'(random_range(0, 4_000));
+        1: sla.pir_rate = 24'(random_range(0, 80_000));
         default: ;
       endcase
-      if ($urandom_range(3) == 0) sla.excess_cap = 16'($urandom_range(0, 3_000));
-      cal_count_table[l] = ($urandom_range(1) == 0) ? '0 : cal_count_t'($urandom_range(1, 32));
-      for (int i = 0; i < $bits(llid_entry_t); i += 32) entry[i+:32] = $urandom;
-      entry.enable = $urandom_range(15) != 0;
-      entry.poll_interval = 16'($urandom_range(8));
-      if ($urandom_range(1) == 0) entry.force_report = '0;
-      entry.sla_index = ($urandom_range(1) == 0) ? 8'(l) : 8'($urandom);
+      if (random_range(3) == 0) sla.excess_cap = 16'(random_range(0, 3_000));
+      cal_count_table[l] = (random_range(1) == 0) ? '0 : cal_count_t'(random_range(1, 32));
+      for (int i = 0; i < $bits(llid_entry_t); i += 32) entry[i+:32] = random_word();
+      entry.enable = random_range(15) != 0;
+      entry.poll_interval = 16'(random_range(8));
+      if (random_range(1) == 0) entry.force_report = '0;
+      entry.sla_index = (random_range(1) == 0) ? 8'(l) : 8'(random_word());
       sla_table[l] = sla;
       llid_table[l] = entry;
     end
@@ -1525,7 +1559,7 @@ module tb_dba;
     settle("latency setup");
     for (int sample = 0; sample < 24; sample ++) begin
       wait_out_of_service(llid);
-      run($urandom_range(5));
+      run(random_range(5));
       if (sample >= 8) begin
         refund_queue.push_back('{llid: llid, epoch: epoch[llid], bytes: 20'd100});
         run(1 + (sample % 3));
@@ -1955,10 +1989,10 @@ module tb_dba;
     grant_ready_rate = 0;
     for (int i = 0; i < STALL_CYCLES / MPCPDU_GAP; i++) begin
       llid_t llid;
-      llid = llid_t'($urandom_range(count - 1));
+      llid = llid_t'(random_range(count - 1));
       report_queue.push_back(nonzero_report(llid));
       if (i % 2 == 0)
-        completion_queue.push_back(stale_completion(llid_t'($urandom_range(count - 1))));
+        completion_queue.push_back(stale_completion(llid_t'(random_range(count - 1))));
       if (i % 100 == 50 && !control_queued(llid)) begin
         actions.push_back('{action: ACTION_DEREGISTER, llid: llid});
         actions.push_back('{action: ACTION_ACTIVATE, llid: llid});
@@ -2100,17 +2134,17 @@ module tb_dba;
     while (hot.size() < hot_size) begin
       int unsigned candidate;
       bit seen;
-      candidate = (hot_size == LLIDS) ? hot.size() : $urandom_range(LLIDS - 1);
+      candidate = (hot_size == LLIDS) ? hot.size() : random_range(LLIDS - 1);
       seen = 1'b0;
       foreach (hot[i]) if (hot[i] == candidate) seen = 1'b1;
       if (!seen) hot.push_back(candidate);
     end
     foreach (hot[i]) begin
-      if (!active[hot[i]] && $urandom_range(3) != 0) begin
+      if (!active[hot[i]] && random_range(3) != 0) begin
         actions.push_back('{action: ACTION_ACTIVATE, llid: llid_t'(hot[i])});
       end
     end
-    unique case ($urandom_range(
+    unique case (random_range(
       4
     ))
       0: cfg.sweep_step_cycles = 16'd2;
@@ -2119,28 +2153,28 @@ module tb_dba;
       3: cfg.sweep_step_cycles = 16'd300;
       default: cfg.sweep_step_cycles = 16'd0;
     endcase
-    new_report_rate = $urandom_range(300, 4000);
-    churn_rate = $urandom_range(5, 60);
-    new_refund_rate = $urandom_range(50, 800);
-    stale_rate = $urandom_range(20, 400);
+    new_report_rate = random_range(300, 4000);
+    churn_rate = random_range(5, 60);
+    new_refund_rate = random_range(50, 800);
+    stale_rate = random_range(20, 400);
     zero_report_rate = 12;
-    max_length = ($urandom_range(2) == 0) ? 65_535 : ($urandom_range(1) == 0) ? 3_000 : 300;
-    unique case ($urandom_range(3))
+    max_length = (random_range(2) == 0) ? 65_535 : (random_range(1) == 0) ? 3_000 : 300;
+    unique case (random_range(3))
       0: boundary_gap = 0;
       1: boundary_gap = 200;
       2: boundary_gap = 3_000;
       default: boundary_gap = 40_000;
     endcase
-    complete_min = $urandom_range(3, 40);
-    complete_max = complete_min + (($urandom_range(1) == 0) ? 60 : 900);
+    complete_min = random_range(3, 40);
+    complete_max = complete_min + ((random_range(1) == 0) ? 60 : 900);
     move_rate = 15;
     burst_report_rate = 70;
     second_report_rate = 35;
-    control_rate = $urandom_range(40, 100);
-    report_rate = $urandom_range(40, 100);
-    completion_rate = $urandom_range(40, 100);
-    refund_rate = $urandom_range(40, 100);
-    ready_rate = ($urandom_range(2) == 0) ? 100 : $urandom_range(5, 90);
+    control_rate = random_range(40, 100);
+    report_rate = random_range(40, 100);
+    completion_rate = random_range(40, 100);
+    refund_rate = random_range(40, 100);
+    ready_rate = (random_range(2) == 0) ? 100 : random_range(5, 90);
     traffic_on = 1'b1;
 
     // Stalls of the grant output
@@ -2149,9 +2183,9 @@ module tb_dba;
     elapsed = 0;
     while (elapsed < cycles) begin
       int unsigned span;
-      span = $urandom_range(STALL_SPAN_MIN, STALL_SPAN_MAX);
+      span = random_range(STALL_SPAN_MIN, STALL_SPAN_MAX);
       if (span > cycles - elapsed) span = cycles - elapsed;
-      grant_ready_rate = ($urandom_range(99) < STALL_SHARE) ? 0 : ready_rate;
+      grant_ready_rate = (random_range(99) < STALL_SHARE) ? 0 : ready_rate;
       run(span);
       elapsed += span;
     end
@@ -2216,11 +2250,11 @@ module tb_dba;
       random_phase(round, 3_000, 1'b0);
       traffic_on = 1'b1;
       if (round % 2 == 0) begin
-        jump_request = tq_t'($urandom);
+        jump_request = tq_t'(random_word());
         run(3_000);
       end else begin
         cfg.sched_enable = 1'b0;
-        run($urandom_range(50, 2_000));
+        run(random_range(50, 2_000));
         cfg.sched_enable = 1'b1;
         run(3_000);
       end
@@ -2232,7 +2266,7 @@ module tb_dba;
       random_phase(round, 2_000, 1'b0);
       traffic_on = 1'b1;
       grant_ready_rate = 0;
-      run($urandom_range(1_000, 5_000));
+      run(random_range(1_000, 5_000));
       grant_ready_rate = 100;
       run(2_000);
       drain_and_check("timeline stall");
@@ -2241,16 +2275,16 @@ module tb_dba;
     // Resets in mid-traffic
     for (int round = 0; round < 6; round++) begin
       int unsigned waited;
-      random_phase(round + 2, $urandom_range(300, 3_000), 1'b0);
+      random_phase(round + 2, random_range(300, 3_000), 1'b0);
       traffic_on = 1'b1;
       waited = 0;
       while (flight.size() == 0 && expected_grants.size() == 0) begin
         run(1);
         if (++waited > 20_000) fail("reset test found no traffic in flight");
       end
-      run($urandom_range(3));
+      run(random_range(3));
       resets_in_traffic++;
-      reset_dut($urandom_range(1, 4));
+      reset_dut(random_range(1, 4));
       wait_walk();
       foreach (hot[i]) actions.push_back('{action: ACTION_ACTIVATE, llid: llid_t'(hot[i])});
       traffic_on = 1'b1;

@@ -1,6 +1,40 @@
 // Directed DBA cases: the pipeline model's counterexamples, a held output, a restart
 // and the service levels
 module tb_dba_cases;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -342,7 +376,7 @@ module tb_dba_cases;
 
   function automatic void automatic_completions(int unsigned low, int unsigned high);
     for (int l = 0; l < LLIDS; l++) manual[l] = 1'b0;
-    foreach (placed[i]) placed[i].due = cycle + cycle_t'($urandom_range(high, low));
+    foreach (placed[i]) placed[i].due = cycle + cycle_t'(random_range(high, low));
   endfunction
 
   // A completion two tags past the last grant seen, which matches neither that
@@ -498,7 +532,7 @@ module tb_dba_cases;
       default: fail($sformatf("grant of kind %s from the DBA", given.kind.name()));
     endcase
     placed.push_back('{grant: given,
-                     due: manual[given.llid] ? 0 : cycle + cycle_t'($urandom_range(10, 40))});
+                     due: manual[given.llid] ? 0 : cycle + cycle_t'(random_range(10, 40))});
   endfunction
 
   function automatic void on_completion();
@@ -586,12 +620,12 @@ module tb_dba_cases;
       end
     end
     offer();
-    if (!control_valid) control = llid_ctrl_t'($urandom);
+    if (!control_valid) control = llid_ctrl_t'(random_word());
     if (!report_valid) begin
-      for (int i = 0; i < $bits(report_t); i += 32) report[i+:32] = $urandom;
+      for (int i = 0; i < $bits(report_t); i += 32) report[i+:32] = random_word();
     end
-    if (!completion_valid) completion = completion_t'($urandom);
-    if (!refund_valid) refund = refund_t'($urandom);
+    if (!completion_valid) completion = completion_t'(random_word());
+    if (!refund_valid) refund = refund_t'(random_word());
 
     // Table entries four cycles after the look-up, noise otherwise
     while (table_pipe.size() != 0 && data_cycle(
@@ -605,9 +639,9 @@ module tb_dba_cases;
       table_cal_count = table_pipe[0].cal_count;
       void'(table_pipe.pop_front());
     end else begin
-      for (int i = 0; i < $bits(sla_entry_t); i += 32) table_sla[i+:32] = $urandom;
-      table_entry     = llid_entry_t'({$urandom, $urandom});
-      table_cal_count = cal_count_t'($urandom);
+      for (int i = 0; i < $bits(sla_entry_t); i += 32) table_sla[i+:32] = random_word();
+      table_entry     = llid_entry_t'({random_word(), random_word()});
+      table_cal_count = cal_count_t'(random_word());
     end
   end
 
@@ -1359,7 +1393,7 @@ module tb_dba_cases;
     for (int t = 0; t < HOLD_CYCLES; t++) begin
       if (t % MPCPDU_SPACING == 0) begin
         if (report_queue.size() == 0) begin
-          send_report(report_for(llid_t'($urandom_range(HOLD_LLIDS - 1)), 8'd1));
+          send_report(report_for(llid_t'(random_range(HOLD_LLIDS - 1)), 8'd1));
           offered++;
         end else begin
           stalled++;
@@ -1367,9 +1401,9 @@ module tb_dba_cases;
       end
       if (t % 40 == 20 && completion_queue.size() < 4) begin
         if (placed.size() != 0) begin
-          complete_placed($urandom_range(placed.size() - 1), BURST_ON_TIME);
+          complete_placed(random_range(placed.size() - 1), BURST_ON_TIME);
         end else begin
-          completion_queue.push_back(stale_completion(llid_t'($urandom_range(HOLD_LLIDS - 1))));
+          completion_queue.push_back(stale_completion(llid_t'(random_range(HOLD_LLIDS - 1))));
           offer();
         end
       end
@@ -1452,7 +1486,7 @@ module tb_dba_cases;
     report_wait_max = 0;
     for (int t = 0; t < STOP_CYCLES; t++) begin
       if (t % MPCPDU_SPACING == 0 && report_queue.size() == 0) begin
-        send_report(report_for(llid_t'(queue[$urandom_range(RESTART_LLIDS-1)]), 8'd1));
+        send_report(report_for(llid_t'(queue[random_range(RESTART_LLIDS-1)]), 8'd1));
       end
       if (t % 60 == 30 && placed.size() != 0) complete_placed(0, BURST_ON_TIME);
       run(1);

@@ -7,6 +7,40 @@ module fifo_env #(
   output logic done
 );
 
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
+
   localparam int unsigned WIDTH = 16;
   localparam int unsigned PHASE_CYCLES = 300;
   localparam int unsigned RESET_ODDS = 600;
@@ -110,27 +144,27 @@ module fifo_env #(
       @(posedge clk);
       #1;
       if (cycle % PHASE_CYCLES == 0) begin
-        push_rate = $urandom_range(3) * 30 + 10;
-        pop_rate  = $urandom_range(3) * 30 + 10;
+        push_rate = random_range(3) * 30 + 10;
+        pop_rate  = random_range(3) * 30 + 10;
       end
 
       // A source may only change its offer once it has been taken
       if (!push_valid || push_taken) begin
-        push_valid = $urandom_range(99) < push_rate;
-        push_data  = WIDTH'($urandom);
+        push_valid = random_range(99) < push_rate;
+        push_data  = WIDTH'(random_word());
       end
-      pop_ready = $urandom_range(99) < pop_rate;
+      pop_ready = random_range(99) < pop_rate;
 
       // Reset in mid-traffic, released between edges, with an offer pending
-      if ($urandom_range(RESET_ODDS - 1) == 0) begin
+      if (random_range(RESET_ODDS - 1) == 0) begin
         #2;
         rst_n = 1'b0;
         resets++;
-        repeat ($urandom_range(3, 1)) @(posedge clk);
+        repeat (random_range(3, 1)) @(posedge clk);
         #3;
         rst_n = 1'b1;
         push_valid = 1'b1;
-        push_data = WIDTH'($urandom);
+        push_data = WIDTH'(random_word());
       end
     end
     // At depth 1 a push and a pop can never meet in one cycle

@@ -1,5 +1,39 @@
 // Random test of mo_ofdma_allocator against a frame and member model
 module tb_ofdma_allocator;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
   import mo_ofdma_pkg::*;
@@ -145,7 +179,7 @@ module tb_ofdma_allocator;
   endfunction
 
   function automatic bit chance(int unsigned percent);
-    return $urandom_range(99) < percent;
+    return random_range(99) < percent;
   endfunction
 
   // a is strictly before b, modulo 2^32 TQ
@@ -325,10 +359,10 @@ module tb_ofdma_allocator;
     longint unsigned limit;
     longint unsigned sum;
     result = '0;
-    result.llid = llid_t'($urandom);
-    result.epoch = epoch_t'($urandom);
-    result.tag = tag_t'($urandom);
-    result.force_report = qmask_t'($urandom);
+    result.llid = llid_t'(random_word());
+    result.epoch = epoch_t'(random_word());
+    result.tag = tag_t'(random_word());
+    result.force_report = qmask_t'(random_word());
     if (ack_port) begin
       result.kind = GRANT_REG_ACK;
       result.force_report = '0;
@@ -342,15 +376,15 @@ module tb_ofdma_allocator;
     case (size_mode)
       SIZE_LARGE: begin
         // 34 blocks or more, so no two share a frame
-        limit = longint'(cfg.ofdma_block_bytes) * 34 + longint'($urandom_range(200_000));
+        limit = longint'(cfg.ofdma_block_bytes) * 34 + longint'(random_range(200_000));
       end
       SIZE_TINY: limit = longint'(cfg.ofdma_block_bytes) - REPORT_BYTES_ON_WIRE - 1;
       default: begin
-        case ($urandom_range(3))
-          0: limit = $urandom_range(300);
-          1: limit = $urandom_range(5_000);
-          2: limit = longint'(cfg.ofdma_block_bytes) * $urandom_range(1, 70);
-          default: limit = $urandom_range(400_000);
+        case (random_range(3))
+          0: limit = random_range(300);
+          1: limit = random_range(5_000);
+          2: limit = longint'(cfg.ofdma_block_bytes) * random_range(1, 70);
+          default: limit = random_range(400_000);
         endcase
       end
     endcase
@@ -360,7 +394,7 @@ module tb_ofdma_allocator;
       if ((size_mode == SIZE_LARGE || chance(60)) && sum < limit) begin
         length = limit - sum;
         if (size_mode != SIZE_LARGE && queue != NUM_QUEUES - 1 && chance(70)) begin
-          length = $urandom_range(int'(length));
+          length = random_range(int'(length));
         end
         if (length > 65_535) length = 65_535;
         result.lengths[queue] = qlen_t'(length);
@@ -566,7 +600,7 @@ module tb_ofdma_allocator;
     for (int tries = 0; tries < 8 && cancel_pool.size() != 0; tries++) begin
       int unsigned index;
       member_c candidate;
-      index = $urandom_range(cancel_pool.size() - 1);
+      index = random_range(cancel_pool.size() - 1);
       candidate = cancel_pool[index];
       if (candidate.picked || slot_owner[candidate.gate.expect_index] != candidate) continue;
       if (candidate.frame.completed && !chance(10)) continue;
@@ -683,7 +717,7 @@ module tb_ofdma_allocator;
         frame.close_move = frame.close - MOVE_EXTRA_TQ;
         frame.request_now = request_rise_now;
         answer_frame = frame;
-        answer_delay = $urandom_range(1, 8);
+        answer_delay = random_range(1, 8);
         request_seen = 1'b0;
         frames_requested++;
         frames_total++;
@@ -743,13 +777,13 @@ module tb_ofdma_allocator;
           completions_due.push_back(monitor);
           passed++;
         end
-        completion_wait = $urandom_range(completion_delay_max);
+        completion_wait = random_range(completion_delay_max);
       end else if (!monitor_valid) begin
         if (completion_wait != 0) begin
           completion_wait--;
         end else if (!hold_completions && frames.size() != 0) begin
           burst_result_e result;
-          case ($urandom_range(2))
+          case (random_range(2))
             0: result = BURST_ON_TIME;
             1: result = BURST_EARLY;
             default: result = BURST_LATE;
@@ -762,8 +796,8 @@ module tb_ofdma_allocator;
         end else if (chance(pass_percent)) begin
           monitor_valid <= 1'b1;
           monitor <= '{
-            kind: GRANT_FIXED, llid: llid_t'($urandom), epoch: epoch_t'($urandom),
-            tag: tag_t'($urandom), result: burst_result_e'($urandom_range(3))
+            kind: GRANT_FIXED, llid: llid_t'(random_word()), epoch: epoch_t'(random_word()),
+            tag: tag_t'(random_word()), result: burst_result_e'(random_range(3))
           };
         end
       end
@@ -850,21 +884,21 @@ module tb_ofdma_allocator;
   task automatic jump_now(tq_t value);
     if (!quiet()) fail("time load with traffic in flight");
     @(negedge clk);
-    now = '{tq: value, phase: 3'($urandom_range(4))};
+    now = '{tq: value, phase: 3'(random_range(4))};
     frame_history.delete();
     tail_valid = 1'b0;
   endtask
 
   task automatic random_config(bit tiny_frames);
     int unsigned block_bytes;
-    cfg.proc_margin_tq = 16'($urandom_range(20, 400));
-    cfg.eq_margin_tq = 16'($urandom_range(0, 200));
-    cfg.gate_lead_tq = 16'($urandom_range(16, 100));
-    cfg.disc_rtt_range_tq = 16'($urandom_range(40, 500));
-    cfg.guard_tq = 8'($urandom_range(1, 4));
-    cfg.ofdma_symbol_tq = 16'($urandom_range(1, 5));
-    cfg.ofdma_frame_symbols = 8'($urandom_range(1, 4));
-    block_bytes = tiny_frames ? $urandom_range(200, 3_000) : $urandom_range(16, 3_000);
+    cfg.proc_margin_tq = 16'(random_range(20, 400));
+    cfg.eq_margin_tq = 16'(random_range(0, 200));
+    cfg.gate_lead_tq = 16'(random_range(16, 100));
+    cfg.disc_rtt_range_tq = 16'(random_range(40, 500));
+    cfg.guard_tq = 8'(random_range(1, 4));
+    cfg.ofdma_symbol_tq = 16'(random_range(1, 5));
+    cfg.ofdma_frame_symbols = 8'(random_range(1, 4));
+    block_bytes = tiny_frames ? random_range(200, 3_000) : random_range(16, 3_000);
     cfg.ofdma_block_recip = 16'((65_536 + block_bytes - 1) / block_bytes);
     cfg.ofdma_block_bytes = 16'(65_536 / int'(cfg.ofdma_block_recip));
   endtask
@@ -872,7 +906,7 @@ module tb_ofdma_allocator;
   task automatic random_rtts();
     for (int llid = 0; llid < MAX_LLIDS; llid++) begin
       int unsigned cycles;
-      cycles = $urandom_range(int'(cfg.disc_rtt_range_tq) * 5 + 4);
+      cycles = random_range(int'(cfg.disc_rtt_range_tq) * 5 + 4);
       rtt_table[llid] = '{tq: RTT_TQ_W'(cycles / 5), phase: phase_t'(cycles % 5)};
     end
   endtask
@@ -1072,11 +1106,11 @@ module tb_ofdma_allocator;
     for (int round = 0; round < 10; round++) begin
       random_config(1'b0);
       random_rtts();
-      if (round % 3 == 2) jump_now(32'hFFFF_FFFF - 32'($urandom_range(3_000)));
-      grant_percent = $urandom_range(10, 100);
+      if (round % 3 == 2) jump_now(32'hFFFF_FFFF - 32'(random_range(3_000)));
+      grant_percent = random_range(10, 100);
       ack_percent = 5;
-      cancel_percent = $urandom_range(5, 30);
-      readies(round % 2 == 0 ? 100 : $urandom_range(40, 95));
+      cancel_percent = random_range(5, 30);
+      readies(round % 2 == 0 ? 100 : random_range(40, 95));
       completion_delay_max = round % 3 == 0 ? 400 : 40;
       traffic(1_000);
       drain();
@@ -1108,10 +1142,10 @@ module tb_ofdma_allocator;
       cancel_percent = 20;
       readies(80);
       grants_to_send = 2_000;
-      run($urandom_range(500, 3_000));
+      run(random_range(500, 3_000));
       if (requests.size() == 0 && frames.size() == 0) fail("reset found nothing in flight");
       resets_in_traffic++;
-      reset_dut($urandom_range(1, 4));
+      reset_dut(random_range(1, 4));
       traffic(300);
       drain();
     end

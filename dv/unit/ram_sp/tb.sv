@@ -9,6 +9,40 @@ module ram_env #(
   output logic done
 );
 
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
+
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned PHASE_CYCLES = 400;
   localparam int unsigned HOT_ADDRESSES = 8;
@@ -49,14 +83,14 @@ module ram_env #(
     $fatal(1, reason);
   endfunction
 
-  function automatic logic [WIDTH-1:0] random_word();
+  function automatic logic [WIDTH-1:0] random_data();
     logic [WIDTH-1:0] word;
-    for (int unsigned i = 0; i < WIDTH; i += 32) word = (word << 32) | WIDTH'($urandom);
+    for (int unsigned i = 0; i < WIDTH; i += 32) word = (word << 32) | WIDTH'(random_word());
     return word;
   endfunction
 
   function automatic logic [ADDR_W-1:0] random_addr();
-    return ADDR_W'($urandom_range(DEPTH - 1));
+    return ADDR_W'(random_range(DEPTH - 1));
   endfunction
 
   // Bits of one macro slice of a written word, padded with zeros
@@ -101,20 +135,20 @@ module ram_env #(
       req   = 1'b1;
       we    = 1'b1;
       addr  = ADDR_W'(index);
-      wdata = random_word();
+      wdata = random_data();
       @(posedge clk);
       #1;
     end
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle % PHASE_CYCLES == 0) begin
-        req_rate   = $urandom_range(3) * 30 + 10;
-        write_rate = $urandom_range(2) * 40 + 10;
+        req_rate   = random_range(3) * 30 + 10;
+        write_rate = random_range(2) * 40 + 10;
         foreach (hot[i]) hot[i] = random_addr();
       end
-      req   = $urandom_range(99) < req_rate;
-      we    = $urandom_range(99) < write_rate;
-      addr  = ($urandom_range(3) == 0) ? random_addr() : hot[$urandom_range(HOT_ADDRESSES - 1)];
-      wdata = random_word();
+      req   = random_range(99) < req_rate;
+      we    = random_range(99) < write_rate;
+      addr  = (random_range(3) == 0) ? random_addr() : hot[random_range(HOT_ADDRESSES - 1)];
+      wdata = random_data();
       @(posedge clk);
       #1;
     end

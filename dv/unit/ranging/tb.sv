@@ -1,5 +1,39 @@
 // Directed test of mo_ranging: RTT values, reference, drift alarm, look-up priority
 module tb_ranging;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -123,15 +157,15 @@ module tb_ranging;
     event_in.set_reference = set_reference;
     event_in.timestamp = timestamp;
     event_in.arrival = arrival_of(timestamp, rtt_cycles);
-    event_in.bitmap = qmask_t'($urandom);
-    for (int q = 0; q < NUM_QUEUES; q++) event_in.lengths[q] = qlen_t'($urandom);
+    event_in.bitmap = qmask_t'(random_word());
+    for (int q = 0; q < NUM_QUEUES; q++) event_in.lengths[q] = qlen_t'(random_word());
     event_valid = 1'b1;
     do @(posedge clk); while (!event_ready);
     accept_cycle = cycle;
     sent_event   = event_in;
     #1;
     event_valid = 1'b0;
-    event_in = range_event_t'($urandom);
+    event_in = range_event_t'(random_word());
   endtask
 
   // Expected effect of one event on the model
@@ -300,7 +334,7 @@ module tb_ranging;
     repeat (40) begin
       @(posedge clk);
       #1;
-      lookup_llid = llid_t'($urandom_range(2));
+      lookup_llid = llid_t'(random_range(2));
     end
     if (reports.size() != 0) fail("event completed while look-ups held the port");
     repeat (3) @(posedge clk);

@@ -5,6 +5,40 @@
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_reg_header;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -345,7 +379,7 @@ module tb_reg_header;
 
     for (int unsigned round = 0; round < RANDOM_ROUNDS; round++) begin
       int unsigned value;
-      value = $urandom();
+      value = random_word();
 
       sla = '0;
       sla.max_window = '1;
@@ -496,7 +530,7 @@ module tb_reg_header;
     check("INFO.VARIANT", VARIANT_TDMA, field("MO_INFO_VARIANT", data));
 
     for (int unsigned round = 0; round < RANDOM_ROUNDS; round++) begin
-      data = $urandom();
+      data = random_word();
       axi_write(address("CTRL"), data, resp);
       // Units see the enable only once the reset walks are done, so read it back instead
       axi_read(address("CTRL"), readback, resp);
@@ -504,15 +538,15 @@ module tb_reg_header;
             field("MO_CTRL_SCHED_ENABLE", readback));
       check("CTRL.DISCOVERY_ENABLE", field("MO_CTRL_DISCOVERY_ENABLE", data), cfg.discovery_enable);
 
-      data = $urandom();
+      data = random_word();
       axi_write(address("TIME_LOAD"), data, resp);
       check("TIME_LOAD.VALUE", field("MO_TIME_LOAD_VALUE", data), time_load_value);
 
-      data = $urandom();
+      data = random_word();
       axi_write(address("CYCLE_PERIOD"), data, resp);
       check("CYCLE_PERIOD.VALUE", field("MO_CYCLE_PERIOD_VALUE", data), cfg.cycle_period);
 
-      data = $urandom();
+      data = random_word();
       axi_write(address("BURST_OVERHEAD"), data, resp);
       check("BURST_OVERHEAD.LASER_ON", field("MO_BURST_OVERHEAD_LASER_ON", data), cfg.laser_on_tq);
       check("BURST_OVERHEAD.LASER_OFF", field("MO_BURST_OVERHEAD_LASER_OFF", data),
@@ -520,99 +554,99 @@ module tb_reg_header;
       check("BURST_OVERHEAD.SYNC", field("MO_BURST_OVERHEAD_SYNC", data), cfg.sync_tq);
       check("BURST_OVERHEAD.GUARD", field("MO_BURST_OVERHEAD_GUARD", data), cfg.guard_tq);
 
-      data = $urandom();
+      data = random_word();
       axi_write(address("PROC_MARGIN"), data, resp);
       check("PROC_MARGIN.VALUE", field("MO_PROC_MARGIN_VALUE", data), cfg.proc_margin_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("GATE_LEAD"), data, resp);
       check("GATE_LEAD.VALUE", field("MO_GATE_LEAD_VALUE", data), cfg.gate_lead_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("CODING_MULT"), data, resp);
       check("CODING_MULT.VALUE", field("MO_CODING_MULT_VALUE", data), cfg.coding_mult);
-      data = $urandom();
+      data = random_word();
       axi_write(address("RELEASE_LEAD"), data, resp);
       check("RELEASE_LEAD.VALUE", field("MO_RELEASE_LEAD_VALUE", data), cfg.release_lead_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("MIN_GRANT"), data, resp);
       check("MIN_GRANT.VALUE", field("MO_MIN_GRANT_VALUE", data), cfg.min_grant_bytes);
-      data = $urandom();
+      data = random_word();
       axi_write(address("BRX_LEAD"), data, resp);
       check("BRX_LEAD.VALUE", field("MO_BRX_LEAD_VALUE", data), cfg.brx_lead_cycles);
-      data = $urandom();
+      data = random_word();
       axi_write(address("ON_TIME_TOL"), data, resp);
       check("ON_TIME_TOL.VALUE", field("MO_ON_TIME_TOL_VALUE", data), cfg.on_time_tol_cycles);
-      data = $urandom();
+      data = random_word();
       axi_write(address("EARLY_WINDOW"), data, resp);
       check("EARLY_WINDOW.VALUE", field("MO_EARLY_WINDOW_VALUE", data), cfg.early_window_cycles);
-      data = $urandom();
+      data = random_word();
       axi_write(address("LATE_WINDOW"), data, resp);
       check("LATE_WINDOW.VALUE", field("MO_LATE_WINDOW_VALUE", data), cfg.late_window_cycles);
-      data = $urandom();
+      data = random_word();
       axi_write(address("DRIFT_THRESHOLD"), data, resp);
       check("DRIFT_THRESHOLD.VALUE", field("MO_DRIFT_THRESHOLD_VALUE", data),
             cfg.drift_threshold_cycles);
-      data = $urandom();
+      data = random_word();
       axi_write(address("DISC_PERIOD"), data, resp);
       check("DISC_PERIOD.VALUE", field("MO_DISC_PERIOD_VALUE", data), cfg.disc_period_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("DISC_RTT_RANGE"), data, resp);
       check("DISC_RTT_RANGE.VALUE", field("MO_DISC_RTT_RANGE_VALUE", data), cfg.disc_rtt_range_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("DISC_RANDOM"), data, resp);
       check("DISC_RANDOM.BASE", field("MO_DISC_RANDOM_BASE", data), cfg.disc_random_base_tq);
       check("DISC_RANDOM.MAX_EXPONENT", field("MO_DISC_RANDOM_MAX_EXPONENT", data),
             cfg.disc_max_exponent);
-      data = $urandom();
+      data = random_word();
       axi_write(address("DISC_REQ_LENGTH"), data, resp);
       check("DISC_REQ_LENGTH.VALUE", field("MO_DISC_REQ_LENGTH_VALUE", data),
             cfg.disc_req_length_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("WATCHDOG_TIMEOUT"), data, resp);
       check("WATCHDOG_TIMEOUT.VALUE", field("MO_WATCHDOG_TIMEOUT_VALUE", data),
             cfg.watchdog_timeout_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("ACK_TIMEOUT"), data, resp);
       check("ACK_TIMEOUT.VALUE", field("MO_ACK_TIMEOUT_VALUE", data), cfg.ack_timeout_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("OLT_MAC_LOW"), data, resp);
       check("OLT_MAC_LOW.VALUE", field("MO_OLT_MAC_LOW_VALUE", data), cfg.olt_mac[31:0]);
-      data = $urandom();
+      data = random_word();
       axi_write(address("OLT_MAC_HIGH"), data, resp);
       check("OLT_MAC_HIGH.VALUE", field("MO_OLT_MAC_HIGH_VALUE", data), cfg.olt_mac[47:32]);
-      data = $urandom();
+      data = random_word();
       axi_write(address("SWEEP_STEP"), data, resp);
       check("SWEEP_STEP.VALUE", field("MO_SWEEP_STEP_VALUE", data), cfg.sweep_step_cycles);
-      data = $urandom();
+      data = random_word();
       axi_write(address("OFDMA_SYMBOL"), data, resp);
       check("OFDMA_SYMBOL.VALUE", field("MO_OFDMA_SYMBOL_VALUE", data), cfg.ofdma_symbol_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("OFDMA_BLOCK_RECIP"), data, resp);
       check("OFDMA_BLOCK_RECIP.VALUE", field("MO_OFDMA_BLOCK_RECIP_VALUE", data),
             cfg.ofdma_block_recip);
-      data = $urandom();
+      data = random_word();
       axi_write(address("EQ_MARGIN"), data, resp);
       check("EQ_MARGIN.VALUE", field("MO_EQ_MARGIN_VALUE", data), cfg.eq_margin_tq);
-      data = $urandom();
+      data = random_word();
       axi_write(address("OFDMA_FRAME"), data, resp);
       check("OFDMA_FRAME.VALUE", field("MO_OFDMA_FRAME_VALUE", data), cfg.ofdma_frame_symbols);
 
-      data = $urandom();
+      data = random_word();
       axi_write(address("IRQ_MASK"), data, resp);
       axi_read(address("IRQ_MASK"), readback, resp);
       check("IRQ_MASK.VALUE", field("MO_IRQ_MASK_VALUE", data), readback);
 
-      data = $urandom() & ~(32'd1 << header("MO_TABLE_CTRL_GO_LSB"));
+      data = random_word() & ~(32'd1 << header("MO_TABLE_CTRL_GO_LSB"));
       axi_write(address("TABLE_CTRL"), data, resp);
       check("TABLE_CTRL.INDEX", field("MO_TABLE_CTRL_INDEX", data), table_index);
       check("TABLE_CTRL.SELECT", field("MO_TABLE_CTRL_SELECT", data), table_select);
       check("TABLE_CTRL.WRITE", field("MO_TABLE_CTRL_WRITE", data), table_write);
 
-      data = $urandom() & ~(32'd1 << header("MO_STAT_CTRL_GO_LSB"));
+      data = random_word() & ~(32'd1 << header("MO_STAT_CTRL_GO_LSB"));
       axi_write(address("STAT_CTRL"), data, resp);
       check("STAT_CTRL.LLID", field("MO_STAT_CTRL_LLID", data), stat_read_llid);
       check("STAT_CTRL.COUNTER", field("MO_STAT_CTRL_COUNTER", data), stat_read_counter);
 
-      data = $urandom();
+      data = random_word();
       fork
         axi_write(address("DEREG_COMMAND"), data, resp);
         begin
@@ -621,8 +655,8 @@ module tb_reg_header;
         end
       join
 
-      free_count       = (LLID_W + 1)'($urandom());
-      backoff_exponent = 4'($urandom());
+      free_count       = (LLID_W + 1)'(random_word());
+      backoff_exponent = 4'(random_word());
       axi_read(address("REG_STATUS"), data, resp);
       check("REG_STATUS.FREE_COUNT", free_count, field("MO_REG_STATUS_FREE_COUNT", data));
       check("REG_STATUS.BACKOFF", backoff_exponent, field("MO_REG_STATUS_BACKOFF", data));

@@ -8,6 +8,40 @@
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_registers;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -365,7 +399,7 @@ module tb_registers;
     if (prompt || !random_timing) begin
       return 0;
     end
-    return ($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : 0;
+    return (random_range(0, 3) == 0) ? random_range(1, 4) : 0;
   endfunction
 
   always @(posedge clk) begin
@@ -394,7 +428,7 @@ module tb_registers;
     end else begin
       case (write_state)
         W_IDLE: begin
-          if (write_jobs.size() > 0 && (write_jobs[0].prompt || !random_timing || $urandom_range(
+          if (write_jobs.size() > 0 && (write_jobs[0].prompt || !random_timing || random_range(
               0, 2
             ) == 0)) begin
             write_current = write_jobs.pop_front();
@@ -417,7 +451,7 @@ module tb_registers;
           end
           if (!aw_pending && !w_pending) begin
             write_state = W_RESPONSE;
-            bready <= random_timing ? 1'($urandom_range(0, 1)) : 1'b1;
+            bready <= random_timing ? 1'(random_range(0, 1)) : 1'b1;
           end
         end
         W_RESPONSE: begin
@@ -427,7 +461,7 @@ module tb_registers;
             write_state = W_IDLE;
             bready <= 1'b0;
           end else begin
-            bready <= random_timing ? ($urandom_range(0, 2) != 0) : 1'b1;
+            bready <= random_timing ? (random_range(0, 2) != 0) : 1'b1;
           end
         end
         default: write_state = W_IDLE;
@@ -486,7 +520,7 @@ module tb_registers;
     end else begin
       case (read_state)
         R_IDLE: begin
-          if (read_jobs.size() > 0 && (read_jobs[0].prompt || !random_timing || $urandom_range(
+          if (read_jobs.size() > 0 && (read_jobs[0].prompt || !random_timing || random_range(
               0, 2
             ) == 0)) begin
             read_current = read_jobs.pop_front();
@@ -499,7 +533,7 @@ module tb_registers;
           if (arvalid && arready) begin
             arvalid <= 1'b0;
             read_state = R_RESPONSE;
-            rready <= random_timing ? 1'($urandom_range(0, 1)) : 1'b1;
+            rready <= random_timing ? 1'(random_range(0, 1)) : 1'b1;
           end
         end
         R_RESPONSE: begin
@@ -510,7 +544,7 @@ module tb_registers;
             read_state = R_IDLE;
             rready <= 1'b0;
           end else begin
-            rready <= random_timing ? ($urandom_range(0, 2) != 0) : 1'b1;
+            rready <= random_timing ? (random_range(0, 2) != 0) : 1'b1;
           end
         end
         default: read_state = R_IDLE;
@@ -1482,7 +1516,7 @@ module tb_registers;
     next = '0;
     if (events_on) begin
       for (int bit_index = 0; bit_index < $bits(events_t); bit_index++) begin
-        next[bit_index] = $urandom_range(0, 99) < event_percent;
+        next[bit_index] = random_range(0, 99) < event_percent;
       end
     end
     random_events <= next;
@@ -1499,8 +1533,8 @@ module tb_registers;
   end
 
   always @(posedge clk) begin
-    dba_req  <= lookups_on && rst_n && tables_init_done && $urandom_range(0, 99) < lookup_percent;
-    dba_llid <= ($urandom_range(0, 3) == 0) ? llid_t'($urandom()) : llid_t'($urandom_range(0, 15));
+    dba_req  <= lookups_on && rst_n && tables_init_done && random_range(0, 99) < lookup_percent;
+    dba_llid <= (random_range(0, 3) == 0) ? llid_t'(random_word()) : llid_t'(random_range(0, 15));
   end
 
   always @(posedge clk) begin
@@ -1508,10 +1542,10 @@ module tb_registers;
     logic [NUM_SOURCES-1:0] next_valid;
     next_valid = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      next_event[source].llid    = llid_t'($urandom_range(0, 7));
-      next_event[source].counter = stat_counter_e'($urandom_range(0, NUM_STAT_COUNTERS - 1));
-      next_event[source].amount  = 16'($urandom());
-      next_valid[source] = stats_on && rst_n && $urandom_range(0, 99) < 2;
+      next_event[source].llid    = llid_t'(random_range(0, 7));
+      next_event[source].counter = stat_counter_e'(random_range(0, NUM_STAT_COUNTERS - 1));
+      next_event[source].amount  = 16'(random_word());
+      next_valid[source] = stats_on && rst_n && random_range(0, 99) < 2;
     end
     stat_valid <= next_valid;
     stat       <= next_event;
@@ -1520,11 +1554,11 @@ module tb_registers;
   // Random register traffic over the whole map, never starting an indirect access
   function automatic reg_addr_t random_address();
     int unsigned pick;
-    pick = $urandom_range(0, 99);
+    pick = random_range(0, 99);
     if (pick < 8) begin
-      return reg_addr_t'($urandom());
+      return reg_addr_t'(random_word());
     end else if (pick < 20) begin
-      return REG_COUNT_BASE + reg_addr_t'(4 * $urandom_range(0, NUM_GLOBAL_COUNTERS - 1));
+      return REG_COUNT_BASE + reg_addr_t'(4 * random_range(0, NUM_GLOBAL_COUNTERS - 1));
     end else if (pick < 30) begin
       return REG_IRQ_CAUSE;
     end else if (pick < 35) begin
@@ -1538,13 +1572,13 @@ module tb_registers;
     end else if (pick < 55) begin
       return REG_STAT_CTRL;
     end else begin
-      return PLAIN[$urandom_range(0, NUM_PLAIN-1)].addr;
+      return PLAIN[random_range(0, NUM_PLAIN-1)].addr;
     end
   endfunction
 
   function automatic logic [31:0] random_data(reg_addr_t addr);
     logic [31:0] data;
-    data = $urandom();
+    data = random_word();
     if ({addr[11:2], 2'b00} inside {REG_TABLE_CTRL, REG_STAT_CTRL}) begin
       data &= ~GO;
     end
@@ -1569,14 +1603,14 @@ module tb_registers;
       if (!rst_n) begin
         break;
       end
-      if ($urandom_range(0, 1) == 0) begin
+      if (random_range(0, 1) == 0) begin
         reg_addr_t addr;
         addr = random_address();
         if (write_id >= 0) begin
           wait_write(write_id, resp);
         end
         write_id =
-          queue_write(addr, random_data(addr), ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF);
+          queue_write(addr, random_data(addr), (random_range(0, 3) == 0) ? 4'(random_word()) : 4'hF);
       end else begin
         if (read_id >= 0) begin
           wait_read(read_id, data, resp);
@@ -1779,22 +1813,22 @@ module tb_registers;
     int unsigned service_max;
     if (select == TABLE_SLA) begin
       min_grant = plain[REG_MIN_GRANT][15:0];
-      sla = sla_entry_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      sla = sla_entry_t'({random_word(), random_word(), random_word(), random_word()});
       sla.reserved = '0;
-      sla.cir_depth = TOKEN_W'($urandom_range(min_grant, (1 << TOKEN_W) - 1));
-      sla.pir_depth = TOKEN_W'($urandom_range(min_grant, (1 << TOKEN_W) - 1));
-      sla.max_window = QLEN_W'($urandom_range(min_grant, 16'hFFFF));
+      sla.cir_depth = TOKEN_W'(random_range(min_grant, (1 << TOKEN_W) - 1));
+      sla.pir_depth = TOKEN_W'(random_range(min_grant, (1 << TOKEN_W) - 1));
+      sla.max_window = QLEN_W'(random_range(min_grant, 16'hFFFF));
       return 128'(sla);
     end
     service_max = (plain[REG_WATCHDOG_TIMEOUT] - 1) / 64;
     if (service_max > 16'hFFFF) begin
       service_max = 16'hFFFF;
     end
-    entry = llid_entry_t'({$urandom(), $urandom()});
+    entry = llid_entry_t'({random_word(), random_word()});
     entry.reserved = '0;
-    entry.sla_index = 8'($urandom_range(0, 15));
-    entry.service_interval = 16'($urandom_range(1, service_max));
-    entry.poll_interval = 16'($urandom_range(0, entry.service_interval - 1));
+    entry.sla_index = 8'(random_range(0, 15));
+    entry.service_interval = 16'(random_range(1, service_max));
+    entry.poll_interval = 16'(random_range(0, entry.service_interval - 1));
     return 128'(entry);
   endfunction
 
@@ -1885,8 +1919,8 @@ module tb_registers;
     for (int round = 0; round < 40; round++) begin
       table_select_e select;
       logic [7:0] index;
-      select = ($urandom_range(0, 1) == 0) ? TABLE_SLA : TABLE_LLID;
-      index  = ($urandom_range(0, 3) == 0) ? 8'($urandom()) : 8'($urandom_range(0, 15));
+      select = (random_range(0, 1) == 0) ? TABLE_SLA : TABLE_LLID;
+      index  = (random_range(0, 3) == 0) ? 8'(random_word()) : 8'(random_range(0, 15));
       entry  = random_entry(select);
       table_access(select, index, 1'b1, entry);
       table_read_check(select, index, entry);
@@ -2006,12 +2040,12 @@ module tb_registers;
   // random fields
   function automatic logic [127:0] calendar_entry(int index, bit valid);
     calendar_entry_t entry;
-    entry = calendar_entry_t'({$urandom(), $urandom()});
+    entry = calendar_entry_t'({random_word(), random_word()});
     entry.valid = valid;
     if (valid) begin
       entry.phase_tq     = CAL_PHASE_W'(200 * index);
-      entry.length_bytes = QLEN_W'($urandom_range(0, 200));
-      entry.llid         = llid_t'($urandom_range(0, 15));
+      entry.length_bytes = QLEN_W'(random_range(0, 200));
+      entry.llid         = llid_t'(random_range(0, 15));
     end
     return 128'(entry);
   endfunction
@@ -2228,10 +2262,10 @@ module tb_registers;
       logic [31:0] coding_mult;
       logic [31:0] period;
       logic [31:0] lead;
-      coding_mult = round == 0 ? 32'd1 : round == 1 ? 32'h3_FFFF : $urandom_range(1, 18'h3_FFFF);
+      coding_mult = round == 0 ? 32'd1 : round == 1 ? 32'h3_FFFF : random_range(1, 18'h3_FFFF);
       period      = round == 2 ? 32'h0010_0000 : round == 3 ? 32'h00FF_FFFF :
-          $urandom_range(24'h10_0000, 24'hFF_FFFF);
-      lead        = round == 2 ? 32'd8192 * 3 : $urandom_range(12500 + 1024 + 128 + 540, 20'hF_FFFF);
+          random_range(24'h10_0000, 24'hFF_FFFF);
+      lead        = round == 2 ? 32'd8192 * 3 : random_range(12500 + 1024 + 128 + 540, 20'hF_FFFF);
       write_baseline();
       axi_write(REG_CODING_MULT, coding_mult);
       axi_write(REG_CYCLE_PERIOD, period);
@@ -2344,7 +2378,7 @@ module tb_registers;
     enable_case("scheduler started for the lock test", 1'b1, 1'b1);
     foreach (PLAIN[index]) begin
       if (!(PLAIN[index].addr inside {REG_CTRL, REG_TABLE_CTRL})) begin
-        axi_write(PLAIN[index].addr, $urandom());
+        axi_write(PLAIN[index].addr, random_word());
         axi_read(PLAIN[index].addr, data);
         if (PLAIN[index].locked && data != plain[PLAIN[index].addr]) begin
           fail($sformatf("locked register 0x%03h changed while running", PLAIN[index].addr));
@@ -2414,7 +2448,7 @@ module tb_registers;
       fork
         random_traffic(1000);
         begin
-          wait_cycles($urandom_range(20, 400));
+          wait_cycles(random_range(20, 400));
           @(posedge clk);
           rst_n <= 1'b0;
           @(posedge clk);
@@ -2426,9 +2460,9 @@ module tb_registers;
           end
           write_jobs.delete();
           read_jobs.delete();
-          read_id  = queue_read(PLAIN[$urandom_range(0, NUM_PLAIN-1)].addr, 1'b1, 1'b1);
-          write_id = queue_write(REG_SWEEP_STEP, $urandom(), 4'hF, 1'b1, 1'b1);
-          wait_cycles($urandom_range(1, 3));
+          read_id  = queue_read(PLAIN[random_range(0, NUM_PLAIN-1)].addr, 1'b1, 1'b1);
+          write_id = queue_write(REG_SWEEP_STEP, random_word(), 4'hF, 1'b1, 1'b1);
+          wait_cycles(random_range(1, 3));
           @(posedge clk);
           rst_n <= 1'b1;
           wait_read(read_id, data, resp);

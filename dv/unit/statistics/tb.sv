@@ -8,6 +8,40 @@
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_statistics;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
 
   localparam string NAME = "statistics";
@@ -97,7 +131,7 @@ module tb_statistics;
   endfunction
 
   function automatic bit chance(int unsigned percent);
-    return $urandom_range(0, 99) < percent;
+    return random_range(0, 99) < percent;
   endfunction
 
   // Reference model
@@ -241,12 +275,12 @@ module tb_statistics;
         valid_q <= 1'b1;
         event_q <= '{llid: '0, counter: STAT_ERRORS, amount: 16'd1};
       end else if (rst_n && traffic_on && tokens > 0 && (full_rate || chance(30))) begin
-        pick = $urandom_range(0, 99);
-        next_event.llid = (pick < 60) ? llid_t'($urandom_range(0, HOT_LLIDS - 1)) :
-          llid_t'($urandom_range(0, NUM_LLIDS - 1));
-        next_event.counter = stat_counter_e'($urandom_range(0, NUM_STAT_COUNTERS - 1));
-        pick = $urandom_range(0, 99);
-        next_event.amount = (pick < 10) ? 16'hFFFF : (pick < 40) ? 16'd1 : 16'($urandom());
+        pick = random_range(0, 99);
+        next_event.llid = (pick < 60) ? llid_t'(random_range(0, HOT_LLIDS - 1)) :
+          llid_t'(random_range(0, NUM_LLIDS - 1));
+        next_event.counter = stat_counter_e'(random_range(0, NUM_STAT_COUNTERS - 1));
+        pick = random_range(0, 99);
+        next_event.amount = (pick < 10) ? 16'hFFFF : (pick < 40) ? 16'd1 : 16'(random_word());
         valid_q <= 1'b1;
         event_q <= next_event;
         next_tokens--;
@@ -330,10 +364,10 @@ module tb_statistics;
       @(posedge clk);
       if (reads_on && rst_n) begin
         int llid;
-        llid = ($urandom_range(0, 99) < 70) ? $urandom_range(0, HOT_LLIDS - 1) :
-          $urandom_range(0, NUM_LLIDS - 1);
-        do_read(llid, $urandom_range(0, NUM_STAT_COUNTERS - 1), completed, value);
-        repeat ($urandom_range(READ_GAP, 2 * READ_GAP)) @(posedge clk);
+        llid = (random_range(0, 99) < 70) ? random_range(0, HOT_LLIDS - 1) :
+          random_range(0, NUM_LLIDS - 1);
+        do_read(llid, random_range(0, NUM_STAT_COUNTERS - 1), completed, value);
+        repeat (random_range(READ_GAP, 2 * READ_GAP)) @(posedge clk);
       end
     end
   end
@@ -382,11 +416,11 @@ module tb_statistics;
   task automatic reset_in_traffic();
     bit          completed;
     logic [31:0] value;
-    repeat ($urandom_range(50, 400)) @(posedge clk);
+    repeat (random_range(50, 400)) @(posedge clk);
     traffic_on = 1'b0;
     reads_on   = 1'b0;
     rst_n <= 1'b0;
-    repeat ($urandom_range(1, 4)) @(posedge clk);
+    repeat (random_range(1, 4)) @(posedge clk);
     model_clear();
     for (int source = 0; source < NUM_SOURCES; source++) begin
       inject_event[source].llid    = llid_t'(NUM_LLIDS - 1 - source);
@@ -409,11 +443,11 @@ module tb_statistics;
   // Reset with every source at full rate through the walk and reads waiting
   // on it. The final read_all finds every event of the walk counted once.
   task automatic walk_in_traffic();
-    repeat ($urandom_range(50, 400)) @(posedge clk);
+    repeat (random_range(50, 400)) @(posedge clk);
     traffic_on = 1'b0;
     reads_on   = 1'b0;
     rst_n <= 1'b0;
-    repeat ($urandom_range(1, 4)) @(posedge clk);
+    repeat (random_range(1, 4)) @(posedge clk);
     model_clear();
     foreach (walk_events[source]) begin
       walk_events[source] = 0;

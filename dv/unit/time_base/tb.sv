@@ -1,5 +1,39 @@
 // Unit test of mo_time_base: MPCP clock, time load rule and cycle boundaries
 module tb_time_base;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -145,7 +179,7 @@ module tb_time_base;
     @(posedge clk);
     #1;
     time_load = 1'b0;
-    time_load_value = tq_t'($urandom);
+    time_load_value = tq_t'(random_word());
   endtask
 
   task automatic reset_dut();
@@ -178,8 +212,8 @@ module tb_time_base;
     // Loads while enabled are ignored, also across a period change
     cfg.sched_enable = 1'b1;
     for (int i = 0; i < 50; i++) begin
-      load(tq_t'($urandom));
-      run($urandom_range(20));
+      load(tq_t'(random_word()));
+      run(random_range(20));
     end
     if (loads_taken != 0) fail("a load was taken while enabled");
 
@@ -189,9 +223,9 @@ module tb_time_base;
     load(32'hFFFF_FFF0);
     run(3000 * 99);
     for (int i = 0; i < 40; i++) begin
-      cfg.sched_enable = 1'($urandom_range(1));
-      load(tq_t'($urandom));
-      run($urandom_range(400));
+      cfg.sched_enable = 1'(random_range(1));
+      load(tq_t'(random_word()));
+      run(random_range(400));
     end
 
     // Long odd period with the scheduler running
@@ -209,8 +243,8 @@ module tb_time_base;
 
     // Loads that land on a due boundary restart the count without a pulse
     for (int i = 0; i < 30; i++) begin
-      load(tq_t'($urandom));
-      run($urandom_range(9));
+      load(tq_t'(random_word()));
+      run(random_range(9));
     end
     run(100);
     reset_dut();

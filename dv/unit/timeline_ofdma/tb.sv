@@ -1,6 +1,40 @@
 // Unit test of mo_timeline in the OFDMA build: frames, discovery windows and
 // reservation frames
 module tb_timeline_ofdma;
+
+  // Draws go through functions that Verilator keeps out of line, so the plain
+  // and the coverage build draw the same sequence from one seed. Inline
+  // $urandom calls in neighbouring statements are merged or repeated
+  // differently in the two. The count and checksum printed at the end let
+  // the two builds be compared.
+  int unsigned stimulus_draws = 0;
+  int unsigned stimulus_checksum = 0;
+
+  function automatic int unsigned draw_word();
+    /*verilator no_inline_task*/
+    return $urandom;
+  endfunction
+
+  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
+    /*verilator no_inline_task*/
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic int unsigned count_draw(int unsigned value);
+    stimulus_draws++;
+    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+    return value;
+  endfunction
+
+  function automatic int unsigned random_word();
+    return count_draw(draw_word());
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
+    return count_draw(draw_range(high, low));
+  endfunction
+
+  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -162,20 +196,20 @@ module tb_timeline_ofdma;
         sent.push_back('{frame: 1'b0, request: '0, disc: disc});
         disc_valid <= 1'b0;
       end
-      if ((!frame_valid || frame_ready) && next_frame < round_limit && $urandom_range(99) < frame_rate &&
-          (!reserving || $urandom_range(999) < frame_permille)) begin
+      if ((!frame_valid || frame_ready) && next_frame < round_limit && random_range(99) < frame_rate &&
+          (!reserving || random_range(999) < frame_permille)) begin
         frame_valid         <= 1'b1;
         frame_req.frame     <= frame_index_t'(next_frame);
-        frame_req.length_tq <= 16'($urandom_range(1, longest));
-        frame_req.moved     <= longest > 8 && $urandom_range(4) == 0;
+        frame_req.length_tq <= 16'(random_range(1, longest));
+        frame_req.moved     <= longest > 8 && random_range(4) == 0;
         next_frame          <= next_frame + 1;
       end
-      if ((!disc_valid || disc_ready) && $urandom_range(999) < disc_rate) begin
+      if ((!disc_valid || disc_ready) && random_range(999) < disc_rate) begin
         disc_valid     <= 1'b1;
-        disc.length_tq <= 16'($urandom_range(100, 3000));
+        disc.length_tq <= 16'(random_range(100, 3000));
       end
-      expect_ready <= $urandom_range(99) < ready_rate;
-      if (reserving) gate_ready <= $urandom_range(99) < ready_rate;
+      expect_ready <= random_range(99) < ready_rate;
+      if (reserving) gate_ready <= random_range(99) < ready_rate;
     end
   end
 
@@ -217,7 +251,7 @@ module tb_timeline_ofdma;
     asked_q         <= {asked_q[0], lookup_valid && lookup_ready};
     asked_llid_q[0] <= lookup_llid;
     asked_llid_q[1] <= asked_llid_q[0];
-    lookup_ready    <= $urandom_range(99) < lookup_rate;
+    lookup_ready    <= random_range(99) < lookup_rate;
     if (lookup_valid && !lookup_ready) lookup_waits++;
   end
 
@@ -578,12 +612,12 @@ module tb_timeline_ofdma;
 
   task automatic random_config(bit sparse);
     longest               = sparse ? 8 : 1500;
-    cfg.guard_tq          = 8'($urandom_range(1, sparse ? 4 : 255));
-    cfg.proc_margin_tq    = 16'($urandom_range(4000));
-    cfg.gate_lead_tq      = 16'($urandom_range(4000));
-    cfg.disc_rtt_range_tq = 16'($urandom_range(12500));
-    cfg.eq_margin_tq      = 16'($urandom_range(1000));
-    cfg.laser_on_tq       = 8'($urandom_range(255));
+    cfg.guard_tq          = 8'(random_range(1, sparse ? 4 : 255));
+    cfg.proc_margin_tq    = 16'(random_range(4000));
+    cfg.gate_lead_tq      = 16'(random_range(4000));
+    cfg.disc_rtt_range_tq = 16'(random_range(12500));
+    cfg.eq_margin_tq      = 16'(random_range(1000));
+    cfg.laser_on_tq       = 8'(random_range(255));
     run(10);
   endtask
 
