@@ -7,7 +7,7 @@
 // stays within one period of the later of the tail and now + release_lead_tq.
 // It takes the active bank whenever it starts a period, and records the number
 // of the period at which the bank changed for the release walker. In the
-// OFDMA build every reservation is a frame, one TQ longer for rounding.
+// OFDMA build every reservation is a frame.
 module mo_timeline_place_walker
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -246,8 +246,8 @@ module mo_timeline_place_walker
   // Reservation extent
   // A reservation occupies A* - 2 to A* + L + 2 cycles. The next reservation
   // joins its block when it starts before the end plus a minimum grant, two
-  // guard times and 2 TQ. An OFDMA frame arrives on the TQ edge at or after
-  // A*, so its extent takes one TQ more than the frame.
+  // guard times and 2 TQ. An OFDMA reservation is a whole frame, whose members
+  // arrive within two cycles of A* like a TDMA fixed burst.
   tq_t   guard_q;
   tq_t   merge_span_q;
   tq_t   frame_span_q;
@@ -270,7 +270,7 @@ module mo_timeline_place_walker
     end else begin
       guard_q      <= TQ_W'(cfg_i.guard_tq);
       merge_span_q <= TQ_W'(min_length_tq_i) + (guard_q << 1) + 2;
-      frame_span_q <= TQ_W'(frame_length_tq_i) + 1;
+      frame_span_q <= TQ_W'(frame_length_tq_i);
       item_valid_q <= length_valid && run_i && !start_i;
       if (!run_i || start_i) begin
         in_flight_q <= '0;

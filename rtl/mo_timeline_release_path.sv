@@ -64,7 +64,6 @@ module mo_timeline_release_path
   localparam qmask_t ALL_QUEUES = '1;
   localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
   localparam phase_t ROUND_UP_PHASE = 3'd3;
-  localparam phase_t FIXED_END_PHASE = OFDMA ? '0 : TWO_CYCLES.phase;
 
   function automatic logic llid_active(logic [NUM_LLIDS-1:0] active, llid_t llid);
     if (32'(llid) >= NUM_LLIDS) return 1'b0;
@@ -74,13 +73,6 @@ module mo_timeline_release_path
   function automatic epoch_t llid_epoch(epoch_t [NUM_LLIDS-1:0] epoch, llid_t llid);
     if (32'(llid) >= NUM_LLIDS) return '0;
     return epoch[LLID_INDEX_W'(llid)];
-  endfunction
-
-  function automatic time_t ceil_to_tq(time_t value);
-    time_t result;
-    result.tq = value.tq + TQ_W'(value.phase != '0);
-    result.phase = '0;
-    return result;
   endfunction
 
   // Stage A, RTT look-up
@@ -109,7 +101,9 @@ module mo_timeline_release_path
   assign stage_lookup_ready_o = rtt_req_ready_i && !own_lookup;
 
   // A fixed grant carries its scheduled arrival A* until stage D. An OFDMA
-  // reservation frame arrives on the TQ edge at or after A*.
+  // reservation frame keeps A* with its cycle phase as its arrival, because
+  // rounding it to a TQ edge would add up to 4 cycles to the members' own
+  // 2 cycles of rounding and break the 1 TQ bound.
   always_comb begin
     taken_desc              = '0;
     taken_desc.kind         = GRANT_FIXED;
@@ -119,7 +113,7 @@ module mo_timeline_release_path
     taken_desc.force_report = ALL_QUEUES;
     taken_desc.lengths[0]   = release_bytes_i;
     taken_desc.total_bytes  = bytes_t'(release_bytes_i);
-    taken_desc.arrival      = OFDMA ? ceil_to_tq(release_arrival_i) : release_arrival_i;
+    taken_desc.arrival      = release_arrival_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,9 +321,8 @@ module mo_timeline_release_path
   end
 
   // Stage C, start time and end of the reservation
-  // S = round_nearest(A* - RTT), so a fixed grant arrives within two cycles
-  // of A*. A reservation frame's tail has one TQ more for the rounding of its
-  // members' start times.
+  // S = round_nearest(A* - RTT), so a fixed grant, and every member of a
+  // reservation frame, arrives within two cycles of A*
   logic       d_valid_q;
   gate_desc_t d_desc_q;
   rtt_t       d_rtt_q;
@@ -360,10 +353,7 @@ module mo_timeline_release_path
       d_start_q <= c_delta_q.tq + TQ_W'(c_delta_q.phase >= ROUND_UP_PHASE);
       d_end_q <= time_add(
         c_desc_q.arrival,
-        '{
-          tq: TQ_W'(c_desc_q.length_tq) + TQ_W'(cfg_i.guard_tq) + TQ_W'(OFDMA),
-          phase: FIXED_END_PHASE
-        }
+        '{tq: TQ_W'(c_desc_q.length_tq) + TQ_W'(cfg_i.guard_tq), phase: TWO_CYCLES.phase}
       );
       d_silent_q <= !llid_active(active_i, c_desc_q.llid);
     end
@@ -383,10 +373,16 @@ module mo_timeline_release_path
     end
   end
 
-  assign valid_o    = d_valid_q;
-  assign silent_o   = d_silent_q;
-  assign tail_o     = !tail_valid_i || time_before(tail_i, d_end_q) ? d_end_q : tail_i;
-  assign earliest_o = d_desc_q.arrival;
+  time_t member_arrival;
+  tq_t   member_offset;
+
+  assign member_arrival = time_add(tq_to_time(d_start_q), rtt_to_time(d_rtt_q));
+  assign member_offset  = time_sub(time_add(member_arrival, TWO_CYCLES), d_desc_q.arrival).tq;
+
+  assign valid_o        = d_valid_q;
+  assign silent_o       = d_silent_q;
+  assign tail_o         = !tail_valid_i || time_before(tail_i, d_end_q) ? d_end_q : tail_i;
+  assign earliest_o     = d_desc_q.arrival;
 
   logic unused_inputs;
 
@@ -405,6 +401,7 @@ module mo_timeline_release_path
   `MO_ASSERT(response_room_a, rtt_rsp_valid_i && owner_own |-> rtt_ready)
   `MO_ASSERT(length_room_a, length_valid |-> held_length_ready)
   `MO_ASSERT(take_offered_a, take_i |-> d_valid_q)
+  `MO_ASSERT(start_within_two_a, d_valid_q |-> member_offset == '0)
   if (OFDMA) begin : g_ofdma_checks
     `MO_ASSERT(group_blocks_a, c_go |-> block_end <= BLOCKS_W'(NUM_BLOCKS))
     `MO_ASSERT(member_lookup_only_a, stage_lookup_valid_i == 1'b0)

@@ -65,7 +65,8 @@ std::string OfdmaCalendar::violation(const OfdmaConfig& config, const CalendarBa
     double gap = next.phase_tq - group.phase_tq + (index + 1 == list.size() ? period : 0);
     if (list.size() > 1 && gap < frame + config.guard_tq + 1)
       return format("groups %zu and %zu too close", index, (index + 1) % list.size());
-    if (gap - frame >= frame + 2 * config.guard_tq + 2) room = true;
+    // A dynamic frame takes 1 TQ more than L of the timeline, for its members' rounding
+    if (gap - frame >= frame + 1 + 2 * config.guard_tq + 2) room = true;
   }
   if (!list.empty() && !room) return "no gap holds a minimum grant";
   if (bank.size() * (release_periods + 1) > 256) return "more reservations within the release lead than the list";
@@ -135,13 +136,14 @@ bool OfdmaCalendar::clear_of_reservations(int64_t from, int64_t length) const {
   return true;
 }
 
-// Each reservation holds the receiver from A* - 2 to A* + L + 1 TQ + 2 cycles for placement, and the walker merges
-// it into the block of the one before when the gap holds no frame of L with its guards. Only the periods the walkers
-// surely serve are given, because a frame sent in another one is known by its GATEs.
+// Each reservation holds the receiver from A* - 2 to A* + L + 2 cycles for placement, and the walker merges it into
+// the block of the one before when the gap holds no frame of L with its guards and 2 TQ. Only the periods the
+// walkers surely serve are given, because a frame sent in another one is known by its GATEs. The tail a release
+// leaves is rounded up to the TQ edge a dynamic frame would take after it.
 std::vector<OfdmaModel::ReservedSpan> OfdmaCalendar::spans(int64_t from, int64_t to) const {
   std::vector<OfdmaModel::ReservedSpan> list;
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
-  int64_t length = env_.config.frame_cycles() + CYCLES_PER_TQ;
+  int64_t length = env_.config.frame_cycles();
   int64_t join = env_.config.frame_cycles() + 2 * guard + 2 * CYCLES_PER_TQ;
   int64_t last_end = INT64_MIN / 2;
   size_t block_first = 0;
@@ -155,7 +157,7 @@ std::vector<OfdmaModel::ReservedSpan> OfdmaCalendar::spans(int64_t from, int64_t
       OfdmaModel::ReservedSpan span;
       span.begin = list.size() > block_first ? list[block_first].begin : start;
       span.release = release(period, group);
-      span.tail = arrival(period, group) + length + guard;
+      span.tail = CYCLES_PER_TQ * ceil_div(end + guard, CYCLES_PER_TQ);
       list.push_back(span);
       for (size_t index = block_first; index < list.size(); index++) list[index].end = end + guard;
     }
@@ -201,11 +203,11 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   int64_t nearest_distance = INT64_MAX;
   for (int64_t period = center - 1; period <= center + 1; period++)
     for (int group = 0; group < static_cast<int>(groups_.size()); group++) {
-      int64_t expected = wait_target_tq(arrival(period, groups_[group]) / CYCLES_PER_TQ, rtt);
+      int64_t expected = reservation_target_tq(arrival(period, groups_[group]), rtt);
       for (int member = 0; member < static_cast<int>(groups_[group].members.size()); member++) {
         const Member& item = groups_[group].members[member];
         if (item.entry.llid != llid) continue;
-        if (expected == target) matches.push_back({period, group, member});
+        if (std::llabs(expected - target) <= 1) matches.push_back({period, group, member});
         if (std::llabs(expected - target) < nearest_distance) {
           nearest_distance = std::llabs(expected - target);
           nearest = format("target %lld TQ (wait %lld) for period %lld, phase %u", (long long)expected,
@@ -213,6 +215,14 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
         }
       }
     }
+  // A target one TQ off is matched, so that the symbols it sends are judged against A* at the frame. The
+  // difference itself fails the test at its end.
+  if (matches.size() > 1) {
+    std::vector<Match> exact;
+    for (const Match& match : matches)
+      if (reservation_target_tq(arrival(match.period, groups_[match.group]), rtt) == target) exact.push_back(match);
+    if (!exact.empty()) matches = exact;
+  }
   if (matches.size() > 1) {
     // The same LLID twice in one group: the blocks tell the entries apart
     auto by_blocks = std::find_if(matches.begin(), matches.end(), [&](const Match& match) {
@@ -234,6 +244,12 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   int64_t frame_time = arrival(match.period, group);
   int64_t schedule = scheduled(match.period, group);
   Key key{match.period, match.group, match.member};
+  int64_t expected_target = reservation_target_tq(frame_time, rtt);
+  if (target != expected_target && target_mismatch_.empty())
+    target_mismatch_ = format("reservation GATE for LLID %d at cycle %lld has target %lld TQ, round_nearest(A* - RTT) "
+                              "is %lld TQ (A* %lld, RTT %lld cycles)",
+                              llid, (long long)frame.sof_cycle, (long long)target, (long long)expected_target,
+                              (long long)schedule, (long long)rtt);
   gates_++;
   if (matched_.count(key))
     fail(format("second reservation GATE for LLID %d in period %lld (cycle %lld, the first at %lld)", llid,
@@ -274,7 +290,7 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   wait_low_ = std::min(wait_low_, wait);
   wait_high_ = std::max(wait_high_, wait);
 
-  // One entry and one strobe for the group, at A exactly
+  // One entry and one strobe for the group, at A* exactly
   if (!frame_arrivals_.count(frame_time)) {
     frame_arrivals_[frame_time] = schedule;
     frames_++;
@@ -287,8 +303,12 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
 
 // Symbols of a reservation frame
 
+// Every member starts within 1 TQ (5 cycles) of A*, and the spec's 2 cycles of rounding of its own start time. The
+// first symbol and the end of the last member's share give the frame's extent at the receiver, and consecutive
+// reservation frames must leave the guard time between them.
 void OfdmaCalendar::on_frame(const ReceivedFrame& frame) {
   bool counted = false;
+  int64_t frame_at = INT64_MIN, first = INT64_MAX, last_end = INT64_MIN;
   for (const MemberSymbols& member : frame.members) {
     int64_t time = env_.olt_time(member.arrival);
     auto near = frame_arrivals_.lower_bound(time - 10);
@@ -303,12 +323,37 @@ void OfdmaCalendar::on_frame(const ReceivedFrame& frame) {
     for (const Group& group : groups_)
       if (scheduled(period, group) == near->second)
         exact_error_ = std::max<int64_t>(exact_error_, std::llabs(time * 256 - exact_x256(period, group)));
+    phases_seen_ |= 1 << static_cast<int>(((near->second % CYCLES_PER_TQ) + CYCLES_PER_TQ) % CYCLES_PER_TQ);
+    if (std::llabs(offset) > CYCLES_PER_TQ)
+      fail(format("LLID %d symbols of the reservation frame scheduled at A* %lld arrive %lld cycles from it, beyond "
+                  "1 TQ",
+                  member.llid, (long long)near->second, (long long)offset));
     if (std::llabs(deviation) > 2)
       fail(format("LLID %d symbols of the reservation frame at %lld (A* %lld) arrive %lld cycles from it", member.llid,
                   (long long)near->first, (long long)near->second, (long long)deviation));
+    frame_at = near->first;
+    first = std::min(first, time);
+    last_end = std::max(last_end, time + env_.config.frame_cycles());
     if (!counted) frames_checked_++;
     counted = true;
   }
+  if (!counted) return;
+
+  int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
+  int64_t spacing = env_.config.frame_cycles() + guard + CYCLES_PER_TQ;
+  if (frame_at != last_frame_ && last_frame_end_ != INT64_MIN && frame_at - last_frame_ < 2 * spacing) {
+    int64_t gap = first - last_frame_end_;
+    frame_gap_low_ = std::min(frame_gap_low_, gap);
+    frame_gaps_++;
+    if (gap < guard)
+      fail(format("reservation frame at A* %lld starts %lld cycles after the one at %lld ends, below the guard of %lld "
+                  "cycles",
+                  (long long)frame_arrivals_[frame_at], (long long)gap, (long long)frame_arrivals_[last_frame_],
+                  (long long)guard));
+  }
+  if (frame_at != last_frame_) last_frame_end_ = last_end;
+  else last_frame_end_ = std::max(last_frame_end_, last_end);
+  last_frame_ = frame_at;
 }
 
 // Activations and periods due

@@ -42,10 +42,8 @@ class OfdmaCalendar {
   int64_t scheduled(int64_t period, const Group& group) const {
     return boundary(period) + CYCLES_PER_TQ * static_cast<int64_t>(group.phase_tq);
   }
-  // A reservation frame arrives at its scheduled arrival A* rounded up to a whole TQ
-  int64_t arrival(int64_t period, const Group& group) const {
-    return CYCLES_PER_TQ * ceil_div(scheduled(period, group), CYCLES_PER_TQ);
-  }
+  // A reservation frame's arrival is its scheduled arrival A*, cycle phase included
+  int64_t arrival(int64_t period, const Group& group) const { return scheduled(period, group); }
   // The schedule without the boundary's rounding to a cycle, in 1/256 cycles
   int64_t exact_x256(int64_t period, const Group& group) const;
   int64_t release(int64_t period, const Group& group) const {
@@ -67,6 +65,12 @@ class OfdmaCalendar {
   int64_t offset_low() const { return offset_low_; }
   int64_t offset_high() const { return offset_high_; }
   int64_t exact_error_x256() const { return exact_error_; }
+  // Cycle phases of A* seen, one bit per phase, and the smallest gap between reservation frames at the receiver
+  int phases_seen() const { return phases_seen_; }
+  int guard_tq() const { return env_.config.guard_tq; }
+  int64_t frame_gap_low() const { return frame_gap_low_; }
+  int frame_gaps() const { return frame_gaps_; }
+  const std::string& target_mismatch() const { return target_mismatch_; }
   int64_t wait_low() const { return wait_low_; }
   int64_t wait_high() const { return wait_high_; }
   int64_t longest_release_to_gate() const { return max_wait_; }
@@ -101,6 +105,11 @@ class OfdmaCalendar {
   int64_t deviation_low_ = INT64_MAX, deviation_high_ = INT64_MIN;  // member arrival minus A
   int64_t offset_low_ = INT64_MAX, offset_high_ = INT64_MIN;        // member arrival minus A*
   int64_t exact_error_ = 0;
+  int phases_seen_ = 0;
+  int64_t frame_gap_low_ = INT64_MAX;
+  int frame_gaps_ = 0;
+  int64_t last_frame_ = INT64_MIN, last_frame_end_ = INT64_MIN;
+  std::string target_mismatch_;
   int64_t wait_low_ = INT64_MAX, wait_high_ = INT64_MIN;
   int64_t max_wait_ = 0;
 };

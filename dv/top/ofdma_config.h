@@ -53,6 +53,11 @@ inline int64_t wait_target_tq(int64_t arrival_tq, int64_t rtt_cycles) {
   return arrival_tq - whole - (phase >= 3 ? 1 : 0);
 }
 
+// S = round_nearest(A* - RTT) for a reservation frame, whose arrival A* keeps its cycle phase, in TQ
+inline int64_t reservation_target_tq(int64_t arrival_cycles, int64_t rtt_cycles) {
+  return -ceil_div(rtt_cycles - 2 - arrival_cycles, CYCLES_PER_TQ);
+}
+
 // The frame arrival a member's target implies, the inverse of the rounding above
 inline int64_t implied_arrival_tq(int64_t target_tq, int64_t rtt_cycles) {
   int64_t whole = rtt_cycles / CYCLES_PER_TQ;

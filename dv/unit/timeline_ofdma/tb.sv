@@ -243,9 +243,9 @@ module tb_timeline_ofdma;
   end
 
   // Reservation model from the specification
-  // A group is a run of entries with one phase. Its frame arrives at A*
-  // rounded up to a whole TQ, each entry takes the next blocks in entry
-  // order, and S = round_nearest(A - RTT).
+  // A group is a run of entries with one phase. Its frame arrives at A*,
+  // cycle phase included, each entry takes the next blocks in entry order,
+  // and S = round_nearest(A* - RTT) over cycles.
   calendar_entry_t entries     [ENTRIES];
   bit              reserving;
   bit              synced;
@@ -281,7 +281,7 @@ module tb_timeline_ofdma;
   endfunction
 
   function automatic longint arrival_of(int unsigned period, int index);
-    return (astar_of(period, index) + 4) / 5 * 5;
+    return astar_of(period, index);
   endfunction
 
   function automatic int first_block(int index);
@@ -300,7 +300,7 @@ module tb_timeline_ofdma;
   endfunction
 
   function automatic longint target_of(longint arrival, longint rtt);
-    return arrival / 5 - rtt / 5 - (rtt % 5 >= 3 ? 1 : 0);
+    return (arrival - rtt + 2) / 5;
   endfunction
 
   // The next sending member, skipping entries whose LLID is not active
@@ -374,8 +374,8 @@ module tb_timeline_ofdma;
     if (wait_cycles > release_wait_max) release_wait_max = wait_cycles;
     release_wait_sum += wait_cycles;
     members_sent++;
-    tail = arrival + 5 * (frame_tq() + cfg.guard_tq + 1) > tail || !tail_known ?
-        arrival + 5 * (frame_tq() + cfg.guard_tq + 1) : tail;
+    tail = arrival + 5 * (frame_tq() + cfg.guard_tq) + 2 > tail || !tail_known ?
+        arrival + 5 * (frame_tq() + cfg.guard_tq) + 2 : tail;
     due_entry++;
     if (due_entry == ENTRIES) begin
       due_entry = 0;
@@ -395,7 +395,7 @@ module tb_timeline_ofdma;
       for (int k = 0; k < ENTRIES; k++) begin
         longint astar;
         astar = astar_of(int'(period), k);
-        if (finish > astar - 2 && arrival < astar + 5 * (frame_tq() + 1 + cfg.guard_tq) + 2) begin
+        if (finish > astar - 2 && arrival < astar + 5 * (frame_tq() + cfg.guard_tq) + 2) begin
           fail($sformatf("frame at %0d to %0d over the reservation of entry %0d at %0d", arrival,
                          finish, k, astar));
         end
@@ -455,6 +455,12 @@ module tb_timeline_ofdma;
           if (placed_valid || !gate_valid || gate.kind != GRANT_DISCOVERY) fail("window pushed wrong");
           if (expect_entry.kind != GRANT_DISCOVERY || expect_entry.length_tq != item.disc.length_tq) begin
             fail("window entry");
+          end
+          // The discovery GATE leaves the equalization margin like a member's
+          if (longint'(gate.start_tq) - longint'(gate.latest_egress_tq) != longint'(cfg.proc_margin_tq) +
+              longint'(cfg.eq_margin_tq) + PCS_TX_LATENCY_TQ) begin
+            fail($sformatf("window GATE with start %0d and latest egress %0d", gate.start_tq,
+                           gate.latest_egress_tq));
           end
           if (tail_known && arrival < tail) fail("window before the tail");
           tail = arrival + 5 * (longint'(item.disc.length_tq) + cfg.guard_tq);
