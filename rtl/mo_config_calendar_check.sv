@@ -50,6 +50,7 @@ module mo_config_calendar_check
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(CAL_ENTRIES + 2);
   localparam int unsigned MAX_RESERVATIONS = EXP_DEPTH / 2;
   localparam int unsigned MAX_GROUP_BLOCKS = NUM_BLOCKS;
+  localparam int unsigned GAP_ROUNDING_TQ = (VARIANT == VARIANT_OFDMA) ? 3 : 2;
 
   `MO_STATIC_ASSERT(
     AIR_TQ_W < LENGTH_W && OVERHEAD_W < LENGTH_W && FRAME_TQ_W < LENGTH_W && CAL_PHASE_W + PERIOD_FRAC_W < 32,
@@ -279,12 +280,14 @@ module mo_config_calendar_check
   end
 
   // A gap holds a minimum grant when it is at least that grant's burst, two
-  // guard times and 2 TQ of rounding
+  // guard times and 2 TQ of rounding. In the OFDMA build the minimum grant is
+  // a dynamic frame, whose tail takes 1 TQ more than the frame for the
+  // rounding of its members' start times, so the gap needs that TQ as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gap_need_q <= '0;
     end else if (f_q.active && f_q.kind == KIND_MIN_GRANT) begin
-      gap_need_q <= f_length_q + LENGTH_W'({guard_q, 1'b0}) + LENGTH_W'(2);
+      gap_need_q <= f_length_q + LENGTH_W'({guard_q, 1'b0}) + LENGTH_W'(GAP_ROUNDING_TQ);
     end
   end
 

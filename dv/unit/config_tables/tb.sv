@@ -1207,7 +1207,9 @@ module tb_config_tables;
       if (next - start < 256 * (frame + longint'(ofdma_cfg.guard_tq) + 1)) begin
         return "groups too close";
       end
-      if (next - start - 256 * frame >= 256 * (frame + 2 * longint'(ofdma_cfg.guard_tq) + 2)) begin
+      // A dynamic frame's tail takes 1 TQ more than the frame for its members'
+      // rounding, so a gap needs it on top of the two guards and 2 TQ
+      if (next - start - 256 * frame >= 256 * (frame + 1 + 2 * longint'(ofdma_cfg.guard_tq) + 2)) begin
         gap_found = 1'b1;
       end
     end
@@ -1257,6 +1259,8 @@ module tb_config_tables;
   task automatic ofdma_calendars();
     calendar_bank_t entries;
     int frame;
+    int spacing;
+    int dynamic_gap;
     frame = int'(ofdma_cfg.ofdma_frame_symbols) * int'(ofdma_cfg.ofdma_symbol_tq);
 
     entries = '0;
@@ -1278,6 +1282,33 @@ module tb_config_tables;
       entries[index] = reservation(index, (index / 4) * (frame + ofdma_cfg.guard_tq + 1), 10);
     end
     ofdma_case("thirty-two entries in eight frames", entries, "");
+
+    // Six frames at the smallest spacing, with the one gap that takes a
+    // dynamic frame (2L + 2 guards + 3 TQ) across the period's end and then in
+    // the middle of the period, and each 1/256 TQ short of it
+    spacing = frame + int'(ofdma_cfg.guard_tq) + 1;
+    dynamic_gap = 2 * frame + 2 * int'(ofdma_cfg.guard_tq) + 3;
+    entries = '0;
+    for (int index = 0; index < 6; index++) begin
+      entries[index] = reservation(index, index * spacing, 10);
+    end
+    ofdma_cfg.cycle_period = 24'((5 * spacing + dynamic_gap) << 8);
+    ofdma_case("smallest spacing, dynamic gap across the end", entries, "");
+    ofdma_cfg.cycle_period = ofdma_cfg.cycle_period - 1;
+    ofdma_case("smallest spacing, gap across the end 1/256 TQ short", entries,
+               "no gap holds a minimum grant");
+
+    for (int index = 3; index < 6; index++) begin
+      entries[index].phase_tq = CAL_PHASE_W'(2 * spacing + dynamic_gap + (index - 3) * spacing);
+    end
+    ofdma_cfg.cycle_period = 24'((5 * spacing + dynamic_gap + spacing) << 8);
+    ofdma_case("smallest spacing, dynamic gap mid-period", entries, "");
+    for (int index = 3; index < 6; index++) begin
+      entries[index].phase_tq = entries[index].phase_tq - 1'b1;
+    end
+    ofdma_cfg.cycle_period = ofdma_cfg.cycle_period - 24'd256;
+    ofdma_case("smallest spacing, mid-period gap 1 TQ short", entries, "no gap holds a minimum grant");
+    ofdma_cfg.cycle_period = CYCLE_PERIOD_RESET;
   endtask
 
   initial begin
@@ -1368,8 +1399,8 @@ module tb_config_tables;
       fail($sformatf("only %0d DBA and %0d registration counts were nonzero", dba_counts_nonzero,
                      lookup_counts_nonzero));
     end
-    if (ofdma_cases != 4) begin
-      fail($sformatf("%0d of 4 OFDMA calendar cases ran", ofdma_cases));
+    if (ofdma_cases != 8) begin
+      fail($sformatf("%0d of 8 OFDMA calendar cases ran", ofdma_cases));
     end
     if (hand_over_waits < 1000) begin
       fail($sformatf("the old calendar was held for only %0d cycles in all", hand_over_waits));
