@@ -143,21 +143,33 @@ module mo_timeline
     end
   end
 
-  // Reservation frame terms
+  // Reservation frame and discovery terms
   // A member's latest egress also leaves the equalization margin, and the
-  // frame is held at 16 bits like the allocator's.
+  // frame is held at 16 bits like the allocator's. An OFDMA discovery GATE
+  // leaves the margin too, so its lead grows by the same amount.
   tq_t                        member_margin_q;
+  tq_t                        disc_lead_q;
+  tq_t                        disc_complement_q;
   logic [FRAME_PRODUCT_W-1:0] frame_product_q;
   logic [       DUR_TQ_W-1:0] frame_length_q;
   logic [       DUR_TQ_W-1:0] walker_min_length;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      member_margin_q <= '0;
-      frame_product_q <= '0;
-      frame_length_q  <= '0;
+      member_margin_q   <= '0;
+      disc_lead_q       <= '0;
+      disc_complement_q <= '0;
+      frame_product_q   <= '0;
+      frame_length_q    <= '0;
     end else begin
       member_margin_q <= egress_margin_q + TQ_W'(cfg_i.eq_margin_tq);
+      if (OFDMA) begin
+        disc_lead_q       <= lead_q + TQ_W'(cfg_i.eq_margin_tq);
+        disc_complement_q <= 1 - member_margin_q;
+      end else begin
+        disc_lead_q       <= lead_q;
+        disc_complement_q <= egress_complement_q;
+      end
       frame_product_q <= FRAME_PRODUCT_W'(cfg_i.ofdma_frame_symbols) *
           FRAME_PRODUCT_W'(cfg_i.ofdma_symbol_tq);
       if (frame_product_q > FRAME_PRODUCT_W'(LENGTH_MAX)) begin
@@ -368,7 +380,9 @@ module mo_timeline
     .lead_move_i        (lead_move_q),
     .frame_lead_i       (frame_lead_q),
     .frame_lead_move_i  (frame_lead_move_q),
+    .disc_lead_i        (disc_lead_q),
     .egress_complement_i(egress_complement_q),
+    .disc_complement_i  (disc_complement_q),
     .valid_i            (stage1_valid),
     .ready_o            (lead_ready),
     .desc_i             (stage1_desc),

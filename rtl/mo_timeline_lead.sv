@@ -19,7 +19,9 @@ module mo_timeline_lead
   input  tq_t                         lead_move_i,
   input  tq_t                         frame_lead_i,
   input  tq_t                         frame_lead_move_i,
+  input  tq_t                         disc_lead_i,
   input  tq_t                         egress_complement_i,
+  input  tq_t                         disc_complement_i,
   // from stage 1
   input  logic                        valid_i,
   output logic                        ready_o,
@@ -163,6 +165,7 @@ module mo_timeline_lead
   logic       [LENGTH_SUM_W-1:0] s4_length_sum;
   rtt_t                          s4_rtt;
   tq_t                           s4_lead;
+  tq_t                           s4_complement;
   logic                          s5_valid_q;
   gate_desc_t                    s5_desc_q;
   phase_t                        s5_rtt_phase_q;
@@ -175,8 +178,12 @@ module mo_timeline_lead
   assign response_pop = s4_go && s4_needs_rtt;
   assign s4_rtt       = s4_needs_rtt ? rtt_t'(response_data) : '0;
   always_comb begin
+    s4_complement = egress_complement_i;
     if (OFDMA && s4_desc_q.kind == GRANT_FRAME) begin
       s4_lead = s4_desc_q.moved ? frame_lead_move_i : frame_lead_i;
+    end else if (s4_desc_q.kind == GRANT_DISCOVERY) begin
+      s4_lead       = disc_lead_i;
+      s4_complement = disc_complement_i;
     end else begin
       s4_lead = s4_desc_q.moved ? lead_move_i : lead_i;
     end
@@ -218,7 +225,7 @@ module mo_timeline_lead
       end
 
       s5_start_offset_q  <= '0 - TQ_W'(s4_rtt.tq);
-      s5_egress_offset_q <= ~TQ_W'(s4_rtt.tq) + egress_complement_i;
+      s5_egress_offset_q <= ~TQ_W'(s4_rtt.tq) + s4_complement;
     end
   end
 

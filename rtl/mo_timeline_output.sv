@@ -314,16 +314,18 @@ module mo_timeline_output
   tq_t  egress_to_start;
   tq_t  fixed_offset;
   logic placed_dynamic;
+  logic member_margin;
 
   assign arrival_offset   = time_sub(out_desc_q.arrival, out_earliest_q).tq;
   assign start_to_arrival = time_sub(out_desc_q.arrival, tq_to_time(out_desc_q.start_tq)).tq;
   assign egress_to_start  = out_desc_q.start_tq - out_desc_q.latest_egress_tq;
   assign fixed_offset     = time_sub(time_add(out_desc_q.arrival, TWO_CYCLES), out_earliest_q).tq;
   assign placed_dynamic   = push && out_desc_q.kind != GRANT_FIXED;
+  assign member_margin    = out_member || OFDMA && out_desc_q.kind == GRANT_DISCOVERY;
 
   `MO_ASSERT_KNOWN(ready_known_a, {expect_ready_i, gate_ready_i, refund_ready_i})
   if (OFDMA) begin : g_ofdma_checks
-    `MO_ASSERT(member_on_tq_a, push && out_member |-> out_desc_q.arrival.phase == '0)
+    `MO_ASSERT(member_keeps_schedule_a, push && out_member |-> out_desc_q.arrival == out_earliest_q)
     `MO_ASSERT(member_range_a,
                push && out_member |-> out_desc_q.block_first <= out_desc_q.block_last)
     `MO_COVER(member_follows_c, push && out_follows)
@@ -345,7 +347,7 @@ module mo_timeline_output
   `MO_ASSERT(start_on_arrival_a, push |-> start_to_arrival < tq_t'(1 << RTT_TQ_W))
   // Holds while proc_margin_tq is steady
   `MO_ASSERT(egress_rule_a,
-             push |-> egress_to_start == (out_member ? member_margin_i : egress_margin_i))
+             push |-> egress_to_start == (member_margin ? member_margin_i : egress_margin_i))
   `MO_ASSERT(
     before_block_a,
     push_plain && running_i && head_valid_i && out_desc_q.kind != GRANT_FIXED && out_desc_q.kind != GRANT_DISCOVERY |-> !time_before(

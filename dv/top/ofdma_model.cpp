@@ -71,9 +71,12 @@ void OfdmaModel::on_discovery_gate(const DownstreamFrame& frame, const Downstrea
     fail(format("discovery GATE at cycle %lld: random range %d and window %d TQ, expected %d and %d (exponent %d)",
                 (long long)frame.sof_cycle, message.random_range, message.length_tq,
                 config_.random_range_tq(exponent_), config_.window_tq(exponent_), exponent_));
-  if (start - timestamp < config_.proc_margin_tq)
-    fail(format("discovery GATE at cycle %lld leaves %lld TQ before its window, below the processing margin",
-                (long long)frame.sof_cycle, (long long)(start - timestamp)));
+  // Like a member GATE, it must leave every ONU its processing margin plus the equalization margin
+  figures_.discovery_lead_low = std::min(figures_.discovery_lead_low, start - timestamp);
+  if (start - timestamp < config_.wait_minimum_tq())
+    fail(format("discovery GATE at cycle %lld leaves %lld TQ before its window, below proc_margin_tq + eq_margin_tq = "
+                "%d TQ",
+                (long long)frame.sof_cycle, (long long)(start - timestamp), config_.wait_minimum_tq()));
 
   Window window;
   window.open = start * CYCLES_PER_TQ;
@@ -161,14 +164,13 @@ void OfdmaModel::reserve_member(int64_t arrival, int64_t scheduled, int llid, in
   auto known = frames_.find(arrival);
   if (known == frames_.end()) {
     int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
-    int64_t length = config_.frame_cycles() + CYCLES_PER_TQ;
     Frame placed;
     placed.arrival = arrival;
     placed.reserved = true;
     placed.begin = arrival - 2;
     placed.end = arrival + config_.frame_cycles() + guard + 2;
-    // Past its block's end and past the tail its release left, whichever is later
-    placed.tail = CYCLES_PER_TQ * ceil_div(std::max(scheduled + length + 2, arrival + length) + guard, CYCLES_PER_TQ);
+    // The tail its release left, at the TQ edge a dynamic frame after it takes
+    placed.tail = CYCLES_PER_TQ * ceil_div(scheduled + config_.frame_cycles() + 2 + guard, CYCLES_PER_TQ);
     Frame* near = frame_near(arrival);
     if (near)
       fail(format("reservation frame at %lld lands on the %s frame at %lld", (long long)arrival,

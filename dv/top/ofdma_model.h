@@ -110,6 +110,7 @@ class OfdmaModel {
     int late_placed = 0;
     int slow_gates = 0;  // REPORT-driven GATEs beyond the latency bound, allowed only with moves
     int dropped = 0;  // grants whose GATE never came, allowed only with moves
+    int64_t discovery_lead_low = INT64_MAX;  // discovery GATE timestamp to window open, TQ
   };
   struct WaitRange {
     int64_t low = INT64_MAX, high = INT64_MIN;

@@ -156,7 +156,7 @@ void OfdmaOnu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
   int spread = std::max(0, static_cast<int>(message.random_range) - config_.burst_tq(0));
   request_tq_ = start + rng_.range(0, spread);
 
-  // The discovery GATE gives the processing margin only, so a slow ONU answers later in its range or not at all
+  // A discovery GATE that reaches the ONU after its window opens is answered later in the range or not at all
   int64_t ready_tq = local_tq + 1;
   if (request_tq_ < ready_tq) {
     if (ready_tq > start + spread) {
