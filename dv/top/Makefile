@@ -61,7 +61,10 @@ OFDMA_TESTS := \
   ofdma_deregistration_outstanding:212 \
   ofdma_reset_mid_traffic:213 \
   ofdma_live_reconfiguration:214 \
-  ofdma_rogue_burst:215
+  ofdma_rogue_burst:215 \
+  ofdma_reservation_spacing:217 \
+  ofdma_fast_grant_loaded:218 \
+  ofdma_ds_backpressure:219
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

@@ -531,6 +531,49 @@ void ofdma_enable_refused(OfdmaEnv& env) {
   env.finish();
 }
 
+// Downstream load
+
+// Eight loaded ONUs in pairs of equal RTT under 9,600-byte downstream frames. Every REPORT-to-GATE latency is at most
+// 300 cycles plus the rest of the data frame in flight.
+void ofdma_fast_grant_loaded(OfdmaEnv& env) {
+  ofdma_tables(env.config, 8);
+  for (int pair = 0; pair < 4; pair++) {
+    Cycle rtt = env.rng.range(0, 12500 * CYCLES_PER_TQ);
+    add_onu(env, rtt, 0.4);
+    add_onu(env, rtt, 0.4);
+  }
+  if (!start(env)) return;
+  env.model.set_latency_limit(300, true);
+  env.ds_source.set_mode(MacDownstreamSource::Mode::JUMBO);
+  env.run(800 * MICROSECOND);
+  require(env.model.latencies().size() >= 40, "fewer than 40 REPORT-to-GATE samples");
+  require(env.data_frames() >= 50, "the downstream carried fewer than 50 jumbo frames");
+  env.finish();
+  latency_figures(env);
+  frame_figures(env);
+  onu_figures(env);
+}
+
+// PCS ready dropped at random, inside frames and at phase 0, with random downstream data
+void ofdma_ds_backpressure(OfdmaEnv& env) {
+  ofdma_tables(env.config, 4);
+  // A jumbo frame behind ready gaps takes up to twice its 2,400 cycles, so GATEs get a longer lead
+  env.config.gate_lead_tq = 1200;
+  for (int index = 0; index < 4; index++) add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.4);
+  env.ds_sink.set_gaps(0.25, 3);
+  env.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.01);
+  // Ready gaps stretch every frame, so only the GATE deadline bounds the latency here
+  env.model.set_latency_limit(1 << 30, false);
+  env.model.set_gate_timeout(6000);
+  if (!start(env)) return;
+  env.run(500 * MICROSECOND);
+  require(env.data_frames() > 20, "fewer than 20 downstream data frames under backpressure");
+  env.finish();
+  latency_figures(env);
+  frame_figures(env);
+  onu_figures(env);
+}
+
 // Reservation frames
 
 constexpr uint8_t FIXED_SLA = 3;
@@ -607,6 +650,12 @@ void calendar_figures(OfdmaCalendar& calendar) {
                            calendar.exact_error_x256() / 256.0));
   else
     fail("no symbols of a reservation frame arrived");
+  if (calendar.frame_gaps())
+    status().figure(format("smallest gap between neighbouring reservation frames at the receiver %lld cycles over %d "
+                           "gaps (guard %d cycles)",
+                           (long long)calendar.frame_gap_low(), calendar.frame_gaps(),
+                           CYCLES_PER_TQ * calendar.guard_tq()));
+  if (!calendar.target_mismatch().empty()) fail(calendar.target_mismatch());
   if (calendar.wait_low() <= calendar.wait_high())
     status().figure(format("reservation wait times %lld to %lld TQ, longest release to GATE %lld cycles",
                            (long long)calendar.wait_low(), (long long)calendar.wait_high(),
@@ -616,6 +665,8 @@ void calendar_figures(OfdmaCalendar& calendar) {
 void ofdma_fixed_frames(OfdmaEnv& env) {
   OfdmaConfig& config = env.config;
   const int fixed = 4;
+  // A period of 7,812 + 52/256 TQ moves the boundary by one cycle phase a period, so A* takes every phase
+  config.cycle_period = (7812u << 8) | 52;
   // One reservation alone at 20 km and a group of three at 0, 9 and 17 km, whose RTT phases round both ways
   const Cycle rtts[] = {12500 * CYCLES_PER_TQ, 0, 5625 * CYCLES_PER_TQ + 2, 10625 * CYCLES_PER_TQ + 4};
   for (Cycle rtt : rtts) add_onu(env, rtt, 0.01, 8);
@@ -653,8 +704,55 @@ void ofdma_fixed_frames(OfdmaEnv& env) {
           format("only %d reservation GATEs in %d periods of %d entries", gates, periods, fixed));
   calendar_finish(env, calendar);
   calendar_figures(calendar);
+  status().figure(format("cycle phases of A* received: %s%s%s%s%s", calendar.phases_seen() & 1 ? "0 " : "",
+                         calendar.phases_seen() & 2 ? "1 " : "", calendar.phases_seen() & 4 ? "2 " : "",
+                         calendar.phases_seen() & 8 ? "3 " : "", calendar.phases_seen() & 16 ? "4" : ""));
+  require(calendar.phases_seen() == 0x1F, "the reservation frames did not take every cycle phase of A*");
   frame_figures(env);
   latency_figures(env);
+  onu_figures(env);
+}
+
+// Six reservation frames at the smallest spacing the swap check takes (L + guard + 1 TQ), and the one gap that takes a
+// dynamic frame (2L + 2 guards + 3 TQ) across the period's end, which the period's fraction makes 1 or 2 cycles longer.
+// The receiver must see the guard between neighbouring frames, and every gap must take a dynamic frame.
+void ofdma_reservation_spacing(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int fixed = 2;
+  const Cycle rtts[] = {12500 * CYCLES_PER_TQ, 6250 * CYCLES_PER_TQ + 2, 3125 * CYCLES_PER_TQ + 4,
+                        9375 * CYCLES_PER_TQ + 1};
+  for (Cycle rtt : rtts) add_onu(env, rtt, 0.01, 16);
+  ofdma_tables(config, 4);
+  fixed_class(config, fixed);
+  int frame = config.frame_tq();
+  uint32_t spacing = static_cast<uint32_t>(frame + config.guard_tq + 1);
+  uint32_t dynamic_gap = static_cast<uint32_t>(2 * frame + 2 * config.guard_tq + 3);
+  config.cycle_period = ((5 * spacing + dynamic_gap) << 8) | 52;
+  CalendarBank bank;
+  for (uint32_t index = 0; index < 6; index++) bank.push_back({static_cast<int>(index % fixed), index * spacing, 600});
+  status().figure(format("frames of %d TQ every %u TQ, dynamic gap %u TQ, period %u + 52/256 TQ", frame, spacing,
+                         dynamic_gap, 5 * spacing + dynamic_gap));
+
+  OfdmaCalendar calendar(env);
+  if (!calendar_bring_up(env, calendar, bank)) return;
+  if (!register_in_order(env, fixed)) return;
+
+  Cycle begin = env.now();
+  int dynamic_before = env.model.figures().frames_started;
+  int gaps_before = calendar.frame_gaps();
+  env.run(3000 * MICROSECOND);
+  if (env.stopped()) return;
+  int periods = static_cast<int>((env.now() - begin) * 256 / (CYCLES_PER_TQ * static_cast<int64_t>(config.cycle_period)));
+  int dynamic = env.model.figures().frames_started - dynamic_before;
+  status().figure(format("%d periods: %d dynamic frames, %d neighbouring reservation frames received", periods, dynamic,
+                         calendar.frame_gaps() - gaps_before));
+  require(dynamic >= periods - 2, format("only %d dynamic frames in %d periods with one dynamic gap each", dynamic,
+                                         periods));
+  require(calendar.frame_gaps() - gaps_before >= 4 * periods,
+          format("only %d neighbouring reservation frames in %d periods", calendar.frame_gaps() - gaps_before, periods));
+  calendar_finish(env, calendar);
+  calendar_figures(calendar);
+  frame_figures(env);
   onu_figures(env);
 }
 
@@ -707,6 +805,8 @@ void ofdma_discovery_reservations(OfdmaEnv& env) {
                          "latest window open %lld cycles after its GATE, bound %lld cycles",
                          env.model.discovery_windows(), spanning, spanning - spanning_before, (long long)latest_open,
                          (long long)bound));
+  status().figure(format("smallest discovery GATE timestamp to window open %lld TQ, proc_margin_tq + eq_margin_tq %d TQ",
+                         (long long)env.model.figures().discovery_lead_low, config.wait_minimum_tq()));
   require(latest_open <= bound, format("a discovery window opens %lld cycles after its GATE, beyond the %lld the "
                                        "reservations allow",
                                        (long long)latest_open, (long long)bound));
@@ -1236,6 +1336,9 @@ const std::vector<OfdmaTestCase>& ofdma_test_cases() {
       {"ofdma_enable_refused", 3000000, ofdma_enable_refused},
       {"ofdma_fixed_frames", 12000000, ofdma_fixed_frames},
       {"ofdma_discovery_reservations", 9000000, ofdma_discovery_reservations},
+      {"ofdma_reservation_spacing", 9000000, ofdma_reservation_spacing},
+      {"ofdma_fast_grant_loaded", 6000000, ofdma_fast_grant_loaded},
+      {"ofdma_ds_backpressure", 6000000, ofdma_ds_backpressure},
       {"ofdma_timestamp_wrap_frame", 9000000, ofdma_timestamp_wrap_frame},
       {"ofdma_report_all_bits_zero", 6000000, ofdma_report_all_bits_zero},
       {"ofdma_jumbo_move_tag", 6000000, ofdma_jumbo_move_tag},
