@@ -316,12 +316,16 @@ module mo_timeline_output
   logic placed_dynamic;
   logic member_margin;
 
-  assign arrival_offset   = time_sub(out_desc_q.arrival, out_earliest_q).tq;
-  assign start_to_arrival = time_sub(out_desc_q.arrival, tq_to_time(out_desc_q.start_tq)).tq;
-  assign egress_to_start  = out_desc_q.start_tq - out_desc_q.latest_egress_tq;
-  assign fixed_offset     = time_sub(time_add(out_desc_q.arrival, TWO_CYCLES), out_earliest_q).tq;
-  assign placed_dynamic   = push && out_desc_q.kind != GRANT_FIXED;
-  assign member_margin    = out_member || OFDMA && out_desc_q.kind == GRANT_DISCOVERY;
+  assign arrival_offset = time_sub(out_desc_q.arrival, out_earliest_q).tq;
+  // A reservation member under 3 cycles of RTT can start up to 2 cycles
+  // after A*, its frame's arrival, so the start is measured from A* + 2.
+  assign start_to_arrival = time_sub(
+    time_add(out_desc_q.arrival, TWO_CYCLES), tq_to_time(out_desc_q.start_tq)
+  ).tq;
+  assign egress_to_start = out_desc_q.start_tq - out_desc_q.latest_egress_tq;
+  assign fixed_offset = time_sub(time_add(out_desc_q.arrival, TWO_CYCLES), out_earliest_q).tq;
+  assign placed_dynamic = push && out_desc_q.kind != GRANT_FIXED;
+  assign member_margin = out_member || OFDMA && out_desc_q.kind == GRANT_DISCOVERY;
 
   `MO_ASSERT_KNOWN(ready_known_a, {expect_ready_i, gate_ready_i, refund_ready_i})
   if (OFDMA) begin : g_ofdma_checks

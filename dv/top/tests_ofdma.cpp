@@ -533,8 +533,8 @@ void ofdma_enable_refused(OfdmaEnv& env) {
 
 // Downstream load
 
-// Eight loaded ONUs in pairs of equal RTT under 9,600-byte downstream frames. Every REPORT-to-GATE latency is at most
-// 300 cycles plus the rest of the data frame in flight.
+// Eight loaded ONUs in pairs of equal RTT under 9,600-byte downstream frames for 2 ms. Every REPORT-to-GATE latency
+// is at most 300 cycles plus the rest of the data frame in flight.
 void ofdma_fast_grant_loaded(OfdmaEnv& env) {
   ofdma_tables(env.config, 8);
   for (int pair = 0; pair < 4; pair++) {
@@ -545,7 +545,8 @@ void ofdma_fast_grant_loaded(OfdmaEnv& env) {
   if (!start(env)) return;
   env.model.set_latency_limit(300, true);
   env.ds_source.set_mode(MacDownstreamSource::Mode::JUMBO);
-  env.run(800 * MICROSECOND);
+  // A frame lead of about 14,000 TQ gives each ONU one REPORT in about 250 us
+  env.run(2000 * MICROSECOND);
   require(env.model.latencies().size() >= 40, "fewer than 40 REPORT-to-GATE samples");
   require(env.data_frames() >= 50, "the downstream carried fewer than 50 jumbo frames");
   env.finish();
