@@ -248,3 +248,43 @@ written yet. Which tests run and pass is stated in the README's results.
        other requests and picked last.
      - ``make -C syn synth TOP=mo_dba`` (slack at both corners), ``dba``
        and ``dba_cases`` unit tests (sweep spacing against the step)
+   * - RD-40
+     - In the OFDMA build a reservation frame arrives at A* rounded up to a
+       TQ edge, and its members arrive within 2 cycles of that edge. An A*
+       at cycle phase 1 and a member whose RTT has phase 2 start 6 cycles
+       after A*, beyond the 1 TQ of use case 3.
+     - major
+     - The frame keeps A* with its cycle phase as its arrival and each
+       member's start is ``round_nearest(A* - RTT)``, as for a TDMA fixed
+       grant, so every member starts within 2 cycles of A*. The walker's
+       reservation extent is the frame length, and the tail after a
+       release is ``A* + 5 x (L + guard) + 2`` cycles. Two frames at the
+       swap check's smallest spacing are at least ``5 x guard_tq + 1``
+       cycles apart at the receiver, which the specification works out.
+     - ``ofdma_fixed_frames`` (every phase of A*, the 1 TQ bound at every
+       frame), ``ofdma_reservation_spacing`` (receiver gap at every pair of
+       neighbouring frames), ``timeline_ofdma`` unit test, assertion
+       ``start_within_two_a`` of the release path
+   * - RD-41
+     - In the OFDMA build the swap check counts a gap of ``2L + 2 x guard +
+       2`` TQ as holding a minimum grant, but the placement walker merges
+       such a gap into one block and a dynamic frame needs 1 TQ and 4
+       cycles more. A calendar that passes can hold dynamic frames,
+       REGISTER_ACK grants included, back for ever.
+     - critical
+     - The check's minimum grant in the OFDMA build is a dynamic frame, one
+       frame plus 1 TQ, so it asks ``2L + 2 x guard + 3`` TQ, and the
+       walker's reservation extent no longer adds a TQ, so it leaves every
+       such gap open.
+     - ``config_tables`` unit test (OFDMA cases at the limit),
+       ``ofdma_reservation_spacing``
+   * - RD-42
+     - An OFDMA discovery GATE leaves only the processing margin before
+       its window. An unregistered ONU whose processing takes up to
+       ``eq_margin_tq`` longer starts late in its random range, and its
+       REGISTER_REQ can run past the window's close.
+     - major
+     - The discovery GATE's latest egress takes ``eq_margin_tq`` off as a
+       member's does, and the window's lead grows by the same amount.
+     - every OFDMA top-level test (model check of each discovery GATE),
+       ``timeline_ofdma`` unit test

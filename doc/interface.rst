@@ -532,7 +532,10 @@ time.
 Discovery GATE
 --------------
 
-The discovery GATE has the same layout in both builds.
+The discovery GATE has the same layout in both builds. In the OFDMA build
+it leaves by ``S - proc_margin_tq - eq_margin_tq - PCS_TX_LATENCY_TQ``, as a
+member GATE does, so its start time is at least
+``proc_margin_tq + eq_margin_tq`` after its timestamp.
 
 .. list-table::
    :header-rows: 1
@@ -736,6 +739,9 @@ follows it, and the block depends on it.
   gives each queue's bytes left after this burst's granted frames, and
   includes at least the queues whose force-report flag is set. The ONU then
   sends whole frames from each granted queue that fit its queue length.
+* In the OFDMA build the ONU acts on a GATE, the discovery GATE included,
+  within ``proc_margin_tq + eq_margin_tq`` of its arrival, which every GATE
+  leaves it before its start time.
 * The first unicast GATE after a REGISTER is the REGISTER_ACK grant, and the
   ONU sends its REGISTER_ACK in it instead of a REPORT.
 * The ONU acts on a unicast GATE only if its epoch equals its own.
@@ -1086,6 +1092,15 @@ DBA, timeline and builder
      - The frame is placed if its tail is at or before the block's start,
        and otherwise passes the block, which moves the tail to the block's
        end. It never joins the reservation frame.
+   * - OFDMA: dynamic frame meets the gap between two reservation groups
+     - The frame is placed in the gap when the groups' scheduled arrivals
+       are at least ``2L + 2 x guard_tq + 3`` TQ apart, the gap the swap
+       check asks for at least once per period. A group closer than that
+       joins the block of the one before, and the frame passes the block.
+   * - OFDMA: reservation frame scheduled between two TQ edges
+     - The frame's arrival and expected entry keep A* with its cycle phase,
+       and each member's start time is A* - RTT rounded to the nearest TQ,
+       so the members arrive within 2 cycles of A*.
    * - OFDMA: reservation member whose LLID is not active at release
      - It sends no GATE and keeps its block range unused. The next member
        of the group pushes the frame's entry if none is pushed yet, and a

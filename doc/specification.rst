@@ -1248,7 +1248,8 @@ Discovery windows
 
 A discovery window is placed like a request with R = 0 and a length
 ``disc_rtt_range_tq + disc_req_length_tq`` plus the current random range,
-saturated at 65,535 TQ. The window at the receiver runs from A = (S, 0) for
+saturated at 65,535 TQ. In the OFDMA build its lead and its latest egress
+also take ``eq_margin_tq`` (see the OFDMA section). The window at the receiver runs from A = (S, 0) for
 L TQ, and the tail becomes ``A + L + guard``. The timeline reports the
 window's open and close times to registration.
 
@@ -2312,8 +2313,9 @@ entries with equal phases form one reservation group, and because the
 calendar is sorted by phase a group is a run of consecutive entries. A
 group is one frame of length ``L = ofdma_frame_symbols x ofdma_symbol_tq``
 (held at 65,535 TQ), and its arrival A is the group's scheduled arrival A*
-rounded up to a whole TQ, as a dynamic frame's arrival is. Each entry gets
-a contiguous block range in entry order from block 0, with
+itself, cycle phase included. Unlike a dynamic frame's, it is not rounded to
+a TQ edge (see the start bound below). Each entry gets a contiguous block
+range in entry order from block 0, with
 ``ceil((length_bytes + 84) x ofdma_block_recip / 2^16)`` blocks, the count
 with which the swap check refuses a group past 64 blocks. An entry keeps its
 range when its LLID is not active, and the range then stays unused. Dynamic
@@ -2325,9 +2327,8 @@ bytes and LLID 4 with 500 bytes gives LLID 3 the 12 blocks 0 to 11
 (584 x 365 / 2^16 = 3.3).
 
 The walkers run as in TDMA, with two differences in the placement walker.
-A reservation's length is L + 1 TQ whatever its bytes, and the extra TQ
-covers the rounding of A and of the members' start times. The minimum grant
-in the merge distance is one frame (L). The entries of a group have one
+A reservation's length is L whatever its bytes, and the minimum grant in
+the merge distance is one frame (L). The entries of a group have one
 scheduled arrival, so they always fall into one block. The release walker
 releases each entry on its own, and the members of a group go through the
 timeline one after the other.
@@ -2341,9 +2342,8 @@ a member of its group's frame.
    release's group at the next free block. Any other release starts a new
    group at block 0. The path keeps this running count for every release,
    sent or not.
-2. The wait-time target is ``S = round_nearest(A - RTT)`` as for a dynamic
-   member, that is ``A - RTT.tq`` for an RTT phase of 0 to 2 and one TQ
-   less for a phase of 3 or 4, and the latest egress is
+2. The wait-time target is ``S = round_nearest(A* - RTT)``, taken over
+   cycles exactly as for a TDMA fixed grant, and the latest egress is
    ``S - proc_margin_tq - eq_margin_tq - PCS_TX_LATENCY_TQ``.
 3. If the LLID is active, a GATE descriptor goes to the builder's timed
    queue, which releases it at ``A - release_lead_tq`` like a TDMA fixed
@@ -2353,8 +2353,8 @@ a member of its group's frame.
    LLID and epoch of that member, tag zero, arrival A and length L. The
    later members push only their GATE. A group none of whose members is
    active sends nothing and pushes no entry, and its time stays reserved.
-5. The tail becomes ``A + L + guard_tq + 1`` TQ if it is not already past
-   that, as after a dynamic frame.
+5. The tail becomes ``A* + 5 x (L + guard_tq) + 2`` cycles if it is not
+   already past that, as after a TDMA fixed grant.
 
 .. list-table::
    :header-rows: 1
@@ -2372,7 +2372,7 @@ a member of its group's frame.
    * - ``length_tq``
      - the grant time L
    * - ``arrival``
-     - the frame's arrival A
+     - the frame's arrival, A*
    * - ``latest_egress_tq``
      - ``S - proc_margin_tq - eq_margin_tq - PCS_TX_LATENCY_TQ``
    * - ``expect_index``
@@ -2384,15 +2384,29 @@ a member of its group's frame.
      - zero
 
 For example, with the group above in a period whose boundary falls at TQ
-100,000 and phase 2, a phase of 1,000 gives ``A* = (101,000, 2)`` and A =
-101,001. An RTT of 6,250 TQ and 3 cycles for LLID 3 gives S = 94,750, and
-with ``proc_margin_tq`` of 2,188 and ``eq_margin_tq`` of 625 a latest
-egress of 91,929. LLID 3's symbols arrive at ``(101,000, 3)``, two cycles
-before A.
+100,000 and phase 2, a phase of 1,000 gives ``A* = (101,000, 2)``, which is
+also the frame's arrival. An RTT of 6,250 TQ and 3 cycles for LLID 3 gives
+``A* - RTT = (94,749, 4)`` and S = 94,750, and with ``proc_margin_tq`` of
+2,188 and ``eq_margin_tq`` of 625 a latest egress of 91,929. LLID 3's
+symbols arrive at ``(101,000, 3)``, one cycle after A*.
 
-The members arrive within two cycles of A, so a reservation frame starts
-between A* - 2 and A* + 6 cycles. Its entry is matched with the same
-windows as any other entry. A missing, early or late reservation frame
+A reservation frame starts within 1 TQ of its schedule, as a TDMA fixed
+burst does, and the bound holds by construction:
+
+* S rounds ``A* - RTT`` to the nearest TQ, so ``5 x S`` is within 2 cycles
+  of ``A* - RTT`` and each member's symbols, which arrive at
+  ``(S, 0) + RTT``, are within 2 cycles of A*.
+* A* is the cycle of boundary k, ``floor(5 x k x period)``, plus
+  ``5 x phase``, which is at most one cycle before the exact schedule.
+* The RTT is exact to one cycle.
+
+So every member starts between A* - 2 and A* + 2 cycles, and within 4
+cycles (12.8 ns) of the exact schedule. Had A been A* rounded up to a TQ
+edge, as for a dynamic frame, the rounding would add up to 4 cycles to the
+members' own 2. For example, an A* at phase 1 rounds up by 4 cycles, and a
+member whose RTT has phase 2 then arrives 2 cycles after that edge, 6
+cycles after A*. The frame's entry is matched with the same windows as any
+other entry. A missing, early or late reservation frame
 raises ``damaged_fixed_o`` once, with the missing-burst or early-or-late
 event and no per-LLID statistics event. Its completion passes through the
 allocator to the DBA, which ignores it.
@@ -2411,17 +2425,47 @@ margin of the release lead covers it as the fixed-grant calendar section
 describes. The release lead in the OFDMA build already includes
 ``eq_margin_tq``, which the member's latest egress takes off.
 
-Two rules of the swap check are measured from A*, and the rounding of A
-takes up to 4 cycles of them. Two reservation frames at the smallest
-spacing the check allows (L + guard + 1 TQ) are therefore at least
-``5 x guard_tq - 3`` cycles apart at the receiver instead of
-``5 x guard_tq + 1``. A gap between two groups takes a dynamic frame only
-when their scheduled arrivals are at least ``2L + 2 x guard_tq + 3`` TQ and
-4 cycles apart, which is 1 TQ and 4 cycles more than the check's gap rule
-asks, so software should leave that much room in at least one gap.
+Two rules of the swap check are measured between scheduled arrivals. Two
+groups at the smallest spacing the check allows (L + guard + 1 TQ) are at
+least ``5 x guard_tq + 1`` cycles apart at the receiver. The first ends by
+``A1* + 5 x L + 2`` cycles and the second starts at ``A2* - 2`` or later.
+Within a period ``A2* - A1*`` is exactly ``5 x (L + guard + 1)`` cycles.
+Across the period's end it is at least that, because boundary k + 1 is at
+least ``floor(5 x period)`` cycles after boundary k and the check compares
+the exact period.
+
+A dynamic frame takes ``L + guard + 1`` TQ of the timeline, one TQ more
+than a reservation frame, because its arrival is rounded up to a TQ edge and
+its members add their own 2 cycles. In the OFDMA build the check's gap rule
+therefore counts a gap between two groups only when their scheduled
+arrivals are at least ``2L + 2 x guard_tq + 3`` TQ apart, with one frame
+plus 1 TQ as the minimum grant. Such a gap takes one dynamic frame. After
+the first group the tail is ``A1* + 5 x (L + guard) + 2`` cycles, the
+dynamic frame arrives on the next TQ edge, at most 4 cycles later, and its
+tail is ``5 x (L + guard + 1)`` cycles after that. That tail must be at or
+before the second group's block start, ``A2* - 2``, so the frame fits when
+``A2* - A1*`` is at least ``5 x (2L + 2 x guard + 3) - 2`` cycles. The
+placement walker leaves the gap open (does not merge the second group into
+the first one's block) when ``A2* - A1*`` is at least
+``5 x (2L + 2 x guard + 2) + 4`` cycles, which every gap the check counts
+is. For example, with L = 640 TQ and a guard of 8 TQ the spacing rule asks
+649 TQ, and a dynamic frame needs a gap of 1,299 TQ between scheduled
+arrivals.
 
 Discovery windows are placed as in TDMA. The discovery GATE carries a start
-time and no wait time, because an unregistered ONU's RTT is not known.
+time and no wait time, because an unregistered ONU's RTT is not known. Its
+latest egress is ``S - proc_margin_tq - eq_margin_tq - PCS_TX_LATENCY_TQ``,
+as a member GATE's, and the window is placed with ``eq_margin_tq`` added to
+its lead, so the GATE reaches every ONU at least the processing margin plus
+the equalization margin before the window opens. The reference method
+registers ONUs as 10G EPON does and differs from it only in the wait time
+and the subcarriers (OFDMA PON MAC proposal, control mechanism and ONU
+registration, section 4.3.2), and the equalization margin of section 4.3.1
+covers the variation of every ONU's processing time. An unregistered ONU
+varies as much as a registered one. Without the margin, an ONU that took
+longer than ``proc_margin_tq`` would start late in its random range, and
+its REGISTER_REQ could reach the receiver after the window's close, over
+the frame placed after the window.
 
 Worked example
 --------------
@@ -2628,8 +2672,9 @@ A reservation's burst length is the one of the bytes-to-TQ section, with the
 REPORT included, and the calendar walk computes it with the timeline's split
 multiply, one entry a cycle. In the OFDMA build a reservation occupies a
 whole frame (``ofdma_frame_symbols x ofdma_symbol_tq``), the minimum grant
-is one frame too, and the entries of an equal-phase group are one
-reservation, so the spacing and gap rules apply between groups.
+is a dynamic frame, one frame plus 1 TQ, and the entries of an equal-phase
+group are one reservation, so the spacing and gap rules apply between
+groups.
 
 The limits are taken from the registers while the walk runs (``MIN_GRANT``,
 ``WATCHDOG_TIMEOUT``, the cycle period, burst overheads, coding multiplier

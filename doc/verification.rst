@@ -78,8 +78,9 @@ Checks in every top-level test
 
 * No two bursts overlap at the receiver, guard time included.
 * Every GATE reaches its ONU before the processing deadline: ``S - T`` is
-  at least ``proc_margin_tq`` in the TDMA build, and the wait time is at
-  least ``proc_margin_tq + eq_margin_tq`` in the OFDMA build.
+  at least ``proc_margin_tq`` in the TDMA build, and the wait time, or for a
+  discovery GATE its start time less its timestamp, is at least
+  ``proc_margin_tq + eq_margin_tq`` in the OFDMA build.
 * No grant exceeds the tokens its LLID had when it was sized.
 * Every registered LLID is granted within its service-level interval.
 * No non-fixed ONU holds more than one dynamic or poll grant, and no ONU
@@ -206,7 +207,10 @@ Unit tests
        software access during a swap, second swap commands merged while
        checking and while waiting and taken after a refresh, the
        active-bank walk of the enable (its bound, a limit changed mid-walk,
-       a restart by a swap)
+       a restart by a swap), and on the check walk of the OFDMA build six
+       frames at the smallest spacing with the one gap that takes a dynamic
+       frame (2L + 2 guards + 3 TQ) across the period's end and in mid-period,
+       each accepted, and each refused when 1/256 TQ or 1 TQ short
    * - ``statistics``
      - read-modify-write against a counter model, forwarding for
        back-to-back events of one LLID, consistent reads during updates,
@@ -266,15 +270,17 @@ Unit tests
        frame's entry of kind ``GRANT_FRAME`` with its record index, arrival
        on a TQ edge at ``max(tail, now + frame lead)`` rounded up, the tail
        at ``A + L + guard + 1 TQ``, the answer in the push cycle and no GATE,
-       discovery windows behind frames, expected-list backpressure, and no
+       discovery windows behind frames with a latest egress of
+       ``S - proc_margin_tq - eq_margin_tq - 8``, expected-list backpressure,
+       and no
        RTT look-up, refund or TDMA input ever ready. Then, after a reset,
        eight service cycles of reservations with the scheduler running: a
        group of two entries, a group of one, a group of three with an
        inactive member and a group whose only member is inactive, beside
        3,000 dynamic frames. Each member GATE is checked against the
-       specification's rules worked out in the testbench (A as A* rounded
-       up to a TQ, block ranges in entry order from ``ofdma_block_recip``,
-       ``S = round_nearest(A - RTT)`` over RTT phases 0 to 4, latest egress,
+       specification's rules worked out in the testbench (A as A* with its
+       cycle phase, block ranges in entry order from ``ofdma_block_recip``,
+       ``S = round_nearest(A* - RTT)`` over RTT phases 0 to 4, latest egress,
        grant time, ``expect_index``), one ``GRANT_FIXED`` entry per group
        from its first active member, nothing for inactive members, every
        dynamic frame clear of every reservation's extent, RTT look-ups only
@@ -695,27 +701,32 @@ the requirements, and DR and R2 are the findings of the design review.
        A 65,535 TQ frame starts the scheduler.
      - configuration, OFDMA
    * - ``ofdma_fixed_frames``
-     - A calendar of two equal-phase groups at a 125 us period, one entry
-       for an ONU at 20 km and three for ONUs at 0, 9 and 17 km whose RTTs
-       have phases of 0, 2 and 4 cycles, for 10 ms while 29 other LLIDs
-       report full queues. The fixed ONUs register one at a time, so ONU n
-       gets LLID n. The reservation model gives each group one frame at A,
-       its scheduled arrival A* rounded up to a whole TQ, with blocks in
-       entry order from block 0 (0 to 8, then 0 to 17, 18 to 22 and 23 to
-       34 with a reciprocal of 365). Every owed reservation has exactly one
-       member GATE, with queue 0 holding the entry's bytes, force-report
-       0xFF, the frame's grant time, the model's blocks and the target
-       ``round_nearest(A - RTT)``, sent at its release and by its latest
-       egress, which includes ``eq_margin_tq``. A group with no active
-       member sends nothing. Every member's symbols arrive within two
-       cycles of A, and each reservation frame has one ``brx_reset_o``
-       strobe, exactly at A less the lead, and no missing or damaged fixed
-       burst, so each group has one expected entry. The offsets of the
-       members from A* and from the exact schedule are reported and not
-       checked. No dynamic, poll or REGISTER_ACK member joins a reservation
-       frame. No dynamic frame lies inside a reservation block, where a
-       reservation takes L + 1 TQ and blocks merge as in the placement
-       walker, and none is placed later than the frame lead, the tail, the
+     - A calendar of two equal-phase groups at a period of 7,812 + 52/256
+       TQ, which moves the boundary by one cycle phase a period so that A*
+       takes every phase of a TQ, one entry for an ONU at 20 km and three
+       for ONUs at 0, 9 and 17 km whose RTTs have phases of 0, 2 and 4
+       cycles, for 10 ms while 29 other LLIDs report full queues. The fixed
+       ONUs register one at a time, so ONU n gets LLID n. The reservation
+       model gives each group one frame at its scheduled arrival A*, cycle
+       phase included, with blocks in entry order from block 0 (0 to 8,
+       then 0 to 17, 18 to 22 and 23 to 34 with a reciprocal of 365). Every
+       owed reservation has exactly one member GATE, with queue 0 holding
+       the entry's bytes, force-report 0xFF, the frame's grant time, the
+       model's blocks and the target ``round_nearest(A* - RTT)``, sent at
+       its release and by its latest egress, which includes
+       ``eq_margin_tq``. A target 1 TQ off is matched to its reservation so
+       that its symbols are judged, and fails the test at its end. A group
+       with no active member sends nothing. At every frame, every member's
+       symbols must start within 5 cycles (1 TQ) of A* and within two
+       cycles of the frame's arrival, every cycle phase of A* must have been
+       received, and each reservation frame has one ``brx_reset_o`` strobe,
+       exactly at A* less the lead, and no missing or damaged fixed burst,
+       so each group has one expected entry. The offsets from A* and from
+       the exact schedule are reported. No dynamic, poll or REGISTER_ACK
+       member joins a reservation frame. No dynamic frame lies inside a
+       reservation block, where a reservation takes L and blocks merge as
+       in the placement walker, and none is placed later than the frame
+       lead, the tail, the
        release of each reservation and the blocks it passes allow. Once
        the calendar is emptied a fixed LLID may be polled. The model's
        checks of every other OFDMA test apply too. REGISTER_REQs keep
@@ -731,8 +742,34 @@ the requirements, and DR and R2 are the findings of the design review.
        ``ofdma_fixed_frames``, at least two windows hold reservation
        frames, windows still run once every ONU is registered, and no
        window opens later than the release lead and one period after its
-       GATE.
+       GATE. The smallest time from a discovery GATE's timestamp to its
+       window's open is printed beside ``proc_margin_tq + eq_margin_tq``,
+       which every test checks.
      - corner case 5, UC4
+   * - ``ofdma_reservation_spacing``
+     - Six single-entry reservation groups of two fixed LLIDs at the
+       smallest spacing the swap check takes (L + guard + 1 TQ, 649 TQ),
+       and the one gap that takes a dynamic frame (2L + 2 guards + 3 TQ,
+       1,299 TQ) across the end of a 4,544 + 52/256 TQ period, with two
+       backlogged ONUs for 3 ms. The receiver's gap between neighbouring
+       reservation frames, from the last member's end to the next frame's
+       first symbol, must be at least the guard time at every frame, and
+       the smallest is printed. Every period's gap must take a dynamic
+       frame (at least the periods less two), and every check of
+       ``ofdma_fixed_frames`` applies.
+     - UC3, UC5
+   * - ``ofdma_fast_grant_loaded``
+     - Eight loaded ONUs in pairs of equal RTT with 9,600-byte downstream
+       frames for 800 us. Every REPORT-to-GATE latency is at most 300
+       cycles plus the rest of the data frame in flight, with at least 40
+       samples and 50 data frames.
+     - UC1, UC5
+   * - ``ofdma_ds_backpressure``
+     - Four loaded ONUs, PCS ready low at random inside frames and at phase
+       0, random downstream data and a GATE lead of 1,200 TQ, for 500 us,
+       with at least 20 data frames. Latency is bounded by the GATE
+       deadline only, as in ``ds_backpressure``.
+     - mux, UC5
    * - ``ofdma_timestamp_wrap_frame``
      - Eight backlogged ONUs with one RTT of 900 TQ and 2 cycles and an RTT
        range of 2,000 TQ, so that trimmed 64-block grants keep the frames
@@ -795,6 +832,105 @@ the requirements, and DR and R2 are the findings of the design review.
 Each counterexample of the protocol models is a directed case in the
 ``registration`` or ``dba_cases`` unit test, listed with the models in the
 protocol models document.
+
+TDMA tests on the OFDMA build
+-----------------------------
+
+The OFDMA tests use the same environment base (``env_base``) as the TDMA
+tests, with OFDMA ONUs, receiver and model on top. The table gives, for
+every TDMA test, the OFDMA test that runs its checks on the OFDMA build, or
+why none does. Units without a ``VARIANT`` parameter (parser, ranging,
+registration, DBA, statistics, mux) are the same RTL in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - TDMA test
+     - On the OFDMA build
+   * - ``one_onu_end_to_end``
+     - Not run, no OFDMA twin is written. Registration, sending in frames
+       and the clock wrap are checked on the OFDMA build by
+       ``ofdma_registration`` and ``ofdma_timestamp_wrap_frame``.
+   * - ``fast_grant_idle``
+     - ``ofdma_fast_grant_256``, with 256 LLIDs instead of eight.
+   * - ``fast_grant_loaded``
+     - ``ofdma_fast_grant_loaded``.
+   * - ``jumbo_move``
+     - ``ofdma_jumbo_move_tag``.
+   * - ``report_all_bits_zero``
+     - ``ofdma_report_all_bits_zero``.
+   * - ``malformed_mpcpdus``
+     - Not run. The OFDMA ONU model has no injection of malformed MPCPDUs,
+       which the TDMA ONU model has. The parser has no OFDMA arm.
+   * - ``reset_mid_traffic``
+     - ``ofdma_reset_mid_traffic``.
+   * - ``random_initial_state``
+     - Not run as a test of its own. Every top-level test of both builds
+       starts from random flop and RAM values (``--x-initial unique`` and
+       ``+verilator+rand+reset+2``) with assertions on.
+   * - ``ds_backpressure``
+     - ``ofdma_ds_backpressure``.
+   * - ``two_reports_one_burst``
+     - Not run, no OFDMA twin is written. The DBA, which must grant once,
+       has no OFDMA arm.
+   * - ``fast_grant_256``
+     - ``ofdma_fast_grant_256``.
+   * - ``saturated_upstream``
+     - ``ofdma_saturated``. The TDMA gap and granted-fraction figures do
+       not apply to frames, so it checks placement at the tail and trims.
+   * - ``registration_20km``
+     - ``ofdma_registration``, 16 ONUs from 0 to 20 km through colliding
+       windows with the backoff rising and falling.
+   * - ``drift_alarm``
+     - Not run. The OFDMA ONU model has no delay step, and the OFDMA model
+       has no deregistration hook, both of which the TDMA test uses.
+       Ranging has no OFDMA arm.
+   * - ``rogue_burst``
+     - ``ofdma_rogue_burst``.
+   * - ``deregistration_outstanding``
+     - ``ofdma_deregistration_outstanding``.
+   * - ``timestamp_wrap_grant``
+     - ``ofdma_timestamp_wrap_frame``.
+   * - ``live_reconfiguration``
+     - ``ofdma_live_reconfiguration``.
+   * - ``restart_poll``
+     - Not run, no OFDMA twin is written. The restart pass is in the DBA,
+       which has no OFDMA arm.
+   * - ``mpcpdu_flood_ds_stall``
+     - Not run, no OFDMA twin is written. The MPCPDU path up to the DBA
+       has no OFDMA arm.
+   * - ``enable_refused``
+     - ``ofdma_enable_refused`` for the OFDMA rules. The rules shared with
+       TDMA are not run on the OFDMA top.
+   * - ``random_mix``, ``random_mix_2``
+     - Not run. The mix uses injection and delay steps of the TDMA ONU
+       model, which the OFDMA ONU model lacks.
+   * - ``low_rate_tokens``, ``token_conformance``,
+       ``excess_redistribution``
+     - Not run. They measure DBA token behaviour, which has no OFDMA arm.
+       The OFDMA model's token check (no grant above the tokens) runs in
+       every OFDMA test.
+   * - ``fixed_grants_loaded``, ``fixed_near_far``, ``fixed_20km``
+     - ``ofdma_fixed_frames`` (near and far members in one group, one
+       entry at 20 km, 29 backlogged LLIDs) and
+       ``ofdma_reservation_spacing``.
+   * - ``discovery_fixed_collision``
+     - ``ofdma_discovery_reservations`` runs windows over reservation
+       frames. A REGISTER_REQ that hits a reservation frame is not
+       provoked, because the OFDMA ONUs keep their requests clear of them.
+   * - ``jumbo_fixed_release``
+     - Not run. A reservation member GATE at the minimum release lead
+       beside 9,600-byte frames is not provoked on the OFDMA build.
+   * - ``calendar_swap_mid_period``, ``second_swap_calendar``
+     - Not run. The calendar hand-over is the same RTL in both builds, and
+       the OFDMA calendar model follows only a swap to an empty bank.
+   * - ``trim_and_refund``
+     - Not run. The OFDMA timeline trims nothing. The allocator's trim to
+       64 blocks and its refund are checked in ``ofdma_saturated``.
+   * - ``deregistration_fixed``
+     - Not run, no OFDMA twin is written. Reservation members whose LLID
+       is not active are checked in the ``timeline_ofdma`` unit test.
 
 Cover points
 ============
