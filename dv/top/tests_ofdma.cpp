@@ -725,6 +725,9 @@ void ofdma_reservation_spacing(OfdmaEnv& env) {
   for (Cycle rtt : rtts) add_onu(env, rtt, 0.01, 16);
   ofdma_tables(config, 4);
   fixed_class(config, fixed);
+  // The receiver is free of reservations only in the one gap of each period, so the random range spans a period
+  // for every ONU to find room for its REGISTER_REQ there
+  config.disc_random_base_tq = 4608;
   int frame = config.frame_tq();
   uint32_t spacing = static_cast<uint32_t>(frame + config.guard_tq + 1);
   uint32_t dynamic_gap = static_cast<uint32_t>(2 * frame + 2 * config.guard_tq + 3);
