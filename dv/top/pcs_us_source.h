@@ -38,7 +38,10 @@ class PcsUpstreamSource {
   explicit PcsUpstreamSource(Rng& rng) : rng_(rng) {}
 
   void add_burst(const UpstreamBurst& burst, Cycle now);
-  void expect_strobe(Cycle cycle) { strobes_.insert(cycle); }
+  // Two entries due in one cycle, such as a reservation at a discovery window's open, share one pulse
+  void expect_strobe(Cycle cycle) {
+    if (!strobes_.count(cycle)) strobes_.insert(cycle);
+  }
   // Count strobes for bursts the testbench cannot predict instead of failing on them
   void allow_stray_strobes(bool allow) { strays_allowed_ = allow; }
   int stray_strobes() const { return strays_; }
