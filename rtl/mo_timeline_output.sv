@@ -309,19 +309,21 @@ module mo_timeline_output
   assign unused_inputs = ^{cfg_i, trim_busy};
 
   // Assertions
-  tq_t  arrival_offset;
-  tq_t  start_to_arrival;
-  tq_t  egress_to_start;
-  tq_t  fixed_offset;
-  logic placed_dynamic;
-  logic member_margin;
+  tq_t   arrival_offset;
+  tq_t   start_to_arrival;
+  tq_t   egress_to_start;
+  tq_t   fixed_offset;
+  logic  placed_dynamic;
+  logic  member_margin;
+  time_t start_reference;
 
   assign arrival_offset = time_sub(out_desc_q.arrival, out_earliest_q).tq;
   // A reservation member under 3 cycles of RTT can start up to 2 cycles
-  // after A*, its frame's arrival, so the start is measured from A* + 2.
-  assign start_to_arrival = time_sub(
-    time_add(out_desc_q.arrival, TWO_CYCLES), tq_to_time(out_desc_q.start_tq)
-  ).tq;
+  // after A*, its frame's arrival, so its start is measured from A* + 2.
+  assign start_reference = out_member ? time_add(
+    out_desc_q.arrival, TWO_CYCLES
+  ) : out_desc_q.arrival;
+  assign start_to_arrival = time_sub(start_reference, tq_to_time(out_desc_q.start_tq)).tq;
   assign egress_to_start = out_desc_q.start_tq - out_desc_q.latest_egress_tq;
   assign fixed_offset = time_sub(time_add(out_desc_q.arrival, TWO_CYCLES), out_earliest_q).tq;
   assign placed_dynamic = push && out_desc_q.kind != GRANT_FIXED;
