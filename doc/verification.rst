@@ -791,6 +791,89 @@ the requirements, and DR and R2 are the findings of the design review.
        and window. ``irq_o`` rises 4 cycles after the first start with only
        the rogue cause enabled, and ``COUNT_ROGUE_BURSTS`` counts both.
      - UC4
+   * - ``sched_stop_fixed``
+     - Sixteen ONUs within 2 km, so that the release lead can be its
+       minimum of 2,640 TQ, two fixed LLIDs with three calendar entries
+       each, and six backlogged LLIDs that keep the tail near
+       ``now + release_lead_tq``. ``CTRL.SCHED_ENABLE`` is cleared 24 times
+       with fixed and REPORT-driven grants out, the stop landing from 8
+       cycles before to 15 cycles after a release (the cycle in which
+       ``cfg_o.sched_enable`` falls, two cycles after the write). After each
+       stop the grants out complete and the scheduler is enabled again. No
+       two bursts overlap or come within the guard of each other at the
+       receiver, no reservation released more than 8 cycles after a stop
+       and before the walkers start again is sent, every other owed
+       reservation is sent, and the REPORT, poll and token checks of the
+       model apply. A grant sized in the last 200 cycles before a stop may
+       be discarded with its request.
+     - Timeline, fixed-grant calendar
+   * - ``calendar_handover_loaded``
+     - The load of ``fixed_grants_loaded`` (256 ONUs, four fixed LLIDs,
+       every other LLID backlogged), then four calendar swaps between two
+       banks, each commanded in the middle of a period. The hand-over,
+       from the command to the first ``STATUS`` read that finds
+       ``SWAP_PENDING`` clear (reads back to back), must end within three
+       service cycles after the boundary plus the tail's distance beyond
+       ``now + release_lead_tq`` at the boundary, as the calendar bank
+       hand-over section states. The tail is the model's, taken 1,000
+       cycles after the boundary. The test prints each hand-over and the
+       max and mean in cycles and in service cycles, and the calendar
+       checks of ``calendar_swap_mid_period`` apply to every swap.
+     - calendar hand-over
+   * - ``discovery_full_calendar``
+     - 256 ONUs, 32 fixed LLIDs with one entry each in a full calendar of
+       32 entries, and the other 224 LLIDs backlogged. Discovery windows of
+       13,656 TQ every 20,000 TQ for 1.2 million cycles, with every ONU
+       registered. Every REPORT-to-GATE latency in that time, idle
+       downstream, must be at most 300 cycles, and the test prints the max
+       and mean.
+     - UC1, discovery windows over reservations
+   * - ``deregistration_fixed_rogue``
+     - Two fixed LLIDs, each deregistered by software once its fixed GATE
+       has left, and a burst with no GATE started in the reserved slot
+       after the late window. The first ONU hears of the deregistration in
+       time and sends nothing, and the second still sends its stale burst,
+       which the rogue follows after that burst's ``us_burst_end_i``. Each
+       time ``COUNT_ROGUE_BURSTS`` rises by one and sets
+       ``IRQ_CAUSE.ROGUE_BURST``, ``COUNT_MISSING_BURSTS`` and
+       ``COUNT_DAMAGED_FIXED`` do not rise, ``MISSING_BURST`` and
+       ``EARLY_LATE`` stay clear, ``COUNT_STALE_BURSTS`` and
+       ``STALE_BURST`` follow the model, and the LLID's ``BURSTS_OK`` and
+       ``BURSTS_BAD`` do not change.
+     - burst monitor, stale entries
+   * - ``watchdog_under_load``
+     - 256 ONUs registered, 64 of them flooding the upstream with REPORTs
+       and the rest answering polls, with a watchdog timeout of 80,000 TQ.
+       Three flooding ONUs go silent 3,000 cycles apart. Each LLID's
+       deregistration event (``irq_o`` on the deregistration cause, less
+       its three cycles) must come at most the timeout plus 1,470 cycles
+       (the walk bound of the deregistration section at 256 LLIDs under
+       load) plus 1 TQ and 5 cycles after the last beat of its last
+       MPCPDU at ``us_in``. No LLID that still sends is deregistered.
+     - watchdog
+   * - ``ofdma_cancelled_frame``
+     - As ``ofdma_shared_frame_move``, jumbo frames make member GATEs late
+       until some frames have lost every member to a move or drop (found
+       as the strobes no GATE explains). Such a frame has no live member
+       and retires without an event, so ``COUNT_MISSING_BURSTS`` and
+       ``IRQ_CAUSE.MISSING_BURST`` follow the frames the model knows, none
+       of which goes missing.
+     - corner case 3
+   * - ``ofdma_reservation_deregistered``
+     - A reservation frame of LLID 0 alone and one of LLIDs 1 and 2. LLIDs
+       0 and 1 are each deregistered just after a reservation GATE has
+       left, so their ONUs drop the grants. The first frame then has no
+       live member and retires without a missing-burst or damaged-fixed
+       event, and the second is judged by LLID 2, which sends on time. The
+       calendar checks of ``ofdma_fixed_frames`` apply.
+     - corner case 4, UC3
+   * - ``ofdma_member_counters``
+     - Eight loaded ONUs sharing frames, one of them kept from sending for
+       600 us so that its frames go missing. Every live member's result
+       reaches its LLID's ``BURSTS_OK`` (frame on time) or ``BURSTS_BAD``
+       (missing), as a TDMA entry's does, and the counters read over AXI
+       equal the model's count of what the receiver saw.
+     - statistics, OFDMA
 
 Each counterexample of the protocol models is a directed case in the
 ``registration`` or ``dba_cases`` unit test, listed with the models in the

@@ -43,7 +43,12 @@ TESTS := \
   trim_and_refund:132 \
   deregistration_fixed:133 \
   fixed_near_far:134 \
-  fixed_20km:135
+  fixed_20km:135 \
+  sched_stop_fixed:136 \
+  calendar_handover_loaded:137 \
+  discovery_full_calendar:138 \
+  deregistration_fixed_rogue:139 \
+  watchdog_under_load:140
 
 OFDMA_TESTS := \
   ofdma_three_onu:201 \
@@ -61,7 +66,10 @@ OFDMA_TESTS := \
   ofdma_deregistration_outstanding:212 \
   ofdma_reset_mid_traffic:213 \
   ofdma_live_reconfiguration:214 \
-  ofdma_rogue_burst:215
+  ofdma_rogue_burst:215 \
+  ofdma_cancelled_frame:217 \
+  ofdma_reservation_deregistered:218 \
+  ofdma_member_counters:219
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

@@ -14,6 +14,9 @@ constexpr int64_t ACTIVE_MARGIN = 2000;
 // Slack of the swap checks and the enable checks before the walkers see the change
 constexpr int64_t CHECK_CYCLES = 2000;
 
+// A release this close to the cycle the scheduler stopped in may or may not have been made
+constexpr int64_t STOP_CYCLES = 8;
+
 int64_t round_nearest_tq(int64_t cycles) {
   int64_t whole = cycles >= 0 ? cycles / CYCLES_PER_TQ : -((-cycles + CYCLES_PER_TQ - 1) / CYCLES_PER_TQ);
   int64_t rest = cycles - whole * CYCLES_PER_TQ;
@@ -140,6 +143,33 @@ void CalendarModel::swap(const CalendarBank& bank, Cycle commanded) {
   int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
   int64_t low = period_of(next + lead) + 1;
   eras_.push_back({bank, low, NO_PERIOD, next, true});
+}
+
+void CalendarModel::stop(Cycle effective) { pauses_.push_back({olt(effective), NO_PERIOD, NO_PERIOD, false}); }
+
+// The walkers start again at the first period that begins after now + release lead, or after the tail if it is later
+void CalendarModel::restart(Cycle enable_from, Cycle enable_to) {
+  if (pauses_.empty() || pauses_.back().restarted) {
+    fail("test error: calendar restart without a stop");
+    return;
+  }
+  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
+  int64_t tail = env_.model.tail();
+  Pause& pause = pauses_.back();
+  pause.low = period_of(std::max(olt(enable_from) + lead, tail)) + 1;
+  pause.high = period_of(std::max(olt(enable_to) + CHECK_CYCLES + lead, tail)) + 1;
+  pause.restarted = true;
+}
+
+CalendarModel::Paused CalendarModel::paused(int64_t period, const CalendarEntry& entry) const {
+  int64_t released = release(period, entry);
+  for (const Pause& pause : pauses_) {
+    if (released < pause.stop - STOP_CYCLES) continue;
+    if (released <= pause.stop + STOP_CYCLES) return Paused::EITHER;
+    if (!pause.restarted || period < pause.low) return Paused::YES;
+    if (period < pause.high) return Paused::EITHER;
+  }
+  return Paused::NO;
 }
 
 int64_t CalendarModel::sent(int llid) const {
@@ -409,6 +439,19 @@ void CalendarModel::check_period(int64_t period) {
   if (chosen > 0 && candidates.size() == 1) place(chosen, period);
   const CalendarBank& bank = eras_[chosen].bank;
   for (int index = 0; index < static_cast<int>(bank.size()); index++) {
+    Paused state = paused(period, bank[index]);
+    if (state == Paused::YES) {
+      stopped_unsent_++;
+      if (matched_.count({period, chosen, index}))
+        fail(format("fixed GATE for LLID %d in period %lld (entry %d, released at %lld) while the scheduler was "
+                    "stopped",
+                    bank[index].llid, (long long)period, index, (long long)release(period, bank[index])));
+      continue;
+    }
+    if (state == Paused::EITHER) {
+      stopped_either_++;
+      continue;
+    }
     if (!owed(chosen, index)) {
       if (matched_.count({period, chosen, index})) continue;
       unsent_++;

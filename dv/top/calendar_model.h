@@ -45,6 +45,13 @@ class CalendarModel {
   // A swap commanded at this cycle, at least 2,000 cycles before the next boundary
   void swap(const CalendarBank& bank, Cycle commanded);
 
+  // The scheduler stopped, with cfg.sched_enable low from this cycle, and started again by an enable written between
+  // the two cycles given. Reservations released well after the stop and before the walkers start again owe nothing
+  // and must not be sent, and those released around the stop or in the periods the walkers may start from may go
+  // either way.
+  void stop(Cycle effective);
+  void restart(Cycle enable_from, Cycle enable_to);
+
   // A receiver interval that no reservation of an applicable calendar holds, guard times included
   bool clear_of_reservations(int64_t from, int64_t length) const;
   // ONUs draw their REGISTER_REQ delay again rather than land on a reserved burst
@@ -80,6 +87,9 @@ class CalendarModel {
   int64_t max_leftover() const { return max_leftover_; }
   // Longest time from a reservation's release to its GATE at ds_out, in cycles
   int64_t max_wait() const { return max_wait_; }
+  // Reservations the stops left unsent, and those that may have gone either way
+  int stopped_unsent() const { return stopped_unsent_; }
+  int stopped_either() const { return stopped_either_; }
   int64_t sent(int llid) const;
   // First period of a hand-over as the GATEs show it, or -1 while no GATE has told
   int64_t first_period(int era) const;
@@ -97,6 +107,14 @@ class CalendarModel {
     bool high_open;  // the upper bound waits for the tail at the swap to be known
   };
   using Key = std::tuple<int64_t, int, int>;  // period, era, entry
+  struct Pause {
+    int64_t stop;  // OLT cycles
+    int64_t low;   // first period the walkers may and must start again from
+    int64_t high;
+    bool restarted;
+  };
+  enum class Paused { NO, EITHER, YES };
+  Paused paused(int64_t period, const CalendarEntry& entry) const;
 
   bool on_fixed_gate(int llid, const DownstreamMpcp& message, Cycle sof, int64_t arrival, int64_t* scheduled);
   bool on_dynamic_gate(int llid, const TokenBounds& bounds, const DownstreamMpcp& message, int64_t arrival);
@@ -130,6 +148,9 @@ class CalendarModel {
   int64_t refunded_ = 0;
   int64_t max_leftover_ = 0;
   int64_t max_wait_ = 0;
+  std::vector<Pause> pauses_;
+  int stopped_unsent_ = 0;
+  int stopped_either_ = 0;
 };
 
 }  // namespace tb

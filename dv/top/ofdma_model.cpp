@@ -188,7 +188,7 @@ void OfdmaModel::reserve_member(int64_t arrival, int64_t scheduled, int llid, in
     if (!(block_last < other.block_first || other.block_last < block_first))
       fail(format("LLID %d gets blocks %d to %d in the reservation frame at %lld, LLID %d already has %d to %d", llid,
                   block_first, block_last, (long long)arrival, other.llid, other.block_first, other.block_last));
-  frame.members.push_back({Kind::FIXED, llid, block_first, block_last, gate_cycle});
+  frame.members.push_back({Kind::FIXED, llid, block_first, block_last, gate_cycle, llids_[llid].epoch});
   frame.first_gate = std::min(frame.first_gate, gate_cycle);
   figures_.blocks_used += block_last - block_first + 1;
   figures_.members_checked++;
@@ -414,7 +414,7 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
     if (!(block_last < other.block_first || other.block_last < block_first))
       fail(format("LLID %d gets blocks %d to %d in the frame at %lld, LLID %d already has %d to %d", index, block_first,
                   block_last, (long long)member_frame.arrival, other.llid, other.block_first, other.block_last));
-  member_frame.members.push_back({kind, index, block_first, block_last, frame.sof_cycle});
+  member_frame.members.push_back({kind, index, block_first, block_last, frame.sof_cycle, message.epoch});
   frame_gates_[member_frame.arrival].push_back({index, timestamp, wait, frame.sof_cycle});
   int members = static_cast<int>(member_frame.members.size());
   if (members == 2) figures_.shared_frames++;
@@ -722,7 +722,16 @@ void OfdmaModel::on_frame_start(Cycle now) {
 void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
   frame.started = true;
   check_placement(frame);
-  if (missing) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  bool any_live = false;
+  for (const auto& member : frame.members) {
+    if (!live(member)) continue;
+    any_live = true;
+    if (count_member_results_) counts_.llid[member.llid][missing ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
+  }
+  if (missing && (any_live || !retire_dead_frames_)) {
+    counts_.global[MO_COUNT_MISSING_BURSTS]++;
+    if (frame.reserved && retire_dead_frames_) counts_.global[MO_COUNT_DAMAGED_FIXED]++;
+  }
   for (const auto& member : frame.members) {
     if (member.kind == Kind::FIXED) continue;
     Llid& llid = llids_[member.llid];
@@ -767,6 +776,9 @@ void OfdmaModel::tick(Cycle now) {
     if (frame.started || frame.arrival + config_.late_window_cycles + 200 >= olt_now - PCS_RX_LATENCY_CYCLES) continue;
     bool excused = missing_allowed_;
     for (const auto& member : frame.members) excused = excused && llids_[member.llid].state != Llid::State::ACTIVE;
+    bool silent = retire_dead_frames_ || count_member_results_;
+    for (const auto& member : frame.members) silent = silent && (!live(member) || llids_[member.llid].missing_allowed);
+    excused = excused || silent;
     if (!excused) fail(format("no burst start for the %s frame at %lld", frame.reserved ? "reservation" : "dynamic",
                                        (long long)frame.arrival));
     complete(frame, now, true);

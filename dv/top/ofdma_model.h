@@ -76,6 +76,13 @@ class OfdmaModel {
 
   // Frames the test knows will have no burst start, such as one whose only member moved
   void allow_missing_frames(bool allow) { missing_allowed_ = allow; }
+  // A frame none of whose members is live at its retirement (each deregistered since its GATE) retires without a
+  // missing-burst or damaged-fixed event, and one with live members is judged by them
+  void retire_dead_frames(bool enable) { retire_dead_frames_ = enable; }
+  // Each live member's result reaches its LLID's BURSTS_OK or BURSTS_BAD counter, as a TDMA entry's does
+  void count_member_results(bool enable) { count_member_results_ = enable; }
+  // An ONU the test keeps from sending: frames whose live members are all such LLIDs may go missing
+  void allow_missing_llid(int llid, bool allow) { llids_[llid].missing_allowed = allow; }
 
   // A member of the reservation frame at A, whose group is scheduled at A* (OLT cycles)
   void reserve_member(int64_t arrival, int64_t scheduled, int llid, int block_first, int block_last, Cycle gate_cycle);
@@ -157,6 +164,7 @@ class OfdmaModel {
     int llid;
     int block_first, block_last;
     Cycle gate_cycle;
+    uint8_t epoch;
   };
   struct Frame {
     int64_t arrival;  // OLT cycles, on a TQ edge unless reserved
@@ -183,6 +191,7 @@ class OfdmaModel {
     bool poll_due = false;
     Cycle last_grant = 0;
     Cycle last_gate = 0;
+    bool missing_allowed = false;
   };
   struct Window {
     int64_t open, close;
@@ -252,6 +261,12 @@ class OfdmaModel {
     return table[llid_entry(index, fresh).sla_index % table.size()];
   }
   bool missing_allowed_ = false;
+  bool retire_dead_frames_ = false;
+  bool count_member_results_ = false;
+  bool live(const Member& member) const {
+    const Llid& llid = llids_[member.llid];
+    return llid.state != Llid::State::FREE && llid.epoch == member.epoch;
+  }
   struct Retired {
     int llid;
     uint8_t epoch;

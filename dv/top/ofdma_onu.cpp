@@ -131,7 +131,7 @@ void OfdmaOnu::transmit_due(Cycle now) {
       fail(format("ONU %d missed its start time at cycle %lld", index_, (long long)grant.transmit_at));
       continue;
     }
-    transmit(grant, now);
+    if (!mute_) transmit(grant, now);
   }
 }
 

@@ -73,6 +73,8 @@ class OfdmaOnu : public OnuBase {
   void reset() { clear_registration(); }
   // New load whose arrivals begin now
   void set_load(double bytes_per_cycle, Cycle now);
+  // Keeps its grants and sends nothing in them, so its frames may go without a start
+  void set_mute(bool enable) { mute_ = enable; }
 
   int frames_sent() const { return frames_sent_; }
   int windows_missed() const { return windows_missed_; }
@@ -102,6 +104,7 @@ class OfdmaOnu : public OnuBase {
   OfdmaUpstream& upstream_;
 
   std::vector<Grant> grants_;
+  bool mute_ = false;
   int frames_sent_ = 0;
   int windows_missed_ = 0;
   Cycle shortest_slack_ = INT64_MAX;

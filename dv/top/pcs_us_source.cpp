@@ -12,18 +12,18 @@ void PcsUpstreamSource::add_burst(const UpstreamBurst& burst, Cycle now) {
   }
 
   // Lasers that overlap at the receiver, apart from a REGISTER_REQ in a window, which may hit another request or a
-  // reserved burst there
+  // reserved burst there, and a test's own burst, which may be put over an ONU's on purpose
   for (size_t index = 0; index < recent_.size(); index++) {
     const auto& interval = recent_[index];
     if (burst.start < interval.second && interval.first < burst.laser_end) {
-      if (!burst.discovery && !recent_discovery_[index])
+      if (!burst.discovery && !recent_discovery_[index] && burst.onu >= 0)
         fail(format("bursts overlap at the receiver: [%lld, %lld) and [%lld, %lld) (ONU %d)",
                     (long long)interval.first, (long long)interval.second, (long long)burst.start,
                     (long long)burst.laser_end, burst.onu));
     }
   }
   recent_.push_back({burst.start, burst.laser_end});
-  recent_discovery_.push_back(burst.discovery);
+  recent_discovery_.push_back(burst.discovery || burst.onu < 0);
   while (!recent_.empty() && recent_.front().second < now - 200000) {
     recent_.pop_front();
     recent_discovery_.pop_front();

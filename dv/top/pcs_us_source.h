@@ -61,7 +61,7 @@ class PcsUpstreamSource {
   std::deque<UpstreamBurst> bursts_;
   std::deque<Active> active_;
   std::deque<std::pair<Cycle, Cycle>> recent_;  // laser intervals, for overlap checks
-  std::deque<bool> recent_discovery_;
+  std::deque<bool> recent_discovery_;  // REGISTER_REQs and test bursts, which may overlap others
   std::multiset<Cycle> strobes_;
   std::function<void(const UpstreamBurst&, Cycle)> start_callback_;
   bool owner_valid_ = false;

@@ -12,15 +12,14 @@ constexpr Cycle POLL_SLACK = MAX_FRAME_CYCLES + 600;
 // A GATE already selected when its LLID is deregistered may still leave, a little after the trigger we see
 constexpr Cycle STALE_GATE_SLACK = 40;
 
-// The watchdog and ACK timeout walk finds an expiry up to 1,024 cycles late, and its REGISTER queues last. A
-// software deregistration does not wait for the walk: the model applies it when the DEREG_COMMAND write completes.
-constexpr Cycle TIMER_WALK_CYCLES = 1024 + 40;
-
 // Longest time from a REPORT's last beat or a burst start to the placement of its grant, with the completion path
 constexpr Cycle SIZING_PATH_CYCLES = 200;
 
 // A REPORT or burst start this close before a swap boundary may reach the table look-up on either side of it
 constexpr Cycle SWAP_SLACK = 200;
+
+// A grant sized this close before the stop may be discarded by the DBA instead
+constexpr Cycle STOP_SLACK = 200;
 
 // A discovery window is placed before its GATE leaves, which can wait behind a data frame stretched by ready gaps
 // and the GATEs queued ahead of it. A deregistration this close before the GATE may fall inside the window.
@@ -57,6 +56,13 @@ void SchedulerModel::set_stopped(bool stopped) {
       if (llid.state != Llid::State::ACTIVE) continue;
       llid.poll_due = true;
       llid.restart_either = llid.has_pending && !llid.in_service && !llid.expected;
+    }
+  }
+  if (!stopped_ && stopped) {
+    for (auto& llid : llids_) {
+      if (llid.expected && last_cycle_ - llid.expected->issued < STOP_SLACK) llid.expected->maybe_discarded = true;
+      if (llid.alternative && last_cycle_ - llid.alternative->issued < STOP_SLACK)
+        llid.alternative->maybe_discarded = true;
     }
   }
   stopped_ = stopped;
@@ -552,6 +558,18 @@ bool SchedulerModel::outside_windows(int64_t arrival, int64_t length) const {
   return true;
 }
 
+bool SchedulerModel::outside_start_windows(int64_t arrival) const {
+  for (const auto& entry : slots_) {
+    const Slot& slot = entry.second;
+    if (slot.kind == Kind::DISCOVERY) continue;
+    if (arrival >= slot.arrival - config_.early_window_cycles && arrival <= slot.arrival + config_.late_window_cycles)
+      return false;
+  }
+  for (const auto& window : windows_)
+    if (arrival >= window.open && arrival < window.close) return false;
+  return true;
+}
+
 int64_t SchedulerModel::tail() const {
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(config_.guard_tq);
   int64_t end = 0;
@@ -925,7 +943,7 @@ void SchedulerModel::on_burst_start(const UpstreamBurst& burst, Cycle now) {
   if (burst.discovery) return;
   int64_t arrival = olt(now) - PCS_RX_LATENCY_CYCLES;
   if (burst.onu < 0) {
-    if (!outside_windows(arrival, burst.laser_end - burst.start)) {
+    if (!outside_start_windows(arrival)) {
       fail(format("test burst at cycle %lld lands in an expected window", (long long)now));
       return;
     }
@@ -1046,8 +1064,28 @@ void SchedulerModel::tick(Cycle now) {
   for (int index = 0; index < NUM_LLIDS; index++) {
     Llid& llid = llids_[index];
     if (llid.state == Llid::State::FREE && llid.outstanding.empty()) continue;
-    if (llid.expected && now - llid.expected->issued > gate_timeout_ +
-                                                          (latency_adds_data_ ? MAX_FRAME_CYCLES + 100 : 0)) {
+    bool overdue = llid.expected && now - llid.expected->issued > gate_timeout_ +
+                                                                    (latency_adds_data_ ? MAX_FRAME_CYCLES + 100 : 0);
+    if (overdue && llid.expected->maybe_discarded) {
+      // Discarded at the stop with its request
+      const Expected& expected = *llid.expected;
+      tokens_.cancel(expected.pool_handle);
+      counts_.llid[index][MO_STAT_GRANT_BYTES] -= std::min(expected.total, 0xFFFF);
+      if (expected.from_report) {
+        grants_from_reports_--;
+        report_counts_.granted--;
+        report_counts_.discarded++;
+      } else {
+        grants_from_pending_--;
+        report_counts_.served--;
+        report_counts_.dropped++;
+      }
+      llid.last_grant = expected.previous_grant;
+      llid.in_service = false;
+      llid.expected.reset();
+      llid.alternative.reset();
+      stop_discards_++;
+    } else if (overdue) {
       fail(format("no GATE for LLID %d within %d cycles of its grant (sized at cycle %lld)", index, gate_timeout_,
                   (long long)llid.expected->issued));
       llid.expected.reset();
@@ -1057,10 +1095,10 @@ void SchedulerModel::tick(Cycle now) {
 
     // Timers the walk must have found by now
     int64_t watchdog = llid.last_seen + CYCLES_PER_TQ * static_cast<int64_t>(config_.watchdog_timeout_tq);
-    if (llid.state == Llid::State::ACTIVE && olt_now > watchdog + TIMER_WALK_CYCLES)
+    if (llid.state == Llid::State::ACTIVE && olt_now > watchdog + timer_walk_)
       deregister(index, now, DeregCause::WATCHDOG);
     if (llid.state == Llid::State::REGISTERING && llid.register_sent >= 0 &&
-        olt_now > ack_deadline(llid) + TIMER_WALK_CYCLES)
+        olt_now > ack_deadline(llid) + timer_walk_)
       deregister(index, now, DeregCause::ACK_TIMEOUT);
   }
 

@@ -62,11 +62,15 @@ class SchedulerModel {
     latency_adds_data_ = add_data_in_flight;
   }
   void set_gate_timeout(int cycles) { gate_timeout_ = cycles; }
+  // Cycles after a timeout by which the watchdog and ACK timeout walk must have deregistered the LLID
+  void set_timer_walk(Cycle cycles) { timer_walk_ = cycles; }
   // Also hold grants served from a pending request to the latency limit, counted from the burst start
   void set_completion_latency(bool enable) { completion_latency_ = enable; }
   void set_service_check(bool enable) { service_check_ = enable; }
   void set_expected_moves(int moves) { expected_moves_ = moves; }
-  // REPORTs that reach the DBA while the scheduler is stopped are discarded, and a restart makes every LLID due
+  // REPORTs that reach the DBA while the scheduler is stopped are discarded, and a restart makes every LLID due. A
+  // grant sized in the last cycles before the stop may have been discarded with its request, and if its GATE never
+  // comes the LLID is taken as idle.
   void set_stopped(bool stopped);
   // Service-level and LLID tables that a swap makes active at a boundary, in OLT cycles
   void swap_tables_at(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid);
@@ -128,6 +132,7 @@ class SchedulerModel {
   int max_grants_held() const { return max_grants_held_; }
   int early_late() const { return early_late_; }
   int stale_gates() const { return stale_gates_; }
+  int stop_discards() const { return stop_discards_; }
   int outstanding(int llid) const { return static_cast<int>(llids_[llid].outstanding.size()); }
   int64_t next_arrival(int llid) const {
     return llids_[llid].outstanding.empty() ? -1 : llids_[llid].outstanding.front().arrival;
@@ -138,8 +143,11 @@ class SchedulerModel {
   uint8_t epoch(int llid) const { return llids_[llid].epoch; }
   bool registered(int llid) const { return llids_[llid].state != Llid::State::FREE; }
   bool active(int llid) const { return llids_[llid].state == Llid::State::ACTIVE; }
-  // A burst start at this receiver time would fall in no expected window
+  // A burst at this receiver time would fall in no expected window
   bool outside_windows(int64_t arrival, int64_t length) const;
+  // A burst start at this receiver time is in no entry's early or late window and in no discovery window, so the
+  // monitor classifies it as rogue
+  bool outside_start_windows(int64_t arrival) const;
   // No LLID but the one given, among those with at least the RTT given, can have a grant sized before the cycle given
   bool quiet_except(int llid, Cycle now, Cycle until, int64_t min_rtt) const;
   // End of the last burst we know to be placed, guard included, in OLT cycles
@@ -165,6 +173,7 @@ class SchedulerModel {
     bool ambiguous = false;  // sized so close to the swap that either bank is right
     SlaEntry sla;
     int pool_handle = -1;
+    bool maybe_discarded = false;  // sized just before a stop, so the DBA may have discarded it
   };
   struct TableSwap {
     int64_t boundary;
@@ -289,6 +298,9 @@ class SchedulerModel {
   int latency_limit_ = 300;
   bool latency_adds_data_ = false;
   int gate_timeout_ = 3000;
+  // The walk finds an expiry up to 1,024 cycles late on an idle unit, and its REGISTER queues last. A software
+  // deregistration does not wait for the walk: the model applies it when the DEREG_COMMAND write completes.
+  Cycle timer_walk_ = 1024 + 40;
   bool service_check_ = true;
   int expected_moves_ = 0;
   int moves_ = 0;
@@ -303,6 +315,7 @@ class SchedulerModel {
   int early_late_ = 0;
   bool stopped_ = false;
   int stale_gates_ = 0;
+  int stop_discards_ = 0;
   Cycle next_service_check_ = 0;
 };
 

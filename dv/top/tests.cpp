@@ -1495,6 +1495,125 @@ void mpcpdu_flood_ds_stall(Env& env) {
   traffic_figures(env);
 }
 
+// Three LLIDs of 256 go silent, a few thousand cycles apart, while 64 others flood the upstream with REPORTs and the
+// rest answer their polls. Each must be deregistered within the watchdog timeout plus the walk's bound under load,
+// counted from its last MPCPDU.
+void watchdog_under_load(Env& env) {
+  default_tables(env.config, NUM_LLIDS);
+  env.config.sla[0].max_window = 2000;
+  env.config.sla[1].max_window = 1800;
+  env.config.disc_random_base_tq = 0xC000;
+  env.config.disc_max_exponent = 0;
+  // A round of 64 flood bursts and the polls of the others take about 10,000 TQ, and an idle LLID is polled every
+  // 25,600 TQ, so every LLID that still sends is seen well within the timeout
+  env.config.watchdog_timeout_tq = 80000;
+  const int flooding = 64;
+  add_onus(env, NUM_LLIDS, 0.0);
+  // The walk bound is checked here, so the model only follows the deregistration it sees
+  env.model.set_timer_walk(40000);
+  if (!start(env, 4000000)) return;
+  status().figure(format("%d ONUs registered by cycle %lld", NUM_LLIDS, (long long)env.now()));
+  env.run_until([&] { return !env.model.windows_open(); }, 400000, "the last discovery window to close");
+  if (env.stopped()) return;
+
+  // Last accepted MPCPDU of every LLID, and the gaps between them
+  std::vector<Cycle> last_mpcpdu(NUM_LLIDS, -1);
+  std::vector<Cycle> longest_gap(NUM_LLIDS, 0);
+  std::vector<Cycle> mpcpdus;
+  bool measuring = false;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (!frame.type.mpcpdu || frame.type.drop != Drop::NONE || frame.llid >= NUM_LLIDS) return;
+    if (last_mpcpdu[frame.llid] >= 0)
+      longest_gap[frame.llid] = std::max(longest_gap[frame.llid], frame.end_cycle - last_mpcpdu[frame.llid]);
+    last_mpcpdu[frame.llid] = frame.end_cycle;
+    if (measuring) mpcpdus.push_back(frame.end_cycle);
+  };
+  for (int index = 0; index < flooding; index++) {
+    env.onus[index].set_report_flood(true);
+    env.onus[index].start_load(2.0, env.now());
+  }
+  env.run(200000);
+  if (env.stopped()) return;
+
+  // irq_o on the deregistration cause alone
+  env.config.irq_mask = 1u << MO_IRQ_DEREGISTERED;
+  env.write(MO_REG_IRQ_MASK, env.config.irq_mask);
+  env.clear_cause(MO_IRQ_DEREGISTERED);
+  Cycle rise = -1;
+  env.cycle_hook = [&](Cycle now) {
+    if (rise < 0 && env.top->irq_o) rise = now;
+  };
+
+  const int silent_onus[] = {17, 40, 63};
+  std::vector<int> silent_llids;
+  for (int onu : silent_onus) {
+    env.onus[onu].set_silent(true);
+    silent_llids.push_back(env.onus[onu].llid());
+    env.run(3000);
+  }
+  measuring = true;
+  Cycle measure_from = env.now();
+
+  // The deregistration event comes three cycles before irq_o. The last-seen time is kept in whole TQ, and the parser
+  // passes the frame on five cycles after its last beat, so the bound allows one TQ and those five cycles.
+  const Cycle timeout = CYCLES_PER_TQ * static_cast<Cycle>(env.config.watchdog_timeout_tq);
+  const Cycle walk_bound = 1470;
+  const Cycle bound = timeout + walk_bound + CYCLES_PER_TQ + US_PASS_LATENCY;
+  // The model takes each deregistration from its REGISTER, which follows the event, so the two lists pair in order
+  std::vector<int> deregistered;
+  env.model.on_deregistration = [&](const Deregistration& event) {
+    if (event.cause == DeregCause::WATCHDOG) deregistered.push_back(event.llid);
+  };
+  std::vector<Cycle> events;
+  for (size_t count = 0; count < silent_llids.size(); count++) {
+    rise = -1;
+    env.run_until([&] { return rise >= 0; }, timeout + 20 * walk_bound, "a watchdog deregistration");
+    if (env.stopped()) return;
+    events.push_back(rise - 3);
+    env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_DEREGISTERED);
+    env.run(10);
+  }
+  env.run_until([&] { return deregistered.size() >= events.size(); }, 20000, "the deregistering REGISTERs");
+  measuring = false;
+  env.cycle_hook = nullptr;
+  env.model.on_deregistration = nullptr;
+  if (env.stopped()) return;
+
+  std::string figures;
+  Cycle worst = 0;
+  for (size_t index = 0; index < events.size(); index++) {
+    int llid = deregistered[index];
+    require(std::find(silent_llids.begin(), silent_llids.end(), llid) != silent_llids.end(),
+            format("LLID %d, which kept sending, was deregistered by the watchdog", llid));
+    Cycle delay = events[index] - last_mpcpdu[llid];
+    worst = std::max(worst, delay - timeout);
+    figures += format(" LLID %d %lld", llid, (long long)(delay - timeout));
+    require(delay <= bound, format("LLID %d deregistered %lld cycles after its last MPCPDU, beyond the timeout of %lld "
+                                   "cycles plus the walk bound of %lld (limit %lld)",
+                                   llid, (long long)delay, (long long)timeout, (long long)walk_bound,
+                                   (long long)bound));
+  }
+  Cycle span = env.now() - measure_from;
+  Cycle busiest = 0;
+  for (int llid = 0; llid < NUM_LLIDS; llid++)
+    if (std::find(silent_llids.begin(), silent_llids.end(), llid) == silent_llids.end())
+      busiest = std::max(busiest, longest_gap[llid]);
+  status().figure(format("%zu MPCPDUs in %lld cycles while the silent LLIDs timed out, one every %.1f cycles; longest "
+                         "gap between MPCPDUs of a busy LLID %lld cycles, timeout %lld cycles",
+                         mpcpdus.size(), (long long)span, mpcpdus.empty() ? 0.0 : double(span) / mpcpdus.size(),
+                         (long long)busiest, (long long)timeout));
+  status().figure(format("deregistration event after the last MPCPDU, beyond the timeout (cycles):%s; worst %lld, "
+                         "walk bound %lld",
+                         figures.c_str(), (long long)worst, (long long)walk_bound));
+  for (int llid : silent_llids)
+    require(!env.model.active(llid), format("LLID %d still active in the model after its watchdog", llid));
+  require(busiest < timeout, "a busy LLID went longer than the watchdog timeout between MPCPDUs");
+
+  for (int index = 0; index < flooding; index++) env.onus[index].set_report_flood(false);
+  env.finish();
+  traffic_figures(env);
+}
+
 // One enable attempt; true when the scheduler refused it as the specification says
 bool refused(Env& env, const std::string& what) {
   env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_CONFIG_ERROR);
@@ -2429,6 +2548,7 @@ const std::vector<TestCase>& test_cases() {
       {"live_reconfiguration", 6000000, live_reconfiguration},
       {"restart_poll", 4000000, restart_poll},
       {"mpcpdu_flood_ds_stall", 8000000, mpcpdu_flood_ds_stall},
+      {"watchdog_under_load", 8000000, watchdog_under_load},
       {"enable_refused", 3000000, enable_refused},
       {"random_mix", 8000000, random_mix},
       {"random_mix_2", 8000000, random_mix},

@@ -14,6 +14,10 @@ constexpr Cycle MICROSECOND = 312;
 constexpr uint8_t FIXED_SLA = 3;
 constexpr uint8_t BUDGET_SLA = 2;
 
+void require(bool condition, const std::string& message) {
+  if (!condition) fail(message);
+}
+
 // LLIDs below fixed_llids are of class fixed, the others assured or best effort in turn
 void calendar_tables(OltConfig& config, int llids, int fixed_llids) {
   config.configured_llids = llids;
@@ -122,8 +126,16 @@ void calendar_figures(Env& env, CalendarModel& calendar) {
                            (long long)*std::max_element(samples.begin(), samples.end()), samples.size()));
 }
 
+// A hand-over as software sees it, in OLT cycles, with the tail's distance beyond now + release lead at the boundary
+struct SwapTiming {
+  int64_t commanded = -1;
+  int64_t boundary = -1;
+  int64_t cleared = -1;
+  int64_t tail_beyond = 0;
+};
+
 bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next, bool second_command,
-                    const std::string& label);
+                    const std::string& label, SwapTiming* timing = nullptr);
 
 // An empty calendar ends the fixed grants, so that the OLT can go quiet for the counter checks
 void calendar_finish(Env& env, CalendarModel& calendar) {
@@ -134,7 +146,7 @@ void calendar_finish(Env& env, CalendarModel& calendar) {
 }
 
 // Polls STATUS.SWAP_PENDING until it clears, giving the OLT time of the first read that found it clear
-int64_t wait_swap(Env& env, CalendarModel& calendar, Cycle timeout) {
+int64_t wait_swap(Env& env, CalendarModel& calendar, Cycle timeout, Cycle poll = 100) {
   Cycle end = env.now() + timeout;
   while (!env.stopped() && env.now() < end) {
     uint32_t state = env.read(MO_REG_STATUS);
@@ -143,7 +155,7 @@ int64_t wait_swap(Env& env, CalendarModel& calendar, Cycle timeout) {
       return -1;
     }
     if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, state)) return calendar.olt(env.now());
-    env.run(100);
+    env.run(poll);
   }
   fail("STATUS.SWAP_PENDING never cleared after the calendar swap");
   return -1;
@@ -325,9 +337,10 @@ void jumbo_fixed_release(Env& env) {
 
 // One swap and its hand-over: SWAP_PENDING until the release walker runs on the new bank, then the refreshed shadow
 bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next, bool second_command,
-                    const std::string& label) {
+                    const std::string& label, SwapTiming* timing) {
   calendar.write_shadow(next);
   run_to_mid_period(env, calendar);
+  if (timing) timing->commanded = calendar.olt(env.now());
   env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
   calendar.swap(next, env.now());
   int era = calendar.eras() - 1;
@@ -349,8 +362,19 @@ bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next,
     env.table_read(MO_TABLE_CALENDAR, 0, first, 2);
     read_done = calendar.olt(env.now());
   }
-  // The hand-over bound grows with the tail's distance beyond now + release lead
-  int64_t cleared = wait_swap(env, calendar, std::max<Cycle>(8 * 125 * MICROSECOND, env.swap_limit()));
+  // The hand-over bound grows with the tail's distance beyond now + release lead. A measured hand-over reads STATUS
+  // back to back, and takes the tail a little after the boundary, once the GATEs placed before it have left.
+  int64_t cleared = -1;
+  if (timing) {
+    timing->boundary = calendar.switch_boundary(era);
+    env.run(std::max<int64_t>(0, timing->boundary + 1000 - calendar.olt(env.now())));
+    int64_t horizon = timing->boundary + CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
+    timing->tail_beyond = std::max<int64_t>(0, env.model.tail() - horizon);
+    cleared = wait_swap(env, calendar, 30 * 125 * MICROSECOND, 0);
+    timing->cleared = cleared;
+  } else {
+    cleared = wait_swap(env, calendar, std::max<Cycle>(8 * 125 * MICROSECOND, env.swap_limit()));
+  }
   if (cleared < 0) return false;
   if (!calendar.shadow_reads(next, "in the refreshed shadow bank after " + label)) return false;
   if (next.empty()) return true;
@@ -576,6 +600,383 @@ void deregistration_fixed(Env& env) {
   calendar_figures(env, calendar);
 }
 
+// A fixed LLID deregistered once its GATE has left, and a rogue burst in its slot after the late window. The first
+// LLID hears of it in time and sends nothing. The second still sends its stale burst, and the rogue starts after that
+// burst's us_burst_end_i while its laser is still on. Either way the stale entry retires without an alarm, the rogue
+// is only a rogue, and no damaged fixed burst is counted.
+void deregistration_fixed_rogue(Env& env) {
+  calendar_tables(env.config, 8, 2);
+  for (int index = 0; index < 8; index++) {
+    OnuSettings settings;
+    settings.distance_km = index < 2 ? 4.0 + 8.0 * index : env.rng.uniform() * 20.0;
+    settings.load_bytes_per_cycle = index < 2 ? 0.0 : 0.3;
+    settings.pending_depth = 8;
+    env.onus.add(settings);
+  }
+  env.config.disc_random_base_tq = 0x2000;
+  env.model.set_latency_limit(300, false);
+  CalendarModel calendar(env);
+  CalendarBank bank = {{0, 1000, 1200}, {1, 3000, 1200}, {0, 5000, 1200}};
+  if (!calendar_bring_up(env, calendar, bank, true)) return;
+  if (!wait_active(env, {0}, 1500000) || !wait_active(env, {1}, 1500000)) return;
+  if (!wait_active(env, range(0, 8), 3000000)) return;
+  env.enable(false);
+  env.run(300 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // Arrival of the last fixed GATE of each LLID, as its start time and RTT give it
+  std::vector<int64_t> fixed_arrival(NUM_LLIDS, -1);
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS || message.bitmap != 0x01)
+      return;
+    int64_t egress = env.olt_time(frame.sof_cycle) / CYCLES_PER_TQ;
+    int64_t start = unwrap_tq(message.start, egress);
+    fixed_arrival[frame.llid] = start * CYCLES_PER_TQ + env.model.rtt(frame.llid);
+  };
+
+  const ModelCounts& counts = env.model.counts();
+  const uint32_t watched[] = {MO_COUNT_ROGUE_BURSTS, MO_COUNT_MISSING_BURSTS, MO_COUNT_DAMAGED_FIXED,
+                              MO_COUNT_STALE_BURSTS};
+  const char* watched_names[] = {"ROGUE_BURSTS", "MISSING_BURSTS", "DAMAGED_FIXED", "STALE_BURSTS"};
+  const Cycle rogue_length = 40 * CYCLES_PER_TQ;
+  std::string counter_changes;
+  for (int onu_index = 0; onu_index < 2 && !env.stopped(); onu_index++) {
+    Onu& onu = env.onus[onu_index];
+    int llid = onu.llid();
+    bool sends = onu_index == 1;
+    int64_t arrival = -1;
+    if (!sends) {
+      // Right after a GATE, so the deregistering REGISTER reaches the ONU long before its start time
+      fixed_arrival[llid] = -1;
+      env.run_until([&] { return fixed_arrival[llid] >= 0; }, 200 * MICROSECOND,
+                    format("a fixed GATE for LLID %d", llid));
+      arrival = fixed_arrival[llid];
+    } else {
+      // Shortly before the ONU sends in its oldest grant, so the REGISTER comes too late to stop it
+      env.run_until(
+          [&] {
+            arrival = env.model.next_arrival(llid);
+            if (arrival < 0) return false;
+            Cycle transmit = arrival - env.olt_time(0) - onu.up_cycles() - PCS_RX_LATENCY_CYCLES;
+            return transmit - env.now() > 150 && transmit - env.now() < 300;
+          },
+          400 * MICROSECOND, format("a fixed grant of LLID %d about to be used", llid));
+    }
+    if (env.stopped()) return;
+
+    uint32_t before[4];
+    uint64_t model_before[4];
+    for (int index = 0; index < 4; index++) {
+      before[index] = env.read(MO_REG_COUNT(watched[index]));
+      model_before[index] = counts.global[watched[index]];
+    }
+    uint32_t ok_before = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_OK);
+    uint32_t bad_before = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_BAD);
+    for (uint32_t bit : {MO_IRQ_ROGUE_BURST, MO_IRQ_MISSING_BURST, MO_IRQ_EARLY_LATE, MO_IRQ_STALE_BURST})
+      env.clear_cause(bit);
+    env.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
+    env.model.deregister_software(llid, env.now());
+    Cycle deregistered = env.now();
+
+    // Past the late window, and past the stale burst's REPORT, after which the PCS ends that burst
+    int64_t rogue_arrival = arrival + env.config.late_window_cycles + (sends ? 90 : 40);
+    UpstreamBurst burst;
+    burst.onu = -1;
+    burst.llid = 0x0155;
+    burst.start = rogue_arrival - env.olt_time(0) + PCS_RX_LATENCY_CYCLES;
+    burst.laser_end = burst.start + rogue_length;
+    burst.end = burst.start + rogue_length - 10;
+    env.us_source.add_burst(burst, env.now());
+    env.run_until([&] { return env.now() > burst.laser_end + 2000; }, burst.laser_end + 2000 - env.now() + 10,
+                  "the slot of the deregistered LLID to pass");
+    if (env.stopped()) return;
+
+    uint32_t cause = env.read(MO_REG_IRQ_CAUSE);
+    std::string rises;
+    bool stale_expected = false;
+    for (int index = 0; index < 4; index++) {
+      uint32_t rise = env.read(MO_REG_COUNT(watched[index])) - before[index];
+      uint64_t expected = counts.global[watched[index]] - model_before[index];
+      if (watched[index] == MO_COUNT_STALE_BURSTS) stale_expected = expected > 0;
+      rises += format(" %s +%u (model +%llu)", watched_names[index], rise, (unsigned long long)expected);
+      require(rise == expected,
+              format("LLID %d deregistered with its fixed GATE out, rogue burst in its slot (%s): COUNT_%s rose by %u, "
+                     "expected %llu",
+                     llid, sends ? "stale burst sent" : "nothing sent", watched_names[index], rise,
+                     (unsigned long long)expected));
+    }
+    uint32_t ok = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_OK);
+    uint32_t bad = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_BAD);
+    if (ok != ok_before || bad != bad_before)
+      counter_changes += format(" LLID %d BURSTS_OK %u to %u, BURSTS_BAD %u to %u;", llid, ok_before, ok, bad_before,
+                                bad);
+    status().figure(format("LLID %d deregistered %lld cycles before its fixed arrival, %s, rogue start %d cycles after "
+                           "the arrival:%s, IRQ_CAUSE 0x%03x",
+                           llid, (long long)(arrival - env.olt_time(deregistered)),
+                           sends ? "its ONU still sent" : "its ONU sent nothing",
+                           static_cast<int>(rogue_arrival - arrival), rises.c_str(), cause));
+    require(counts.global[MO_COUNT_ROGUE_BURSTS] == model_before[0] + 1,
+            "test error: the model did not take the burst in the slot as a rogue");
+    require(cause >> MO_IRQ_ROGUE_BURST & 1,
+            format("IRQ_CAUSE.ROGUE_BURST not set by the rogue burst in the slot of LLID %d", llid));
+    require(!(cause >> MO_IRQ_MISSING_BURST & 1),
+            format("IRQ_CAUSE.MISSING_BURST set by the stale fixed entry of LLID %d", llid));
+    require(!(cause >> MO_IRQ_EARLY_LATE & 1), format("IRQ_CAUSE.EARLY_LATE set in the slot of LLID %d", llid));
+    require((cause >> MO_IRQ_STALE_BURST & 1) == stale_expected,
+            format("IRQ_CAUSE.STALE_BURST is %d in the slot of LLID %d, the model expects %d",
+                   cause >> MO_IRQ_STALE_BURST & 1, llid, stale_expected));
+  }
+  env.downstream_hook = nullptr;
+  if (env.stopped()) return;
+  // A stale entry sends no statistics event, and a counter only counts up
+  if (!counter_changes.empty()) status().figure("per-LLID counters of the deregistered LLIDs changed:" + counter_changes);
+  require(counter_changes.empty(), "per-LLID burst counters of a deregistered LLID changed:" + counter_changes);
+  env.run(500 * MICROSECOND);
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
+// The scheduler stopped 24 times with fixed and REPORT-driven grants out, each stop landing a different number of
+// cycles from a release, so that requests in the timeline meet releases still on their path. The ONUs sit within
+// 2 km, which allows the smallest release lead, and six backlogged LLIDs keep the tail near now + release lead. The
+// receiver checks every pair of bursts for overlap and guard, and the calendar model that nothing released after a
+// stop is sent.
+void sched_stop_fixed(Env& env) {
+  const int llids = 16;
+  const int backlogged = 6;
+  calendar_tables(env.config, llids, 2);
+  env.config.disc_rtt_range_tq = 1300;
+  env.config.release_lead_tq = static_cast<uint32_t>(env.config.min_release_lead_tq());
+  env.config.disc_random_base_tq = 0x800;
+  for (int index = 0; index < llids; index++) {
+    OnuSettings settings;
+    settings.distance_km = env.rng.uniform() * 2.0;
+    settings.load_bytes_per_cycle = 0.0;
+    settings.pending_depth = 8;
+    env.onus.add(settings);
+  }
+  env.model.set_latency_limit(300, false);
+  CalendarModel calendar(env);
+  CalendarBank bank = spread(6, {0, 1}, 300, 1200, env.config);
+  if (!calendar_bring_up(env, calendar, bank, true)) return;
+  if (!wait_active(env, {0}, 1500000) || !wait_active(env, {1}, 1500000)) return;
+  if (!wait_active(env, range(0, llids), 3000000)) return;
+  env.enable(false);
+  env.model.set_service_check(false);
+  for (int index = 0; index < llids; index++) {
+    int llid = env.onus[index].llid();
+    if (llid >= 2) env.onus[index].start_load(llid < 2 + backlogged ? 1.0 : 0.05, env.now());
+  }
+  Cycle last_report = 0;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (frame.type.opcode == OPCODE_REPORT) last_report = frame.end_cycle;
+  };
+  env.run(500 * MICROSECOND);
+  if (env.stopped()) return;
+
+  const int stops = 24;
+  const int first_phase = -8;
+  int dynamic_out_total = 0, fixed_out_total = 0;
+  int64_t phase_low = INT64_MAX, phase_high = INT64_MIN;
+  int64_t tail_low = INT64_MAX, tail_high = INT64_MIN;
+  Cycle handshake_delay = 1;
+  env.axi.set_max_delay(0);
+  for (int stop = 0; stop < stops && !env.stopped(); stop++) {
+    // The next release at least 3,000 cycles out
+    int64_t now = calendar.olt(env.now());
+    int64_t release = INT64_MAX;
+    for (int64_t period = calendar.period_of(now); period <= calendar.period_of(now) + 2; period++)
+      for (const CalendarEntry& entry : bank)
+        if (calendar.release(period, entry) > now + 3000) release = std::min(release, calendar.release(period, entry));
+    int64_t target = release + first_phase + stop;
+
+    // cfg.sched_enable falls two cycles after the write's handshake
+    env.run(target - 2 - handshake_delay - now);
+    int dynamic_out = 0, fixed_out = 0;
+    for (int llid = 0; llid < llids; llid++) (llid < 2 ? fixed_out : dynamic_out) += env.model.outstanding(llid);
+    int64_t horizon = calendar.olt(env.now()) + CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
+    auto write = env.axi.write(MO_REG_CTRL, 0, env.now());
+    env.run_until([&] { return write->done; }, 100, "the write that stops the scheduler");
+    if (env.stopped()) return;
+    Cycle handshake = std::max(write->address_cycle, write->data_cycle);
+    handshake_delay = handshake - write->issue_cycle;
+    Cycle effective = handshake + 2;
+    env.model.set_stopped(true);
+    calendar.stop(effective);
+    int64_t phase = calendar.olt(effective) - release;
+    phase_low = std::min(phase_low, phase);
+    phase_high = std::max(phase_high, phase);
+    tail_low = std::min(tail_low, env.model.tail() - horizon);
+    tail_high = std::max(tail_high, env.model.tail() - horizon);
+    dynamic_out_total += dynamic_out;
+    fixed_out_total += fixed_out;
+
+    // Everything out before the stop completes, and the upstream goes quiet before the enable
+    env.run_until(
+        [&] {
+          for (int llid = 0; llid < llids; llid++)
+            if (env.model.in_service(llid) || env.model.outstanding(llid) > 0) return false;
+          return env.now() - last_report > 3000 && !env.us_source.pending();
+        },
+        1000 * MICROSECOND, "every grant out before the stop to complete");
+    if (env.stopped()) return;
+    require(!MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env.read(MO_REG_STATUS)),
+            "STATUS.SCHED_RUNNING set while the scheduler is stopped");
+    Cycle enable_from = env.now();
+    env.enable(false);
+    env.model.set_stopped(false);
+    calendar.restart(enable_from, env.now());
+    env.run(100 * MICROSECOND);
+  }
+  env.axi.set_max_delay(2);
+  if (env.stopped()) return;
+  status().figure(format("%d stops from %lld to %lld cycles after a release, with %d dynamic and %d fixed grants out "
+                         "in all; tail from %lld to %lld cycles beyond now + release lead at the stops",
+                         stops, (long long)phase_low, (long long)phase_high, dynamic_out_total, fixed_out_total,
+                         (long long)tail_low, (long long)tail_high));
+  status().figure(format("reservations left unsent by the stops %d, sent or not around a stop or restart %d, grants "
+                         "discarded at a stop %d",
+                         calendar.stopped_unsent(), calendar.stopped_either(), env.model.stop_discards()));
+  env.upstream_hook = nullptr;
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
+// Calendar swaps under the load of fixed_grants_loaded, each hand-over measured from the swap command to the read
+// that finds STATUS.SWAP_PENDING clear. The calendar hand-over section bounds it at three service cycles after the
+// boundary, plus the tail's distance beyond now + release lead at the swap.
+void calendar_handover_loaded(Env& env) {
+  const int fixed = 4;
+  calendar_tables(env.config, NUM_LLIDS, fixed);
+  env.config.disc_random_base_tq = 0xC000;
+  env.config.disc_max_exponent = 0;
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    OnuSettings settings;
+    settings.distance_km = env.rng.uniform() * 20.0;
+    settings.load_bytes_per_cycle = 0.0;
+    settings.pending_depth = 8;
+    env.onus.add(settings);
+  }
+  env.model.set_latency_limit(300, false);
+  CalendarModel calendar(env);
+  CalendarBank first = spread(fixed, range(0, fixed), 300, 1500, env.config);
+  CalendarBank second = spread(fixed, {2, 3, 0, 1}, 1700, 1200, env.config);
+  std::string violation = calendar_violation(env.config, second);
+  if (!violation.empty()) {
+    fail("test error: the second calendar would be refused: " + violation);
+    return;
+  }
+  if (!calendar_bring_up(env, calendar, first, true)) return;
+  if (!wait_active(env, range(0, NUM_LLIDS), 4000000)) return;
+  env.enable(false);
+  status().figure(format("256 ONUs registered by cycle %lld", (long long)env.now()));
+  for (int index = 0; index < NUM_LLIDS; index++)
+    if (env.onus[index].llid() >= fixed) env.onus[index].start_load(1.0, env.now());
+  env.run(1000 * MICROSECOND);
+  if (env.stopped()) return;
+
+  const int64_t period = CYCLES_PER_TQ * static_cast<int64_t>(env.config.cycle_period) / 256;
+  const int swaps = 4;
+  std::vector<int64_t> times;
+  int64_t worst_excess = INT64_MIN;
+  for (int swap = 0; swap < swaps && !env.stopped(); swap++) {
+    SwapTiming timing;
+    std::string label = format("swap %d under load", swap + 1);
+    bool done = swap_and_check(env, calendar, swap % 2 ? first : second, false, label, &timing);
+    if (timing.cleared < 0) return;
+    int64_t taken = timing.cleared - timing.commanded;
+    int64_t limit = timing.boundary - timing.commanded + 3 * period + timing.tail_beyond;
+    times.push_back(taken);
+    worst_excess = std::max(worst_excess, taken - limit);
+    status().figure(format("%s: SWAP_PENDING clear %lld cycles (%.2f service cycles) after the command, %lld after "
+                           "the boundary; tail %lld cycles beyond now + release lead at the boundary; bound %lld "
+                           "cycles",
+                           label.c_str(), (long long)taken, double(taken) / period,
+                           (long long)(timing.cleared - timing.boundary), (long long)timing.tail_beyond,
+                           (long long)limit));
+    require(taken <= limit, format("%s: STATUS.SWAP_PENDING cleared %lld cycles after the swap command, %lld beyond "
+                                   "three service cycles after the boundary plus the tail's distance",
+                                   label.c_str(), (long long)taken, (long long)(taken - limit)));
+    if (!done) break;
+  }
+  if (!times.empty()) {
+    int64_t longest = *std::max_element(times.begin(), times.end());
+    double mean = std::accumulate(times.begin(), times.end(), 0.0) / times.size();
+    status().figure(format("hand-over from the swap command over %zu swaps: max %lld cycles (%.2f service cycles), "
+                           "mean %.0f cycles (%.2f service cycles), largest excess over the bound %lld cycles",
+                           times.size(), (long long)longest, double(longest) / period, mean, mean / period,
+                           (long long)worst_excess));
+  }
+  if (env.stopped()) return;
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
+// A discovery window every 20,000 TQ over a full calendar of 32 entries, with every LLID of 256 reporting. After each
+// window the placement walker catches up over the reservations it spans, and a REPORT that reaches the timeline then
+// must still get its GATE within 300 cycles.
+void discovery_full_calendar(Env& env) {
+  const int fixed = CAL_ENTRIES;
+  calendar_tables(env.config, NUM_LLIDS, fixed);
+  env.config.disc_random_base_tq = 0xC000;
+  env.config.disc_max_exponent = 0;
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    OnuSettings settings;
+    settings.distance_km = env.rng.uniform() * 20.0;
+    settings.load_bytes_per_cycle = 0.0;
+    settings.pending_depth = 8;
+    env.onus.add(settings);
+  }
+  CalendarModel calendar(env);
+  CalendarBank bank = spread(CAL_ENTRIES, range(0, fixed), 100, 200, env.config);
+  if (!calendar_bring_up(env, calendar, bank, true)) return;
+  if (!wait_active(env, range(0, NUM_LLIDS), 4000000)) return;
+  env.enable(false);
+  status().figure(format("256 ONUs registered by cycle %lld", (long long)env.now()));
+  env.run_until([&] { return !env.model.windows_open(); }, 400000, "the last discovery window to close");
+  if (env.stopped()) return;
+
+  // Shorter windows, more often, while discovery is off
+  env.config.disc_random_base_tq = 1024;
+  env.config.disc_period_tq = 20000;
+  env.write(MO_REG_DISC_RANDOM, MO_FIELD_SET(MO_DISC_RANDOM_BASE, env.config.disc_random_base_tq) |
+                                    MO_FIELD_SET(MO_DISC_RANDOM_MAX_EXPONENT, env.config.disc_max_exponent));
+  env.write(MO_REG_DISC_PERIOD, env.config.disc_period_tq);
+  for (int index = 0; index < NUM_LLIDS; index++)
+    if (env.onus[index].llid() >= fixed) env.onus[index].start_load(0.05, env.now());
+  env.run(300 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // Every sample is kept, and the bound is checked at the end
+  env.model.set_latency_limit(1000000, false);
+  size_t first_sample = env.model.latencies().size();
+  int windows_before = env.model.discovery_windows();
+  env.enable(true);
+  env.run(1200000);
+  env.enable(false);
+  if (env.stopped()) return;
+  std::vector<Cycle> samples(env.model.latencies().begin() + static_cast<long>(first_sample),
+                             env.model.latencies().end());
+  int windows = env.model.discovery_windows() - windows_before;
+  if (samples.empty()) {
+    fail("no REPORT-driven GATE during the discovery windows");
+    return;
+  }
+  Cycle longest = *std::max_element(samples.begin(), samples.end());
+  double mean = std::accumulate(samples.begin(), samples.end(), 0.0) / samples.size();
+  int beyond = static_cast<int>(std::count_if(samples.begin(), samples.end(), [](Cycle value) { return value > 300; }));
+  status().figure(format("%d discovery windows over %d calendar entries: REPORT-to-GATE max %lld cycles, mean %.1f "
+                         "cycles over %zu REPORTs, %d beyond 300 cycles",
+                         windows, CAL_ENTRIES, (long long)longest, mean, samples.size(), beyond));
+  require(windows >= 8, format("only %d discovery windows", windows));
+  require(longest <= 300, format("REPORT-to-GATE latency of %lld cycles beside discovery windows over a full "
+                                 "calendar, beyond 300 (%d of %zu REPORTs)",
+                                 (long long)longest, beyond, samples.size()));
+  env.model.set_latency_limit(300, false);
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
 // Fixed LLIDs at 20 km and 2 km on adjacent phases, which merge into one block, with dynamic load around them
 void fixed_near_far(Env& env) {
   calendar_tables(env.config, 8, 2);
@@ -649,6 +1050,10 @@ const std::vector<TestCase>& calendar_test_cases() {
       {"second_swap_calendar", 10000000, second_swap_calendar},
       {"trim_and_refund", 8000000, trim_and_refund},
       {"deregistration_fixed", 8000000, deregistration_fixed},
+      {"deregistration_fixed_rogue", 6000000, deregistration_fixed_rogue},
+      {"sched_stop_fixed", 8000000, sched_stop_fixed},
+      {"calendar_handover_loaded", 12000000, calendar_handover_loaded},
+      {"discovery_full_calendar", 10000000, discovery_full_calendar},
       {"fixed_near_far", 6000000, fixed_near_far},
       {"fixed_20km", 6000000, fixed_20km},
   };

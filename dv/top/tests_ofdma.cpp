@@ -266,7 +266,9 @@ void ofdma_equal_rtt(OfdmaEnv& env) {
   latency_figures(env);
 }
 
-void ofdma_shared_frame_move(OfdmaEnv& env) {
+// GATEs made late by jumbo frames downstream are moved out of their frames. With cancelled_frames set, a frame that
+// every member left must retire without a missing-burst event, as a frame with no live member does.
+void jumbo_frame_moves(OfdmaEnv& env, bool cancelled_frames) {
   OfdmaConfig& config = env.config;
   reference_settings(config);
   ofdma_tables(config, 4);
@@ -278,11 +280,17 @@ void ofdma_shared_frame_move(OfdmaEnv& env) {
   env.model.set_gate_timeout(8000);
   env.free_global_counter(MO_COUNT_GATE_MOVES);
   env.free_global_counter(MO_COUNT_LATE_GATE_DROPS);
-  env.free_global_counter(MO_COUNT_MISSING_BURSTS);
   env.free_llid_counter(MO_STAT_BURSTS_BAD);
+  if (cancelled_frames) {
+    env.model.retire_dead_frames(true);
+    env.free_llid_counter(MO_STAT_BURSTS_OK);
+  } else {
+    env.free_global_counter(MO_COUNT_MISSING_BURSTS);
+  }
   // A frame whose only member moved still has its entry and strobe
   env.us_source.allow_stray_strobes(true);
   if (!start(env)) return;
+  if (cancelled_frames) env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_MISSING_BURST);
   start_load(env, 0.1);
   env.run(300 * MICROSECOND);
 
@@ -308,10 +316,86 @@ void ofdma_shared_frame_move(OfdmaEnv& env) {
                          "beyond the latency bound %d, grants never sent %d",
                          env.upstream.frames_with_holes(), env.model.figures().late_placed,
                          env.model.figures().slow_gates, env.model.figures().dropped));
+  if (cancelled_frames) {
+    // The strobes no GATE explains belong to frames whose every member was moved or dropped
+    uint64_t expected = env.model.counts().global[MO_COUNT_MISSING_BURSTS];
+    bool cause = env.read(MO_REG_IRQ_CAUSE) >> MO_IRQ_MISSING_BURST & 1;
+    status().figure(format("frames that every member left %d, COUNT_MISSING_BURSTS %u (model %llu), "
+                           "IRQ_CAUSE.MISSING_BURST %d",
+                           env.us_source.stray_strobes(), missing, (unsigned long long)expected, cause));
+    require(env.us_source.stray_strobes() > 0, "no frame lost every member to a move");
+    require(missing == expected, format("COUNT_MISSING_BURSTS is %u after %d frames lost every member, the model "
+                                        "expects %llu",
+                                        missing, env.us_source.stray_strobes(), (unsigned long long)expected));
+    require(cause == (expected > 0), format("IRQ_CAUSE.MISSING_BURST is %d with %llu missing frames in the model",
+                                            cause, (unsigned long long)expected));
+  }
   env.finish();
   wait_figures(env);
   frame_figures(env);
   onu_figures(env);
+}
+
+void ofdma_shared_frame_move(OfdmaEnv& env) { jumbo_frame_moves(env, false); }
+
+void ofdma_cancelled_frame(OfdmaEnv& env) { jumbo_frame_moves(env, true); }
+
+// Each live member's result in its LLID's counters, with one ONU kept from sending for a while so that its frames go
+// missing
+void ofdma_member_counters(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int onus = 8;
+  ofdma_tables(config, onus);
+  for (int index = 0; index < onus; index++) config.llid[index].poll_interval = 40;
+  for (int index = 0; index < onus; index++) add_onu(env, (500 + 1500 * index) * CYCLES_PER_TQ + index % 5, 0.1);
+  env.model.set_latency_limit(300, false);
+  env.model.retire_dead_frames(true);
+  env.model.count_member_results(true);
+  if (!start(env)) return;
+  env.run(500 * MICROSECOND);
+  if (env.stopped()) return;
+
+  OfdmaOnu& muted = env.onus[3];
+  muted.set_load(0.0, env.now());
+  env.model.allow_missing_llid(muted.llid(), true);
+  muted.set_mute(true);
+  env.run(600 * MICROSECOND);
+  muted.set_mute(false);
+  muted.set_load(0.1, env.now());
+  env.run(300 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // Counters read once nothing is in flight
+  start_load(env, 0.0);
+  env.run_until([&] { return env.model.quiet(); }, 400 * MICROSECOND, "every frame to retire");
+  if (env.stopped()) return;
+  const ModelCounts& counts = env.model.counts();
+  uint64_t ok_model = 0, bad_model = 0, ok_design = 0, bad_design = 0;
+  std::string differing;
+  for (size_t index = 0; index < env.onus.size() && !env.stopped(); index++) {
+    int llid = env.onus[index].llid();
+    uint32_t ok = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_OK);
+    uint32_t bad = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_BAD);
+    ok_design += ok;
+    bad_design += bad;
+    ok_model += counts.llid[llid][MO_STAT_BURSTS_OK];
+    bad_model += counts.llid[llid][MO_STAT_BURSTS_BAD];
+    if (ok != counts.llid[llid][MO_STAT_BURSTS_OK] || bad != counts.llid[llid][MO_STAT_BURSTS_BAD])
+      differing += format(" LLID %d %u/%u (model %llu/%llu)", llid, ok, bad,
+                          (unsigned long long)counts.llid[llid][MO_STAT_BURSTS_OK],
+                          (unsigned long long)counts.llid[llid][MO_STAT_BURSTS_BAD]);
+  }
+  status().figure(format("member results over %zu LLIDs: BURSTS_OK %llu (model %llu), BURSTS_BAD %llu (model %llu), "
+                         "missing frames %llu, frames %d",
+                         env.onus.size(), (unsigned long long)ok_design, (unsigned long long)ok_model,
+                         (unsigned long long)bad_design, (unsigned long long)bad_model,
+                         (unsigned long long)counts.global[MO_COUNT_MISSING_BURSTS], env.model.figures().frames));
+  require(bad_model > 0, "no member result of the muted ONU was missing");
+  require(differing.empty(), "per-LLID burst counters (BURSTS_OK/BURSTS_BAD) differ from the members' results:" +
+                                 differing);
+  env.finish();
+  frame_figures(env);
+  latency_figures(env);
 }
 
 void ofdma_saturated(OfdmaEnv& env) {
@@ -1011,6 +1095,67 @@ void ofdma_deregistration_outstanding(OfdmaEnv& env) {
   latency_figures(env);
 }
 
+// LLID 0 alone in one reservation frame and LLIDs 1 and 2 together in another. Each of 0 and 1 is deregistered once
+// its reservation GATE has left, so its ONU drops the grant. The first frame then has no live member and retires
+// without an event, and the second is judged by LLID 2, which sends on time.
+void ofdma_reservation_deregistered(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int fixed = 3;
+  const Cycle rtts[] = {3000 * CYCLES_PER_TQ, 7000 * CYCLES_PER_TQ + 1, 11000 * CYCLES_PER_TQ + 3};
+  for (Cycle rtt : rtts) add_onu(env, rtt, 0.01, 8);
+  add_background(env, fixed);
+  fixed_class(config, fixed);
+  env.model.set_latency_limit(300, false);
+  env.model.retire_dead_frames(true);
+  env.free_llid_counter(MO_STAT_BURSTS_OK);
+  env.free_llid_counter(MO_STAT_BURSTS_BAD);
+  CalendarBank bank = {{0, 1000, 1500}, {1, 4500, 1500}, {2, 4500, 1000}};
+  OfdmaCalendar calendar(env);
+  if (!calendar_bring_up(env, calendar, bank)) return;
+  if (!register_in_order(env, fixed)) return;
+  env.run(500 * MICROSECOND);
+  if (env.stopped()) return;
+
+  Cycle last_gate[NUM_LLIDS] = {};
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode == OPCODE_GATE && !message.discovery() && frame.llid < NUM_LLIDS)
+      last_gate[frame.llid] = frame.sof_cycle;
+  };
+  const Cycle lead = CYCLES_PER_TQ * static_cast<Cycle>(config.release_lead_tq);
+  for (int llid = 0; llid < 2 && !env.stopped(); llid++) {
+    Cycle since = env.now();
+    env.run_until([&] { return last_gate[llid] > since; }, 400 * MICROSECOND,
+                  format("a reservation GATE for LLID %d", llid));
+    if (env.stopped()) return;
+    uint32_t missing = env.read(MO_REG_COUNT(MO_COUNT_MISSING_BURSTS));
+    uint32_t damaged = env.read(MO_REG_COUNT(MO_COUNT_DAMAGED_FIXED));
+    env.write(MO_REG_IRQ_CAUSE, (1u << MO_IRQ_MISSING_BURST) | (1u << MO_IRQ_EARLY_LATE));
+    env.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
+    env.model.deregister(llid, env.now());
+    Cycle deregistered = env.now();
+
+    // Every frame released before the deregistration has passed
+    env.run(lead + 4 * config.frame_cycles() + 20000);
+    if (env.stopped()) return;
+    uint32_t missing_rise = env.read(MO_REG_COUNT(MO_COUNT_MISSING_BURSTS)) - missing;
+    uint32_t damaged_rise = env.read(MO_REG_COUNT(MO_COUNT_DAMAGED_FIXED)) - damaged;
+    uint32_t cause = env.read(MO_REG_IRQ_CAUSE);
+    status().figure(format("LLID %d deregistered %lld cycles after its reservation GATE left (%s): missing bursts "
+                           "+%u, damaged fixed +%u, IRQ_CAUSE 0x%03x",
+                           llid, (long long)(deregistered - last_gate[llid]),
+                           llid == 0 ? "its frame's only member" : "LLID 2 still sends in its frame", missing_rise,
+                           damaged_rise, cause));
+    require(missing_rise == 0 && damaged_rise == 0 && !(cause >> MO_IRQ_MISSING_BURST & 1),
+            format("reservation frame of deregistered LLID %d gave %u missing-burst and %u damaged-fixed events "
+                   "(IRQ_CAUSE 0x%03x)",
+                   llid, missing_rise, damaged_rise, cause));
+  }
+  env.downstream_hook = nullptr;
+  calendar_finish(env, calendar);
+  calendar_figures(calendar);
+  frame_figures(env);
+}
+
 void ofdma_reset_mid_traffic(OfdmaEnv& env) {
   OfdmaConfig& config = env.config;
   ofdma_tables(config, 4);
@@ -1243,6 +1388,9 @@ const std::vector<OfdmaTestCase>& ofdma_test_cases() {
       {"ofdma_reset_mid_traffic", 9000000, ofdma_reset_mid_traffic},
       {"ofdma_live_reconfiguration", 9000000, ofdma_live_reconfiguration},
       {"ofdma_rogue_burst", 6000000, ofdma_rogue_burst},
+      {"ofdma_cancelled_frame", 6000000, ofdma_cancelled_frame},
+      {"ofdma_reservation_deregistered", 9000000, ofdma_reservation_deregistered},
+      {"ofdma_member_counters", 6000000, ofdma_member_counters},
   };
   return cases;
 }
