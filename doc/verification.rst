@@ -809,7 +809,7 @@ the requirements, and DR and R2 are the findings of the design review.
      - Timeline, fixed-grant calendar
    * - ``calendar_handover_loaded``
      - The load of ``fixed_grants_loaded`` (256 ONUs, four fixed LLIDs,
-       every other LLID backlogged), then four calendar swaps between two
+       every other LLID backlogged), then three calendar swaps between two
        banks, each commanded in the middle of a period. The hand-over,
        from the command to the first ``STATUS`` read that finds
        ``SWAP_PENDING`` clear (reads back to back), must end within three

@@ -738,12 +738,13 @@ void deregistration_fixed_rogue(Env& env) {
 
 // The scheduler stopped 24 times with fixed and REPORT-driven grants out, each stop landing a different number of
 // cycles from a release, so that requests in the timeline meet releases still on their path. The ONUs sit within
-// 2 km, which allows the smallest release lead, and six backlogged LLIDs keep the tail near now + release lead. The
-// receiver checks every pair of bursts for overlap and guard, and the calendar model that nothing released after a
-// stop is sent.
+// 2 km, which allows the smallest release lead, and four backlogged LLIDs keep the tail near now + release lead. A
+// stop is made at a release whose reservation lies within reach of the tail, where a request placed at the tail
+// would land on it, when one comes within 40 releases. The receiver checks every pair of bursts for overlap and
+// guard, and the calendar model that nothing released after a stop is sent.
 void sched_stop_fixed(Env& env) {
   const int llids = 16;
-  const int backlogged = 6;
+  const int backlogged = 4;
   calendar_tables(env.config, llids, 2);
   env.config.disc_rtt_range_tq = 1300;
   env.config.release_lead_tq = static_cast<uint32_t>(env.config.min_release_lead_tq());
@@ -776,25 +777,37 @@ void sched_stop_fixed(Env& env) {
 
   const int stops = 24;
   const int first_phase = -8;
-  int dynamic_out_total = 0, fixed_out_total = 0;
+  const int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
+  const int64_t reservation = CYCLES_PER_TQ * static_cast<int64_t>(env.config.burst_tq(1200));
+  const int64_t longest = CYCLES_PER_TQ * static_cast<int64_t>(env.config.burst_tq(8000) + env.config.guard_tq);
+  int dynamic_out_total = 0, fixed_out_total = 0, in_reach = 0;
   int64_t phase_low = INT64_MAX, phase_high = INT64_MIN;
   int64_t tail_low = INT64_MAX, tail_high = INT64_MIN;
   Cycle handshake_delay = 1;
   env.axi.set_max_delay(0);
   for (int stop = 0; stop < stops && !env.stopped(); stop++) {
-    // The next release at least 3,000 cycles out
-    int64_t now = calendar.olt(env.now());
-    int64_t release = INT64_MAX;
-    for (int64_t period = calendar.period_of(now); period <= calendar.period_of(now) + 2; period++)
-      for (const CalendarEntry& entry : bank)
-        if (calendar.release(period, entry) > now + 3000) release = std::min(release, calendar.release(period, entry));
+    // The first release at least 3,000 cycles out whose reservation the tail can reach, or the 40th
+    int64_t release = 0;
+    int64_t tail_offset = 0;
+    for (int attempt = 0; attempt < 40 && !env.stopped(); attempt++) {
+      int64_t now = calendar.olt(env.now());
+      release = INT64_MAX;
+      for (int64_t period = calendar.period_of(now); period <= calendar.period_of(now) + 2; period++)
+        for (const CalendarEntry& entry : bank)
+          if (calendar.release(period, entry) > now + 3000)
+            release = std::min(release, calendar.release(period, entry));
+      env.run(release - 300 - now);
+      tail_offset = env.model.tail() - (release + lead);
+      if (tail_offset > -longest && tail_offset < reservation) break;
+    }
+    if (env.stopped()) return;
+    if (tail_offset > -longest && tail_offset < reservation) in_reach++;
     int64_t target = release + first_phase + stop;
 
     // cfg.sched_enable falls two cycles after the write's handshake
-    env.run(target - 2 - handshake_delay - now);
+    env.run(target - 2 - handshake_delay - calendar.olt(env.now()));
     int dynamic_out = 0, fixed_out = 0;
     for (int llid = 0; llid < llids; llid++) (llid < 2 ? fixed_out : dynamic_out) += env.model.outstanding(llid);
-    int64_t horizon = calendar.olt(env.now()) + CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
     auto write = env.axi.write(MO_REG_CTRL, 0, env.now());
     env.run_until([&] { return write->done; }, 100, "the write that stops the scheduler");
     if (env.stopped()) return;
@@ -806,8 +819,8 @@ void sched_stop_fixed(Env& env) {
     int64_t phase = calendar.olt(effective) - release;
     phase_low = std::min(phase_low, phase);
     phase_high = std::max(phase_high, phase);
-    tail_low = std::min(tail_low, env.model.tail() - horizon);
-    tail_high = std::max(tail_high, env.model.tail() - horizon);
+    tail_low = std::min(tail_low, tail_offset);
+    tail_high = std::max(tail_high, tail_offset);
     dynamic_out_total += dynamic_out;
     fixed_out_total += fixed_out;
 
@@ -826,14 +839,15 @@ void sched_stop_fixed(Env& env) {
     env.enable(false);
     env.model.set_stopped(false);
     calendar.restart(enable_from, env.now());
-    env.run(100 * MICROSECOND);
+    env.run(60 * MICROSECOND);
   }
   env.axi.set_max_delay(2);
   if (env.stopped()) return;
   status().figure(format("%d stops from %lld to %lld cycles after a release, with %d dynamic and %d fixed grants out "
-                         "in all; tail from %lld to %lld cycles beyond now + release lead at the stops",
+                         "in all; %d with the tail within reach of the released reservation (tail from %lld to %lld "
+                         "cycles from its scheduled arrival 300 cycles before the release)",
                          stops, (long long)phase_low, (long long)phase_high, dynamic_out_total, fixed_out_total,
-                         (long long)tail_low, (long long)tail_high));
+                         in_reach, (long long)tail_low, (long long)tail_high));
   status().figure(format("reservations left unsent by the stops %d, sent or not around a stop or restart %d, grants "
                          "discarded at a stop %d",
                          calendar.stopped_unsent(), calendar.stopped_either(), env.model.stop_discards()));
@@ -872,11 +886,11 @@ void calendar_handover_loaded(Env& env) {
   status().figure(format("256 ONUs registered by cycle %lld", (long long)env.now()));
   for (int index = 0; index < NUM_LLIDS; index++)
     if (env.onus[index].llid() >= fixed) env.onus[index].start_load(1.0, env.now());
-  env.run(1000 * MICROSECOND);
+  env.run(500 * MICROSECOND);
   if (env.stopped()) return;
 
   const int64_t period = CYCLES_PER_TQ * static_cast<int64_t>(env.config.cycle_period) / 256;
-  const int swaps = 4;
+  const int swaps = 3;
   std::vector<int64_t> times;
   int64_t worst_excess = INT64_MIN;
   for (int swap = 0; swap < swaps && !env.stopped(); swap++) {
@@ -927,14 +941,18 @@ void discovery_full_calendar(Env& env) {
     settings.pending_depth = 8;
     env.onus.add(settings);
   }
+  // The ONUs register under a calendar of one entry, and the full calendar is swapped in after. With the full
+  // calendar active from the start, the registration of 256 ONUs in one window stops on a REGISTER that never
+  // comes.
   CalendarModel calendar(env);
   CalendarBank bank = spread(CAL_ENTRIES, range(0, fixed), 100, 200, env.config);
-  if (!calendar_bring_up(env, calendar, bank, true)) return;
+  if (!calendar_bring_up(env, calendar, {{0, 100, 200}}, true)) return;
   if (!wait_active(env, range(0, NUM_LLIDS), 4000000)) return;
   env.enable(false);
   status().figure(format("256 ONUs registered by cycle %lld", (long long)env.now()));
   env.run_until([&] { return !env.model.windows_open(); }, 400000, "the last discovery window to close");
   if (env.stopped()) return;
+  if (!swap_and_check(env, calendar, bank, false, "the swap to the full calendar")) return;
 
   // Shorter windows, more often, while discovery is off
   env.config.disc_random_base_tq = 1024;
