@@ -843,8 +843,10 @@ the requirements, and DR and R2 are the findings of the design review.
      - burst monitor, stale entries
    * - ``watchdog_under_load``
      - 256 ONUs registered, 64 of them flooding the upstream with REPORTs
-       and the rest answering polls, with a watchdog timeout of 80,000 TQ.
-       Three flooding ONUs go silent 3,000 cycles apart. Each LLID's
+       and the rest answering polls, with a watchdog timeout of 120,000 TQ.
+       The service interval is not checked, because the long discovery
+       windows that register 256 ONUs hold idle LLIDs ungranted for longer.
+       Three idle ONUs go silent 3,000 cycles apart. Each LLID's
        deregistration event (``irq_o`` on the deregistration cause, less
        its three cycles) must come at most the timeout plus 1,470 cycles
        (the walk bound of the deregistration section at 256 LLIDs under

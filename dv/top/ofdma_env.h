@@ -21,6 +21,8 @@ class OfdmaEnv : public EnvBase {
   bool bring_up(bool discovery = true, const std::function<void()>& extra_tables = nullptr);
   bool register_onus(Cycle timeout);
   Cycle swap_limit() const override;
+  // Stops the load, discovery and polls and waits until nothing is in flight
+  bool quiesce();
   void finish();
 
   // Counters the design may count where the model cannot tell, such as GATE moves in a test that provokes them
@@ -43,7 +45,6 @@ class OfdmaEnv : public EnvBase {
 
  private:
   void trace_gate(const DownstreamFrame& frame, const DownstreamMpcp& message);
-  bool quiesce();
   void check_counters();
   void check_interrupts();
 

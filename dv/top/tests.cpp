@@ -1495,9 +1495,9 @@ void mpcpdu_flood_ds_stall(Env& env) {
   traffic_figures(env);
 }
 
-// Three LLIDs of 256 go silent, a few thousand cycles apart, while 64 others flood the upstream with REPORTs and the
-// rest answer their polls. Each must be deregistered within the watchdog timeout plus the walk's bound under load,
-// counted from its last MPCPDU.
+// Three idle LLIDs of 256 go silent, a few thousand cycles apart, while 64 others flood the upstream with REPORTs and
+// the rest answer their polls. Each must be deregistered within the watchdog timeout plus the walk's bound under
+// load, counted from its last MPCPDU.
 void watchdog_under_load(Env& env) {
   default_tables(env.config, NUM_LLIDS);
   env.config.sla[0].max_window = 2000;
@@ -1505,8 +1505,8 @@ void watchdog_under_load(Env& env) {
   env.config.disc_random_base_tq = 0xC000;
   env.config.disc_max_exponent = 0;
   // A round of 64 flood bursts and the polls of the others take about 10,000 TQ, and an idle LLID is polled every
-  // 25,600 TQ. Under the flood the sweep falls behind, and idle LLIDs have been seen unpolled for 320,000 cycles,
-  // so the service interval is not checked here and the timeout leaves room for that.
+  // 25,600 TQ. The long windows that register 256 ONUs hold idle LLIDs ungranted for more than 320,000 cycles, so
+  // the service interval is not checked here, and the timeout leaves room for that.
   env.config.watchdog_timeout_tq = 120000;
   for (int index = 0; index < NUM_LLIDS; index++) env.config.llid[index].service_interval = 1800;
   env.model.set_service_check(false);
@@ -1547,7 +1547,7 @@ void watchdog_under_load(Env& env) {
     if (rise < 0 && env.top->irq_o) rise = now;
   };
 
-  const int silent_onus[] = {17, 40, 63};
+  const int silent_onus[] = {100, 180, 250};
   std::vector<int> silent_llids;
   for (int onu : silent_onus) {
     env.onus[onu].set_silent(true);

@@ -946,7 +946,8 @@ void discovery_full_calendar(Env& env) {
   // comes.
   CalendarModel calendar(env);
   CalendarBank bank = spread(CAL_ENTRIES, range(0, fixed), 100, 200, env.config);
-  if (!calendar_bring_up(env, calendar, {{0, 100, 200}}, true)) return;
+  // Its entry matches none of the full calendar's, so every GATE tells which calendar a period used
+  if (!calendar_bring_up(env, calendar, {{0, 150, 200}}, true)) return;
   if (!wait_active(env, range(0, NUM_LLIDS), 4000000)) return;
   env.enable(false);
   status().figure(format("256 ONUs registered by cycle %lld", (long long)env.now()));

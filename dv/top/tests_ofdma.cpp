@@ -366,9 +366,7 @@ void ofdma_member_counters(OfdmaEnv& env) {
   if (env.stopped()) return;
 
   // Counters read once nothing is in flight
-  start_load(env, 0.0);
-  env.run_until([&] { return env.model.quiet(); }, 400 * MICROSECOND, "every frame to retire");
-  if (env.stopped()) return;
+  if (!env.quiesce()) return;
   const ModelCounts& counts = env.model.counts();
   uint64_t ok_model = 0, bad_model = 0, ok_design = 0, bad_design = 0;
   std::string differing;
