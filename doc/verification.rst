@@ -843,7 +843,8 @@ the requirements, and DR and R2 are the findings of the design review.
      - burst monitor, stale entries
    * - ``watchdog_under_load``
      - 256 ONUs registered, 64 of them flooding the upstream with REPORTs
-       and the rest answering polls, with a watchdog timeout of 120,000 TQ.
+       and the rest answering polls every 128 TQ at most, with a watchdog
+       timeout of 120,000 TQ.
        The service interval is not checked, because the long discovery
        windows that register 256 ONUs hold idle LLIDs ungranted for longer.
        Three idle ONUs go silent 3,000 cycles apart. Each LLID's

@@ -1504,11 +1504,14 @@ void watchdog_under_load(Env& env) {
   env.config.sla[1].max_window = 1800;
   env.config.disc_random_base_tq = 0xC000;
   env.config.disc_max_exponent = 0;
-  // A round of 64 flood bursts and the polls of the others take about 10,000 TQ, and an idle LLID is polled every
-  // 25,600 TQ. The long windows that register 256 ONUs hold idle LLIDs ungranted for more than 320,000 cycles, so
-  // the service interval is not checked here, and the timeout leaves room for that.
+  // Idle LLIDs are polled as often as the sweep can, every 128 TQ at most, so that their polls add to the MPCPDUs
+  // of the 64 flooding LLIDs. The long windows that register 256 ONUs hold idle LLIDs ungranted for more than
+  // 320,000 cycles, so the service interval is not checked here, and the timeout leaves room for that.
   env.config.watchdog_timeout_tq = 120000;
-  for (int index = 0; index < NUM_LLIDS; index++) env.config.llid[index].service_interval = 1800;
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    env.config.llid[index].poll_interval = 2;
+    env.config.llid[index].service_interval = 1800;
+  }
   env.model.set_service_check(false);
   const int flooding = 64;
   add_onus(env, NUM_LLIDS, 0.0);
