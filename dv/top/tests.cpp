@@ -1615,7 +1615,10 @@ void watchdog_under_load(Env& env) {
     require(!env.model.active(llid), format("LLID %d still active in the model after its watchdog", llid));
   require(busiest < timeout, "a busy LLID went longer than the watchdog timeout between MPCPDUs");
 
+  // The quiet tables at the end have a service interval that the swap check holds against this timeout
   for (int index = 0; index < flooding; index++) env.onus[index].set_report_flood(false);
+  env.config.watchdog_timeout_tq = 5000000;
+  env.write(MO_REG_WATCHDOG_TIMEOUT, env.config.watchdog_timeout_tq);
   env.finish();
   traffic_figures(env);
 }

@@ -780,7 +780,7 @@ void sched_stop_fixed(Env& env) {
   const int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
   const int64_t reservation = CYCLES_PER_TQ * static_cast<int64_t>(env.config.burst_tq(1200));
   const int64_t longest = CYCLES_PER_TQ * static_cast<int64_t>(env.config.burst_tq(8000) + env.config.guard_tq);
-  int dynamic_out_total = 0, fixed_out_total = 0, in_reach = 0;
+  int made = 0, dynamic_out_total = 0, fixed_out_total = 0, in_reach = 0;
   int64_t phase_low = INT64_MAX, phase_high = INT64_MIN;
   int64_t tail_low = INT64_MAX, tail_high = INT64_MIN;
   Cycle handshake_delay = 1;
@@ -800,7 +800,7 @@ void sched_stop_fixed(Env& env) {
       tail_offset = env.model.tail() - (release + lead);
       if (tail_offset > -longest && tail_offset < reservation) break;
     }
-    if (env.stopped()) return;
+    if (env.stopped()) break;
     if (tail_offset > -longest && tail_offset < reservation) in_reach++;
     int64_t target = release + first_phase + stop;
 
@@ -810,12 +810,13 @@ void sched_stop_fixed(Env& env) {
     for (int llid = 0; llid < llids; llid++) (llid < 2 ? fixed_out : dynamic_out) += env.model.outstanding(llid);
     auto write = env.axi.write(MO_REG_CTRL, 0, env.now());
     env.run_until([&] { return write->done; }, 100, "the write that stops the scheduler");
-    if (env.stopped()) return;
+    if (env.stopped()) break;
     Cycle handshake = std::max(write->address_cycle, write->data_cycle);
     handshake_delay = handshake - write->issue_cycle;
     Cycle effective = handshake + 2;
     env.model.set_stopped(true);
     calendar.stop(effective);
+    made++;
     int64_t phase = calendar.olt(effective) - release;
     phase_low = std::min(phase_low, phase);
     phase_high = std::max(phase_high, phase);
@@ -832,7 +833,7 @@ void sched_stop_fixed(Env& env) {
           return env.now() - last_report > 3000 && !env.us_source.pending();
         },
         1000 * MICROSECOND, "every grant out before the stop to complete");
-    if (env.stopped()) return;
+    if (env.stopped()) break;
     require(!MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env.read(MO_REG_STATUS)),
             "STATUS.SCHED_RUNNING set while the scheduler is stopped");
     Cycle enable_from = env.now();
@@ -841,16 +842,17 @@ void sched_stop_fixed(Env& env) {
     calendar.restart(enable_from, env.now());
     env.run(60 * MICROSECOND);
   }
+  // The figures cover the stops made so far, also when a check has stopped the run
   env.axi.set_max_delay(2);
-  if (env.stopped()) return;
   status().figure(format("%d stops from %lld to %lld cycles after a release, with %d dynamic and %d fixed grants out "
                          "in all; %d with the tail within reach of the released reservation (tail from %lld to %lld "
                          "cycles from its scheduled arrival 300 cycles before the release)",
-                         stops, (long long)phase_low, (long long)phase_high, dynamic_out_total, fixed_out_total,
+                         made, (long long)phase_low, (long long)phase_high, dynamic_out_total, fixed_out_total,
                          in_reach, (long long)tail_low, (long long)tail_high));
   status().figure(format("reservations left unsent by the stops %d, sent or not around a stop or restart %d, grants "
                          "discarded at a stop %d",
                          calendar.stopped_unsent(), calendar.stopped_either(), env.model.stop_discards()));
+  if (env.stopped()) return;
   env.upstream_hook = nullptr;
   calendar_finish(env, calendar);
   calendar_figures(env, calendar);
@@ -973,7 +975,8 @@ void discovery_full_calendar(Env& env) {
   env.enable(true);
   env.run(1200000);
   env.enable(false);
-  if (env.stopped()) return;
+
+  // The figures are printed for the samples taken so far, also when a check has stopped the run
   std::vector<Cycle> samples(env.model.latencies().begin() + static_cast<long>(first_sample),
                              env.model.latencies().end());
   int windows = env.model.discovery_windows() - windows_before;
@@ -987,6 +990,7 @@ void discovery_full_calendar(Env& env) {
   status().figure(format("%d discovery windows over %d calendar entries: REPORT-to-GATE max %lld cycles, mean %.1f "
                          "cycles over %zu REPORTs, %d beyond 300 cycles",
                          windows, CAL_ENTRIES, (long long)longest, mean, samples.size(), beyond));
+  if (env.stopped()) return;
   require(windows >= 8, format("only %d discovery windows", windows));
   require(longest <= 300, format("REPORT-to-GATE latency of %lld cycles beside discovery windows over a full "
                                  "calendar, beyond 300 (%d of %zu REPORTs)",
