@@ -822,9 +822,10 @@ the requirements, and DR and R2 are the findings of the design review.
      - calendar hand-over
    * - ``discovery_full_calendar``
      - 256 ONUs, 32 fixed LLIDs with one entry each in a full calendar of
-       32 entries, and the other 224 LLIDs backlogged. Discovery windows of
-       13,656 TQ every 20,000 TQ for 1.2 million cycles, with every ONU
-       registered. Every REPORT-to-GATE latency in that time, idle
+       32 entries, and the other 224 LLIDs backlogged. The ONUs register
+       under a calendar of one entry, and the full calendar is swapped in
+       after. Discovery windows of 13,656 TQ every 20,000 TQ for 1.2 million
+       cycles from the start of the load, with every ONU registered. Every REPORT-to-GATE latency in that time, idle
        downstream, must be at most 300 cycles, and the test prints the max
        and mean.
      - UC1, discovery windows over reservations

@@ -963,15 +963,12 @@ void discovery_full_calendar(Env& env) {
   env.write(MO_REG_DISC_RANDOM, MO_FIELD_SET(MO_DISC_RANDOM_BASE, env.config.disc_random_base_tq) |
                                     MO_FIELD_SET(MO_DISC_RANDOM_MAX_EXPONENT, env.config.disc_max_exponent));
   env.write(MO_REG_DISC_PERIOD, env.config.disc_period_tq);
-  for (int index = 0; index < NUM_LLIDS; index++)
-    if (env.onus[index].llid() >= fixed) env.onus[index].start_load(0.05, env.now());
-  env.run(300 * MICROSECOND);
-  if (env.stopped()) return;
-
-  // Every sample is kept, and the bound is checked at the end
+  // Every sample is kept from the start of the load, and the bound is checked at the end
   env.model.set_latency_limit(1000000, false);
   size_t first_sample = env.model.latencies().size();
   int windows_before = env.model.discovery_windows();
+  for (int index = 0; index < NUM_LLIDS; index++)
+    if (env.onus[index].llid() >= fixed) env.onus[index].start_load(0.05, env.now());
   env.enable(true);
   env.run(1200000);
   env.enable(false);
