@@ -43,7 +43,12 @@ TESTS := \
   trim_and_refund:132 \
   deregistration_fixed:133 \
   fixed_near_far:134 \
-  fixed_20km:135
+  fixed_20km:135 \
+  sched_stop_fixed:136 \
+  calendar_handover_loaded:137 \
+  discovery_full_calendar:138 \
+  deregistration_fixed_rogue:139 \
+  watchdog_under_load:140
 
 OFDMA_TESTS := \
   ofdma_three_onu:201 \
@@ -64,7 +69,10 @@ OFDMA_TESTS := \
   ofdma_rogue_burst:215 \
   ofdma_reservation_spacing:217 \
   ofdma_fast_grant_loaded:218 \
-  ofdma_ds_backpressure:219
+  ofdma_ds_backpressure:219 \
+  ofdma_cancelled_frame:220 \
+  ofdma_reservation_deregistered:221 \
+  ofdma_member_counters:222
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h
