@@ -1089,8 +1089,66 @@ module tb_config_tables;
 
     // The gap across the period's end is the only one that holds a minimum grant
     calendar_case("thirty-two packed reservations", packed_calendar(CAL_ENTRIES), "");
+
+    exact_gap_cases();
     write_calendar(empty_calendar());
     swap_and_wait(1'b1);
+  endtask
+
+  // The only gap that holds a minimum grant is exactly that grant's burst, two
+  // guard times and 2 TQ, and the same calendar with that gap 1 TQ shorter is
+  // refused. The reservations after the gap fill the period tightly, and the
+  // last one grows until the gap across the period's end is too short too.
+  task automatic exact_gap_cases();
+    calendar_t entries;
+    calendar_t short_gap;
+    longint    period_tq;
+    longint    minimum;
+    longint    spacing;
+    int        bytes;
+    int        phase;
+    int        count;
+    bit        built;
+
+    period_tq = longint'(cfg.cycle_period) / 256;
+    minimum = burst_tq(cfg.min_grant_bytes) + 2 * longint'(cfg.guard_tq) + 2;
+    bytes = 64;
+    while (bytes < 60_000 &&
+           longint'(CAL_ENTRIES - 2) * (burst_tq(bytes) + longint'(cfg.guard_tq) + 1) + minimum +
+           burst_tq(bytes) < period_tq) begin
+      bytes += 64;
+    end
+    spacing = burst_tq(bytes) + longint'(cfg.guard_tq) + 1;
+
+    entries = empty_calendar();
+    entries[0] = reservation(1, 0, bytes);
+    phase = int'(burst_tq(bytes) + minimum);
+    entries[1] = reservation(2, phase, bytes);
+    count = 2;
+    while (count < CAL_ENTRIES - 1 && longint'(phase) + 2 * spacing + minimum < period_tq) begin
+      phase += int'(spacing);
+      entries[count] = reservation(count % 4, phase, bytes);
+      count++;
+    end
+    phase += int'(spacing);
+
+    built = 1'b0;
+    for (int last_bytes = 0; last_bytes <= 60_000 && !built; last_bytes += 8) begin
+      entries[count] = reservation(3, phase, last_bytes);
+      short_gap = entries;
+      for (int index = 1; index <= count; index++) begin
+        short_gap[index].phase_tq = entries[index].phase_tq - 1'b1;
+      end
+      built = calendar_violation(entries, 1'b0) == "" &&
+          calendar_violation(short_gap, 1'b0) == "no gap holds a minimum grant";
+    end
+    if (!built) begin
+      fail("no calendar found whose only gap is exactly a minimum grant's");
+    end
+
+    calendar_case("the only gap exactly a minimum grant's", entries, "");
+    calendar_case("the only gap 1 TQ short of a minimum grant's", short_gap,
+                  "no gap holds a minimum grant");
   endtask
 
   // Reservation count, and the hand-over while the scheduler runs
