@@ -330,8 +330,8 @@ coverage:
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat >/dev/null; \
 	dv/coverage/report --goal $(COVERAGE_GOAL) --exclusions dv/coverage/exclusions --plan dv/coverage/plan \
-	  --known dv/coverage/known_misses \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt $(COVERAGE_DIR)/merged.dat || status=1; \
+	  --known dv/coverage/known_misses --builds dv/coverage/builds \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt $(COVERAGE_DIR)/merged.dat --tests $$data || status=1; \
 	exit $$status
 
 # Mutants

@@ -799,8 +799,8 @@ protocol models document.
 Cover points
 ============
 
-Each cover point is a ``MO_COVER`` in the RTL or a count in the harness, and
-the coverage target reports every one that is never hit.
+Each cover point is a ``MO_COVER`` in the RTL or a cover record of a unit
+testbench, and the coverage target reports every one that is never hit.
 
 .. list-table::
    :header-rows: 1
@@ -855,20 +855,49 @@ the coverage target reports every one that is never hit.
      - each interrupt cause set as it is cleared, a read and write of one
        register in one cycle, each locked register written while running
 
-``dv/coverage/plan`` names the ``MO_COVER`` points that count each point of
-this table, and the coverage target prints every point of the plan with
-their hits. A point that no ``MO_COVER`` counts is printed as not collected
-and does not fail the target. In the last run 51 of the 71 points were
-collected. The points without a ``MO_COVER`` are the parser's drop reasons,
-two reasons in one frame and a payload frame with a bad FCS, the three
-ranging points, the DBA's classes, a REPORT stored as pending and a plain
-refund, the timeline's rounding deltas, a discovery window spanning
-reservations, a move and a burst across the clock wrap, the GATE builder's
-queues offered and a stale drop, the burst monitor's results, rogue and
-stale bursts, the statistics FIFOs full and the locked registers written
-while running. Some unit tests count such cases themselves and fail when
-one is missing (``dba`` and ``crc32``, for example), but the coverage data
-does not hold those counts.
+``dv/coverage/plan`` names what counts each point of this table, and the
+coverage target prints every point of the plan with its hits. Points about
+RTL state are ``MO_COVER`` points (``mo_dba:pending_replaced_c``). Points
+about the stimulus or the outcome the testbench expects are cover records
+of a unit testbench (``tb_us_parser:two_reasons_c``), immediate ``cover``
+statements placed where the testbench has checked the case against the
+design. Verilator counts them in the same coverage file as the RTL points,
+under the testbench's file in ``dv/unit/``, so they need no file of their
+own. A point about every member of a set is one record, made once the
+testbench has seen the last member (``tb_registers:every_locked_written_c``
+once every locked register has been written and read back while running).
+
+The cover records are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Testbench
+     - Records
+   * - ``us_parser``
+     - each of the six drop reasons as checked at the drop output, a
+       dropped frame with more than one fault, a payload frame with a bad
+       FCS
+   * - ``ranging``
+     - drift exactly at the threshold, one below it, a drift at or over the
+       threshold while the LLID's alarm is already raised
+   * - ``dba``
+     - a REPORT or sweep operation on an active LLID of each class, a REPORT
+       stored as pending, a refund for the current epoch
+   * - ``timeline``
+     - each rounding delta from 0 to 4 cycles between the earliest time and
+       the placed arrival, a discovery window over a reservation, a moved
+       grant placed, a burst across the clock wrap
+   * - ``gate_builder``
+     - a frame started from each queue, a stale GATE dropped
+   * - ``burst_monitor``
+     - each completion result, a rogue burst, a stale burst
+   * - ``statistics``
+     - every source FIFO seen full (the test fills all of them at once at
+       the end of its overflow case)
+   * - ``registers``
+     - every locked register written and read back while the scheduler runs
 
 Coverage
 ========
@@ -882,10 +911,17 @@ again with coverage under ``build/coverage/``. Either way the reports go to
 ``build/coverage/``: the merged data, the annotated sources and
 ``uncovered.txt``, which lists every point that was missed.
 
-The data holds both builds. The unit tests include ``ofdma_allocator``,
-``timeline_ofdma`` and ``burst_monitor_ofdma``, and the top-level tests run
-one model of ``rtl/mo_tdma.f`` and one of ``rtl/mo_ofdma.f``, so the
-``mo_ofdma_*`` modules and the OFDMA arms of the shared ones are counted.
+The data holds both builds, and the line and branch figures are given for
+each build apart as well as for both together. A build's figure counts the
+points of the files in its list (``rtl/mo_tdma.f`` or ``rtl/mo_ofdma.f``)
+with the data of the tests that run that build's configuration. The
+top-level tests named ``ofdma_`` run the OFDMA model and the others the
+TDMA model. A unit test counts for both builds unless
+``dv/coverage/builds`` names the one it runs, which it does for the tests
+whose modules take the build as a parameter (``timeline`` and
+``timeline_ofdma``, for example) and for ``ofdma_allocator``.
+``config_tables`` and ``gate_builder`` instantiate both builds' modules and
+count for both.
 The line points are block bodies, case items and ``else if`` arms, and the
 branch points are both arms of every ``if`` (a missing ``else`` included)
 and of every ``?:``. A point counts as hit when any instance hits it. Package
@@ -894,10 +930,13 @@ listed as not measured.
 
 The target fails when any of these holds:
 
-* fewer than 90% of the points of ``rtl/`` are hit (macro models left out)
+* fewer than 90% of the points of either build's files are hit by that
+  build's tests (macro models left out)
 * a test left no coverage data, or a module of ``rtl/`` has no points
-* an ``MO_COVER`` point is never hit and is not a known miss, or a known
-  miss is hit
+* an ``MO_COVER`` point or a testbench cover record is never hit and is
+  not a known miss, or a known miss is hit
+* a point of the test plan is not collected, names a point that is not in
+  the data, or has fewer hits than it asks for
 * an exclusion matches no point, matches more than one line, or names a
   point that a test hits
 
@@ -916,13 +955,18 @@ exclusion follows its line when the file above it changes.
      - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in
        ``.ci/run`` on a clean clone of this version
    * - lines and branches of ``rtl/``
-     - 2,109 of 2,138 points (98.6%)
+     - 2,109 of 2,138 points (98.6%), both builds together
+   * - lines and branches per build
+     - not yet measured in a full run, since the per-build figures were
+       added after it
    * - ``MO_COVER`` points
      - every point hit but the 7 known misses and the excluded ones
    * - exclusions
      - 9 (``dv/coverage/exclusions``)
    * - test plan cover points
-     - 51 of 71 collected, every collected one hit but the excluded ones
+     - 51 of 71 collected in that run, every collected one hit but the
+       excluded ones. The other 20 have been collected as testbench cover
+       records since, and have not been through a full coverage run.
    * - tests in the data
      - every unit test and the 35 TDMA and 16 OFDMA top-level tests
 
@@ -936,8 +980,8 @@ out-of-line functions, and the two builds run the same stimulus.
 The cover points that no test reaches yet are listed with their reasons in
 ``dv/coverage/known_misses``. They are printed as known misses and do not
 fail the target, but one that a test hits fails it until it leaves the
-list. The 20 test plan points that are not collected are harness counts
-with no ``MO_COVER`` in the RTL.
+list. A known miss of a testbench cover record names the testbench file
+(``dv/unit/<test>/tb.sv``) in place of the RTL file.
 
 Formal checks
 =============

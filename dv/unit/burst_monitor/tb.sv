@@ -1239,6 +1239,7 @@ module tb_burst_monitor;
     if (rogue_burst !== expected) begin
       fail($sformatf("cycle %0d: rogue_burst_o %b, expected %b", cycle, rogue_burst, expected));
     end
+    if (rogue_burst) rogue_burst_c : cover (1'b1);
     rogue_at.delete(cycle);
 
     // Cancels are refused exactly when they meet a decided entry
@@ -1266,6 +1267,14 @@ module tb_burst_monitor;
       end
       void'(completions[list].pop_front());
       count_completions++;
+      case (completion.result)
+        BURST_ON_TIME: result_on_time_c : cover (1'b1);
+        BURST_EARLY:   result_early_c : cover (1'b1);
+        BURST_LATE:    result_late_c : cover (1'b1);
+        BURST_MISSING: result_missing_c : cover (1'b1);
+        BURST_DROPPED: result_dropped_c : cover (1'b1);
+        default: ;
+      endcase
     end
 
     // Statistics and events come the cycle after an entry retires, in the
@@ -1296,6 +1305,7 @@ module tb_burst_monitor;
                           stat.amount !== 16'd1)) begin
         fail($sformatf("cycle %0d: stat %p, expected %p", cycle, stat, record));
       end
+      if (stale_burst) stale_burst_c : cover (1'b1);
       record_damaged = record.damaged;
     end
 

@@ -584,6 +584,18 @@ module tb_dba;
       refill(word, operation);
       model[llid] = word;
     end
+
+    // Harness cover records
+    if (word.active && request.kind inside {KIND_REPORT, KIND_SWEEP}) begin
+      case (operation.sla.sla_class)
+        CLASS_DISABLED:    class_disabled_c : cover (1'b1);
+        CLASS_FIXED:       class_fixed_c : cover (1'b1);
+        CLASS_ASSURED:     class_assured_c : cover (1'b1);
+        CLASS_BEST_EFFORT: class_best_effort_c : cover (1'b1);
+        default: ;
+      endcase
+    end
+
     unique case (request.kind)
       KIND_ACTIVATE: begin
         word = '{default: '0};
@@ -607,6 +619,7 @@ module tb_dba;
         end else if (word.in_service) begin
           if (word.pending_valid) reports_replaced++;
           reports_pending++;
+          report_pending_c : cover (1'b1);
           word.pending_valid = 1'b1;
           word.pending = request.lengths;
           model[llid] = word;
@@ -663,6 +676,7 @@ module tb_dba;
       end
       KIND_REFUND: begin
         if (same_epoch && operation.sla.sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) begin
+          refund_c : cover (1'b1);
           word.cir = add_clamped(word.cir, request.bytes, operation.sla.cir_depth);
         end
         if (same_epoch && operation.sla.sla_class == CLASS_BEST_EFFORT) begin

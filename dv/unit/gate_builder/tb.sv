@@ -1014,6 +1014,12 @@ module tb_gate_builder;
       if (refuse_left != 0) refuse_left--;
     end
     if (ctl_started) begin
+      case (queue_of(frame_item))
+        Q_IMMEDIATE: offered_immediate_c : cover (1'b1);
+        Q_TIMED:     offered_timed_c : cover (1'b1);
+        Q_SMALL:     offered_small_c : cover (1'b1);
+        default:     offered_register_c : cover (1'b1);
+      endcase
       queue_pop(queue_of(frame_item));
       sent_ids.push_back(frame_item.id);
       start_wait = 1'b0;
@@ -1032,6 +1038,7 @@ module tb_gate_builder;
         dropped_ids.push_back(expect_choice.item.id);
         drops_seen++;
         if (expect_choice.item.desc.kind == GRANT_FIXED && !is_stale_at_choice) fixed_drops_seen++;
+        if (is_stale_at_choice) stale_drop_c : cover (1'b1);
         if (expect_late_drop) late_drops_seen++;
         retire(expect_choice.item);
       end else begin

@@ -146,6 +146,14 @@ module tb_ranging;
     end
     difference = int'(rtt) - int'(reference_rtt[llid]);
     if (difference < 0) difference = -difference;
+
+    // Harness cover records
+    if (!set_reference && difference == THRESHOLD) drift_at_threshold_c : cover (1'b1);
+    if (!set_reference && difference == THRESHOLD - 1) drift_below_threshold_c : cover (1'b1);
+    if (!set_reference && difference >= THRESHOLD && alarmed[llid]) begin
+      second_alarm_suppressed_c : cover (1'b1);
+    end
+
     if (!set_reference && difference >= THRESHOLD && !alarmed[llid]) begin
       if (!alarm_expected) fail($sformatf("model raises an alarm the test did not plan"));
       alarmed[llid] = 1'b1;

@@ -2340,6 +2340,11 @@ module tb_registers;
   // keeps the locked ones and the monitor checks each read and response
   task automatic locked_registers();
     logic [31:0] data;
+    int          locked;
+    int          written;
+    locked  = 0;
+    written = 0;
+    foreach (PLAIN[index]) locked += int'(PLAIN[index].locked);
     write_baseline();
     enable_case("scheduler started for the lock test", 1'b1, 1'b1);
     foreach (PLAIN[index]) begin
@@ -2349,8 +2354,10 @@ module tb_registers;
         if (PLAIN[index].locked && data != plain[PLAIN[index].addr]) begin
           fail($sformatf("locked register 0x%03h changed while running", PLAIN[index].addr));
         end
+        if (PLAIN[index].locked) written++;
       end
     end
+    if (written == locked) every_locked_written_c : cover (1'b1);
     foreach (BASELINE[index]) begin
       if (BASELINE[index].addr != REG_WATCHDOG_TIMEOUT) begin
         axi_read(BASELINE[index].addr, data);

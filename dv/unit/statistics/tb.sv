@@ -204,6 +204,7 @@ module tb_statistics;
   int unsigned inject_request = 0;
   stat_event_t inject_event       [NUM_SOURCES];
   bit          flood_on = 1'b0;
+  bit          flood_all = 1'b0;
 
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_source
     bit          valid_q = 1'b0;
@@ -237,7 +238,7 @@ module tb_statistics;
         event_q  <= inject_event[source];
         model_event(inject_event[source]);
         events_sent++;
-      end else if (flood_on && source == NUM_SOURCES - 1) begin
+      end else if ((flood_on && source == NUM_SOURCES - 1) || flood_all) begin
         valid_q <= 1'b1;
         event_q <= '{llid: '0, counter: STAT_ERRORS, amount: 16'd1};
       end else if (rst_n && traffic_on && tokens > 0 && (full_rate || chance(30))) begin
@@ -278,6 +279,19 @@ module tb_statistics;
   always @(posedge rst_n) begin
     release_cycle  = cycle;
     release_events = events_sent;
+  end
+
+  // Source FIFOs seen full, for the harness cover record
+  bit [NUM_SOURCES-1:0] fifo_full_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        if (int'(u_dut.fifo_count[source]) == int'(u_dut.FIFO_DEPTH)) begin
+          fifo_full_seen[source] = 1'b1;
+        end
+      end
+    end
   end
 
   // Overflow monitor
@@ -450,6 +464,15 @@ module tb_statistics;
     if (!overflow) begin
       fail("overflow flag did not stay set");
     end
+
+    // Every source at once, which fills every source FIFO
+    flood_all = 1'b1;
+    repeat (12) @(posedge clk);
+    flood_all = 1'b0;
+    repeat (4) @(posedge clk);
+    if (fifo_full_seen != '1) begin
+      fail($sformatf("source FIFOs seen full %b, not every one", fifo_full_seen));
+    end
   endtask
 
   // Watchdog
@@ -500,6 +523,10 @@ module tb_statistics;
     model_clear();
     overflow_expected = 1'b0;
     $asserton;
+
+    // Harness cover record, made here because $assertoff stops cover
+    // statements as well
+    if (fifo_full_seen == '1) every_fifo_full_c : cover (1'b1);
     rst_n <= 1'b1;
     wait_init();
     traffic_on = 1'b1;

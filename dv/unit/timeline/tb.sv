@@ -431,6 +431,7 @@ module tb_timeline;
       if ((item.fixed && other.window) || (item.window && other.fixed)) begin
         if (cycles_before(item.start, other.finish) && cycles_before(other.start, item.finish)) begin
           windows_over_fixed++;
+          window_over_reservation_c : cover (1'b1);
         end
         continue;
       end
@@ -733,7 +734,21 @@ module tb_timeline;
       window_expected.open_time = time_of(arrival);
       window_expected.close_time = time_of(cycles_add(arrival, 5 * length));
     end
-    if (arrival + 5 * length >= TIME_MOD) wraps_inside++;
+    if (arrival + 5 * length >= TIME_MOD) begin
+      wraps_inside++;
+      burst_across_wrap_c : cover (1'b1);
+    end
+
+    // Harness cover records
+    case (cycles_sub(arrival, earliest))
+      0: round_delta_0_c : cover (1'b1);
+      1: round_delta_1_c : cover (1'b1);
+      2: round_delta_2_c : cover (1'b1);
+      3: round_delta_3_c : cover (1'b1);
+      4: round_delta_4_c : cover (1'b1);
+      default: ;
+    endcase
+    if (request.source == SOURCE_MOVE) move_c : cover (1'b1);
     if (measure_latency && !trimmed && !passed) begin
       int unsigned latency;
       latency = int'(cycle - request.offer_cycle);

@@ -45,6 +45,7 @@ module tb_us_parser;
     bit           good;
     bit           dropped;
     drop_reason_e reason;
+    int unsigned  faults;
     mpcp_rx_t     decoded;
     bit           stat_expected;
     stat_event_t  counter_event;
@@ -451,6 +452,9 @@ module tb_us_parser;
         default: ;
       endcase
 
+    frame_object.faults = int'(frame_object.truncated) + int'(length != FRAME_BYTES) +
+        int'(!frame_object.fcs_good) + int'(opcode == OPCODE_GATE || opcode == OPCODE_REGISTER) +
+        int'(llid_bad) + int'(fields_bad);
     frame_object.dropped = 1'b1;
     if (frame_object.truncated) frame_object.reason = DROP_TRUNCATED;
     else if (length != FRAME_BYTES) frame_object.reason = DROP_LENGTH;
@@ -720,7 +724,10 @@ module tb_us_parser;
       if (!frame_object.mpcpdu) begin
         if (frame_object.truncated) payload_cut_seen++;
         else if (frame_object.good) payload_good_seen++;
-        else payload_bad_seen++;
+        else begin
+          payload_bad_seen++;
+          payload_bad_fcs_c : cover (1'b1);
+        end
       end
       if (frame_object.ending == END_CUT_BY_SOF) cut_by_sof_seen++;
     end
@@ -740,6 +747,18 @@ module tb_us_parser;
              ));
       end
       reason_seen[drop_reason]++;
+
+      // Harness cover records
+      case (drop_reason)
+        DROP_FCS:       drop_fcs_c : cover (1'b1);
+        DROP_LENGTH:    drop_length_c : cover (1'b1);
+        DROP_TRUNCATED: drop_truncated_c : cover (1'b1);
+        DROP_OPCODE:    drop_opcode_c : cover (1'b1);
+        DROP_FIELDS:    drop_fields_c : cover (1'b1);
+        DROP_LLID:      drop_llid_c : cover (1'b1);
+        default: ;
+      endcase
+      if (frame_object.faults > 1) two_reasons_c : cover (1'b1);
     end
 
     // Decoded MPCPDUs
