@@ -966,7 +966,10 @@ exclusion follows its line when the file above it changes.
    * - test plan cover points
      - 51 of 71 collected in that run, every collected one hit but the
        excluded ones. The other 20 have been collected as testbench cover
-       records since, and have not been through a full coverage run.
+       records since. In a run of the eight unit tests that make them and
+       the ``one_onu_end_to_end`` top-level test with coverage, all 71 were
+       collected and every record was hit. No full coverage run has been
+       made since.
    * - tests in the data
      - every unit test and the 35 TDMA and 16 OFDMA top-level tests
 
