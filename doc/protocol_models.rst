@@ -23,7 +23,8 @@ off again and passes only if the verifier then finds the expected error.
 ==============================  =============================================
 Target                          Runs
 ==============================  =============================================
-``registration``                ``registration.m`` as shipped
+``registration``                ``registration.m`` as shipped (one LLID)
+``registration_two_llids``      ``registration.m`` with two LLIDs
 ``dba_pipeline``                ``dba_pipeline.m`` as shipped (one LLID)
 ``dba_pipeline_two_llids``      ``dba_pipeline.m`` with two LLIDs
 ``counterexamples``             the nine variants in `Counterexamples`_
@@ -38,11 +39,14 @@ state.
 Registration model
 ------------------
 
-The model contains the OLT's registration table for two LLIDs (state, epoch,
-ONU, phase of the handshake), the epoch flops, one GATE descriptor per LLID
-in the GATE builder, the REGISTER queue in front of the mux, the discovery
-window, and two ONUs, each with a one-frame queue per direction on the fiber.
-The ONUs are a scalarset, so the verifier treats them as interchangeable.
+The model contains the OLT's LLID table (state, epoch, ONU,
+phase of the handshake), the request bit of each free LLID, one GATE descriptor
+per LLID in the GATE builder, the REGISTER queue in front of the mux, the
+discovery window, and two ONUs, each with a one-frame queue per direction on
+the fiber. The ONUs are a scalarset, so the verifier treats them as
+interchangeable. In the RTL every action reads the LLID's word in one cycle
+and writes it back in the next, so actions on one LLID follow each other,
+and each rule of the model is one such action.
 
 A normal registration goes like this. The OLT opens a window with a
 discovery GATE. ONU A answers with REGISTER_REQ, the OLT takes the lowest
@@ -51,26 +55,45 @@ REGISTER (accept, LLID 0, epoch 1). Once the mux has sent it, registration
 asks for one grant, and the GATE for (0, 1) goes out. A answers in it with
 REGISTER_ACK (0, 1), and the OLT makes LLID 0 ACTIVE. From then on the DBA
 grants LLID 0 and A sends a REPORT in every grant. When the LLID is
-deregistered the OLT clears it, raises the epoch to 2 in the same step and
-queues REGISTER (deregister, LLID 0, epoch 1).
+deregistered the OLT frees it and raises the epoch to 2 in the same step,
+and sets the LLID's request bit, which now stands for the REGISTER it owes.
+A later action reads the LLID's word and queues REGISTER (deregister, LLID
+0, epoch 2), and A takes it as meant for the epoch before, 1.
 
 Everything else happens nondeterministically at any time: frame loss in
 either direction, collision of two REGISTER_REQs in one window, the window
 closing, an ONU restarting while it waits for REGISTER, the ONU GATE timeout,
 and deregistration by software, watchdog, drift alarm or ACK timeout (one
-transition in the model, since all four do the same thing). An ONU can also
-refuse in its ACK grant or ask to deregister in a normal grant.
+transition in the model, since all four do the same thing). In the RTL a
+software command first sets the LLID's request bit and is served by a
+later action, which only delays a deregistration that the model can take
+at any moment anyway, so the model keeps the request bit of free LLIDs
+only. An ONU can also refuse in its ACK grant or ask to deregister in a
+normal grant. A REGISTER_REQ in a window that finds the REGISTER queue full is
+refused without a frame, and one that would allocate waits while any
+REGISTER is owed, because the owed REGISTER still needs its LLID's word.
 
-=====================  =====  ==============================================
-Constant               Value  Meaning
-=====================  =====  ==============================================
-``ONU_COUNT``          2      ONUs
-``LLID_COUNT``         2      LLIDs
-``EPOCH_MOD``          4      epoch modulus (8 bits in the RTL)
-``DS_DEPTH``           1      downstream frames on the fiber per ONU
-``US_DEPTH``           1      upstream frames on the fiber per ONU
-``REGISTER_DEPTH``     2      REGISTER frames waiting for the mux
-=====================  =====  ==============================================
+=====================  ======  ======  ======================================
+Constant               1 LLID  2 LLID  Meaning
+=====================  ======  ======  ======================================
+``ONU_COUNT``          2       2       ONUs
+``LLID_COUNT``         1       2       LLIDs
+``EPOCH_MOD``          4       2       epoch modulus (8 bits in the RTL)
+``DS_DEPTH``           1       1       downstream frames on the fiber per ONU
+``US_DEPTH``           1       1       upstream frames on the fiber per ONU
+``REGISTER_DEPTH``     2       2       REGISTER frames waiting for the mux (4
+                                       in the RTL)
+=====================  ======  ======  ======================================
+
+The model runs in these two configurations, because two LLIDs with a 2-bit
+epoch no longer finish inside the time limit (see the results). The
+one-LLID run is the main one. It has the epoch wide enough for an LLID to
+come back while an ONU still holds an older epoch, so it checks the epoch
+wrap, ownership and the owed REGISTERs, but only one ONU can be registered
+at a time. The two-LLID run has a 1-bit epoch, so every allocation hands out
+the same epoch. It checks both ONUs registered side by side, the lowest free
+LLID and owed REGISTERs of two LLIDs, but not an LLID reused while an ONU
+holds an older epoch.
 
 What it checks
 ~~~~~~~~~~~~~~
@@ -104,7 +127,7 @@ Epoch wrap
 An LLID's epoch rises once at allocation and once at deregistration, so it is
 odd exactly while the LLID is allocated (the RTL can assert this), and a
 pair (LLID, epoch) comes back after 2^(n-1) allocations of that LLID: two
-in the model, 128 with the RTL's 8 bits. Wrap is harmless only if, by the
+in the main run, 128 with the RTL's 8 bits. Wrap is harmless only if, by the
 time a pair comes back, no ONU still holds it and no frame carrying it is
 still on the fiber. The model cannot measure time, so allocation waits while
 the pair is still held or carried anywhere (``EPOCH_REUSE_WAITS``). Without
@@ -129,44 +152,65 @@ per LLID. A GATE is put only on the fiber of the ONU the table names,
 because the invariants already show that no other ONU would act on a current
 GATE, and the copy it would filter out only adds states.
 
+A software command is one more cause of "OLT deregisters LLID". In the RTL
+it sets the LLID's request bit and a later action serves it, which only
+delays a deregistration the model can take at any moment, so the model
+keeps the request bit of free LLIDs only. A deregistering REGISTER is
+queued in the same step as the deregistration when the queue has room and
+no other REGISTER is owed, since nothing else can enter the queue in
+between, and it stays owed otherwise. The one-LLID run's liveness property
+asks that some ONU can always get back to registered, not each one, and
+the cover "both ONUs registered" only counts in the two-LLID run.
+
 DBA pipeline model
 ------------------
 
 The context RAM has one port. An operation looks up its tables in the cycle
-it issues, reads its LLID's context two cycles later, computes, and writes
-back three cycles after the read. Operations issue only on even cycles, so
-every read falls on an even cycle and every write on an odd one:
+it issues, reads its LLID's context two cycles later, refills the buckets and
+sizes the grant over the next stages, decides four cycles after the read and
+writes back in the cycle after the decision. Operations issue only on even
+cycles, so every read and every decision falls on an even cycle and every
+write on an odd one:
 
-=====  =====================  =====================
-Cycle  Operation A (LLID 0)   Operation B (LLID 1)
-=====  =====================  =====================
+=====  ======================  ======================
+Cycle  Operation A (LLID 0)    Operation B (LLID 1)
+=====  ======================  ======================
 0      issue, look-up
-2      read                   issue, look-up
+2      read                    issue, look-up
 3      data
-4      compute                read
-5      write                  data
-6                             compute
-7                             write
-=====  =====================  =====================
+4      refill                  read
+5      refill                  data
+6      decision                refill
+7      write                   refill
+8      split output            decision
+9                              write
+10                             split output
+=====  ======================  ======================
 
-The RTL has five cycles from read to write rather than three, for the refill
-and sizing stages, and the model keeps the shorter form because only the odd
-distance and the order of read and write matter here.
+The one-LLID configuration has exactly these stages. The two-LLID one reads
+in the issue cycle and decides two cycles later, which keeps the even
+decision and the odd write one cycle apart but shortens the refill (see the
+constants below).
 
 The selector picks by fixed priority (control, REPORT, completion, refund,
 issue, sweep). The selected operation issues unless an operation on its LLID
-would write after the new one reads, which is one issued two cycles
-earlier. One issued four cycles earlier writes in the cycle before the new
-read, so the new operation may issue beside it. The issue operation is the
-exception and waits for every operation on its LLID, because the decision of
-that operation may still change the mark the issue operation was chosen by.
-A selected operation that cannot issue holds the slot, so nothing of lower
-priority goes ahead of it. The issue
-operation and the sweep are selected only while the output queue has a free
-entry beyond those that operations in flight may claim. The sweep also
-waits while a poll grant is in the path or another sweep operation is in
-flight. The issue operation takes the first LLID marked as waiting, round
-robin from the one after the last it served.
+would write after the new one reads, which is one issued two or four cycles
+earlier. One issued six cycles earlier decides in the issue cycle and writes
+in the cycle before the new read, so the new operation may issue beside it.
+The issue operation is the exception and waits for every operation on its
+LLID, because the decision of that operation may still change the mark the
+issue operation was chosen by. A selected operation that cannot issue holds
+the slot, so nothing of lower priority goes ahead of it.
+
+Output credits are counted apart from the queue. A grant takes a credit at
+its decision, and the credit comes back when the timeline takes the grant
+or when the split output drops it. The issue operation and the sweep are
+selected only while the credits exceed the operations in flight before
+their decision that may take one. The sweep also waits while a poll is in
+the path, which holds from the sweep's issue until its decision makes no
+grant, the timeline takes the poll or the split output drops it. The issue
+operation takes the first LLID marked as waiting, round robin from the one
+after the last it served.
 
 ==================  =========================================================
 Operation           Write-back
@@ -190,10 +234,15 @@ Every write marks the LLID in the waiting vector if the context it writes
 is active with a pending request and nothing in service, and clears the
 mark otherwise. The issue operation clears the mark when it issues.
 
-A grant sets ``in_service``, increments the tag and is pushed to the output
-queue, but only if registration's active and epoch flops still agree with
-the context in the write cycle. A poll grant is tracked in service like a
-dynamic grant.
+The decision and the write share one look-up of registration's active and
+epoch flops, the decision in even cycles and the write in odd ones. A
+REPORT is taken and a grant is decided only while registration still holds
+the context's epoch. A grant sets ``in_service``, increments the tag and
+takes its credit at the decision. The write looks at the flops again, and if
+registration has retired the epoch in between it stores the word without
+the grant, so the split output drops the grant in the next cycle and gives
+its credit back. Otherwise the grant enters the output queue in that cycle.
+A poll grant is tracked in service like a dynamic grant.
 
 The environment around the DBA is modelled too. Registration activates and
 deregisters LLID 0 at any moment and writes its epoch flops. The timeline
@@ -216,9 +265,11 @@ Constant                 1 LLID  2 LLID  Meaning
 ``EPOCH_MOD``            4       2       epoch modulus
 ``TAG_MOD``              4       2       tag modulus (2 bits in the RTL)
 ``READ_AGE``             2       0       cycles from issue to read
-``WRITE_AGE``            5       3       cycles from issue to write
+``DECIDE_AGE``           6       2       cycles from issue to the decision
+``WRITE_AGE``            7       3       cycles from issue to write
 ``CONTROL_DEPTH``        2       2       control FIFO
-``OUTPUT_DEPTH``         1       1       output queue to the timeline
+``OUTPUT_DEPTH``         1       1       output queue to the timeline (8 in
+                                         the RTL)
 ``LIST_DEPTH``           2       2       expected-burst list
 ``COMPLETION_DEPTH``     2       2       completion FIFO
 =======================  ======  ======  ==========================================
@@ -226,11 +277,13 @@ Constant                 1 LLID  2 LLID  Meaning
 The one-LLID configuration is the main one. The second LLID is there only for
 what one LLID cannot show, namely two operations in flight at once, their
 claims on the output queue, the sweep pointer, and the single poll in the
-path. The two-LLID run keeps the read in the issue cycle and has no
-refunds. With the look-up two cycles ahead of the read it reached more than
-6 million states and did not finish within 15 minutes, so the look-up, its
-hazard rule and refunds are checked with one LLID only, and the claims of a
-third operation in flight are not checked. The output queue has one entry, so that two LLIDs can fill it and
+path. The two-LLID run reads in the issue cycle, decides two cycles later
+and has no refunds and no moved GATEs, to stay inside the time limit. With
+moves it had explored 2.48 million states after 216 s without finishing.
+So the look-up two cycles ahead of the read, the refill stages between read
+and decision, their hazard rule, refunds and moves are checked with one
+LLID only, and the claims of a third operation in flight are not checked.
+The output queue has one entry, so that two LLIDs can fill it and
 grants wait for a credit in the two-LLID run. With a 1-bit epoch the second
 configuration reactivates an LLID only
 after all work of its previous registration has drained. Stale work meeting
@@ -261,13 +314,15 @@ output room                                          clock
 The issue operation and the sweep always find a      assertion
 credit at their write
 No request waits for a credit for ever               liveness
-No grant is pushed for an epoch registration has     assertion at push
-retired
+No grant enters the output queue for an epoch       assertion at the write
+registration has retired
 No context is written from a read older than         assertion
 another write to it
 At most one RAM access per cycle                     assertion
 No output queue overflow, at most one poll in the    assertion
 path
+The output credits equal the queue's free entries   invariant
+less the grants between decision and queue
 A completion for the current epoch always finds      assertion
 its grant in service with the same tag
 The pipeline can always drain                        liveness
@@ -283,7 +338,7 @@ for none". A REPORT-only grant of the minimum-grant rule behaves like any
 other grant here, and a REPORT of a fixed LLID, which sizes nothing, is not
 modelled. A refund only takes its slot. Time is
 left out. The last grant time is replaced by a free choice, at each sweep
-write, of whether the poll interval has passed. The expected-burst list is a
+decision, of whether the poll interval has passed. The expected-burst list is a
 FIFO with moves re-placed at its tail, and the GATE builder's queues and
 priorities are not modelled.
 
@@ -299,64 +354,66 @@ the model has no scheduler enable.
 Results
 -------
 
-Measured with rumur 2025.02.02 on an 8-thread machine that was also running
-other jobs, so the times vary with load. The DBA runs were repeated after
-the waiting state was added, on a machine heavily loaded by other jobs, and
-the registration runs were not repeated for that change. The state count
+Both models were brought to the reworked pipelines of this version: the
+registration model to the LLID table with its owed REGISTERs and the
+REGISTER_REQ refused when the REGISTER queue is full, and the DBA model to
+the RTL's stages, the look-up shared by decision and write, the credits
+taken at the decision and the split output. Measured with rumur 2025.02.02
+through ``make model`` on an 8-thread machine heavily loaded by other jobs
+(load average 35 to 45), so the times vary with load. The state count
 includes every state reached and the rule count includes the rules fired
 again while the liveness properties are proved.
 
 ===================================  ==========  ==========  ============  ========
 Run                                  State bits  States      Rules fired   Time
 ===================================  ==========  ==========  ============  ========
-``registration``                     104         4,842,368   39,832,340    156 s
-``dba_pipeline``                     151         532,410     1,932,042     52 s
-``dba_pipeline_two_llids``           166         2,577,384   11,341,728    191 s
-``registration_deregister_by_llid``  104         4,842,368   39,832,340    176 s
+``registration``                     86          39,044      269,480       4 s
+``registration_two_llids``           96          227,214     1,769,747     29 s
+``dba_pipeline``                     228         954,792     3,763,732     177 s
+``dba_pipeline_two_llids``           192         1,450,872   5,307,128     194 s
+``registration_deregister_by_llid``  86          39,044      269,480       4 s
 ===================================  ==========  ==========  ============  ========
 
-No run found an error, and every cover point below was reached. The
-two-LLID run doubled in states because the issue operation, the waiting
-vector and the round-robin start are new state, and it stays inside the
-300 s limit without a cut. Before that change the whole ``make model`` took
-3 min 44 s.
+No run found an error, and every cover point below was reached. The whole
+``make model`` took 8 min 17 s, each run inside its 300 s limit. Before the
+split, the registration model with two LLIDs and a 2-bit epoch had explored
+4.09 million states after 275 s without finishing, and with a one-entry
+REGISTER queue 5.31 million after 412 s, so it was split into the two
+configurations above. The DBA's one-LLID run grew from 532,410 to 954,792
+states with the RTL's refill stages, the decision apart from the write and
+the split output.
 
-The DBA runs were repeated when the look-up moved two cycles ahead of the
-read and refunds were added. The one-LLID run went from 252,638 to 532,410
-states. The two-LLID run, with the same timing and refunds, reached more
-than 6 million states and had not finished its liveness check after 15
-minutes, so it now keeps the old timing and has no refunds (see the
-constants above), which gives exactly its former state count. Both times
-are from ``make model`` with rumur's default threads on a loaded machine.
-With ``--threads 2`` the two-LLID run took 146 s once and more than 300 s
-when the machine was busier, so its margin to the limit depends on load.
-The registration runs were not repeated, because ``registration.m`` did not
-change.
+All ten counterexample runs found their error again on the reworked models.
+The tenth switch, ``ISSUE_WAITS_FOR_DECISION``, is still checked by hand,
+since it needs two LLIDs with the one-LLID timing (``LLID_COUNT`` 2,
+``EPOCH_MOD`` 2, ``TAG_MOD`` 2 and ``READ_AGE`` 2). With it off the
+verifier stops with "issue operation found nothing waiting" after 135,965
+states (counterexample 10). The run without the ONU GATE timeout needs the
+whole state space of the one-LLID configuration because it is a liveness
+failure, and the window counterexample runs with two LLIDs.
 
-All nine counterexample runs found their error. The six DBA runs were
-repeated after the waiting state was added and again after the look-up
-moved ahead of the read, and each found its error within seconds. A tenth
-switch, ``ISSUE_WAITS_FOR_DECISION``, is checked by hand, since it needs
-two LLIDs with the one-LLID timing (``LLID_COUNT`` 2, ``EPOCH_MOD`` 2,
-``TAG_MOD`` 2 and ``READ_AGE`` 2). With it off the verifier stops with
-"issue operation found nothing waiting" after 86,634 states
-(counterexample 10). The
-run without the ONU GATE timeout needs the whole state space (4,264,152
-states, 276 s) because it is a liveness failure.
+======================================  ======  ==================================
+Counterexample run                      States  Error found
+======================================  ======  ==================================
+``registration_no_onu_timeout``         35,312  every ONU can get back to
+                                                registered (liveness)
+``registration_early_epoch_reuse``      5,143   OLT table agrees with the acting
+                                                ONU
+``registration_window_before_register`` 10,132  REGISTER accept while holding an
+                                                LLID
+``dba_push_without_epoch_check``        93      grant issued for a stale epoch
+``dba_issue_on_odd_cycles``             9       context RAM read and write in one
+                                                cycle
+``dba_credit_ignores_in_flight``        2,160   low-priority operation found no
+                                                output credit
+``dba_two_sweeps``                      581     second poll grant in the path
+``dba_reuse_before_deregister``         2,705   second completion for one grant
+``dba_waiting_not_marked``              2,076   pending request only with a grant
+                                                in service or marked waiting
+======================================  ======  ==================================
 
-==================================  ======  =====================================
-Counterexample run                  States  Error found
-==================================  ======  =====================================
-``dba_push_without_epoch_check``    42      grant issued for a stale epoch
-``dba_issue_on_odd_cycles``         36      context RAM read and write in one
-                                            cycle
-``dba_credit_ignores_in_flight``    3,033   low-priority operation found no
-                                            output credit
-``dba_two_sweeps``                  229     second poll grant in the path
-``dba_reuse_before_deregister``     36,463  second completion for one grant
-``dba_waiting_not_marked``          2,078   pending request only with a grant
-                                            in service or marked waiting
-==================================  ======  =====================================
+The main runs gave no counterexample, so no unit test case was added for
+them.
 
 =====================================================  ==================
 Cover point                                            Model
@@ -365,23 +422,26 @@ REGISTER_REQs collided                                 registration
 REGISTER_REQ outside a window dropped                  registration
 REGISTER refused, no free LLID                         registration
 REGISTER accept ignored after restart                  registration
-LLID reused while an ONU still holds an older epoch    registration
+LLID reused while an ONU still holds an older epoch    registration, one LLID only
 stale MPCPDU dropped                                   registration
 GATE builder drops stale GATE                          registration
 LLID deregistered by nack                              registration
 LLID deregistered at the ONU's request                 registration
 ONU deregistered by REGISTER                           registration
 ONU holds an epoch the OLT has retired                 registration
-both ONUs registered                                   registration
+both ONUs registered                                   registration, two LLIDs only
+REGISTER_REQ refused with the REGISTER queue full      registration
+deregistering REGISTER owed                            registration
 REPORT held as pending                                 both DBA runs
 pending request replaced by a newer REPORT             both DBA runs
 completion serves pending request                      both DBA runs
 zero-byte REPORT issues no grant                       both DBA runs
 stale REPORT dropped                                   both DBA runs
 stale completion dropped                               both DBA runs
-grant withheld after deregistration                    both DBA runs
+REPORT dropped for an epoch registration has retired   both DBA runs
+grant withdrawn at the split output                    both DBA runs
 poll grant issued                                      both DBA runs
-moved grant completes                                  both DBA runs
+moved grant completes                                  one LLID only
 issue stalled by a same-LLID hazard                    both DBA runs
 issue next to the same LLID's decision                 one LLID only
 refund in flight for the current epoch                 one LLID only
@@ -393,11 +453,12 @@ REPORT issued with the output queue full               both DBA runs
 two operations in flight                               two LLIDs only
 =====================================================  ==================
 
-In the one-LLID run four cover points are counted as reached by design:
-the first three on output credits, and two operations in flight. One LLID
-never has two operations in flight, and it never finds the queue full when
-it wants a grant, because the only other grant would have to be its own
-grant in service.
+In the one-LLID DBA run four cover points are counted as reached by
+design: the first three on output credits, and two operations in flight.
+One LLID never has two operations in flight, and it never finds the queue
+full when it wants a grant, because the only other grant would have to be
+its own grant in service. The points marked for one run only are counted
+as reached by design in the other, in the same way.
 
 Decisions
 ---------
@@ -414,8 +475,8 @@ Registration
    ``registration_deregister_by_llid`` run, which passes because REGISTER
    frames to one ONU leave in queue order (decision 9), so no later accept
    for the same LLID can overtake a deregister. The main run matches the
-   retired epoch as well, which does not depend on that order, and passes
-   too. The design follows the first form, and the interface document
+   retired epoch as well (the field's epoch minus one), which does not
+   depend on that order, and passes too. The design follows the first form, and the interface document
    states it.
 2. The REGISTER_ACK grant is an ordinary GATE for the LLID and epoch. The
    ONU knows it by its own state, since it is the first GATE after REGISTER.
@@ -437,17 +498,22 @@ Registration
 7. Registration allocates a given LLID at most once per discovery window. An
    LLID freed while a window is open goes back to the pool when that window
    closes, to bound how fast an epoch can wrap (counterexample 2).
-8. The discovery scheduler opens no window while a REGISTER accept or
-   refusal is waiting for the mux (counterexample 3).
+8. The discovery scheduler opens no window while a REGISTER is owed or
+   waiting for the mux (counterexample 3).
 9. REGISTER frames leave in queue order. A queued accept is not withdrawn
    when its LLID is deregistered, and the deregister REGISTER follows it.
+   A deregistration does not wait for room in the REGISTER queue. It sets
+   the LLID's request bit, and the REGISTER is queued from the LLID's word
+   once there is room, so the word keeps the ONU's MAC until then and no
+   allocation is made while a REGISTER is owed.
 
 DBA pipeline
 ~~~~~~~~~~~~
 
-10. The look-up is in the issue cycle, the read two cycles later and the
-    write three cycles after the read (five in the RTL). Operations issue
-    only on even cycles, not merely two cycles apart (counterexample 5).
+10. The look-up is in the issue cycle, the read two cycles later, the
+    decision four cycles after the read and the write one cycle after the
+    decision. Operations issue only on even cycles, not merely two cycles
+    apart (counterexample 5).
 11. A new operation is held back by one on its LLID only if that one
     writes after the new read. The issue operation is held back by any
     operation on its LLID in flight (counterexample 10).
@@ -459,13 +525,16 @@ DBA pipeline
     issue operation and the sweep issue only while the credits exceed the
     operations in flight that may take one, so they always find a credit
     at their decision (counterexample 6).
-14. In the write cycle the DBA checks registration's active and epoch flops
-    before it pushes a grant. If registration has retired the epoch, no
-    grant is pushed and the context is written as if none was issued. The
-    Deregister that follows clears the rest (counterexample 4).
-15. The sweep does not issue while another sweep operation is in flight or a
-    poll grant is in the path, and its pointer moves on when it issues
-    (counterexample 7).
+14. The decision checks registration's active and epoch flops, and the
+    write checks them again through the same look-up. If registration has
+    retired the epoch by the write, the context is written as if no grant
+    was issued and the split output drops the grant in the next cycle,
+    which returns its credit. The Deregister that follows clears the rest
+    (counterexample 4).
+15. The sweep does not issue while a poll is in the path, from another
+    sweep's issue until its decision makes no grant, the timeline takes
+    its poll or the split output drops it. Its pointer moves on when it
+    issues (counterexample 7).
 16. A poll grant is in service with a tag like a dynamic grant, and is moved
     and dropped like one.
 17. A pending request with no bytes is cleared at completion without a
@@ -542,9 +611,10 @@ the trace comes down to.
    the only credit at its decision, and the sweep finds none at its own.
 
 7. Sweep issued while another sweep is in flight (``dba_two_sweeps``, two
-   LLIDs, two-entry output queue). Both LLIDs are active and idle. The sweep issues for LLID 0 in
-   cycle 0 and for LLID 1 in cycle 2. No poll is in the path at either
-   issue, both find the interval passed, and two poll grants are pushed.
+   LLIDs, two-entry output queue). Both LLIDs are active and idle, and the
+   sweep does not look at the poll in the path. The sweep issues for LLID 0
+   in cycle 0 and for LLID 1 in cycle 2, both find the interval passed, and
+   the second poll grant is decided while the first is still in the path.
 
 8. Epoch reused while the DBA still holds it
    (``dba_reuse_before_deregister``, two LLIDs, found before the wait for

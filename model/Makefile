@@ -16,6 +16,11 @@ TWO_LLIDS := -e 's/^  LLID_COUNT: .*/  LLID_COUNT: 2;/' \
              -e 's/^  EPOCH_MOD: .*/  EPOCH_MOD: 2;/' \
              -e 's/^  TAG_MOD: .*/  TAG_MOD: 2;/'
 
+# Second registration configuration: two LLIDs, so both ONUs can hold one,
+# with a 1-bit epoch to keep it inside the time limit
+REGISTRATION_TWO_LLIDS := -e 's/^  LLID_COUNT: .*/  LLID_COUNT: 2;/' \
+                          -e 's/^  EPOCH_MOD: .*/  EPOCH_MOD: 2;/'
+
 off = -e 's/^  $(1): true;/  $(1): false;/'
 
 # Build one verifier: name, model, sed edits
@@ -45,7 +50,7 @@ define expect_error
 	else echo "$(1): expected counterexample not found, see $(BUILD)/$(1).log"; exit 1; fi
 endef
 
-MODELS := registration dba_pipeline dba_pipeline_two_llids
+MODELS := registration registration_two_llids dba_pipeline dba_pipeline_two_llids
 
 COUNTEREXAMPLES := registration_no_onu_timeout registration_early_epoch_reuse \
                    registration_window_before_register dba_push_without_epoch_check \
@@ -58,6 +63,10 @@ all: $(MODELS)
 
 registration:
 	$(call build,$@,registration,)
+	$(call expect_pass,$@)
+
+registration_two_llids:
+	$(call build,$@,registration,$(REGISTRATION_TWO_LLIDS))
 	$(call expect_pass,$@)
 
 dba_pipeline:
@@ -81,7 +90,7 @@ registration_early_epoch_reuse:
 	$(call expect_error,$@,OLT table agrees|at most one ONU acts|does not own)
 
 registration_window_before_register:
-	$(call build,$@,registration,$(call off,WINDOW_WAITS_FOR_REGISTER))
+	$(call build,$@,registration,$(REGISTRATION_TWO_LLIDS) $(call off,WINDOW_WAITS_FOR_REGISTER))
 	$(call expect_error,$@,REGISTER accept while holding an LLID)
 
 dba_push_without_epoch_check:

@@ -5,12 +5,18 @@ const
   CHURN_COUNT: 1;
   EPOCH_MOD: 4;
   TAG_MOD: 4;
-  -- The one-LLID run reads two cycles after the issue, as the RTL does. The
-  -- two-LLID run reads in the issue cycle to stay inside its time limit.
+  -- The one-LLID run has the RTL's stages: read two cycles after the issue,
+  -- decision four cycles after the read and write in the next cycle. The
+  -- two-LLID run reads in the issue cycle and decides two cycles later, to
+  -- stay inside its time limit.
   READ_AGE: 4 - 2 * LLID_COUNT;
-  WRITE_AGE: READ_AGE + 3;
-  SLOT_COUNT: READ_AGE / 2 + 2;
+  DECIDE_AGE: 2 * READ_AGE + 2;
+  WRITE_AGE: DECIDE_AGE + 1;
+  SLOT_COUNT: (WRITE_AGE + 1) / 2;
   CONTROL_DEPTH: 2;
+  -- Moved GATEs only in the one-LLID run, to keep the two-LLID run inside
+  -- its time limit
+  MOVES: LLID_COUNT = 1;
   OUTPUT_DEPTH: 1;
   LIST_DEPTH: 2;
   COMPLETION_DEPTH: 2;
@@ -44,6 +50,8 @@ type
     pending_owed: boolean;
   end;
 
+  -- From its decision on, an operation that granted holds the grant's epoch
+  -- and tag in epoch and tag
   operation_t: record
     kind: op_kind_t;
     llid: llid_t;
@@ -53,6 +61,8 @@ type
     nonzero: boolean;
     owed: boolean;
     stale_read: boolean;
+    granted: boolean;
+    poll: boolean;
   end;
 
   control_t: record
@@ -118,6 +128,19 @@ var
   output: array [0..OUTPUT_DEPTH-1] of grant_t;
   output_count: 0..OUTPUT_DEPTH;
 
+  -- Output credits, taken at the decision and given back when the timeline
+  -- takes the grant or the split output drops it
+  credits: 0..OUTPUT_DEPTH;
+
+  -- Grant in the split in the cycle after its write, dropped there when the
+  -- write found its epoch retired
+  split: grant_t;
+  split_voided: boolean;
+
+  -- From the sweep's issue until its decision makes no grant, the timeline
+  -- takes the poll or the split output drops it
+  poll_in_path: boolean;
+
   -- Registration flops, timeline, GATE builder, burst monitor and ONUs
   registered: array [llid_t] of boolean;
   epoch_flop: array [llid_t] of epoch_t;
@@ -169,27 +192,38 @@ begin
   return false;
 end;
 
+-- Operations before their decision that may still take a credit
 function GrantCapableInFlight(): 0..SLOT_COUNT;
 var n: 0..SLOT_COUNT;
 begin
   n := 0;
   for s: slot_t do
-    if SlotBusy(s) & slot[s].kind != ACTIVATE & slot[s].kind != DEREGISTER
-       & slot[s].kind != REFUND then
+    if SlotBusy(s) & slot[s].age < DECIDE_AGE & slot[s].kind != ACTIVATE
+       & slot[s].kind != DEREGISTER & slot[s].kind != REFUND then
       n := n + 1;
     end;
   end;
   return n;
 end;
 
-function SweepInFlight(): boolean;
+function Decided(s: slot_t): boolean;
 begin
+  return SlotBusy(s) & slot[s].age >= DECIDE_AGE;
+end;
+
+function GrantsBeforeOutput(): 0..SLOT_COUNT + 1;
+var n: 0..SLOT_COUNT + 1;
+begin
+  n := 0;
   for s: slot_t do
-    if SlotBusy(s) & slot[s].kind = SWEEP then
-      return true;
+    if Decided(s) & slot[s].granted then
+      n := n + 1;
     end;
   end;
-  return false;
+  if !isundefined(split.llid) then
+    n := n + 1;
+  end;
+  return n;
 end;
 
 -- A request kept in the context with nothing in service waits for a credit
@@ -203,9 +237,9 @@ end;
 function SpareCredit(): boolean;
 begin
   if CREDIT_COUNTS_IN_FLIGHT then
-    return OUTPUT_DEPTH - output_count > GrantCapableInFlight();
+    return credits > GrantCapableInFlight();
   else
-    return output_count < OUTPUT_DEPTH;
+    return credits > 0;
   end;
 end;
 
@@ -228,15 +262,19 @@ begin
   error "no marked LLID";
 end;
 
-function PollInPath(): boolean;
+-- A poll grant between its decision and the timeline
+function PollGranted(): boolean;
 begin
-  for i: 0..OUTPUT_DEPTH-1 do
-    if i < output_count & output[i].poll then
+  for s: slot_t do
+    if Decided(s) & slot[s].granted & slot[s].poll then
       return true;
     end;
   end;
-  for i: 0..LIST_DEPTH-1 do
-    if i < list_count & list[i].poll & !list[i].sent then
+  if !isundefined(split.llid) & !split_voided & split.poll then
+    return true;
+  end;
+  for i: 0..OUTPUT_DEPTH-1 do
+    if i < output_count & output[i].poll then
       return true;
     end;
   end;
@@ -270,9 +308,14 @@ begin
     end;
   end;
   for s: slot_t do
-    if SlotBusy(s) & slot[s].kind = COMPLETION & slot[s].llid = l & slot[s].epoch = e then
+    if SlotBusy(s) & slot[s].llid = l & !isundefined(slot[s].epoch) & slot[s].epoch = e
+       & ((slot[s].kind = COMPLETION & slot[s].age < DECIDE_AGE)
+          | (Decided(s) & slot[s].granted)) then
       n := n + 1;
     end;
+  end;
+  if !isundefined(split.llid) & split.llid = l & split.epoch = e then
+    n := n + 1;
   end;
   return n;
 end;
@@ -356,72 +399,32 @@ begin
   list_count := list_count - 1;
 end;
 
--- Grant issue, shared by REPORT, completion and sweep
+-- Decision stage
+-- The decision looks at registration's active and epoch flops through the
+-- look-up it shares with the write. A grant takes an output credit here, and
+-- without one a dynamic request stays in the context as a waiting request.
 
-procedure IssueGrant(l: llid_t; poll: boolean);
+procedure ClearPending(l: llid_t);
 begin
-  if CHECK_EPOCH_AT_PUSH & !CurrentGrant(l, ram[l].epoch) then
-    -- Registration has already moved the epoch on and the Deregister is
-    -- still queued behind this operation, so the grant is not pushed.
-    cover "grant withheld after deregistration" true;
-    return;
-  end;
-
-  assert CurrentGrant(l, ram[l].epoch) "grant issued for a stale epoch";
-  assert output_count < OUTPUT_DEPTH "output queue overflow";
-  assert !poll | !PollInPath() "second poll grant in the path";
-
-  ram[l].in_service := true;
-  ram[l].tag := (ram[l].tag + 1) % TAG_MOD;
-  output[output_count].llid := l;
-  output[output_count].epoch := ram[l].epoch;
-  output[output_count].tag := ram[l].tag;
-  output[output_count].poll := poll;
-  output_count := output_count + 1;
+  ram[l].pending_valid := false;
+  undefine ram[l].pending_nonzero;
+  undefine ram[l].pending_owed;
 end;
 
-procedure ServeReport(l: llid_t; carried: boolean);
-begin
-  if carried & ram[l].in_service then
-    owed[l] := false;
-  end;
-end;
-
--- A request that wants a grant: granted with a credit, kept as the pending
--- request with nothing in service without one
-procedure GrantOrWait(l: llid_t; nonzero: boolean; carried: boolean);
-begin
-  -- One LLID never finds the queue full here, so the cover only counts
-  -- with two
-  cover "grant waits for an output credit"
-    LLID_COUNT = 1 | (CurrentGrant(l, ram[l].epoch) & output_count = OUTPUT_DEPTH);
-  if CHECK_EPOCH_AT_PUSH & !CurrentGrant(l, ram[l].epoch) then
-    cover "grant withheld after deregistration" true;
-    ram[l].pending_valid := false;
-    undefine ram[l].pending_nonzero;
-    undefine ram[l].pending_owed;
-  elsif output_count < OUTPUT_DEPTH then
-    ram[l].pending_valid := false;
-    undefine ram[l].pending_nonzero;
-    undefine ram[l].pending_owed;
-    IssueGrant(l, false);
-    ServeReport(l, carried);
-  else
-    ram[l].pending_valid := true;
-    ram[l].pending_nonzero := nonzero;
-    ram[l].pending_owed := carried;
-  end;
-end;
-
--- Write stage
-
-procedure WriteBack(s: slot_t; elapsed: boolean);
+procedure Decide(s: slot_t; elapsed: boolean);
 var l: llid_t;
     op: operation_t;
+    live: boolean;
+    wanted: boolean;
+    poll: boolean;
+    carried: boolean;
 begin
   op := slot[s];
   l := op.llid;
-  assert !op.stale_read "context written from a stale read";
+  live := CurrentGrant(l, ram[l].epoch);
+  wanted := false;
+  poll := false;
+  carried := false;
 
   switch op.kind
     case ACTIVATE:
@@ -429,23 +432,21 @@ begin
       ram[l].epoch := op.epoch;
       ram[l].in_service := false;
       ram[l].tag := 0;
-      ram[l].pending_valid := false;
-      undefine ram[l].pending_nonzero;
-      undefine ram[l].pending_owed;
+      ClearPending(l);
 
     case DEREGISTER:
       ram[l].active := false;
       ram[l].epoch := op.epoch;
       ram[l].in_service := false;
       undefine ram[l].tag;
-      ram[l].pending_valid := false;
-      undefine ram[l].pending_nonzero;
-      undefine ram[l].pending_owed;
+      ClearPending(l);
 
     case REPORT:
-      if !ram[l].active | ram[l].epoch != op.epoch then
+      if !ram[l].active | ram[l].epoch != op.epoch | !live then
         assert !op.owed "current REPORT dropped";
         cover "stale REPORT dropped" true;
+        cover "REPORT dropped for an epoch registration has retired"
+          ram[l].active & ram[l].epoch = op.epoch;
       elsif ram[l].in_service then
         cover "REPORT held as pending" true;
         cover "pending request replaced by a newer REPORT" ram[l].pending_valid;
@@ -454,14 +455,10 @@ begin
         ram[l].pending_owed := op.owed;
       else
         cover "waiting request replaced by a newer REPORT" LLID_COUNT = 1 | ram[l].pending_valid;
-        if op.nonzero then
-          GrantOrWait(l, true, op.owed);
-        else
-          cover "zero-byte REPORT issues no grant" true;
-          ram[l].pending_valid := false;
-          undefine ram[l].pending_nonzero;
-          undefine ram[l].pending_owed;
-        end;
+        cover "zero-byte REPORT issues no grant" !op.nonzero;
+        ClearPending(l);
+        wanted := op.nonzero;
+        carried := op.owed;
       end;
 
     case COMPLETION:
@@ -472,13 +469,9 @@ begin
         ram[l].in_service := false;
         if ram[l].pending_valid then
           cover "completion serves pending request" ram[l].pending_nonzero;
-          if ram[l].pending_nonzero then
-            GrantOrWait(l, true, ram[l].pending_owed);
-          else
-            ram[l].pending_valid := false;
-            undefine ram[l].pending_nonzero;
-            undefine ram[l].pending_owed;
-          end;
+          wanted := ram[l].pending_nonzero & live;
+          carried := ram[l].pending_owed;
+          ClearPending(l);
         end;
       else
         cover "stale completion dropped" true;
@@ -489,20 +482,77 @@ begin
 
     case ISSUE:
       assert Waiting(l) & ram[l].pending_nonzero "issue operation found nothing waiting";
-      assert output_count < OUTPUT_DEPTH "low-priority operation found no output credit";
-      GrantOrWait(l, ram[l].pending_nonzero, ram[l].pending_owed);
+      assert credits > 0 "low-priority operation found no output credit";
+      wanted := live;
+      carried := ram[l].pending_owed;
+      ClearPending(l);
 
     case SWEEP:
-      if elapsed & ram[l].active & !ram[l].in_service & !ram[l].pending_valid then
-        assert output_count < OUTPUT_DEPTH "low-priority operation found no output credit";
-        cover "poll grant issued" true;
-        IssueGrant(l, true);
+      assert credits > 0 "low-priority operation found no output credit";
+      if ram[l].active then
+        wanted := elapsed & !ram[l].in_service & !ram[l].pending_valid & live;
+        poll := true;
       end;
+      if !wanted then
+        poll_in_path := false;
+      end;
+  end;
+
+  -- One LLID never finds the queue full here, so the cover only counts
+  -- with two
+  cover "grant waits for an output credit" LLID_COUNT = 1 | (wanted & credits = 0);
+  if wanted & credits > 0 then
+    assert !poll | !PollGranted() "second poll grant in the path";
+    cover "poll grant issued" poll;
+    credits := credits - 1;
+    ram[l].in_service := true;
+    ram[l].tag := (ram[l].tag + 1) % TAG_MOD;
+    slot[s].granted := true;
+    slot[s].poll := poll;
+    slot[s].epoch := ram[l].epoch;
+    slot[s].tag := ram[l].tag;
+    if carried then
+      owed[l] := false;
+    end;
+  elsif wanted & !poll then
+    ram[l].pending_valid := true;
+    ram[l].pending_nonzero := true;
+    ram[l].pending_owed := carried;
   end;
 
   -- The decision marks or clears the LLID in the flop vector
   if MARK_WAITING | !Waiting(l) then
     marked[l] := Waiting(l);
+  end;
+end;
+
+-- Write stage
+-- The write looks at registration's flops again. If the epoch is gone, the
+-- word is stored without the grant and the split output drops the grant in
+-- the next cycle. The Deregister that follows clears the rest.
+
+procedure WriteBack(s: slot_t);
+var l: llid_t;
+    op: operation_t;
+    voided: boolean;
+begin
+  op := slot[s];
+  l := op.llid;
+  assert !op.stale_read "context written from a stale read";
+
+  if op.granted then
+    assert isundefined(split.llid) "split busy at a write";
+    voided := CHECK_EPOCH_AT_PUSH & !CurrentGrant(l, op.epoch);
+    assert voided | CurrentGrant(l, op.epoch) "grant issued for a stale epoch";
+    if voided then
+      ram[l].in_service := false;
+      ram[l].tag := (ram[l].tag + TAG_MOD - 1) % TAG_MOD;
+    end;
+    split.llid := l;
+    split.epoch := op.epoch;
+    split.tag := op.tag;
+    split.poll := op.poll;
+    split_voided := voided;
   end;
 
   undefine slot[s];
@@ -510,6 +560,26 @@ begin
     if SlotBusy(k) & slot[k].llid = l & slot[k].age >= READ_AGE then
       slot[k].stale_read := true;
     end;
+  end;
+end;
+
+-- Split output, one cycle after the write
+procedure SplitOutput();
+begin
+  if !isundefined(split.llid) then
+    if split_voided then
+      cover "grant withdrawn at the split output" true;
+      credits := credits + 1;
+      if split.poll then
+        poll_in_path := false;
+      end;
+    else
+      assert output_count < OUTPUT_DEPTH "output queue overflow";
+      output[output_count] := split;
+      output_count := output_count + 1;
+    end;
+    undefine split;
+    undefine split_voided;
   end;
 end;
 
@@ -568,6 +638,7 @@ begin
   slot[s].llid := l;
   slot[s].age := 0;
   slot[s].stale_read := false;
+  slot[s].granted := false;
 
   switch kind
     case ACTIVATE, DEREGISTER:
@@ -602,6 +673,7 @@ begin
       finder_start := (slot[s].llid + 1) % LLID_COUNT;
     case SWEEP:
       sweep_pointer := (sweep_pointer + 1) % LLID_COUNT;
+      poll_in_path := true;
   end;
 end;
 
@@ -621,7 +693,7 @@ begin
   if Hazard(SelectedLlid(), kind) then
     return false;
   end;
-  if kind = SWEEP & (PollInPath() | (ONE_SWEEP_IN_FLIGHT & SweepInFlight()) | !SpareCredit()) then
+  if kind = SWEEP & ((ONE_SWEEP_IN_FLIGHT & poll_in_path) | !SpareCredit()) then
     return false;
   end;
   return true;
@@ -665,6 +737,10 @@ startstate
   undefine refund_in;
   undefine output;
   output_count := 0;
+  credits := OUTPUT_DEPTH;
+  undefine split;
+  undefine split_voided;
+  poll_in_path := false;
   undefine list;
   list_count := 0;
 end;
@@ -674,7 +750,7 @@ end;
 ruleset elapsed: boolean do
   rule "clock"
     !elapsed
-    | exists s: slot_t do SlotBusy(s) & slot[s].kind = SWEEP & slot[s].age + 1 = WRITE_AGE end
+    | exists s: slot_t do SlotBusy(s) & slot[s].kind = SWEEP & slot[s].age + 1 = DECIDE_AGE end
   ==>
   var wrote: boolean;
       read: boolean;
@@ -697,7 +773,7 @@ ruleset elapsed: boolean do
       | Hazard(SelectedLlid(), SelectedKind()) | SelectedKind() = SWEEP
       "request held for output room";
     cover "REPORT issued with the output queue full"
-      issue & SelectedKind() = REPORT & output_count = OUTPUT_DEPTH;
+      issue & SelectedKind() = REPORT & credits = 0;
     cover "issue operation serves a waiting request"
       LLID_COUNT = 1 | (issue & SelectedKind() = ISSUE);
 
@@ -707,13 +783,19 @@ ruleset elapsed: boolean do
       end;
     end;
 
-    -- write stage
+    -- split output of the last write, then the decision and the write
+    SplitOutput();
+    for s: slot_t do
+      if SlotBusy(s) & slot[s].age = DECIDE_AGE then
+        Decide(s, elapsed);
+      end;
+    end;
     wrote := false;
     for s: slot_t do
       if SlotBusy(s) & slot[s].age = WRITE_AGE then
         assert !wrote "two writes in one cycle";
         wrote := true;
-        WriteBack(s, elapsed);
+        WriteBack(s);
       end;
     end;
 
@@ -820,6 +902,10 @@ ruleset trimmed: boolean do
       refund_in.llid := output[0].llid;
       refund_in.epoch := output[0].epoch;
     end;
+    credits := credits + 1;
+    if output[0].poll then
+      poll_in_path := false;
+    end;
     for i: 0..OUTPUT_DEPTH-1 do
       if i + 1 < OUTPUT_DEPTH then
         output[i] := output[i+1];
@@ -854,7 +940,7 @@ ruleset i: 0..LIST_DEPTH-1 do
   -- The cancelled entry gives no completion and the re-placed entry keeps
   -- the tag. Moves are served first, so the list slot is reused at once.
   rule "GATE late, grant moved"
-    i < list_count & !list[i].sent & !list[i].moved
+    MOVES & i < list_count & !list[i].sent & !list[i].moved
   ==>
   var moved: entry_t;
   begin
@@ -877,7 +963,8 @@ end;
 rule "burst starts"
   list_count > 0 & list[0].sent & completion_count < COMPLETION_DEPTH
 ==>
-  cover "moved grant completes" list[0].moved & CurrentGrant(list[0].llid, list[0].epoch);
+  cover "moved grant completes"
+    !MOVES | (list[0].moved & CurrentGrant(list[0].llid, list[0].epoch));
   PushCompletion(list[0].llid, list[0].epoch, list[0].tag);
   if isundefined(report_due[list[0].llid]) then
     report_due[list[0].llid] := list[0].epoch;
@@ -915,6 +1002,9 @@ cover "refund in flight with another operation on its LLID"
 cover "two operations in flight"
   LLID_COUNT = 1 | forall k: slot_t do SlotBusy(k) end;
 
+invariant "output credits counted"
+  credits + GrantsBeforeOutput() + output_count = OUTPUT_DEPTH;
+
 invariant "at most one grant in service per LLID"
   forall l: llid_t do
     !registered[l] | LiveGrants(l, epoch_flop[l]) <= 1
@@ -948,7 +1038,7 @@ invariant "marked only while waiting"
 
 liveness "pipeline drains"
   control_count = 0 & isundefined(report_in.llid) & completion_count = 0
-  & isundefined(refund_in.llid)
+  & isundefined(refund_in.llid) & isundefined(split.llid)
   & output_count = 0 & list_count = 0
   & forall s: slot_t do !SlotBusy(s) end;
 
