@@ -750,7 +750,7 @@ the requirements, and DR and R2 are the findings of the design review.
      - Six single-entry reservation groups of two fixed LLIDs at the
        smallest spacing the swap check takes (L + guard + 1 TQ, 649 TQ),
        and the one gap that takes a dynamic frame (2L + 2 guards + 3 TQ,
-       1,299 TQ) across the end of a 4,544 + 52/256 TQ period, with two
+       1,299 TQ) across the end of a 4,544 + 52/256 TQ period, with six
        backlogged ONUs for 3 ms. The receiver's gap between neighbouring
        reservation frames, from the last member's end to the next frame's
        first symbol, must be at least the guard time at every frame, and

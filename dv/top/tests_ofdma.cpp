@@ -716,14 +716,17 @@ void ofdma_fixed_frames(OfdmaEnv& env) {
 
 // Six reservation frames at the smallest spacing the swap check takes (L + guard + 1 TQ), and the one gap that takes a
 // dynamic frame (2L + 2 guards + 3 TQ) across the period's end, which the period's fraction makes 1 or 2 cycles longer.
-// The receiver must see the guard between neighbouring frames, and every gap must take a dynamic frame.
+// The receiver must see the guard between neighbouring frames, and every gap must take a dynamic frame of the six
+// backlogged ONUs.
 void ofdma_reservation_spacing(OfdmaEnv& env) {
   OfdmaConfig& config = env.config;
   const int fixed = 2;
-  const Cycle rtts[] = {12500 * CYCLES_PER_TQ, 6250 * CYCLES_PER_TQ + 2, 3125 * CYCLES_PER_TQ + 4,
-                        9375 * CYCLES_PER_TQ + 1};
+  // Six backlogged ONUs want about two frames a period, more than the one gap holds
+  const Cycle rtts[] = {12500 * CYCLES_PER_TQ,    6250 * CYCLES_PER_TQ + 2, 3125 * CYCLES_PER_TQ + 4,
+                        9375 * CYCLES_PER_TQ + 1, 11000 * CYCLES_PER_TQ + 3, 1500 * CYCLES_PER_TQ,
+                        7800 * CYCLES_PER_TQ + 2, 4400 * CYCLES_PER_TQ + 1};
   for (Cycle rtt : rtts) add_onu(env, rtt, 0.01, 16);
-  ofdma_tables(config, 4);
+  ofdma_tables(config, 8);
   fixed_class(config, fixed);
   // The receiver is free of reservations only in the one gap of each period, so the random range spans a period
   // for every ONU to find room for its REGISTER_REQ there
