@@ -754,9 +754,11 @@ the requirements, and DR and R2 are the findings of the design review.
        backlogged ONUs for 3 ms. The receiver's gap between neighbouring
        reservation frames, from the last member's end to the next frame's
        first symbol, must be at least the guard time at every frame, and
-       the smallest is printed. Every period's gap must take a dynamic
-       frame (at least the periods less two), and every check of
-       ``ofdma_fixed_frames`` applies.
+       the smallest is printed. There must be at least one dynamic frame
+       for every two periods (members of several ONUs share frames, so
+       frames are fewer than gaps), and every check of
+       ``ofdma_fixed_frames`` applies, including the placement of each
+       dynamic frame in the first gap it fits.
      - UC3, UC5
    * - ``ofdma_fast_grant_loaded``
      - Eight loaded ONUs in pairs of equal RTT with 9,600-byte downstream
