@@ -2351,6 +2351,79 @@ module registration_harness
     deregister_all();
   endtask
 
+  // Watchdog walk bound with one MPCPDU every 16 cycles, as the specification
+  // works it out: the largest T with T <= 4 N + 4 + 2 (floor(T / 16) + 1),
+  // less the 2 cycles from the walk's read to the earliest expiry
+  function automatic longint flood_walk_bound();
+    longint walk = 4 * NUM_LLIDS + 4;
+    longint next;
+    forever begin
+      next = 4 * NUM_LLIDS + 4 + 2 * (walk / 16 + 1);
+      if (next <= walk) break;
+      walk = next;
+    end
+    return walk - 2;
+  endfunction
+
+  // Every LLID but one sends REPORTs in turn, one every 16 cycles, while the
+  // silent one runs into its watchdog timeout. Its deregistration must reach
+  // llid_ctrl within the timeout and the walk bound, plus 3 cycles from the
+  // REPORT on the port to its decision, 1 from the deregistration's decision
+  // to llid_ctrl and 1 for sampling here.
+  task automatic reg_watchdog_under_flood();
+    int silent;
+    int next;
+    int unsigned cycles = 0;
+    longint arrival;
+    longint found;
+    longint beyond;
+    note("reg_watchdog_under_flood");
+    set_discovery(1, 40, 2000, 16, 4);
+    onu_policy = ONU_ACK;
+    release_held();
+    open_window();
+    for (int i = 0; i < NUM_LLIDS; i++) begin
+      arrival = window_arrival();
+      send_mpcp(make_request(arrival, 8'd255), arrival);
+      wait_cycles(MPCP_GAP);
+    end
+    settle_and_check("flood: every LLID registered");
+    if (free_count != '0) fail("flood: LLIDs left in the pool");
+    onu_policy = ONU_SILENT;
+    force_range_ready = 1;
+    silent = NUM_LLIDS / 2;
+
+    // One REPORT from every LLID, then the timeout, then the flood
+    for (int l = 0; l < NUM_LLIDS; l++) send_mpcp(make_report(l, m_epoch[l]), 0);
+    cfg.watchdog_timeout_tq = 2000;
+    next = 0;
+    found = -1;
+    while (found < 0) begin
+      if (next == silent) next = (next + 1) % NUM_LLIDS;
+      queue_mpcp(make_report(next, m_epoch[next]), 0);
+      next = (next + 1) % NUM_LLIDS;
+      while (mpcp_queue.size() != 0 && found < 0) begin
+        next_cycle();
+        if (ctrl_valid && ctrl.op == LLID_DEREGISTER && int'(ctrl.llid) == silent) begin
+          found = clock_cycles;
+        end
+        if (++cycles > 4 * SETTLE_LIMIT) fail("flood: the silent LLID never timed out");
+      end
+    end
+    beyond = found - m_timer[silent] - watchdog_cycles();
+    while (m_state[silent] != M_FREE) next_cycle();
+    cfg.watchdog_timeout_tq = NO_TIMEOUT;
+    $display("registration %s LLIDs: silent LLID among REPORTs every %0d cycles deregistered %0d cycles after its timeout from its last REPORT on the port (bound %0d plus 5)",
+             NAME, MPCP_GAP, beyond, flood_walk_bound());
+    if (beyond > flood_walk_bound() + 5) begin
+      fail($sformatf("flood: watchdog took %0d cycles beyond the timeout, bound %0d plus 5", beyond,
+                     flood_walk_bound()));
+    end
+    force_range_ready = 0;
+    settle_and_check("watchdog under a REPORT flood");
+    deregister_all();
+  endtask
+
   // Two causes for one LLID in one cycle
   task automatic test_two_causes();
     int l;
@@ -2509,6 +2582,7 @@ module registration_harness
     test_register_stall();
     reg_request_meets_owed();
     reg_slot_frees_before_pick();
+    reg_watchdog_under_flood();
     reg_lost_deregister_recovers();
     reg_epoch_reuse_spacing();
     deregister_all();
