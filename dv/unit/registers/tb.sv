@@ -9,39 +9,57 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_registers;
 
-  // Draws go through functions that Verilator keeps out of line, so the plain
-  // and the coverage build draw the same sequence from one seed. Inline
-  // $urandom calls in neighbouring statements are merged or repeated
-  // differently in the two. The count and checksum printed at the end let
-  // the two builds be compared.
-  int unsigned stimulus_draws = 0;
-  int unsigned stimulus_checksum = 0;
+  // Draw streams. Every process that draws has a stream of its own, because
+  // the plain and the coverage build wake the processes of one time step in
+  // different orders, and one shared $urandom sequence would be handed out
+  // differently in the two. The count and checksum of each stream printed at
+  // the end let the two builds be compared.
+  typedef enum int {
+    STREAM_MAIN,
+    STREAM_WRITE,
+    STREAM_READ,
+    STREAM_EVENTS,
+    STREAM_LOOKUPS,
+    STREAM_STATS,
+    STREAM_RESET,
+    STREAMS
+  } stream_e;
 
-  function automatic int unsigned draw_word();
-    /*verilator no_inline_task*/
-    return $urandom;
-  endfunction
+  longint unsigned stream_state   [STREAMS];
+  int unsigned     stream_draws   [STREAMS];
+  int unsigned     stream_checksum[STREAMS];
 
-  function automatic int unsigned draw_range(int unsigned high, int unsigned low);
-    /*verilator no_inline_task*/
-    return $urandom_range(high, low);
-  endfunction
-
-  function automatic int unsigned count_draw(int unsigned value);
-    stimulus_draws++;
-    stimulus_checksum = {stimulus_checksum[26:0], stimulus_checksum[31:27]} ^ value;
+  // xorshift64* per stream
+  function automatic int unsigned random_word(stream_e stream = STREAM_MAIN);
+    longint unsigned state;
+    int unsigned value;
+    state = stream_state[stream];
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    stream_state[stream] = state;
+    value = 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    stream_draws[stream]++;
+    stream_checksum[stream] = {stream_checksum[stream][26:0], stream_checksum[stream][31:27]} ^ value;
     return value;
   endfunction
 
-  function automatic int unsigned random_word();
-    return count_draw(draw_word());
+  // Either bound may be the larger, as with $urandom_range
+  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0,
+                                               stream_e stream = STREAM_MAIN);
+    longint unsigned bottom;
+    longint unsigned span;
+    bottom = (high < low) ? high : low;
+    span = ((high < low) ? low : high) - bottom + 1;
+    return 32'(bottom + longint'(random_word(stream)) % span);
   endfunction
 
-  function automatic int unsigned random_range(int unsigned high, int unsigned low = 0);
-    return count_draw(draw_range(high, low));
-  endfunction
-
-  final $display("%m: %0d random draws, checksum %08h", stimulus_draws, stimulus_checksum);
+  final begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      $display("%m: stream %0d, %0d random draws, checksum %08h", stream, stream_draws[stream],
+               stream_checksum[stream]);
+    end
+  end
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
@@ -395,11 +413,11 @@ module tb_registers;
   int unsigned  aw_wait;
   int unsigned  w_wait;
 
-  function automatic int unsigned pick_wait(bit prompt);
+  function automatic int unsigned pick_wait(bit prompt, stream_e stream);
     if (prompt || !random_timing) begin
       return 0;
     end
-    return (random_range(0, 3) == 0) ? random_range(1, 4) : 0;
+    return (random_range(0, 3, stream) == 0) ? random_range(1, 4, stream) : 0;
   endfunction
 
   always @(posedge clk) begin
@@ -428,15 +446,14 @@ module tb_registers;
     end else begin
       case (write_state)
         W_IDLE: begin
-          if (write_jobs.size() > 0 && (write_jobs[0].prompt || !random_timing || random_range(
-              0, 2
-            ) == 0)) begin
+          if (write_jobs.size() > 0 && (write_jobs[0].prompt || !random_timing ||
+                                        random_range(0, 2, STREAM_WRITE) == 0)) begin
             write_current = write_jobs.pop_front();
             write_state   = W_SEND;
             aw_pending    = 1'b1;
             w_pending     = 1'b1;
-            aw_wait       = pick_wait(write_current.prompt);
-            w_wait        = pick_wait(write_current.prompt);
+            aw_wait       = pick_wait(write_current.prompt, STREAM_WRITE);
+            w_wait        = pick_wait(write_current.prompt, STREAM_WRITE);
             write_job_events <= write_current.pulse;
           end
         end
@@ -451,7 +468,7 @@ module tb_registers;
           end
           if (!aw_pending && !w_pending) begin
             write_state = W_RESPONSE;
-            bready <= random_timing ? 1'(random_range(0, 1)) : 1'b1;
+            bready <= random_timing ? 1'(random_range(0, 1, STREAM_WRITE)) : 1'b1;
           end
         end
         W_RESPONSE: begin
@@ -461,7 +478,7 @@ module tb_registers;
             write_state = W_IDLE;
             bready <= 1'b0;
           end else begin
-            bready <= random_timing ? (random_range(0, 2) != 0) : 1'b1;
+            bready <= random_timing ? (random_range(0, 2, STREAM_WRITE) != 0) : 1'b1;
           end
         end
         default: write_state = W_IDLE;
@@ -520,12 +537,11 @@ module tb_registers;
     end else begin
       case (read_state)
         R_IDLE: begin
-          if (read_jobs.size() > 0 && (read_jobs[0].prompt || !random_timing || random_range(
-              0, 2
-            ) == 0)) begin
+          if (read_jobs.size() > 0 && (read_jobs[0].prompt || !random_timing ||
+                                       random_range(0, 2, STREAM_READ) == 0)) begin
             read_current = read_jobs.pop_front();
             read_state   = R_SEND;
-            ar_wait      = pick_wait(read_current.prompt);
+            ar_wait      = pick_wait(read_current.prompt, STREAM_READ);
             read_job_events <= read_current.pulse;
           end
         end
@@ -533,7 +549,7 @@ module tb_registers;
           if (arvalid && arready) begin
             arvalid <= 1'b0;
             read_state = R_RESPONSE;
-            rready <= random_timing ? 1'(random_range(0, 1)) : 1'b1;
+            rready <= random_timing ? 1'(random_range(0, 1, STREAM_READ)) : 1'b1;
           end
         end
         R_RESPONSE: begin
@@ -544,7 +560,7 @@ module tb_registers;
             read_state = R_IDLE;
             rready <= 1'b0;
           end else begin
-            rready <= random_timing ? (random_range(0, 2) != 0) : 1'b1;
+            rready <= random_timing ? (random_range(0, 2, STREAM_READ) != 0) : 1'b1;
           end
         end
         default: read_state = R_IDLE;
@@ -1516,7 +1532,7 @@ module tb_registers;
     next = '0;
     if (events_on) begin
       for (int bit_index = 0; bit_index < $bits(events_t); bit_index++) begin
-        next[bit_index] = random_range(0, 99) < event_percent;
+        next[bit_index] = random_range(0, 99, STREAM_EVENTS) < event_percent;
       end
     end
     random_events <= next;
@@ -1533,8 +1549,10 @@ module tb_registers;
   end
 
   always @(posedge clk) begin
-    dba_req  <= lookups_on && rst_n && tables_init_done && random_range(0, 99) < lookup_percent;
-    dba_llid <= (random_range(0, 3) == 0) ? llid_t'(random_word()) : llid_t'(random_range(0, 15));
+    dba_req <= lookups_on && rst_n && tables_init_done &&
+      random_range(0, 99, STREAM_LOOKUPS) < lookup_percent;
+    dba_llid <= (random_range(0, 3, STREAM_LOOKUPS) == 0) ? llid_t'(random_word(STREAM_LOOKUPS)) :
+      llid_t'(random_range(0, 15, STREAM_LOOKUPS));
   end
 
   always @(posedge clk) begin
@@ -1542,10 +1560,11 @@ module tb_registers;
     logic [NUM_SOURCES-1:0] next_valid;
     next_valid = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      next_event[source].llid    = llid_t'(random_range(0, 7));
-      next_event[source].counter = stat_counter_e'(random_range(0, NUM_STAT_COUNTERS - 1));
-      next_event[source].amount  = 16'(random_word());
-      next_valid[source] = stats_on && rst_n && random_range(0, 99) < 2;
+      next_event[source].llid = llid_t'(random_range(0, 7, STREAM_STATS));
+      next_event[source].counter =
+        stat_counter_e'(random_range(0, NUM_STAT_COUNTERS - 1, STREAM_STATS));
+      next_event[source].amount = 16'(random_word(STREAM_STATS));
+      next_valid[source] = stats_on && rst_n && random_range(0, 99, STREAM_STATS) < 2;
     end
     stat_valid <= next_valid;
     stat       <= next_event;
@@ -2448,7 +2467,7 @@ module tb_registers;
       fork
         random_traffic(1000);
         begin
-          wait_cycles(random_range(20, 400));
+          wait_cycles(random_range(20, 400, STREAM_RESET));
           @(posedge clk);
           rst_n <= 1'b0;
           @(posedge clk);
@@ -2460,9 +2479,9 @@ module tb_registers;
           end
           write_jobs.delete();
           read_jobs.delete();
-          read_id  = queue_read(PLAIN[random_range(0, NUM_PLAIN-1)].addr, 1'b1, 1'b1);
-          write_id = queue_write(REG_SWEEP_STEP, random_word(), 4'hF, 1'b1, 1'b1);
-          wait_cycles(random_range(1, 3));
+          read_id  = queue_read(PLAIN[random_range(0, NUM_PLAIN-1, STREAM_RESET)].addr, 1'b1, 1'b1);
+          write_id = queue_write(REG_SWEEP_STEP, random_word(STREAM_RESET), 4'hF, 1'b1, 1'b1);
+          wait_cycles(random_range(1, 3, STREAM_RESET));
           @(posedge clk);
           rst_n <= 1'b1;
           wait_read(read_id, data, resp);
@@ -2537,7 +2556,9 @@ module tb_registers;
   end
 
   initial begin
-    void'($urandom(SEED));
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_state[stream] = (64'(SEED) + 64'(stream) + 1) * 64'h9E37_79B9_7F4A_7C15;
+    end
     rst_n            = 1'b0;
     cycle            = 0;
     awvalid          = 1'b0;
