@@ -261,4 +261,5 @@ written yet. Which tests run and pass is stated in the README's results.
        freed by the pick cycle serves it. The specification defines when a
        slot is in time and works out the walk's bound in cycles (1,026
        idle and 1,174 under a REPORT flood at 256 LLIDs).
-     - ``registration`` unit test (``reg_slot_frees_before_pick``)
+     - ``registration`` unit test (``reg_slot_frees_before_pick`` and
+       ``reg_watchdog_under_flood``)

@@ -244,7 +244,10 @@ Unit tests
        is, a software deregistration meeting a REGISTER_ACK (both orders
        seen) and a watchdog expiry at every offset, REGISTER_REQs refused
        without a frame while the builder is stopped and REPORTs keep
-       flowing, the protocol models' registration counterexamples, and the
+       flowing, a REGISTER_REQ served by a REGISTER slot that frees while it
+       waits for range room, a silent LLID deregistered within its timeout
+       and the walk bound while every other LLID sends a REPORT every 16
+       cycles, the protocol models' registration counterexamples, and the
        pending-grant check below, at and above the bound, with the calendar
        count driven right only in the cycle after the look-up
    * - ``ofdma_allocator``
