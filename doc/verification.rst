@@ -937,7 +937,13 @@ is empty. The timeline unit test used to fail only in its instrumented
 build, because Verilator 5.052 merges neighbouring inline ``$urandom``
 calls differently in the plain and the coverage build, so one seed gave
 two different stimuli. Its testbench now draws every value through
-out-of-line functions, and the two builds run the same stimulus.
+out-of-line functions, and the two builds run the same stimulus. The other
+unit testbenches that used ``$urandom`` draw the same way and print a count
+and checksum of their draws at the end, and the rest use xorshift
+generators of their own. The registers testbench gives each process that
+draws a stream of its own, because the two builds also wake the processes
+of one time step in different orders. Each of these testbenches printed
+the same counts and checksums in its plain and its coverage build.
 
 The cover points that no test reaches yet are listed with their reasons in
 ``dv/coverage/known_misses``. They are printed as known misses and do not
