@@ -408,3 +408,5 @@ written yet. Which tests run and pass is stated in the README's results.
        member's does, and the window's lead grows by the same amount.
      - every OFDMA top-level test (model check of each discovery GATE),
        ``timeline_ofdma`` unit test
+     - ``registration`` unit test (``reg_slot_frees_before_pick`` and
+       ``reg_watchdog_under_flood``)

@@ -248,7 +248,10 @@ Unit tests
        is, a software deregistration meeting a REGISTER_ACK (both orders
        seen) and a watchdog expiry at every offset, REGISTER_REQs refused
        without a frame while the builder is stopped and REPORTs keep
-       flowing, the protocol models' registration counterexamples, and the
+       flowing, a REGISTER_REQ served by a REGISTER slot that frees while it
+       waits for range room, a silent LLID deregistered within its timeout
+       and the walk bound while every other LLID sends a REPORT every 16
+       cycles, the protocol models' registration counterexamples, and the
        pending-grant check below, at and above the bound, with the calendar
        count driven right only in the cycle after the look-up
    * - ``ofdma_allocator``
@@ -1206,7 +1209,13 @@ is empty. The timeline unit test used to fail only in its instrumented
 build, because Verilator 5.052 merges neighbouring inline ``$urandom``
 calls differently in the plain and the coverage build, so one seed gave
 two different stimuli. Its testbench now draws every value through
-out-of-line functions, and the two builds run the same stimulus.
+out-of-line functions, and the two builds run the same stimulus. The other
+unit testbenches that used ``$urandom`` draw the same way and print a count
+and checksum of their draws at the end, and the rest use xorshift
+generators of their own. The registers testbench gives each process that
+draws a stream of its own, because the two builds also wake the processes
+of one time step in different orders. Each of these testbenches printed
+the same counts and checksums in its plain and its coverage build.
 
 The cover points that no test reaches yet are listed with their reasons in
 ``dv/coverage/known_misses``. They are printed as known misses and do not
