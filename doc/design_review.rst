@@ -6,7 +6,7 @@ Before any design work the architecture plan was reviewed independently,
 against the requirements alone. The review worked concrete cases through the
 plan and reported only faults it could show. A second review of the plan
 later added six cases, and cases found later by reading the design or its
-synthesis follow as RD-1 to RD-4. The table keeps each
+synthesis, and by directed tests, follow from RD-1. The table keeps each
 failing case, its severity, the fix now in the specification (or the reason
 for none) and the test or run that covers it. A test marked planned is not
 written yet. Which tests run and pass is stated in the README's results.
