@@ -105,20 +105,23 @@ module mo_dba_grant
   end
 
   // Inputs as the unit sees them
-  // Refill rates are zero, so the buckets change only by activation, grants
-  // and refunds, and the multiplies drop out. For the solver the lengths,
-  // sizes and refunds are also cut to a few bits in the proof, which leaves
-  // every bound able to bind. Only the first two queues report bytes there.
+  // For the solver the lengths, sizes, depths, refunds and rates are cut to a
+  // few bits in the proof, which leaves every bound able to bind. Only the
+  // first two queues report bytes there. A rate keeps four bits of whole
+  // bytes and four of fraction per TQ, so a refill adds fractions that the
+  // DBA keeps across grants.
 `ifdef FORMAL
   localparam int unsigned LENGTH_W = 8;
   localparam int unsigned SIZE_W = 10;
   localparam int unsigned DEPTH_W = 11;
   localparam int unsigned REPORTED_QUEUES = 2;
+  localparam logic [RATE_W-1:0] RATE_MASK = RATE_W'(8'hff) << (RATE_FRAC_W - 4);
 `else
   localparam int unsigned LENGTH_W = QLEN_W;
   localparam int unsigned SIZE_W = QLEN_W;
   localparam int unsigned DEPTH_W = TOKEN_W;
   localparam int unsigned REPORTED_QUEUES = NUM_QUEUES;
+  localparam logic [RATE_W-1:0] RATE_MASK = '1;
 `endif
 
   report_t                    report;
@@ -138,8 +141,8 @@ module mo_dba_grant
           qlen_t'(report_i.lengths[queue][LENGTH_W-1:0]) : '0;
     end
     for (int unsigned llid = 0; llid < NUM_LLIDS; llid++) begin
-      sla_table[llid].cir_rate   = '0;
-      sla_table[llid].pir_rate   = '0;
+      sla_table[llid].cir_rate   = sla_table_i[llid].cir_rate & RATE_MASK;
+      sla_table[llid].pir_rate   = sla_table_i[llid].pir_rate & RATE_MASK;
       sla_table[llid].max_window = QLEN_W'(sla_table_i[llid].max_window[SIZE_W-1:0]);
       sla_table[llid].excess_cap = QLEN_W'(sla_table_i[llid].excess_cap[SIZE_W-1:0]);
       sla_table[llid].cir_depth  = TOKEN_W'(sla_table_i[llid].cir_depth[DEPTH_W-1:0]);
@@ -246,19 +249,35 @@ module mo_dba_grant
   // Token bound
   // For each LLID we keep the depth of the bucket that limits its grants
   // (committed for assured, peak for best effort) from its activation, add
-  // every refund of its epoch unclamped and take off every dynamic grant the
-  // timeline takes. The DBA takes a grant's bytes before the timeline does,
-  // and refunds clamp in the DBA only, so the bound is never below what the
-  // bucket held when the grant was sized.
-  logic [NUM_LLIDS-1:0][BOUND_W-1:0] bound_q;
-  addr_t                             refund_addr;
-  logic                              refund_counted;
+  // its rate at every TQ while it is active and every refund of its epoch
+  // unclamped, and take off every dynamic grant the timeline takes. The DBA
+  // refills lazily from its own activation, clamps at the depth and takes a
+  // grant's bytes before the timeline does, so the bound is never below what
+  // the bucket held when the grant was sized, and a grant above it is an
+  // error. The bound is in the buckets' fixed point and saturates.
+  localparam int unsigned BOUND_FULL_W = BOUND_W + RATE_FRAC_W;
 
-  function automatic logic [BOUND_W-1:0] bucket_depth(sla_entry_t sla);
+  typedef logic [BOUND_FULL_W-1:0] bound_t;
+
+  bound_t [NUM_LLIDS-1:0] bound_q;
+  addr_t                  refund_addr;
+  logic                   refund_counted;
+  logic                   tq_step;
+
+  function automatic bound_t bucket_depth(sla_entry_t sla);
     if (sla.sla_class == CLASS_ASSURED) begin
-      return BOUND_W'(sla.cir_depth);
+      return bound_t'(sla.cir_depth) << RATE_FRAC_W;
     end else if (sla.sla_class == CLASS_BEST_EFFORT) begin
-      return BOUND_W'(sla.pir_depth);
+      return bound_t'(sla.pir_depth) << RATE_FRAC_W;
+    end
+    return '0;
+  endfunction
+
+  function automatic bound_t bucket_rate(sla_entry_t sla);
+    if (sla.sla_class == CLASS_ASSURED) begin
+      return bound_t'(sla.cir_rate);
+    end else if (sla.sla_class == CLASS_BEST_EFFORT) begin
+      return bound_t'(sla.pir_rate);
     end
     return '0;
   endfunction
@@ -266,28 +285,32 @@ module mo_dba_grant
   assign refund_addr = addr_t'(refund_i.llid);
   assign refund_counted = refund_valid_i && refund_ready_o && active_q[refund_addr] &&
       refund_i.epoch == epoch_q[refund_addr];
+  assign tq_step = now_q.phase == LAST_PHASE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_q <= '0;
     end else begin
       for (int unsigned llid = 0; llid < NUM_LLIDS; llid++) begin
-        logic [BOUND_W:0] next;
+        logic [BOUND_FULL_W:0] next;
         next = {1'b0, bound_q[llid]};
+        if (tq_step && active_q[llid]) begin
+          next = next + (BOUND_FULL_W + 1)'(bucket_rate(sla_table[llid]));
+        end
         if (refund_counted && refund_addr == addr_t'(llid) &&
             sla_table[llid].sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) begin
-          next = next + (BOUND_W + 1)'(refund.bytes);
+          next = next + ((BOUND_FULL_W + 1)'(refund.bytes) << RATE_FRAC_W);
         end
         if (grant_counted && grant_addr == addr_t'(llid) && grant_o.kind == GRANT_DYNAMIC) begin
-          next = next - (BOUND_W + 1)'(grant_o.total_bytes);
+          next = next - ((BOUND_FULL_W + 1)'(grant_o.total_bytes) << RATE_FRAC_W);
         end
-        if (next[BOUND_W]) begin
+        if (next[BOUND_FULL_W]) begin
           next = '1;
         end
         if (toggle && toggle_addr == addr_t'(llid)) begin
           next = active_q[llid] ? '0 : {1'b0, bucket_depth(sla_table[llid])};
         end
-        bound_q[llid] <= next[BOUND_W-1:0];
+        bound_q[llid] <= next[BOUND_FULL_W-1:0];
       end
     end
   end
@@ -299,6 +322,10 @@ module mo_dba_grant
   logic grant_llid_legal;
   logic second_in_service;
   logic within_tokens;
+  logic [BOUND_W-1:0] grant_bound;
+
+  // whole bytes of the bound
+  assign grant_bound = bound_q[grant_addr][BOUND_FULL_W-1:RATE_FRAC_W];
 
   assign within_window = grant_o.total_bytes <= bytes_t'(sla_table[grant_addr].max_window);
   assign within_request = grant_o.kind != GRANT_DYNAMIC ||
@@ -309,7 +336,7 @@ module mo_dba_grant
       grant_o.kind inside {GRANT_DYNAMIC, GRANT_POLL};
   assign second_in_service = grant_counted && service_q[grant_addr];
   assign within_tokens = !grant_counted || grant_o.kind != GRANT_DYNAMIC ||
-      BOUND_W'(grant_o.total_bytes) <= bound_q[grant_addr];
+      BOUND_W'(grant_o.total_bytes) <= grant_bound;
 
   // Previous cycle, for the assumptions on held inputs
   logic                        started_q;
@@ -476,7 +503,7 @@ module mo_dba_grant
   `MO_COVER(poll_c, popped && grant_o.kind == GRANT_POLL)
   `MO_COVER(stale_grant_c, popped && !grant_counted)
   `MO_COVER(token_limited_c, grant_counted && grant_o.kind == GRANT_DYNAMIC &&
-            BOUND_W'(grant_o.total_bytes) == bound_q[grant_addr])
+            BOUND_W'(grant_o.total_bytes) == grant_bound)
 `endif
 
 endmodule
