@@ -3,7 +3,10 @@ module mo_dba_grant
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-  parameter int unsigned NUM_LLIDS = 4
+  parameter int unsigned NUM_LLIDS = 4,
+  // only the properties on the offered grant, with the invariants that
+  // close their induction
+  parameter bit          SHAPE_ONLY = 1'b0
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -338,6 +341,82 @@ module mo_dba_grant
   assign within_tokens = !grant_counted || grant_o.kind != GRANT_DYNAMIC ||
       BOUND_W'(grant_o.total_bytes) <= grant_bound;
 
+  // Probes into the DBA, for the invariants of the induction
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+
+  logic                                  out_valid;
+  logic [$clog2(OUT_DEPTH+1)-1:0]        out_count;
+  logic [OUT_PTR_W-1:0]                  out_read;
+  logic [OUT_PTR_W-1:0]                  out_write;
+  grant_kind_e [OUT_DEPTH-1:0]           out_kind;
+  llid_t [OUT_DEPTH-1:0]                 out_llid;
+  bytes_t [OUT_DEPTH-1:0]                out_total;
+  qlens_t [OUT_DEPTH-1:0]                out_lengths;
+  llid_t                                 sweep_pointer;
+  logic [3:0]                            held;
+  llid_t [3:0]                           held_llid;
+
+  assign out_valid     = u_dba.u_output.pop_valid_q;
+  assign out_count     = u_dba.u_output.count_q;
+  assign out_read      = u_dba.u_output.read_ptr_q;
+  assign out_write     = u_dba.u_output.write_ptr_q;
+  assign sweep_pointer = u_dba.u_sweep.pointer_q;
+  assign held          = {u_dba.control_held_q, u_dba.report_held_q, u_dba.completion_held_q,
+                          u_dba.refund_held_q};
+  assign held_llid     = {u_dba.control_q.llid, u_dba.report_q.llid, u_dba.completion_q.llid,
+                          u_dba.refund_q.llid};
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+      out_kind[entry]    = u_dba.u_output.data_q[entry].head.kind;
+      out_llid[entry]    = u_dba.u_output.data_q[entry].head.llid;
+      out_total[entry]   = u_dba.u_output.data_q[entry].head.total_bytes;
+      out_lengths[entry] = u_dba.u_output.data_q[entry].lengths;
+    end
+  end
+
+  // Output queue
+  // Every grant waiting for the timeline is of a legal kind and LLID, within
+  // its window and empty if it is a poll, so the head is too.
+  logic queue_shape;
+  logic queue_legal;
+  logic sweep_in_range;
+  logic held_in_range;
+
+  function automatic logic entry_legal(grant_kind_e kind, llid_t llid, bytes_t total,
+                                       qlens_t lengths, sla_entry_t [NUM_LLIDS-1:0] table_sla);
+    return 32'(llid) < NUM_LLIDS && kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
+        total <= bytes_t'(table_sla[addr_t'(llid)].max_window) &&
+        (kind != GRANT_POLL || (total == '0 && lengths == '0));
+  endfunction
+
+  assign queue_shape = 32'(out_count) <= OUT_DEPTH &&
+      out_write == out_read + OUT_PTR_W'(out_count) && out_valid == (out_count != '0);
+  assign sweep_in_range = 32'(sweep_pointer) < NUM_LLIDS;
+
+  always_comb begin
+    held_in_range = 1'b1;
+    for (int unsigned input_index = 0; input_index < 4; input_index++) begin
+      if (held[input_index] && 32'(held_llid[input_index]) >= NUM_LLIDS) begin
+        held_in_range = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    queue_legal = 1'b1;
+    for (int unsigned offset = 0; offset < OUT_DEPTH; offset++) begin
+      logic [OUT_PTR_W-1:0] entry;
+      entry = out_read + OUT_PTR_W'(offset);
+      if (offset < 32'(out_count) && !entry_legal(
+              out_kind[entry], out_llid[entry], out_total[entry], out_lengths[entry], sla_table
+          )) begin
+        queue_legal = 1'b0;
+      end
+    end
+  end
+
   // Previous cycle, for the assumptions on held inputs
   logic                        started_q;
   cfg_t                        cfg_q;
@@ -417,10 +496,13 @@ module mo_dba_grant
   assume property (@(posedge clk_i) start_time_i.phase <= LAST_PHASE);
   config_legal_m :
   assume property (@(posedge clk_i) config_legal);
+  // Steady from the cycle after the reset one. Keying this on started_q would
+  // let an induction start from a state with grants queued while the tables
+  // still change.
   config_steady_m :
-  assume property (@(posedge clk_i) !started_q || config_steady);
+  assume property (@(posedge clk_i) !initial_q || config_steady);
   tables_steady_m :
-  assume property (@(posedge clk_i) !started_q || tables_steady);
+  assume property (@(posedge clk_i) !initial_q || tables_steady);
   toggle_legal_m :
   assume property (@(posedge clk_i) 32'(toggle_llid_i) < NUM_LLIDS);
   report_legal_m :
@@ -446,10 +528,21 @@ module mo_dba_grant
   assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_valid_o || poll_empty);
   grant_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_valid_o || grant_llid_legal);
-  one_in_service_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !second_in_service);
-  within_tokens_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) within_tokens);
+  queue_shape_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_shape);
+  queue_legal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_legal);
+  sweep_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_in_range);
+  held_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_in_range);
+
+  if (!SHAPE_ONLY) begin : g_service
+    one_in_service_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !second_in_service);
+    within_tokens_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) within_tokens);
+  end
 
   dynamic_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -499,6 +592,10 @@ module mo_dba_grant
   `MO_ASSERT(grant_legal_a, grant_valid_o |-> grant_llid_legal)
   `MO_ASSERT(one_in_service_a, grant_counted |-> !service_q[grant_addr])
   `MO_ASSERT(within_tokens_a, within_tokens)
+  `MO_ASSERT(queue_shape_a, queue_shape)
+  `MO_ASSERT(queue_legal_a, queue_legal)
+  `MO_ASSERT(sweep_in_range_a, sweep_in_range)
+  `MO_ASSERT(held_in_range_a, held_in_range)
   `MO_COVER(dynamic_c, popped && grant_o.kind == GRANT_DYNAMIC && grant_o.total_bytes != '0)
   `MO_COVER(poll_c, popped && grant_o.kind == GRANT_POLL)
   `MO_COVER(stale_grant_c, popped && !grant_counted)

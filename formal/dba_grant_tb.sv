@@ -1,7 +1,10 @@
 // Random legal stimulus for mo_dba_grant, so its SVA runs in Verilator
-module mo_dba_grant_tb;
+module mo_dba_grant_tb
   import mo_pkg::*;
   import mo_reg_pkg::*;
+#(
+  parameter string NAME = "dba_grant"
+);
 
   localparam int unsigned NUM_LLIDS = 4;
   localparam int unsigned CYCLES = 200_000;
@@ -235,9 +238,9 @@ module mo_dba_grant_tb;
       cycle++;
     end
     if (dynamic_grants == 0 || poll_grants == 0) begin
-      $display("FAIL dba_grant: %0d dynamic and %0d poll grants", dynamic_grants, poll_grants);
+      $display("FAIL %s: %0d dynamic and %0d poll grants", NAME, dynamic_grants, poll_grants);
     end else begin
-      $display("PASS dba_grant: %0d dynamic, %0d poll and %0d stale grants", dynamic_grants,
+      $display("PASS %s: %0d dynamic, %0d poll and %0d stale grants", NAME, dynamic_grants,
                poll_grants, stale_grants);
     end
     $finish;

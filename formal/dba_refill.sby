@@ -3,7 +3,8 @@ proof
 
 [options]
 proof: mode prove
-proof: depth 3
+proof: depth 4
+proof: timeout 120
 multiclock off
 
 [engines]

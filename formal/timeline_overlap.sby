@@ -5,6 +5,7 @@ cover
 [options]
 proof: mode prove
 proof: depth 16
+proof: timeout 540
 cover: mode cover
 cover: depth 24
 multiclock off
