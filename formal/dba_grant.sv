@@ -3,10 +3,7 @@ module mo_dba_grant
   import mo_pkg::*;
   import mo_reg_pkg::*;
 #(
-  parameter int unsigned NUM_LLIDS = 4,
-  // only the properties on the offered grant, with the invariants that
-  // close their induction
-  parameter bit          SHAPE_ONLY = 1'b0
+  parameter int unsigned NUM_LLIDS = 4
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -341,7 +338,9 @@ module mo_dba_grant
   assign within_tokens = !grant_counted || grant_o.kind != GRANT_DYNAMIC ||
       BOUND_W'(grant_o.total_bytes) <= grant_bound;
 
-  // Probes into the DBA, for the invariants of the induction
+  // Probes into the DBA
+  // The invariants below were written for an induction of the properties on
+  // the offered grant, which did not close. They run in Verilator only.
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
 
@@ -528,21 +527,10 @@ module mo_dba_grant
   assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_valid_o || poll_empty);
   grant_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_valid_o || grant_llid_legal);
-  queue_shape_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_shape);
-  queue_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_legal);
-  sweep_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_in_range);
-  held_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_in_range);
-
-  if (!SHAPE_ONLY) begin : g_service
-    one_in_service_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !second_in_service);
-    within_tokens_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) within_tokens);
-  end
+  one_in_service_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !second_in_service);
+  within_tokens_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) within_tokens);
 
   dynamic_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

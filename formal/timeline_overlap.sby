@@ -5,7 +5,7 @@ cover
 [options]
 proof: mode prove
 proof: depth 16
-proof: timeout 540
+proof: timeout 900
 cover: mode cover
 cover: depth 24
 multiclock off

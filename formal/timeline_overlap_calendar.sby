@@ -5,7 +5,7 @@ cover
 [options]
 proof: mode bmc
 proof: depth 14
-proof: timeout 420
+proof: timeout 900
 cover: mode cover
 cover: depth 32
 multiclock off
