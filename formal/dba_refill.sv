@@ -35,9 +35,10 @@ module mo_dba_refill_contract
   );
 
   // Reference on the inputs of the cycle before. The product is written as the
-  // expansion of (eh 2^16 + el)(rh 2^16 + rl) over the 16-bit halves, because
-  // no solver showed a single 22 x 24 multiply equal to the unit's partial
-  // products within 15 minutes.
+  // expansion of (eh 2^16 + el)(rh 2^16 + rl) over the 16-bit halves and
+  // summed in the unit's order, because neither bitwuzla nor yices showed a
+  // single 22 x 24 multiply equal to the unit's partial products in the time
+  // they were given (formal/README.rst).
   refill_time_t                                     elapsed_q;
   logic         [                       RATE_W-1:0] rate_q;
   tokens_t                                          tokens_q;
