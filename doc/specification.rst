@@ -2744,7 +2744,10 @@ first five keep their FIFOs from filling. If one ever does, the event is
 lost, the sticky overflow flag is set and an assertion fires. The
 allocator's completion walk can send one result a cycle, so that source
 waits for a ready that the statistics unit raises while its FIFO has room
-for one more event behind the one in its input register. A software read returns the
+for one more event behind the one in its input register. The unit takes an
+event in every cycle its valid is high, so ``mo_top`` offers a result only
+in a cycle in which ready is high, and the allocator lets it go in that
+cycle. A software read returns the
 counter's value before or after a concurrent update, never a mix.
 
 Errors and counters

@@ -442,6 +442,7 @@ module mo_top
     logic  allocator_rtt_req_ready;
     llid_t allocator_rtt_req_llid;
     logic  allocator_rtt_rsp_valid;
+    logic  allocator_stat_valid;
 
     mo_ofdma_allocator #(
       .NUM_LLIDS(NUM_LLIDS)
@@ -490,7 +491,7 @@ module mo_top
       .completion_o        (completion),
       .verdict_valid_o     (verdict_valid),
       .verdict_o           (verdict),
-      .stat_valid_o        (stat_valid[SOURCE_MEMBERS]),
+      .stat_valid_o        (allocator_stat_valid),
       .stat_ready_i        (stat_ready[SOURCE_MEMBERS]),
       .stat_o              (stat[SOURCE_MEMBERS])
     );
@@ -511,6 +512,10 @@ module mo_top
       .rtt_req_llid_o       (rtt_req_llid),
       .rtt_rsp_valid_i      (rtt_rsp_valid)
     );
+
+    // Statistics take an event in every cycle its valid is high, so the
+    // allocator's result is offered only in the cycle it is popped
+    assign stat_valid[SOURCE_MEMBERS] = allocator_stat_valid && stat_ready[SOURCE_MEMBERS];
 
     assign timeline_grant_valid  = 1'b0;
     assign timeline_ack_valid    = 1'b0;
