@@ -2305,7 +2305,9 @@ In the OFDMA build ``mo_top`` places the allocator between the DBA and
 registration on one side and the timeline on the other. The allocator takes
 the DBA's grants, registration's REGISTER_ACK grants and the builder's
 moves, member cancels and ``move_pending``, sends the only refunds to the
-DBA, and carries every completion from the monitor to the DBA.
+DBA, and carries every completion from the monitor to the DBA. It also
+reads every LLID's epoch, sends the monitor its frame verdicts, the
+statistics unit its members' results and the registers its stale cancels.
 
 The allocator and the timeline share ranging's RTT look-up port through
 ``mo_ofdma_rtt_arbiter`` in ``mo_top``. The allocator goes first, because it
