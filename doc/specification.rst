@@ -2749,7 +2749,9 @@ waits for a ready that the statistics unit raises while its FIFO has room
 for one more event behind the one in its input register. The unit takes an
 event in every cycle its valid is high, so ``mo_top`` offers a result only
 in a cycle in which ready is high, and the allocator lets it go in that
-cycle. A software read returns the
+cycle. The arbiter serves the allocator only in a slot that no other source
+asks for. A walk of a full frame would otherwise take every other slot, and
+the five sources without back-pressure would fill their FIFOs behind it. A software read returns the
 counter's value before or after a concurrent update, never a mix.
 
 Errors and counters

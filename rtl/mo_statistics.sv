@@ -9,8 +9,10 @@
 module mo_statistics
   import mo_pkg::*;
 #(
-  parameter int unsigned NUM_LLIDS   = MAX_LLIDS,
-  parameter int unsigned NUM_SOURCES = 6
+  parameter int unsigned                   NUM_LLIDS       = MAX_LLIDS,
+  parameter int unsigned                   NUM_SOURCES     = 6,
+  // Sources that wait for ready and take only the slots the others leave
+  parameter logic        [NUM_SOURCES-1:0] WAITING_SOURCES = '0
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -170,7 +172,13 @@ module mo_statistics
     end
   end
 
-  // Round-robin arbiter, starting after the last source served
+  // Round-robin arbiter, starting after the last source served. A waiting
+  // source is served only when no other source has an event, because the
+  // others have no back-pressure and their FIFOs rely on the full rate.
+  logic [NUM_SOURCES-1:0] eligible;
+
+  assign eligible = (|(pop_valid & ~WAITING_SOURCES)) ? (pop_valid & ~WAITING_SOURCES) : pop_valid;
+
   always_comb begin
     logic [SOURCE_W-1:0] candidate;
 
@@ -179,7 +187,7 @@ module mo_statistics
     candidate    = last_source_q;
     for (int unsigned offset = 0; offset < NUM_SOURCES; offset++) begin
       candidate = (candidate == LAST_SOURCE) ? '0 : candidate + 1'b1;
-      if (!grant_valid && pop_valid[candidate]) begin
+      if (!grant_valid && eligible[candidate]) begin
         grant_valid  = 1'b1;
         grant_source = candidate;
       end

@@ -733,8 +733,9 @@ module mo_top
   );
 
   mo_statistics #(
-    .NUM_LLIDS  (NUM_LLIDS),
-    .NUM_SOURCES(NUM_STAT_SOURCES)
+    .NUM_LLIDS      (NUM_LLIDS),
+    .NUM_SOURCES    (NUM_STAT_SOURCES),
+    .WAITING_SOURCES(NUM_STAT_SOURCES'(1) << SOURCE_MEMBERS)
   ) u_statistics (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
