@@ -2428,7 +2428,9 @@ In the OFDMA build ``mo_top`` places the allocator between the DBA and
 registration on one side and the timeline on the other. The allocator takes
 the DBA's grants, registration's REGISTER_ACK grants and the builder's
 moves, member cancels and ``move_pending``, sends the only refunds to the
-DBA, and carries every completion from the monitor to the DBA.
+DBA, and carries every completion from the monitor to the DBA. It also
+reads every LLID's epoch, sends the monitor its frame verdicts, the
+statistics unit its members' results and the registers its stale cancels.
 
 The allocator and the timeline share ranging's RTT look-up port through
 ``mo_ofdma_rtt_arbiter`` in ``mo_top``. The allocator goes first, because it
@@ -2910,7 +2912,12 @@ first five keep their FIFOs from filling. If one ever does, the event is
 lost, the sticky overflow flag is set and an assertion fires. The
 allocator's completion walk can send one result a cycle, so that source
 waits for a ready that the statistics unit raises while its FIFO has room
-for one more event behind the one in its input register. A software read returns the
+for one more event behind the one in its input register. The unit takes an
+event in every cycle its valid is high, so ``mo_top`` offers a result only
+in a cycle in which ready is high, and the allocator lets it go in that
+cycle. The arbiter serves the allocator only in a slot that no other source
+asks for. A walk of a full frame would otherwise take every other slot, and
+the five sources without back-pressure would fill their FIFOs behind it. A software read returns the
 counter's value before or after a concurrent update, never a mix.
 
 Errors and counters
