@@ -1115,9 +1115,9 @@ void ofdma_jumbo_move_tag(OfdmaEnv& env) {
                    "member's completion did not end the grant",
                    (long long)(after_gate - moved_report)));
   }
-  // The move and the missing frame it left are what the counters must show
+  // The move is what the counters must show. The frame it left has no live member, so it raises no missing-burst
+  // event.
   env.model.count(MO_COUNT_GATE_MOVES);
-  env.model.count(MO_COUNT_MISSING_BURSTS);
   env.finish();
   frame_figures(env);
   latency_figures(env);
