@@ -844,7 +844,10 @@ the requirements, and DR and R2 are the findings of the design review.
        with fixed and REPORT-driven grants out, the stop landing from 8
        cycles before to 15 cycles after a release (the cycle in which
        ``cfg_o.sched_enable`` falls, two cycles after the write). After each
-       stop the grants out complete and the scheduler is enabled again. No
+       stop the grants out complete, and the scheduler is enabled again
+       once no burst is on the wire and no REPORT has come for 3,000
+       cycles, so that no REPORT reaches the DBA during the enable checks
+       (where it would be discarded and the restart pass poll the LLID). No
        two bursts overlap or come within the guard of each other at the
        receiver, no reservation released more than 8 cycles after a stop
        and before the walkers start again is sent, every other owed

@@ -52,6 +52,7 @@ class PcsUpstreamSource {
   void clear();
 
   size_t pending() const { return bursts_.size(); }
+  size_t sending() const { return active_.size(); }
   int strobes_seen() const { return strobes_seen_; }
 
  private:

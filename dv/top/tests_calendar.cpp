@@ -825,12 +825,14 @@ void sched_stop_fixed(Env& env) {
     dynamic_out_total += dynamic_out;
     fixed_out_total += fixed_out;
 
-    // Everything out before the stop completes, and the upstream goes quiet before the enable
+    // Everything out before the stop completes, and the upstream goes quiet before the enable. A grant completes
+    // as its burst starts, so the burst still on the wire is waited for too, because its REPORT would reach the DBA
+    // during the enable checks and be discarded.
     env.run_until(
         [&] {
           for (int llid = 0; llid < llids; llid++)
             if (env.model.in_service(llid) || env.model.outstanding(llid) > 0) return false;
-          return env.now() - last_report > 3000 && !env.us_source.pending();
+          return env.now() - last_report > 3000 && !env.us_source.pending() && !env.us_source.sending();
         },
         1000 * MICROSECOND, "every grant out before the stop to complete");
     if (env.stopped()) break;
