@@ -39,6 +39,7 @@ void SchedulerModel::reset() {
   windows_.clear();
   exponent_ = 0;
   slots_.clear();
+  checked_last_.reset();
   dropped_grants_.clear();
   counts_ = ModelCounts();
   report_counts_ = ReportCounts();
@@ -601,7 +602,7 @@ void SchedulerModel::check_placement() {
   int64_t move_lead = CYCLES_PER_TQ * static_cast<int64_t>(MAX_FRAME_CYCLES / CYCLES_PER_TQ);
   int loose = 0;
   std::string first;
-  const Slot* previous = nullptr;
+  const Slot* previous = checked_last_ ? &*checked_last_ : nullptr;
   for (const auto& entry : slots_) {
     const Slot& slot = entry.second;
     int64_t gap = previous ? slot.arrival - (previous->arrival + previous->length_cycles + guard) : INT64_MAX;
@@ -630,6 +631,7 @@ void SchedulerModel::check_placement() {
     }
     if (!previous || slot.arrival + slot.length_cycles > previous->arrival + previous->length_cycles) previous = &slot;
   }
+  if (previous) checked_last_ = *previous;
   int moves = expected_moves_ + moves_;
   if (loose > 2 * moves)
     fail(format("%d bursts placed later than the placement rule gives, with %d moves expected%s", loose, moves,

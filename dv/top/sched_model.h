@@ -286,6 +286,8 @@ class SchedulerModel {
   int windows_closed_ = 0;
   int exponent_ = 0;
   std::map<int64_t, Slot> slots_;
+  // The burst ending last among those already checked, which the next check packs the first kept slot behind
+  std::optional<Slot> checked_last_;
   std::vector<DroppedGrant> dropped_grants_;
   ModelCounts counts_;
   ReportCounts report_counts_;
