@@ -1580,6 +1580,8 @@ void watchdog_under_load(Env& env) {
     env.run(10);
   }
   env.run_until([&] { return deregistered.size() >= events.size(); }, 20000, "the deregistering REGISTERs");
+  // Each deregistration's cause was cleared above as its irq_o rose, before the model counted it from its REGISTER
+  env.settle_cause(MO_IRQ_DEREGISTERED, env.cause_events(MO_IRQ_DEREGISTERED), false);
   measuring = false;
   env.cycle_hook = nullptr;
   env.model.on_deregistration = nullptr;
