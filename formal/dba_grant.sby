@@ -5,7 +5,7 @@ cover
 [options]
 proof: mode bmc
 proof: depth 25
-proof: timeout 1500
+proof: timeout 1200
 cover: mode cover
 cover: depth 26
 multiclock off

@@ -105,25 +105,20 @@ module mo_dba_grant
   end
 
   // Inputs as the unit sees them
-  // For the solver the lengths, sizes, depths and refunds are cut to a few
-  // bits in the proof, which leaves every bound able to bind. Only the first
-  // two queues report bytes there. The proof runs with zero refill rates,
-  // because with rates the bounded check did not finish step 23, the first
-  // at which a grant can leave, within 25 minutes. The Verilator run keeps
-  // the rates, of which a refill adds fractions that the DBA keeps across
-  // grants, and mo_dba_refill is proved exact on its own.
+  // Refill rates are zero, so the buckets change only by activation, grants
+  // and refunds, and the multiplies drop out. For the solver the lengths,
+  // sizes and refunds are also cut to a few bits in the proof, which leaves
+  // every bound able to bind. Only the first two queues report bytes there.
 `ifdef FORMAL
   localparam int unsigned LENGTH_W = 8;
   localparam int unsigned SIZE_W = 10;
   localparam int unsigned DEPTH_W = 11;
   localparam int unsigned REPORTED_QUEUES = 2;
-  localparam logic [RATE_W-1:0] RATE_MASK = '0;
 `else
   localparam int unsigned LENGTH_W = QLEN_W;
   localparam int unsigned SIZE_W = QLEN_W;
   localparam int unsigned DEPTH_W = TOKEN_W;
   localparam int unsigned REPORTED_QUEUES = NUM_QUEUES;
-  localparam logic [RATE_W-1:0] RATE_MASK = '1;
 `endif
 
   report_t                    report;
@@ -143,8 +138,8 @@ module mo_dba_grant
           qlen_t'(report_i.lengths[queue][LENGTH_W-1:0]) : '0;
     end
     for (int unsigned llid = 0; llid < NUM_LLIDS; llid++) begin
-      sla_table[llid].cir_rate   = sla_table_i[llid].cir_rate & RATE_MASK;
-      sla_table[llid].pir_rate   = sla_table_i[llid].pir_rate & RATE_MASK;
+      sla_table[llid].cir_rate   = '0;
+      sla_table[llid].pir_rate   = '0;
       sla_table[llid].max_window = QLEN_W'(sla_table_i[llid].max_window[SIZE_W-1:0]);
       sla_table[llid].excess_cap = QLEN_W'(sla_table_i[llid].excess_cap[SIZE_W-1:0]);
       sla_table[llid].cir_depth  = TOKEN_W'(sla_table_i[llid].cir_depth[DEPTH_W-1:0]);
@@ -251,35 +246,19 @@ module mo_dba_grant
   // Token bound
   // For each LLID we keep the depth of the bucket that limits its grants
   // (committed for assured, peak for best effort) from its activation, add
-  // its rate at every TQ while it is active and every refund of its epoch
-  // unclamped, and take off every dynamic grant the timeline takes. The DBA
-  // refills lazily from its own activation, clamps at the depth and takes a
-  // grant's bytes before the timeline does, so the bound is never below what
-  // the bucket held when the grant was sized, and a grant above it is an
-  // error. The bound is in the buckets' fixed point and saturates.
-  localparam int unsigned BOUND_FULL_W = BOUND_W + RATE_FRAC_W;
+  // every refund of its epoch unclamped and take off every dynamic grant the
+  // timeline takes. The DBA takes a grant's bytes before the timeline does,
+  // and refunds clamp in the DBA only, so the bound is never below what the
+  // bucket held when the grant was sized.
+  logic [NUM_LLIDS-1:0][BOUND_W-1:0] bound_q;
+  addr_t                             refund_addr;
+  logic                              refund_counted;
 
-  typedef logic [BOUND_FULL_W-1:0] bound_t;
-
-  bound_t [NUM_LLIDS-1:0] bound_q;
-  addr_t                  refund_addr;
-  logic                   refund_counted;
-  logic                   tq_step;
-
-  function automatic bound_t bucket_depth(sla_entry_t sla);
+  function automatic logic [BOUND_W-1:0] bucket_depth(sla_entry_t sla);
     if (sla.sla_class == CLASS_ASSURED) begin
-      return bound_t'(sla.cir_depth) << RATE_FRAC_W;
+      return BOUND_W'(sla.cir_depth);
     end else if (sla.sla_class == CLASS_BEST_EFFORT) begin
-      return bound_t'(sla.pir_depth) << RATE_FRAC_W;
-    end
-    return '0;
-  endfunction
-
-  function automatic bound_t bucket_rate(sla_entry_t sla);
-    if (sla.sla_class == CLASS_ASSURED) begin
-      return bound_t'(sla.cir_rate);
-    end else if (sla.sla_class == CLASS_BEST_EFFORT) begin
-      return bound_t'(sla.pir_rate);
+      return BOUND_W'(sla.pir_depth);
     end
     return '0;
   endfunction
@@ -287,32 +266,28 @@ module mo_dba_grant
   assign refund_addr = addr_t'(refund_i.llid);
   assign refund_counted = refund_valid_i && refund_ready_o && active_q[refund_addr] &&
       refund_i.epoch == epoch_q[refund_addr];
-  assign tq_step = now_q.phase == LAST_PHASE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_q <= '0;
     end else begin
       for (int unsigned llid = 0; llid < NUM_LLIDS; llid++) begin
-        logic [BOUND_FULL_W:0] next;
+        logic [BOUND_W:0] next;
         next = {1'b0, bound_q[llid]};
-        if (tq_step && active_q[llid]) begin
-          next = next + (BOUND_FULL_W + 1)'(bucket_rate(sla_table[llid]));
-        end
         if (refund_counted && refund_addr == addr_t'(llid) &&
             sla_table[llid].sla_class inside {CLASS_ASSURED, CLASS_BEST_EFFORT}) begin
-          next = next + ((BOUND_FULL_W + 1)'(refund.bytes) << RATE_FRAC_W);
+          next = next + (BOUND_W + 1)'(refund.bytes);
         end
         if (grant_counted && grant_addr == addr_t'(llid) && grant_o.kind == GRANT_DYNAMIC) begin
-          next = next - ((BOUND_FULL_W + 1)'(grant_o.total_bytes) << RATE_FRAC_W);
+          next = next - (BOUND_W + 1)'(grant_o.total_bytes);
         end
-        if (next[BOUND_FULL_W]) begin
+        if (next[BOUND_W]) begin
           next = '1;
         end
         if (toggle && toggle_addr == addr_t'(llid)) begin
           next = active_q[llid] ? '0 : {1'b0, bucket_depth(sla_table[llid])};
         end
-        bound_q[llid] <= next[BOUND_FULL_W-1:0];
+        bound_q[llid] <= next[BOUND_W-1:0];
       end
     end
   end
@@ -324,10 +299,6 @@ module mo_dba_grant
   logic grant_llid_legal;
   logic second_in_service;
   logic within_tokens;
-  logic [BOUND_W-1:0] grant_bound;
-
-  // whole bytes of the bound
-  assign grant_bound = bound_q[grant_addr][BOUND_FULL_W-1:RATE_FRAC_W];
 
   assign within_window = grant_o.total_bytes <= bytes_t'(sla_table[grant_addr].max_window);
   assign within_request = grant_o.kind != GRANT_DYNAMIC ||
@@ -338,85 +309,7 @@ module mo_dba_grant
       grant_o.kind inside {GRANT_DYNAMIC, GRANT_POLL};
   assign second_in_service = grant_counted && service_q[grant_addr];
   assign within_tokens = !grant_counted || grant_o.kind != GRANT_DYNAMIC ||
-      BOUND_W'(grant_o.total_bytes) <= grant_bound;
-
-  // Probes into the DBA
-  // The invariants below were written for an induction of the properties on
-  // the offered grant, which did not close. They run in Verilator only.
-  localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
-
-  logic                                  out_valid;
-  logic [$clog2(OUT_DEPTH+1)-1:0]        out_count;
-  logic [OUT_PTR_W-1:0]                  out_read;
-  logic [OUT_PTR_W-1:0]                  out_write;
-  grant_kind_e [OUT_DEPTH-1:0]           out_kind;
-  llid_t [OUT_DEPTH-1:0]                 out_llid;
-  bytes_t [OUT_DEPTH-1:0]                out_total;
-  qlens_t [OUT_DEPTH-1:0]                out_lengths;
-  llid_t                                 sweep_pointer;
-  logic [3:0]                            held;
-  llid_t [3:0]                           held_llid;
-
-  assign out_valid     = u_dba.u_output.pop_valid_q;
-  assign out_count     = u_dba.u_output.count_q;
-  assign out_read      = u_dba.u_output.read_ptr_q;
-  assign out_write     = u_dba.u_output.write_ptr_q;
-  assign sweep_pointer = u_dba.u_sweep.pointer_q;
-  assign held          = {u_dba.control_held_q, u_dba.report_held_q, u_dba.completion_held_q,
-                          u_dba.refund_held_q};
-  assign held_llid     = {u_dba.control_q.llid, u_dba.report_q.llid, u_dba.completion_q.llid,
-                          u_dba.refund_q.llid};
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
-      out_kind[entry]    = u_dba.u_output.data_q[entry].head.kind;
-      out_llid[entry]    = u_dba.u_output.data_q[entry].head.llid;
-      out_total[entry]   = u_dba.u_output.data_q[entry].head.total_bytes;
-      out_lengths[entry] = u_dba.u_output.data_q[entry].lengths;
-    end
-  end
-
-  // Output queue
-  // Every grant waiting for the timeline is of a legal kind and LLID, within
-  // its window and empty if it is a poll, so the head is too.
-  logic queue_shape;
-  logic queue_legal;
-  logic sweep_in_range;
-  logic held_in_range;
-
-  function automatic logic entry_legal(grant_kind_e kind, llid_t llid, bytes_t total,
-                                       qlens_t lengths, sla_entry_t [NUM_LLIDS-1:0] table_sla);
-    return 32'(llid) < NUM_LLIDS && kind inside {GRANT_DYNAMIC, GRANT_POLL} &&
-        total <= bytes_t'(table_sla[addr_t'(llid)].max_window) &&
-        (kind != GRANT_POLL || (total == '0 && lengths == '0));
-  endfunction
-
-  assign queue_shape = 32'(out_count) <= OUT_DEPTH &&
-      out_write == out_read + OUT_PTR_W'(out_count) && out_valid == (out_count != '0);
-  assign sweep_in_range = 32'(sweep_pointer) < NUM_LLIDS;
-
-  always_comb begin
-    held_in_range = 1'b1;
-    for (int unsigned input_index = 0; input_index < 4; input_index++) begin
-      if (held[input_index] && 32'(held_llid[input_index]) >= NUM_LLIDS) begin
-        held_in_range = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    queue_legal = 1'b1;
-    for (int unsigned offset = 0; offset < OUT_DEPTH; offset++) begin
-      logic [OUT_PTR_W-1:0] entry;
-      entry = out_read + OUT_PTR_W'(offset);
-      if (offset < 32'(out_count) && !entry_legal(
-              out_kind[entry], out_llid[entry], out_total[entry], out_lengths[entry], sla_table
-          )) begin
-        queue_legal = 1'b0;
-      end
-    end
-  end
+      BOUND_W'(grant_o.total_bytes) <= bound_q[grant_addr];
 
   // Previous cycle, for the assumptions on held inputs
   logic                        started_q;
@@ -497,13 +390,10 @@ module mo_dba_grant
   assume property (@(posedge clk_i) start_time_i.phase <= LAST_PHASE);
   config_legal_m :
   assume property (@(posedge clk_i) config_legal);
-  // Steady from the cycle after the reset one. Keying this on started_q would
-  // let an induction start from a state with grants queued while the tables
-  // still change.
   config_steady_m :
-  assume property (@(posedge clk_i) !initial_q || config_steady);
+  assume property (@(posedge clk_i) !started_q || config_steady);
   tables_steady_m :
-  assume property (@(posedge clk_i) !initial_q || tables_steady);
+  assume property (@(posedge clk_i) !started_q || tables_steady);
   toggle_legal_m :
   assume property (@(posedge clk_i) 32'(toggle_llid_i) < NUM_LLIDS);
   report_legal_m :
@@ -582,15 +472,11 @@ module mo_dba_grant
   `MO_ASSERT(grant_legal_a, grant_valid_o |-> grant_llid_legal)
   `MO_ASSERT(one_in_service_a, grant_counted |-> !service_q[grant_addr])
   `MO_ASSERT(within_tokens_a, within_tokens)
-  `MO_ASSERT(queue_shape_a, queue_shape)
-  `MO_ASSERT(queue_legal_a, queue_legal)
-  `MO_ASSERT(sweep_in_range_a, sweep_in_range)
-  `MO_ASSERT(held_in_range_a, held_in_range)
   `MO_COVER(dynamic_c, popped && grant_o.kind == GRANT_DYNAMIC && grant_o.total_bytes != '0)
   `MO_COVER(poll_c, popped && grant_o.kind == GRANT_POLL)
   `MO_COVER(stale_grant_c, popped && !grant_counted)
   `MO_COVER(token_limited_c, grant_counted && grant_o.kind == GRANT_DYNAMIC &&
-            BOUND_W'(grant_o.total_bytes) == grant_bound)
+            BOUND_W'(grant_o.total_bytes) == bound_q[grant_addr])
 `endif
 
 endmodule

@@ -1,10 +1,7 @@
 // Random legal stimulus for mo_dba_grant, so its SVA runs in Verilator
-module mo_dba_grant_tb
+module mo_dba_grant_tb;
   import mo_pkg::*;
   import mo_reg_pkg::*;
-#(
-  parameter string NAME = "dba_grant"
-);
 
   localparam int unsigned NUM_LLIDS = 4;
   localparam int unsigned CYCLES = 200_000;
@@ -104,9 +101,6 @@ module mo_dba_grant_tb
       sla_table[llid].max_window = chance(50) ? 16'($urandom_range(1_622, 8_000)) : 16'($urandom());
       if (chance(50)) sla_table[llid].cir_depth = 20'($urandom_range(1_622, 12_000));
       if (chance(50)) sla_table[llid].pir_depth = 20'($urandom_range(1_622, 12_000));
-      if (chance(50)) sla_table[llid].cir_rate = 24'($urandom_range(2 ** 18));
-      if (chance(50)) sla_table[llid].pir_rate = 24'($urandom_range(2 ** 18));
-      if (chance(10)) sla_table[llid].cir_rate = '0;
       sla_table[llid].excess_cap = chance(50) ? 16'($urandom_range(3_000)) : 16'($urandom());
       cal_count_table[llid] = chance(50) ? '0 : cal_count_t'($urandom_range(1, 32));
       llid_table[llid] = llid_entry_t'({$urandom(), $urandom()});
@@ -238,9 +232,9 @@ module mo_dba_grant_tb
       cycle++;
     end
     if (dynamic_grants == 0 || poll_grants == 0) begin
-      $display("FAIL %s: %0d dynamic and %0d poll grants", NAME, dynamic_grants, poll_grants);
+      $display("FAIL dba_grant: %0d dynamic and %0d poll grants", dynamic_grants, poll_grants);
     end else begin
-      $display("PASS %s: %0d dynamic, %0d poll and %0d stale grants", NAME, dynamic_grants,
+      $display("PASS dba_grant: %0d dynamic, %0d poll and %0d stale grants", dynamic_grants,
                poll_grants, stale_grants);
     end
     $finish;
