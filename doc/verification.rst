@@ -869,10 +869,17 @@ the requirements, and DR and R2 are the findings of the design review.
      - 256 ONUs, 32 fixed LLIDs with one entry each in a full calendar of
        32 entries, and the other 224 LLIDs backlogged. The ONUs register
        under a calendar of one entry, and the full calendar is swapped in
-       after. Discovery windows of 13,656 TQ every 20,000 TQ for 1.2 million
-       cycles from the start of the load, with every ONU registered. Every REPORT-to-GATE latency in that time, idle
-       downstream, must be at most 300 cycles, and the test prints the max
-       and mean.
+       after. Then 1.2 million cycles of load with every ONU registered and
+       windows of 13,656 TQ due every 20,000 TQ. A window is placed on the
+       tail, which the releases keep at least the release lead ahead of
+       ``now``, and the next one waits for its close, so the windows follow
+       one another's closes. Each discovery GATE must leave after the window
+       before it has closed at the receiver, and less than a period after it
+       was due (one period after the last discovery GATE, or that window's
+       close if later), so no window is skipped. Every REPORT-to-GATE
+       latency in that time, idle downstream, must be at most 300 cycles.
+       The test prints the max and mean, the number of windows and how far
+       ahead of its GATE each window opened.
      - UC1, discovery windows over reservations
    * - ``deregistration_fixed_rogue``
      - Two fixed LLIDs, each deregistered by software once its fixed GATE

@@ -37,6 +37,7 @@ void SchedulerModel::reset() {
   for (auto& llid : llids_) llid = Llid();
   registers_.clear();
   windows_.clear();
+  window_history_.clear();
   exponent_ = 0;
   slots_.clear();
   dropped_grants_.clear();
@@ -152,6 +153,7 @@ void SchedulerModel::on_discovery_gate(const DownstreamFrame& frame, const Downs
   window.open = start * CYCLES_PER_TQ;
   window.close = window.open + CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq);
   windows_.push_back(window);
+  window_history_.push_back({olt(frame.sof_cycle), window.open, window.close});
   add_slot({window.open, window.close - window.open, Kind::DISCOVERY, -1, frame.sof_cycle, 0});
   if (expect_strobe) expect_strobe(window.open - offset_ + PCS_RX_LATENCY_CYCLES - config_.brx_lead_cycles);
 }

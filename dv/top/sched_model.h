@@ -128,6 +128,13 @@ class SchedulerModel {
   int grants_from_pending() const { return grants_from_pending_; }
   int polls() const { return polls_; }
   int discovery_windows() const { return static_cast<int>(windows_.size()) + windows_closed_; }
+  // Every discovery window since reset, in OLT cycles: its GATE's first beat, and its open and close at the receiver
+  struct WindowRecord {
+    int64_t gate;
+    int64_t open;
+    int64_t close;
+  };
+  const std::vector<WindowRecord>& window_history() const { return window_history_; }
   bool windows_open() const { return !windows_.empty(); }
   int max_grants_held() const { return max_grants_held_; }
   int early_late() const { return early_late_; }
@@ -284,6 +291,7 @@ class SchedulerModel {
   std::deque<ExpectedRegister> registers_;
   std::deque<Window> windows_;
   int windows_closed_ = 0;
+  std::vector<WindowRecord> window_history_;
   int exponent_ = 0;
   std::map<int64_t, Slot> slots_;
   std::vector<DroppedGrant> dropped_grants_;

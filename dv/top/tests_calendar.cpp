@@ -1,6 +1,7 @@
 // Top-level tests of the fixed-grant calendar
 #include <algorithm>
 #include <cmath>
+#include <limits>
 #include <numeric>
 
 #include "calendar_model.h"
@@ -928,9 +929,11 @@ void calendar_handover_loaded(Env& env) {
   calendar_figures(env, calendar);
 }
 
-// A discovery window every 20,000 TQ over a full calendar of 32 entries, with every LLID of 256 reporting. After each
-// window the placement walker catches up over the reservations it spans, and a REPORT that reaches the timeline then
-// must still get its GATE within 300 cycles.
+// Discovery windows due every 20,000 TQ over a full calendar of 32 entries, with every LLID of 256 reporting. After
+// each window the placement walker catches up over the reservations it spans, and a REPORT that reaches the timeline
+// then must still get its GATE within 300 cycles. A window is placed on the tail, which the releases keep at least the
+// release lead ahead of now, and the next one waits for its close, so here the windows follow each other's closes
+// rather than the period.
 void discovery_full_calendar(Env& env) {
   const int fixed = CAL_ENTRIES;
   calendar_tables(env.config, NUM_LLIDS, fixed);
@@ -967,10 +970,13 @@ void discovery_full_calendar(Env& env) {
   env.model.set_latency_limit(1000000, false);
   size_t first_sample = env.model.latencies().size();
   int windows_before = env.model.discovery_windows();
+  size_t first_window = env.model.window_history().size();
   for (int index = 0; index < NUM_LLIDS; index++)
     if (env.onus[index].llid() >= fixed) env.onus[index].start_load(0.05, env.now());
   env.enable(true);
+  int64_t enabled = env.olt_time(env.now());
   env.run(1200000);
+  int64_t ended = env.olt_time(env.now());
   env.enable(false);
 
   // The figures are printed for the samples taken so far, also when a check has stopped the run
@@ -987,8 +993,44 @@ void discovery_full_calendar(Env& env) {
   status().figure(format("%d discovery windows over %d calendar entries: REPORT-to-GATE max %lld cycles, mean %.1f "
                          "cycles over %zu REPORTs, %d beyond 300 cycles",
                          windows, CAL_ENTRIES, (long long)longest, mean, samples.size(), beyond));
+
+  // Windows of the load, each due a period after the last GATE or once the last window has closed at the receiver,
+  // whichever is later. The first is due a period after the enable at the latest.
+  const auto& history = env.model.window_history();
+  const int64_t period = CYCLES_PER_TQ * static_cast<int64_t>(env.config.disc_period_tq);
+  int64_t due = enabled + period;
+  int64_t latest = std::numeric_limits<int64_t>::min();
+  int64_t nearest = std::numeric_limits<int64_t>::max();
+  int64_t farthest = 0;
+  std::string early;
+  std::string skipped;
+  for (size_t index = first_window; index < history.size(); index++) {
+    const auto& window = history[index];
+    int64_t closed = index > first_window ? history[index - 1].close + PCS_RX_LATENCY_CYCLES : enabled;
+    if (window.gate <= closed && early.empty())
+      early = format("discovery GATE at OLT cycle %lld, before the window ahead of it closed at the receiver in cycle "
+                     "%lld",
+                     (long long)window.gate, (long long)closed);
+    // A window a period or more after it was due has been skipped
+    if (window.gate - due >= period && skipped.empty())
+      skipped = format("discovery GATE at OLT cycle %lld, %lld cycles after it was due", (long long)window.gate,
+                       (long long)(window.gate - due));
+    latest = std::max(latest, window.gate - due);
+    nearest = std::min(nearest, window.open - window.gate);
+    farthest = std::max(farthest, window.open - window.gate);
+    due = std::max(window.gate + period, window.close + PCS_RX_LATENCY_CYCLES);
+  }
+  if (skipped.empty() && ended - due >= period)
+    skipped = format("no discovery window in the %lld cycles since one was due", (long long)(ended - due));
+  if (history.size() > first_window)
+    status().figure(format("discovery GATEs at most %lld cycles after due, windows opened %lld to %lld TQ after "
+                           "their GATEs",
+                           (long long)latest, (long long)(nearest / CYCLES_PER_TQ),
+                           (long long)(farthest / CYCLES_PER_TQ)));
   if (env.stopped()) return;
-  require(windows >= 8, format("only %d discovery windows", windows));
+  require(windows > 0, "no discovery window during the load");
+  require(early.empty(), early);
+  require(skipped.empty(), skipped);
   require(longest <= 300, format("REPORT-to-GATE latency of %lld cycles beside discovery windows over a full "
                                  "calendar, beyond 300 (%d of %zu REPORTs)",
                                  (long long)longest, beyond, samples.size()));
