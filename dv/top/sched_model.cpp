@@ -34,6 +34,7 @@ const char* kind_name(int kind) {
 
 void SchedulerModel::reset() {
   check_placement();
+  checked_before_.reset();
   for (auto& llid : llids_) llid = Llid();
   registers_.clear();
   windows_.clear();
@@ -603,7 +604,7 @@ void SchedulerModel::check_placement() {
   int64_t move_lead = CYCLES_PER_TQ * static_cast<int64_t>(MAX_FRAME_CYCLES / CYCLES_PER_TQ);
   int loose = 0;
   std::string first;
-  const Slot* previous = nullptr;
+  const Slot* previous = checked_before_ ? &*checked_before_ : nullptr;
   for (const auto& entry : slots_) {
     const Slot& slot = entry.second;
     int64_t gap = previous ? slot.arrival - (previous->arrival + previous->length_cycles + guard) : INT64_MAX;
@@ -632,6 +633,7 @@ void SchedulerModel::check_placement() {
     }
     if (!previous || slot.arrival + slot.length_cycles > previous->arrival + previous->length_cycles) previous = &slot;
   }
+  if (previous) checked_before_ = Slot(*previous);
   int moves = expected_moves_ + moves_;
   if (loose > 2 * moves)
     fail(format("%d bursts placed later than the placement rule gives, with %d moves expected%s", loose, moves,

@@ -294,6 +294,8 @@ class SchedulerModel {
   std::vector<WindowRecord> window_history_;
   int exponent_ = 0;
   std::map<int64_t, Slot> slots_;
+  // The slot reaching furthest among those already checked and dropped, which the oldest kept slot follows
+  std::optional<Slot> checked_before_;
   std::vector<DroppedGrant> dropped_grants_;
   ModelCounts counts_;
   ReportCounts report_counts_;
