@@ -871,7 +871,7 @@ the requirements, and DR and R2 are the findings of the design review.
        under a calendar of one entry, and the full calendar is swapped in
        after. Then 1.2 million cycles of load with every ONU registered and
        windows of 13,656 TQ due every 20,000 TQ. A window is placed on the
-       tail, which the releases keep at least the release lead ahead of
+       tail, which the releases keep about the release lead ahead of
        ``now``, and the next one waits for its close, so the windows follow
        one another's closes. Each discovery GATE must leave after the window
        before it has closed at the receiver, and less than a period after it

@@ -931,7 +931,7 @@ void calendar_handover_loaded(Env& env) {
 
 // Discovery windows due every 20,000 TQ over a full calendar of 32 entries, with every LLID of 256 reporting. After
 // each window the placement walker catches up over the reservations it spans, and a REPORT that reaches the timeline
-// then must still get its GATE within 300 cycles. A window is placed on the tail, which the releases keep at least the
+// then must still get its GATE within 300 cycles. A window is placed on the tail, which the releases keep about the
 // release lead ahead of now, and the next one waits for its close, so here the windows follow each other's closes
 // rather than the period.
 void discovery_full_calendar(Env& env) {
