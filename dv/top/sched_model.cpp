@@ -34,7 +34,6 @@ const char* kind_name(int kind) {
 
 void SchedulerModel::reset() {
   check_placement();
-  checked_before_.reset();
   for (auto& llid : llids_) llid = Llid();
   registers_.clear();
   windows_.clear();
