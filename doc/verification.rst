@@ -733,7 +733,13 @@ the requirements, and DR and R2 are the findings of the design review.
        reservation block, where a reservation takes L and blocks merge as
        in the placement walker, and none is placed later than the frame
        lead, the tail, the
-       release of each reservation and the blocks it passes allow. Once
+       release of each reservation and the blocks it passes allow. Around
+       the enable and the swap to the empty bank, where the walkers may or
+       may not serve a period, the model counts a period's blocks once a
+       reservation GATE shows that the bank served it. That is a GATE of
+       the period itself, of an earlier period after the enable or of a
+       later period before the swap. A group without an active member
+       then still holds its block. Once
        the calendar is emptied a fixed LLID may be polled. The model's
        checks of every other OFDMA test apply too. REGISTER_REQs keep
        clear of the reservation frames. Late and stale reservation members,

@@ -1,6 +1,7 @@
 #include "ofdma_calendar.h"
 
 #include <algorithm>
+#include <climits>
 #include <cmath>
 
 namespace tb {
@@ -136,10 +137,19 @@ bool OfdmaCalendar::clear_of_reservations(int64_t from, int64_t length) const {
   return true;
 }
 
+// Around the enable and the stop the walkers may or may not serve a period. Because they serve one run of periods
+// with the bank, a reservation GATE of an earlier period (after the enable) or of a later one (before the stop) shows
+// that this period was served too, its groups without an active member included.
+bool OfdmaCalendar::served(int64_t period) const {
+  if (period < first_low_ || period >= stop_high_) return false;
+  if (period < first_high_ && (matched_.empty() || std::get<0>(matched_.begin()->first) > period)) return false;
+  if (period >= stop_low_ && matched_.lower_bound(Key{period, INT_MIN, INT_MIN}) == matched_.end()) return false;
+  return true;
+}
+
 // Each reservation holds the receiver from A* - 2 to A* + L + 2 cycles for placement, and the walker merges it into
-// the block of the one before when the gap holds no frame of L with its guards and 2 TQ. Only the periods the
-// walkers surely serve are given, because a frame sent in another one is known by its GATEs. The tail a release
-// leaves is rounded up to the TQ edge a dynamic frame would take after it.
+// the block of the one before when the gap holds no frame of L with its guards and 2 TQ. The tail a release leaves is
+// rounded up to the TQ edge a dynamic frame would take after it.
 std::vector<OfdmaModel::ReservedSpan> OfdmaCalendar::spans(int64_t from, int64_t to) const {
   std::vector<OfdmaModel::ReservedSpan> list;
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
@@ -148,7 +158,7 @@ std::vector<OfdmaModel::ReservedSpan> OfdmaCalendar::spans(int64_t from, int64_t
   int64_t last_end = INT64_MIN / 2;
   size_t block_first = 0;
   for (int64_t period = period_of(from) - 1; boundary(period) < to; period++) {
-    if (period < first_high_ || period >= stop_low_) continue;
+    if (!served(period)) continue;
     for (const Group& group : groups_) {
       int64_t start = scheduled(period, group) - 2;
       int64_t end = scheduled(period, group) + length + 2;

@@ -53,6 +53,8 @@ class OfdmaCalendar {
   // True when the receiver interval holds no reservation frame of the running calendar, guard times included
   bool clear_of_reservations(int64_t from, int64_t length) const;
   std::vector<OfdmaModel::ReservedSpan> spans(int64_t from, int64_t to) const;
+  // True when the walkers are known to have served the period with the running bank
+  bool served(int64_t period) const;
 
   // Figures
   int gates() const { return gates_; }
