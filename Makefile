@@ -57,7 +57,7 @@ list_tops = $(if $(filter rtl/$(TOP).sv,$(call list_sources,$(1))),$(TOP),$(shel
 
 build_name = $(basename $(notdir $(1)))
 
-PHONY_SYN := synth pnr
+PHONY_SYN := synth pnr gate
 .PHONY: help all lint test elab coverage mutants formal format model clean $(PHONY_SYN) check-lists lint-jobs elab-jobs test-jobs
 
 help:
@@ -72,6 +72,7 @@ help:
 	@echo "  model  run the protocol models in model/ (outside CI)"
 	@echo "  synth  synthesis and pre-layout timing, TOP=<unit> for one unit (outside CI)"
 	@echo "  pnr    layout through detailed routing, TOP=<unit> (outside CI)"
+	@echo "  gate   top-level test and run from X on the synthesized mo_top, LIST=ofdma for the OFDMA build (outside CI)"
 	@echo "  all    lint, test, elab and mutants"
 	@echo "  clean  remove $(BUILD_DIR)/"
 	@echo "Variables: SIM_SEED=$(SIM_SEED) VERILATOR_JOBS=$(VERILATOR_JOBS)"
@@ -362,3 +363,9 @@ model:
 
 synth pnr:
 	$(MAKE) -C syn $@ $(if $(TOP),TOP=$(TOP)) $(if $(LIST),LIST=$(LIST))
+
+# Gate-level runs, synthesizing first when the netlist is missing or older
+# than the sources
+
+gate:
+	@BUILD_DIR=$(BUILD_DIR) LIST=$(or $(LIST),tdma) dv/gate/run
