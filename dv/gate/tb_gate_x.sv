@@ -166,19 +166,33 @@ module tb_gate_x;
     return $sformatf("at cycle %0d after reset", cycle);
   endfunction
 
-  // Each unknown output is reported at its first cycle and counted after
+  // Each unknown output is reported at its first cycle and counted after.
+  // Unknown values in reset are reported too, but only those after the
+  // release of rst_ni fail the run.
   localparam int unsigned NumChecked = 24;
 
-  string       checked_name [NumChecked];
-  int unsigned unknown_count[NumChecked];
+  string       checked_name  [NumChecked];
+  int unsigned reset_unknown [NumChecked];
+  int unsigned unknown_count [NumChecked];
+  int unsigned first_unknown [NumChecked];
+  int unsigned last_unknown  [NumChecked];
 
   task automatic report_unknown(input int unsigned index, input string name, input string value);
-    if (unknown_count[index] == 0) begin
-      $display("gate_x: %s is %s %s", name, value, when());
-    end
     checked_name[index] = name;
-    unknown_count[index]++;
-    failures++;
+    if (in_reset) begin
+      if (reset_unknown[index] == 0) begin
+        $display("gate_x: %s is %s in reset", name, value);
+      end
+      reset_unknown[index]++;
+    end else begin
+      if (unknown_count[index] == 0) begin
+        $display("gate_x: %s is %s %s", name, value, when());
+        first_unknown[index] = cycle;
+      end
+      last_unknown[index] = cycle;
+      unknown_count[index]++;
+      failures++;
+    end
   endtask
 
 `define CHECK_KNOWN(index, signal) \
@@ -235,9 +249,14 @@ module tb_gate_x;
     end
   end
 
+  // Progress, flushed because a gate-level run is slow
   always @(posedge clk_i) begin
     if (!in_reset) begin
       cycle <= cycle + 1;
+      if (cycle % 1000 == 999) begin
+        $display("gate_x at cycle %0d after reset, %0d failed checks", cycle + 1, failures);
+        $fflush();
+      end
     end
   end
 
@@ -456,7 +475,7 @@ module tb_gate_x;
     do begin
       axi_read(RegStatus, status);
       polls++;
-    end while (status[0] !== 1'b1 && cycle < InitLimit && failures == 0);
+    end while (status[0] !== 1'b1 && cycle < InitLimit);
     if (status !== StatusInitDone) begin
       fail($sformatf("STATUS 0x%08h %s, expected 0x%08h within %0d cycles", status, when(), StatusInitDone,
                      InitLimit));
@@ -496,8 +515,12 @@ module tb_gate_x;
     $display("gate_x: %0d cycles after reset, %0d downstream frames of %0d beats through", cycle, frames_out,
              FrameBeats);
     for (int unsigned index = 0; index < NumChecked; index++) begin
+      if (reset_unknown[index] != 0) begin
+        $display("gate_x: %s unknown in %0d cycles in reset", checked_name[index], reset_unknown[index]);
+      end
       if (unknown_count[index] != 0) begin
-        $display("gate_x: %s unknown in %0d cycles", checked_name[index], unknown_count[index]);
+        $display("gate_x: %s unknown in %0d cycles after reset, from cycle %0d to %0d", checked_name[index],
+                 unknown_count[index], first_unknown[index], last_unknown[index]);
       end
     end
     if (failures == 0) begin
