@@ -1,6 +1,6 @@
 // Synthesized mo_top started from X: every control output must be known from
-// the first clock edge in reset on, through register reads and a few
-// downstream payload frames. Icarus starts every flop and macro word at X.
+// the first cycle after reset, through register reads and a few downstream
+// payload frames. Icarus starts every flop and macro word at X.
 `timescale 1ns / 1ps
 
 module tb_gate_x;
