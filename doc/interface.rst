@@ -131,11 +131,11 @@ Downstream to the PCS
    * - ``ds_out_sof_o``
      - out
      - 1
-     - first beat
+     - first beat, low while ``ds_out_valid_o`` is low
    * - ``ds_out_eof_o``
      - out
      - 1
-     - last beat
+     - last beat, low while ``ds_out_valid_o`` is low
    * - ``ds_out_llid_o``
      - out
      - 16

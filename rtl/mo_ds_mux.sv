@@ -204,8 +204,10 @@ module mo_ds_mux
 
   assign ds_out_data_o = head.data;
   assign ds_out_keep_o = head.keep;
-  assign ds_out_sof_o = head.sof;
-  assign ds_out_eof_o = head.eof;
+  // Start and end are held low without valid, because the FIFO storage has
+  // no reset and an idle port must still show known framing after reset.
+  assign ds_out_sof_o = ds_out_valid_o && head.sof;
+  assign ds_out_eof_o = ds_out_valid_o && head.eof;
   assign ds_out_llid_o = head.llid;
 
   // Frame state
