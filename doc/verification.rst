@@ -911,9 +911,9 @@ the requirements, and DR and R2 are the findings of the design review.
        windows that register 256 ONUs hold idle LLIDs ungranted for longer.
        Three idle ONUs go silent 3,000 cycles apart. Each LLID's
        deregistration event (``irq_o`` on the deregistration cause, less
-       its three cycles) must come at most the timeout plus 1,470 cycles
-       (the walk bound of the deregistration section at 256 LLIDs under
-       load) plus 1 TQ and 5 cycles after the last beat of its last
+       its three cycles) must come at most the timeout plus 1,174 cycles
+       (the walk bound of the deregistration section at 256 LLIDs with one
+       MPCPDU every 16 cycles) plus 1 TQ and 5 cycles after the last beat of its last
        MPCPDU at ``us_in``. No LLID that still sends is deregistered.
      - watchdog
    * - ``ofdma_cancelled_frame``

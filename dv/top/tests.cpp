@@ -1563,7 +1563,8 @@ void watchdog_under_load(Env& env) {
   // The deregistration event comes three cycles before irq_o. The last-seen time is kept in whole TQ, and the parser
   // passes the frame on five cycles after its last beat, so the bound allows one TQ and those five cycles.
   const Cycle timeout = CYCLES_PER_TQ * static_cast<Cycle>(env.config.watchdog_timeout_tq);
-  const Cycle walk_bound = 1470;
+  // The specification's watchdog walk bound at 256 LLIDs with one MPCPDU every 16 cycles, more than this load sends
+  const Cycle walk_bound = 1174;
   const Cycle bound = timeout + walk_bound + CYCLES_PER_TQ + US_PASS_LATENCY;
   // The model takes each deregistration from its REGISTER, which follows the event, so the two lists pair in order
   std::vector<int> deregistered;
