@@ -2210,8 +2210,9 @@ bool Mix::start_scheduler(Cycle stopped, const std::function<void()>& while_stop
       },
       1000 * MICROSECOND, "every grant out before the stop to complete");
   // The last bursts are still sending, and a REPORT that reaches the DBA during the enable checks is discarded
-  env_.run_until([&] { return env_.now() - last_report_ > 3000 && !env_.us_source.pending(); }, 100 * MICROSECOND,
-                 "the last bursts before the restart to end");
+  env_.run_until(
+      [&] { return env_.now() - last_report_ > 3000 && !env_.us_source.pending() && !env_.us_source.sending(); },
+      100 * MICROSECOND, "the last bursts before the restart to end");
   if (env_.stopped()) return false;
   require(!MO_FIELD_GET(MO_STATUS_SCHED_RUNNING, env_.read(MO_REG_STATUS)),
           "STATUS.SCHED_RUNNING set while the scheduler is stopped");
