@@ -367,7 +367,8 @@ written yet. Which tests run and pass is stated in the README's results.
        freed by the pick cycle serves it. The specification defines when a
        slot is in time and works out the walk's bound in cycles (1,026
        idle and 1,174 under a REPORT flood at 256 LLIDs).
-     - ``registration`` unit test (``reg_slot_frees_before_pick``)
+     - ``registration`` unit test (``reg_slot_frees_before_pick`` and
+       ``reg_watchdog_under_flood``)
    * - RD-40
      - In the OFDMA build a reservation frame arrives at A* rounded up to a
        TQ edge, and its members arrive within 2 cycles of that edge. An A*
@@ -408,5 +409,3 @@ written yet. Which tests run and pass is stated in the README's results.
        member's does, and the window's lead grows by the same amount.
      - every OFDMA top-level test (model check of each discovery GATE),
        ``timeline_ofdma`` unit test
-     - ``registration`` unit test (``reg_slot_frees_before_pick`` and
-       ``reg_watchdog_under_flood``)

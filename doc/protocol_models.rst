@@ -314,14 +314,14 @@ output room                                          clock
 The issue operation and the sweep always find a      assertion
 credit at their write
 No request waits for a credit for ever               liveness
-No grant enters the output queue for an epoch       assertion at the write
+No grant enters the output queue for an epoch        assertion at the write
 registration has retired
 No context is written from a read older than         assertion
 another write to it
 At most one RAM access per cycle                     assertion
 No output queue overflow, at most one poll in the    assertion
 path
-The output credits equal the queue's free entries   invariant
+The output credits equal the queue's free entries    invariant
 less the grants between decision and queue
 A completion for the current epoch always finds      assertion
 its grant in service with the same tag
@@ -392,25 +392,25 @@ states (counterexample 10). The run without the ONU GATE timeout needs the
 whole state space of the one-LLID configuration because it is a liveness
 failure, and the window counterexample runs with two LLIDs.
 
-======================================  ======  ==================================
-Counterexample run                      States  Error found
-======================================  ======  ==================================
-``registration_no_onu_timeout``         35,312  every ONU can get back to
-                                                registered (liveness)
-``registration_early_epoch_reuse``      5,143   OLT table agrees with the acting
-                                                ONU
-``registration_window_before_register`` 10,132  REGISTER accept while holding an
-                                                LLID
-``dba_push_without_epoch_check``        93      grant issued for a stale epoch
-``dba_issue_on_odd_cycles``             9       context RAM read and write in one
-                                                cycle
-``dba_credit_ignores_in_flight``        2,160   low-priority operation found no
-                                                output credit
-``dba_two_sweeps``                      581     second poll grant in the path
-``dba_reuse_before_deregister``         2,705   second completion for one grant
-``dba_waiting_not_marked``              2,076   pending request only with a grant
-                                                in service or marked waiting
-======================================  ======  ==================================
+=========================================  ======  ==================================
+Counterexample run                         States  Error found
+=========================================  ======  ==================================
+``registration_no_onu_timeout``            35,312  every ONU can get back to
+                                                   registered (liveness)
+``registration_early_epoch_reuse``         5,143   OLT table agrees with the acting
+                                                   ONU
+``registration_window_before_register``    10,132  REGISTER accept while holding an
+                                                   LLID
+``dba_push_without_epoch_check``           93      grant issued for a stale epoch
+``dba_issue_on_odd_cycles``                9       context RAM read and write in one
+                                                   cycle
+``dba_credit_ignores_in_flight``           2,160   low-priority operation found no
+                                                   output credit
+``dba_two_sweeps``                         581     second poll grant in the path
+``dba_reuse_before_deregister``            2,705   second completion for one grant
+``dba_waiting_not_marked``                 2,076   pending request only with a grant
+                                                   in service or marked waiting
+=========================================  ======  ==================================
 
 The main runs gave no counterexample, so no unit test case was added for
 them.

@@ -33,12 +33,12 @@ Two builds come from one source tree: TDMA (`rtl/mo_tdma.f`) and OFDMA
 | Ranging | `mo_ranging` | RTT in cycles from every MPCPDU, reference RTT, drift alarm, RTT look-up |
 | DBA | `mo_dba` and its submodules | committed and peak token buckets with exact lazy refill, assured and best-effort sizing, minimum grant, excess pool cleared at each boundary, refunds, the fixed class polled only without calendar entries, limited service, strict-priority split, one grant in service with its tag, pending requests, output credits, idle polling and the restart poll pass |
 | Timeline | `mo_timeline` and its stage modules (`_input`, `_lead`, `_place`, `_output`, `_release_path`), the walkers `mo_timeline_place_walker` and `mo_timeline_release_walker`, `mo_timeline_length`, `mo_timeline_trim` | bytes to TQ, burst overheads, placement on the tail, the fixed-grant calendar's placement and release walkers with blocks and bank hand-over, releases on a path of their own to the output stage, trimming before a block with a refund, discovery windows over reservations, moves; in the OFDMA build, frame placement against the reservation blocks and reservations sent as OFDMA frames (block ranges in entry order, wait-time targets, one expected entry per frame) |
-| GATE builder | `mo_gate_builder` and its submodules | descriptor queues with the check fields in flops and the rest of each GATE in RAM (a 32-entry timed queue in RAM for fixed GATEs), epoch and latest-egress checks, moves and drops, GATE, discovery GATE and REGISTER frames; in the OFDMA build, member GATEs from the allocator and reservation members |
+| GATE builder | `mo_gate_builder` and its submodules | descriptor queues with the check fields in flops, the payload store in flops and a 32-entry timed queue for fixed GATEs in 32 x 46 macros, epoch and latest-egress checks, moves and drops, GATE, discovery GATE and REGISTER frames; in the OFDMA build, member GATEs from the allocator and reservation members |
 | Downstream mux | `mo_ds_mux` | frame-boundary insertion at phase 0, timestamp and wait-time fill, CRC-32 and FCS |
-| Burst monitor | `mo_burst_monitor` and its submodules | main and reservation expected-burst lists with cancel bits in RAM, on-time, early, late, missing, rogue and stale bursts, damaged fixed bursts, discovery windows and collisions, cancels taken or refused, `brx_reset_o` for both lists; in the OFDMA build, frame entries and one entry per reservation frame |
-| Statistics | `mo_statistics` | per-LLID counters in RAM with one read-modify-write pipeline |
+| Burst monitor | `mo_burst_monitor` and its submodules | main and reservation expected-burst lists with cancel bits in RAM, on-time, early, late, missing, rogue and stale bursts, damaged fixed bursts of live entries only, discovery windows and collisions, cancels taken or refused, `brx_reset_o` for both lists; in the OFDMA build, frame entries judged by the allocator's verdict on their members, and one entry per reservation frame judged by the member that pushed it |
+| Statistics | `mo_statistics` | per-LLID counters in RAM with one read-modify-write pipeline; in the OFDMA build the allocator's member results are a seventh source, which waits for ready and takes the slots the others leave |
 | Registers and tables | `mo_registers`, `mo_config_tables`, `mo_config_calendar`, `mo_config_calendar_check`, `mo_config_check`, `mo_registers_derive` | AXI4-Lite slave, configuration, interrupts, enable checks and the values they compute (bytes per TQ, release periods, bytes per block), shadowed service-level, LLID and calendar tables, swap checks of the calendar, swap at the boundary with the calendar hand-over to the walkers |
-| OFDMA allocator | `mo_ofdma_allocator`, `mo_ofdma_sizer`, `mo_ofdma_members`, `mo_ofdma_rtt_arbiter` | OFDMA build only: block counts by reciprocal, one open frame of 64 blocks, contiguous block ranges, frames placed through the timeline, wait-time targets, member lists in RAM with per-member completion, cancel and move, the RTT look-up shared with the timeline's releases |
+| OFDMA allocator | `mo_ofdma_allocator`, `mo_ofdma_sizer`, `mo_ofdma_members`, `mo_ofdma_rtt_arbiter` | OFDMA build only: block counts by reciprocal, one open frame of 64 blocks, contiguous block ranges, frames placed through the timeline, wait-time targets, member lists in RAM with per-member completion, cancels that name the slot's generation (a stale one refused and counted), member liveness and per-LLID burst results, frame verdicts to the monitor, moves, the RTT look-up shared with the timeline's releases |
 
 The software register header is `sw/mo_regs.h`. The documents are in `doc/`:
 the specification, the interface (ports, messages, registers and the outcome
@@ -57,7 +57,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | Same, 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,350 cycles over 76 REPORTs | `fast_grant_loaded` |
 | Gap between bursts, 64 backlogged LLIDs over 2 ms, with real token rates | guard within 1 TQ (5 cycles) | guard + 0 to 4 cycles, 377 bursts | `saturated_upstream` |
 | Granted time, same run | at least 97% of the guard-limited ideal | 99.88% | `saturated_upstream` |
-| Fixed grants at a 125 us period for 10 ms, every other LLID of 256 backlogged | start within 1 TQ of schedule, and the 300-cycle bound for REPORT-driven GATEs | 80 periods, 447 fixed bursts within 2 cycles of schedule, longest release to GATE 25 cycles, REPORT-to-GATE max 46 cycles over 1,892 REPORTs | `fixed_grants_loaded` |
+| Fixed grants at a 125 us period for 10 ms, every other LLID of 256 backlogged | start within 1 TQ of schedule, and the 300-cycle bound for REPORT-driven GATEs | 80 periods, 447 fixed bursts within 2 cycles of schedule, longest release to GATE 25 cycles, REPORT-to-GATE max 42 cycles over 1,892 REPORTs | `fixed_grants_loaded` |
 | Fixed grant at 20 km beside 9,600-byte frames at the minimum release lead | no fixed GATE dropped | 65 fixed bursts, 0 dropped, within 1 cycle of schedule | `jumbo_fixed_release` |
 | Near and far fixed LLIDs on adjacent phases | start within 1 TQ of schedule | 130 fixed bursts within 1 cycle | `fixed_near_far` |
 | Grants longer than every calendar gap | trimmed to the room, refund seen in the tokens | 53 trims, 198,574 bytes refunded, both 60,000-byte LLIDs granted exactly 60,000 bytes | `trim_and_refund` |
@@ -70,12 +70,24 @@ TDMA build unless the test name starts with `ofdma_`:
 | Live reconfiguration, tables rewritten mid-cycle | no grant changes before the next cycle boundary, no REPORT lost | 17 grants on the old tables before the boundary, 61 on the new after it, no mismatch, 180 REPORTs all answered | `live_reconfiguration` |
 | REPORT flood, 256 LLIDs, downstream held 79.5% of 200,000 cycles | no MPCPDU lost, 300 cycles plus the holds | 12,158 REPORTs all accounted for, 0 cycles beyond the bound | `mpcpdu_flood_ds_stall` |
 | MPCPDUs back to back through parser, registration and ranging | one every 16 cycles without loss | 30,000 slots filled, none lost, every RTT exact | `us_path` (unit test) |
+| Scheduler enable cleared while fixed and REPORT-driven grants are out, 24 stops from 9 cycles before to 15 after a release | no overlap at the receiver, no grant over a reservation | no overlap, 893 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 46 cycles over 4,359 REPORTs | `sched_stop_fixed` |
+| Calendar hand-over under full load, 3 swaps | `STATUS.SWAP_PENDING` clear within the hand-over bound of the specification | max 445,433 cycles (11.40 service cycles), mean 341,266 (8.74), at least 52,570 cycles inside the bound | `calendar_handover_loaded` |
+| Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
+| Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline` (unit test) |
+| Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline` (unit test) |
+| Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
+| Watchdog among 256 LLIDs under REPORT load | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound (1,174 cycles) | 617 to 1,025 cycles after the timeout, at one MPCPDU every 37.7 cycles | `watchdog_under_load` |
+| Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
 | OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 222 frames | `ofdma_three_onu` |
 | OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 48 to 11,243 TQ) | `ofdma_equal_rtt` |
 | OFDMA member GATE made late by a 9,600-byte frame | other members complete, the moved grant is served in a later frame | 3 moves, 0 late drops, arrivals within 2 cycles | `ofdma_shared_frame_move` |
 | OFDMA REPORT to GATE, 256 LLIDs | at most 300 cycles | max 162 cycles over 63 REPORTs | `ofdma_fast_grant_256` |
-| OFDMA fixed reservations at a 125 us period for 10 ms, groups of one and three entries at 0 to 20 km, 29 backlogged LLIDs | every member's wait time equal to the model's, symbols within 2 cycles of the frame's arrival A (A* rounded up to a TQ edge), start within 1 TQ of schedule | 418 reservation GATEs in 220 frames, every wait equal to the model's, arrivals A - 1 to A + 2 cycles, largest offset from A* 5 cycles (1 TQ), from the exact schedule 4.5 cycles | `ofdma_fixed_frames` |
-| OFDMA discovery windows over reservation frames | reservation frames served, windows keep running | 12 windows all over reservation frames, 88 reservation frames received, largest offset from A* 3 cycles | `ofdma_discovery_reservations` |
+| OFDMA fixed reservations at a period of 7,812 52/256 TQ (every cycle phase of A*) for 10 ms, groups of one and three entries at 0 to 20 km, 29 backlogged LLIDs | every member's wait time equal to the model's, start within 1 TQ (5 cycles) of A* at every frame | FIXED_FRAMES_FIGURE | `ofdma_fixed_frames` |
+| OFDMA discovery windows over reservation frames | reservation frames served, windows keep running, every discovery GATE at least `proc_margin_tq + eq_margin_tq` before its window | DISC_RES_FIGURE | `ofdma_discovery_reservations` |
+| OFDMA reservation frames at the swap check's smallest spacing and smallest dynamic gap | the guard at the receiver between any two frames | SPACING_FIGURE | `ofdma_reservation_spacing` |
+| OFDMA REPORT to GATE beside 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | FGL_FIGURE | `ofdma_fast_grant_loaded` |
+| OFDMA frames whose members all moved, and reservation frames whose only member was deregistered after its GATE left | no missing-burst and no damaged-fixed event | no such event in either test | `ofdma_cancelled_frame`, `ofdma_reservation_deregistered` |
+| OFDMA members' burst results in the per-LLID counters | `BURSTS_OK` and `BURSTS_BAD` of every LLID equal to the model's | every LLID's counters equal to the model's, read over AXI | `ofdma_member_counters` |
 | OFDMA corner cases | timestamp wrap, all-zero REPORT, jumbo move with its tag, deregistration with members out, reset in traffic, live swap, rogue burst | each passes with the model's checks | `ofdma_timestamp_wrap_frame`, `ofdma_report_all_bits_zero`, `ofdma_jumbo_move_tag`, `ofdma_deregistration_outstanding`, `ofdma_reset_mid_traffic`, `ofdma_live_reconfiguration`, `ofdma_rogue_burst` |
 | OFDMA enable checks | each bad OFDMA setting refused, a 65,535 TQ frame taken | 6 refused with nothing sent, the 65,535 TQ frame running 265 cycles after its enable | `ofdma_enable_refused` |
 
@@ -85,134 +97,111 @@ k-induction at depth 16 with the scheduler stopped. With the scheduler
 running and a small calendar it is a bounded check to depth 14 only, which
 reaches no fixed burst, trim or pass, so those are checked in the Verilator
 run of the same properties and in the unit and top-level tests. The DBA's
-grant bound, with the token bound, is a bounded check to depth 25 with
-refill rates of zero and narrowed widths. `formal/README.rst` has the run
-times and what each run leaves out. `make model` (outside CI) was last run
-for the DBA pipeline model after the token-bucket change, and the models
-were not rerun after this version's area rework.
+refill unit `mo_dba_refill` is proved by k-induction at depth 4 to give
+exactly min(depth, tokens + rate x elapsed + refund), with the product
+taken over its 16-bit halves. The DBA's grant bound, with the token bound
+and one grant in service per LLID, is a bounded check to depth 25 with
+refill rates of zero and narrowed widths. A wrapper that adds the rates to
+the bound did not finish step 23, the first at which a grant can leave,
+within 25 minutes, so it is not in the run. `formal/README.rst` has the run
+times, the limits and what each run leaves out.
 
-`make coverage` runs in CI on the data of the instrumented test run: 98.6%
-of the 2,138 line and branch points of `rtl/`, every `MO_COVER` point hit
-but the 7 known misses of `dv/coverage/known_misses` and the 9 exclusions
-of `dv/coverage/exclusions`, each with its reason, and 51 of the test
-plan's 71 cover points collected.
+`make model` (outside CI) runs both protocol models on the reworked
+registration and DBA pipelines: registration with one LLID (39,044 states,
+4 s) and with two (227,214 states, 29 s), the DBA pipeline with one LLID
+(954,792 states, 177 s) and with two (1,450,872 states, 194 s), with no
+error and every cover reached. `doc/protocol_models.rst` says what each
+configuration leaves out to fit five minutes.
 
-`make mutants` runs the 45 deliberate faults of `dv/mutants/mutants.tsv`
-against their unit tests: 42 are killed, one (m003) is proved equivalent by
-a SymbiYosys miter, and two (m026 and m031) survive, each waived with its
-reason in the table. Eight rows were drawn for this
-version from the reworked registration, GATE builder, burst monitor and DBA
-files, and three rows left the table because their lines are gone (m019,
-m025 and m037).
+COVERAGE_PARAGRAPH
+
+MUTANTS_PARAGRAPH
 
 Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
 without wire delay (`make synth`, `make synth LIST=ofdma` for the OFDMA
 build, and `TOP=<unit>` for one unit):
 
-| Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
-|---|---|---|---|
-| TDMA `mo_top` | 223,334 | 1,201.9 ps | 2,009.1 ps |
-| OFDMA `mo_top` | 246,192 | 1,288.9 ps | 1,975.0 ps |
+SYNTH_TABLE
 
-The worst path at the slow corner runs from the GATE builder's timed-queue
-RAM to a queue counter. The TDMA top was 338,027 cells before this
-version, and the four largest units came down as follows (`make -C syn
-synth TOP=<unit>`): `mo_gate_builder` 98,915 to 15,660, `mo_registration`
-46,226 to 34,079, `mo_dba` 47,246 to 34,337 and `mo_burst_monitor` 35,679
-to 18,022. `syn/README.rst` has every unit's row.
+`syn/README.rst` has every unit's row, with the RTL version each was
+measured on. `mo_ram_sp` now keeps stores of up to 4,096 bits in flops and
+tiles larger ones from the platform macro of least area, which took the
+GATE builder from 8,271 to 4,839 um2 (32,262 cells, as the flow counts a
+macro as one cell) and put the burst monitor's cancel words in flops.
+`mo_timeline` grew to 67,074 cells with the walker changes of this version
+(`make -C syn synth TOP=mo_timeline`, 833.3 ps of slack at the slow corner).
 
-Layout (`make pnr TOP=<unit>`) has been run for `mo_us_parser`, `mo_ds_mux`,
-`mo_time_base`, `mo_timeline`, `mo_statistics`, `mo_config_tables`,
-`mo_registers` and `mo_ranging` on earlier versions of the RTL (every net
-routed, no router DRC violation, positive setup and hold slack at both
-corners). `syn/README.rst` has those figures. The timeline, tables and
-registers have changed since, and the reworked units have not been through
-layout.
+Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
+top is past 40,000 cells. LAYOUT_SENTENCE `syn/README.rst` has the
+figures. The other units have not been through layout on this version.
+
+`make gate` (outside CI) simulates the synthesized netlist of the whole top.
+GATE_SENTENCE
 
 ## Known issues
 
-Features and figures not reached yet:
-- Layout of the reworked units and of the whole top, and the gate-level run
-  from X, have not been done on this version.
-- Two units are past the 40,000 cells at which the release layout is to run
-  unit by unit: `mo_timeline` (58,692 cells, with the calendar walkers and
-  the release path) and `mo_config_tables` (48,416 cells, with both
-  calendar banks and their checks in flops). `mo_ofdma_allocator` has
-  35,835. None of the three was reworked for area yet.
-- In the OFDMA build a reservation frame's arrival A is its scheduled
-  arrival A* rounded up to a TQ edge, and members arrive within 2 cycles of
-  A, so a reservation frame can start up to 6 cycles after A*, beyond the
-  1 TQ (5 cycles) of use case 3. The largest offset measured is 5 cycles
-  (`ofdma_fixed_frames`).
+Features and figures not reached yet, so this version is not released:
+- Layout: only the units named above were routed on this version. The
+  timeline (67,074 cells), the tables (48,416), registration, the DBA, the
+  GATE builder, the burst monitor and the OFDMA allocator have no current
+  routed row, and `mo_timeline` and `mo_config_tables` are past the 40,000
+  cells at which a unit is to run at a reduced size.
+- Gate level: no top-level test has run on a netlist. The Verilator build
+  of the harness against the netlist did not finish (52 minutes and 5.5 GB
+  to verilate, the C++ compile stopped after 46 minutes), because Verilator
+  keeps each of the 12,562 instances of the platform's flop model as a
+  module of its own.
+- Formal: non-overlap with the scheduler running is bounded at depth 14,
+  which reaches no reservation, trim, pass or late bank swap, and the DBA's
+  grant bound and one grant in service are bounded at depth 25 with zero
+  refill rates. Neither closes, and the split of the timeline proof into
+  the walkers' block stream and the placement against it is not written.
+- OFDMA: a reservation frame is judged, and counted per LLID, only by the
+  member that pushed its entry. The group's other members count in no
+  per-LLID counter, and a group whose first sending member was deregistered
+  while the others still send raises no missing or damaged event.
+- OFDMA: some TDMA top-level tests have no OFDMA twin (`malformed_mpcpdus`,
+  `two_reports_one_burst`, `drift_alarm`, `restart_poll`,
+  `mpcpdu_flood_ds_stall`, the random mixes, the token tests and the
+  calendar swap, trim and deregistration tests). The test plan gives each
+  one's reason.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
-- Under traffic the placement walker can start a period more than one
-  period beyond the later of the tail and `now + release_lead_tq` (38,453
-  cycles past the tail with a period of 29,631 in the `timeline` unit test),
-  because a request waiting on the frontier makes it read on until the next
-  block closes. The specification's calendar hand-over section bounds it at
-  one period, so the hand-over and `STATUS.SWAP_PENDING` can take up to one
-  more period than it says. The unit test allows for it.
-- Verilator 5.052 merges neighbouring inline `$urandom` calls differently
-  in plain and coverage builds, so a testbench that fills fields with them
-  runs different stimulus in the two. The `timeline` testbench draws through
-  out-of-line functions for this reason; other testbenches were not checked.
-- After a discovery window the placement walker reads up to 32
-  reservations one a cycle, so a REPORT can wait longer than the 20 cycles
-  the cycle budget allows for lower-priority work.
-- With the scheduler stopped, a request already in the timeline is placed
-  at the tail without looking at the reservations, so it could land over a
-  released reservation still in the pipeline. This was found by reading and
-  was not reproduced in simulation.
-- The calendar hand-over makes `STATUS.SWAP_PENDING`, and so software table
-  accesses, wait for the release walker. Under full load the tail can stand
-  several service cycles beyond `now + release_lead_tq`, and the wait grows
-  with it (about ten service cycles in `fixed_grants_loaded`).
-- The burst monitor flags damage to a fixed burst even when its entry turns
-  out stale at retirement. In the OFDMA build a reservation frame's entry is
-  never stale, so a frame whose only sending member was deregistered after
-  its GATE left is counted missing and raises the damaged-fixed pulse.
-- `mo_timeline` starts its walkers from a horizon register that resets to
-  zero, so a unit whose `sched_enable` is already high in the first cycle
-  after reset starts them at the last boundary instead of after
-  `now + release_lead_tq`. At the top the enable checks keep the scheduler
-  stopped for hundreds of cycles after reset, so this was found by reading
-  and shows only at the unit's ports.
-- A fixed release reaches the timeline's push within 18 cycles in the
-  `timeline` unit test with every receiver ready, which the test bounds at
-  40. A trim whose receivers stay not ready can hold the output stage, and
-  a release behind it, for up to 16 cycles plus the trim.
-- OFDMA: a frame whose members were all cancelled keeps its expected entry
-  and is counted as a missing burst; a member slot is reused once its frame
-  completes, so a cancel after the frame's arrival would hit the wrong
-  member; discovery GATEs carry no equalization margin; members send no
-  per-LLID burst counters. Two reservation frames at the smallest spacing
-  the swap check allows can end 5 x `guard_tq` - 3 cycles apart instead of
-  5 x `guard_tq` + 1, and a gap between two groups takes a dynamic frame
-  only with 1 TQ and 4 cycles more room than the check asks, so a calendar
-  with no such gap holds dynamic frames back (both found by reading).
-- Registration refuses a REGISTER_REQ picked while the REGISTER slots are
-  full even if a slot frees before its decision, and its watchdog walk
-  under load is computed to take up to 1,470 cycles for 256 LLIDs, not
-  measured. Neither has a directed test.
-- The GATE builder and the burst monitor keep small stores (12 and 32 rows
-  of the builder, 256 words of 2 bits in the monitor) in 256-row macros,
-  because `mo_ram_sp` offers no smaller macro.
-- The formal runs are shallow: the running timeline check and the DBA check
-  are bounded (depth 14 and 25) and the token bound runs with zero rates.
-  The two-LLID DBA pipeline model runs without refunds and with the old
-  read timing, and the DBA and registration models were not rerun after
-  the area rework.
+- After a start or a swap, until the placement walker has read a block of
+  the new bank in full, a REPORT behind a discovery window can wait up to
+  31 cycles beyond the cycle budget's allowance. This was found by reading
+  and was not measured.
+- The walker merges a gap of exactly the swap check's minimum (the first
+  burst, a minimum grant, two guards and 2 TQ) and leaves a gap open only
+  from 4 cycles more, so a TDMA calendar whose only gap is at the minimum
+  passes the swap check but gives dynamic grants no gap (found by reading).
+- A calendar whose last reservation lies within the join distance of the
+  next period's first gives two blocks, so a placement can pass both where
+  one gap would have held it. On an empty calendar bank a grant whose burst
+  and guard are longer than one period waits for `now + release_lead_tq`
+  to move on, as the specification allows.
+- A member cancel names its slot with a 4-bit generation, so a stale cancel
+  is recognised only while the member ring has wrapped fewer than 16 times
+  since its GATE (8,192 members, at least 16,384 cycles).
+- The OFDMA calendar model counts a period near the calendar's enable or
+  final swap in its placement rule only once a reservation GATE shows that
+  the bank served it, so a period whose groups all lack an active member is
+  left out of that check.
+- `watchdog_under_load` reaches one MPCPDU every 37.7 cycles, not the one
+  every 16 cycles of the walk bound. The `registration` unit test measures
+  the bound at that rate.
+- The `timeline` unit test takes about 2.5 CPU-minutes, so on a heavily
+  loaded machine it can pass the 600 s simulation time limit.
+- The run from X of the netlists was made before the downstream mux held
+  start and end low without valid, and is to be run again on the current
+  RTL (see `syn/README.rst`).
+- 7 cover points are listed in `dv/coverage/known_misses` with their
+  reasons.
 - The random mix reaches a GATE move on its two committed seeds only; on
   seeds 124 and 125 its move phase places no frame in time.
-- The macro path of `mo_ram_sp` has two read-select flops without reset, so
-  its read data is unknown until the first read after reset.
-- 20 of the test plan's 71 cover points are harness counts with no
-  `MO_COVER` in the RTL, so coverage does not collect them, and 7 cover
-  points are listed in `dv/coverage/known_misses` with their reasons.
 
 Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
-The list is empty in this version.
+KNOWN_FAILS_SENTENCE
 
 ## Building and testing
 
