@@ -48,6 +48,7 @@ class Onu : public OnuBase {
     arrivals(now);
   }
   void inject(const InjectedFrame& frame) { injected_.push_back(frame); }
+  bool holds_injected() const { return !injected_.empty(); }
   void set_two_reports(bool enable) { settings_.two_reports = enable; }
   void set_report_flood(bool enable) { settings_.report_flood = enable; }
   void set_random_reports(double chance) { settings_.random_reports = chance; }

@@ -2054,7 +2054,7 @@ bool Mix::malformed() {
 bool Mix::software_deregistration() {
   if (offline() >= 3) return false;
   int index = pick_online(false);
-  if (index < 0) return false;
+  if (index < 0 || env_.onus[index].holds_injected()) return false;
   int llid = env_.onus[index].llid();
   // The command must not meet an MPCPDU of the LLID, whose order against it the model cannot know
   Cycle limit = env_.now() + 20000;
@@ -2068,7 +2068,7 @@ bool Mix::software_deregistration() {
 bool Mix::onu_deregistration() {
   if (offline() >= 3) return false;
   int index = pick_online(true);
-  if (index < 0) return false;
+  if (index < 0 || env_.onus[index].holds_injected()) return false;
   env_.onus[index].request_deregistration();
   return true;
 }
@@ -2076,7 +2076,8 @@ bool Mix::onu_deregistration() {
 bool Mix::go_silent() {
   if (offline() >= 3 || silent_onu_ >= 0) return false;
   int index = pick_online(false);
-  if (index < 0) return false;
+  // An ONU still holding a malformed set must send it first, or the mix loses its drops
+  if (index < 0 || env_.onus[index].holds_injected()) return false;
   silent_onu_ = index;
   env_.onus[index].set_silent(true);
   return true;
@@ -2331,7 +2332,7 @@ bool Mix::nack() {
 bool Mix::reboot() {
   if (offline() >= 3 || rebooted_llid_ >= 0 || silent_onu_ >= 0) return false;
   int index = pick_online(true);
-  if (index < 0) return false;
+  if (index < 0 || env_.onus[index].holds_injected()) return false;
   int llid = env_.onus[index].llid();
   if (env_.model.outstanding(llid) == 0) return false;
   rebooted_llid_ = llid;

@@ -220,6 +220,7 @@ Every check runs from the repository root and writes to `build/`.
 | `make format` | Verible formatting of `rtl/` in place with the house settings |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing at the slow and fast corners before placement, `LIST=ofdma` for the OFDMA build, `TOP=<unit>` for one unit (not run in CI) |
 | `make pnr` | the flow through detailed routing with the routed checks, `TOP=<unit>` (not run in CI) |
+| `make gate` | the synthesized `mo_top` in the top-level harness (Verilator) and from X (Icarus), `LIST=ofdma` for the OFDMA build, synthesizing first when the netlist is older than the sources (not run in CI) |
 
 `.ci/run` is what CI runs: it installs missing Debian packages, checks that
 Verilator, slang, Yosys and SymbiYosys are on the path, and runs lint, the
