@@ -82,12 +82,12 @@ TDMA build unless the test name starts with `ofdma_`:
 | OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 48 to 11,243 TQ) | `ofdma_equal_rtt` |
 | OFDMA member GATE made late by a 9,600-byte frame | other members complete, the moved grant is served in a later frame | 3 moves, 0 late drops, arrivals within 2 cycles | `ofdma_shared_frame_move` |
 | OFDMA REPORT to GATE, 256 LLIDs | at most 300 cycles | max 162 cycles over 63 REPORTs | `ofdma_fast_grant_256` |
-| OFDMA fixed reservations at a period of 7,812 52/256 TQ (every cycle phase of A*) for 10 ms, groups of one and three entries at 0 to 20 km, 29 backlogged LLIDs | every member's wait time equal to the model's, start within 1 TQ (5 cycles) of A* at every frame | FIXED_FRAMES_FIGURE | `ofdma_fixed_frames` |
-| OFDMA discovery windows over reservation frames | reservation frames served, windows keep running, every discovery GATE at least `proc_margin_tq + eq_margin_tq` before its window | DISC_RES_FIGURE | `ofdma_discovery_reservations` |
-| OFDMA reservation frames at the swap check's smallest spacing and smallest dynamic gap | the guard at the receiver between any two frames | SPACING_FIGURE | `ofdma_reservation_spacing` |
-| OFDMA REPORT to GATE beside 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | FGL_FIGURE | `ofdma_fast_grant_loaded` |
-| OFDMA frames whose members all moved, and reservation frames whose only member was deregistered after its GATE left | no missing-burst and no damaged-fixed event | no such event in either test | `ofdma_cancelled_frame`, `ofdma_reservation_deregistered` |
-| OFDMA members' burst results in the per-LLID counters | `BURSTS_OK` and `BURSTS_BAD` of every LLID equal to the model's | every LLID's counters equal to the model's, read over AXI | `ofdma_member_counters` |
+| OFDMA fixed reservations at a period of 7,812 52/256 TQ (every cycle phase of A*) for 10 ms, groups of one and three entries at 0 to 20 km, 29 backlogged LLIDs | every member's wait time equal to the model's, start within 1 TQ (5 cycles) of A* at every frame | 414 reservation GATEs in 218 frames, A* received at every cycle phase 0 to 4, every wait equal to the model's, members A* - 2 to A* + 2 cycles, at most 2.97 cycles from the exact schedule | `ofdma_fixed_frames` |
+| OFDMA discovery windows over reservation frames | reservation frames served, windows keep running, every discovery GATE at least `proc_margin_tq + eq_margin_tq` before its window | 10 windows all over reservation frames, 72 reservation frames received, largest offset from A* 2 cycles, smallest discovery GATE lead 1,424 TQ against 825 TQ | `ofdma_discovery_reservations` |
+| OFDMA reservation frames at the swap check's smallest spacing and smallest dynamic gap | the guard at the receiver between any two frames | frames of 640 TQ every 649 TQ and a 1,299 TQ gap: smallest receiver gap 42 cycles over 421 gaps (guard 40 cycles), 34 dynamic frames in 41 periods | `ofdma_reservation_spacing` |
+| OFDMA REPORT to GATE beside 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,390 cycles over 67 REPORTs | `ofdma_fast_grant_loaded` |
+| OFDMA frames whose members all moved, and reservation frames whose only member was deregistered after its GATE left | no missing-burst and no damaged-fixed event | 3 frames every member left and 2 frames of a deregistered only member: missing bursts +0, damaged fixed +0 | `ofdma_cancelled_frame`, `ofdma_reservation_deregistered` |
+| OFDMA members' burst results in the per-LLID counters | `BURSTS_OK` and `BURSTS_BAD` of every LLID equal to the model's | `BURSTS_OK` 66 and `BURSTS_BAD` 2 over 8 LLIDs, each LLID equal to the model's | `ofdma_member_counters` |
 | OFDMA corner cases | timestamp wrap, all-zero REPORT, jumbo move with its tag, deregistration with members out, reset in traffic, live swap, rogue burst | each passes with the model's checks | `ofdma_timestamp_wrap_frame`, `ofdma_report_all_bits_zero`, `ofdma_jumbo_move_tag`, `ofdma_deregistration_outstanding`, `ofdma_reset_mid_traffic`, `ofdma_live_reconfiguration`, `ofdma_rogue_burst` |
 | OFDMA enable checks | each bad OFDMA setting refused, a 65,535 TQ frame taken | 6 refused with nothing sent, the 65,535 TQ frame running 265 cycles after its enable | `ofdma_enable_refused` |
 
@@ -132,8 +132,10 @@ macro as one cell) and put the burst monitor's cancel words in flops.
 (`make -C syn synth TOP=mo_timeline`, 833.3 ps of slack at the slow corner).
 
 Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
-top is past 40,000 cells. LAYOUT_SENTENCE `syn/README.rst` has the
-figures. The other units have not been through layout on this version.
+top is past 40,000 cells. On the current RTL `mo_time_base`, `mo_us_parser`
+and `mo_ranging` route every net with no router DRC violation and positive
+setup and hold slack at both corners. `syn/README.rst` has the figures.
+The other units have no routed row on the current RTL.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
 GATE_SENTENCE
