@@ -121,7 +121,14 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
 without wire delay (`make synth`, `make synth LIST=ofdma` for the OFDMA
 build, and `TOP=<unit>` for one unit):
 
-SYNTH_TABLE
+| Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
+|---|---|---|---|
+| TDMA `mo_top`, current RTL | 255,500 | 1,161.7 ps | 1,959.7 ps |
+| OFDMA `mo_top`, RTL at the start of this version | 246,192 | 1,288.9 ps | 1,975.0 ps |
+
+The OFDMA build was not synthesized again on the current RTL. The TDMA top
+grew from 223,334 cells because `mo_ram_sp` now keeps the small stores in
+flops and the timeline's walkers grew.
 
 `syn/README.rst` has every unit's row, with the RTL version each was
 measured on. `mo_ram_sp` now keeps stores of up to 4,096 bits in flops and
