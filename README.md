@@ -145,7 +145,15 @@ setup and hold slack at both corners. `syn/README.rst` has the figures.
 The other units have no routed row on the current RTL.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
-GATE_SENTENCE
+The run from X in Icarus (`make gate GATE_RUNS=x`) passes on the TDMA
+netlist of the current RTL: over 4,448 cycles after reset every control
+output is known from the first cycle, with `STATUS.INIT_DONE` read at cycle
+259 and six downstream frames passed through. The upstream start, end and
+FCS-error outputs are unknown for 3 to 4 cycles inside reset only. Before
+the downstream mux held its start and end low without valid, the same run
+failed on both builds, because those two outputs showed the unreset FIFO
+storage until the first downstream beat. The OFDMA netlist of the current
+RTL was not run from X, and no top-level test has run on a netlist.
 
 ## Known issues
 
@@ -201,16 +209,18 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   the bound at that rate.
 - The `timeline` unit test takes about 2.5 CPU-minutes, so on a heavily
   loaded machine it can pass the 600 s simulation time limit.
-- The run from X of the netlists was made before the downstream mux held
-  start and end low without valid, and is to be run again on the current
-  RTL (see `syn/README.rst`).
+- The run from X has passed on the TDMA netlist of the current RTL only;
+  the OFDMA netlist was last run before the downstream mux fix, when it
+  failed on the mux's start and end outputs.
 - 7 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
 - The random mix reaches a GATE move on its two committed seeds only; on
   seeds 124 and 125 its move phase places no frame in time.
 
 Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
-KNOWN_FAILS_SENTENCE
+This version lists one: `random_mix_2`, whose mix on seed 123 finds the
+upstream quiet for a stop only once and so ends without a table swap
+around a stop, while every other check of the run passes.
 
 ## Building and testing
 
