@@ -78,10 +78,10 @@ TDMA build unless the test name starts with `ofdma_`:
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
 | Watchdog among 256 LLIDs under REPORT load | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound (1,174 cycles) | 617 to 1,025 cycles after the timeout, at one MPCPDU every 37.7 cycles | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
-| OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 222 frames | `ofdma_three_onu` |
-| OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 48 to 11,243 TQ) | `ofdma_equal_rtt` |
-| OFDMA member GATE made late by a 9,600-byte frame | other members complete, the moved grant is served in a later frame | 3 moves, 0 late drops, arrivals within 2 cycles | `ofdma_shared_frame_move` |
-| OFDMA REPORT to GATE, 256 LLIDs | at most 300 cycles | max 162 cycles over 63 REPORTs | `ofdma_fast_grant_256` |
+| OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 224 frames | `ofdma_three_onu` |
+| OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 8 to 648 TQ) | `ofdma_equal_rtt` |
+| OFDMA member GATE made late by a 9,600-byte frame | other members complete, the moved grant is served in a later frame | 5 moves, 0 late drops, arrivals within 2 cycles | `ofdma_shared_frame_move` |
+| OFDMA REPORT to GATE, 256 LLIDs | at most 300 cycles | max 163 cycles over 87 REPORTs | `ofdma_fast_grant_256` |
 | OFDMA fixed reservations at a period of 7,812 52/256 TQ (every cycle phase of A*) for 10 ms, groups of one and three entries at 0 to 20 km, 29 backlogged LLIDs | every member's wait time equal to the model's, start within 1 TQ (5 cycles) of A* at every frame | 414 reservation GATEs in 218 frames, A* received at every cycle phase 0 to 4, every wait equal to the model's, members A* - 2 to A* + 2 cycles, at most 2.97 cycles from the exact schedule | `ofdma_fixed_frames` |
 | OFDMA discovery windows over reservation frames | reservation frames served, windows keep running, every discovery GATE at least `proc_margin_tq + eq_margin_tq` before its window | 10 windows all over reservation frames, 72 reservation frames received, largest offset from A* 2 cycles, smallest discovery GATE lead 1,424 TQ against 825 TQ | `ofdma_discovery_reservations` |
 | OFDMA reservation frames at the swap check's smallest spacing and smallest dynamic gap | the guard at the receiver between any two frames | frames of 640 TQ every 649 TQ and a 1,299 TQ gap: smallest receiver gap 42 cycles over 421 gaps (guard 40 cycles), 34 dynamic frames in 41 periods | `ofdma_reservation_spacing` |
@@ -113,7 +113,13 @@ registration and DBA pipelines: registration with one LLID (39,044 states,
 error and every cover reached. `doc/protocol_models.rst` says what each
 configuration leaves out to fit five minutes.
 
-COVERAGE_PARAGRAPH
+`make coverage` runs in CI on the data of the instrumented test run: 98.9%
+of the 2,202 line and branch points of `rtl/`, 96.7% for the TDMA build's
+files and 95.4% for the OFDMA build's, every cover point hit but the 10
+known misses of `dv/coverage/known_misses` and the exclusions of
+`dv/coverage/exclusions`, each with its reason, and all 71 of the test
+plan's cover points collected (51 as `MO_COVER` points in the RTL and 20
+as cover records of the unit testbenches).
 
 MUTANTS_PARAGRAPH
 
@@ -139,8 +145,8 @@ macro as one cell) and put the burst monitor's cancel words in flops.
 (`make -C syn synth TOP=mo_timeline`, 833.3 ps of slack at the slow corner).
 
 Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
-top is past 40,000 cells. On the current RTL `mo_time_base`, `mo_us_parser`
-and `mo_ranging` route every net with no router DRC violation and positive
+top is past 40,000 cells. On the current RTL `mo_time_base`, `mo_us_parser`,
+`mo_ranging` and `mo_registers` route every net with no router DRC violation and positive
 setup and hold slack at both corners. `syn/README.rst` has the figures.
 The other units have no routed row on the current RTL.
 
@@ -160,8 +166,8 @@ RTL was not run from X, and no top-level test has run on a netlist.
 Features and figures not reached yet, so this version is not released:
 - Layout: only the units named above were routed on this version. The
   timeline (67,074 cells), the tables (48,416), registration, the DBA, the
-  GATE builder, the burst monitor and the OFDMA allocator have no current
-  routed row, and `mo_timeline` and `mo_config_tables` are past the 40,000
+  GATE builder, the burst monitor, the statistics, the downstream mux and
+  the OFDMA allocator have no current routed row, and `mo_timeline` and `mo_config_tables` are past the 40,000
   cells at which a unit is to run at a reduced size.
 - Gate level: no top-level test has run on a netlist. The Verilator build
   of the harness against the netlist did not finish (52 minutes and 5.5 GB
@@ -204,6 +210,11 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   final swap in its placement rule only once a reservation GATE shows that
   the bank served it, so a period whose groups all lack an active member is
   left out of that check.
+- `calendar_handover_loaded` checks each hand-over against three service
+  cycles plus the tail's distance, one period looser than the bound the
+  specification now gives. Its three hand-overs also meet the tighter
+  bound, by at least 13,509 cycles, as worked out by hand from the printed
+  figures.
 - `watchdog_under_load` reaches one MPCPDU every 37.7 cycles, not the one
   every 16 cycles of the walk bound. The `registration` unit test measures
   the bound at that rate.
@@ -212,7 +223,7 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
 - The run from X has passed on the TDMA netlist of the current RTL only;
   the OFDMA netlist was last run before the downstream mux fix, when it
   failed on the mux's start and end outputs.
-- 7 cover points are listed in `dv/coverage/known_misses` with their
+- 10 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
 - The random mix reaches a GATE move on its two committed seeds only; on
   seeds 124 and 125 its move phase places no frame in time.
