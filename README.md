@@ -103,8 +103,9 @@ taken over its 16-bit halves. The DBA's grant bound, with the token bound
 and one grant in service per LLID, is a bounded check to depth 25 with
 refill rates of zero and narrowed widths. A wrapper that adds the rates to
 the bound did not finish step 23, the first at which a grant can leave,
-within 25 minutes, so it is not in the run. `formal/README.rst` has the run
-times, the limits and what each run leaves out.
+within 25 minutes, so it is not in the run. In the `.ci/run` of this
+version the four proofs took 241 s, 108 s, 188 s and 2 s, running side by
+side. `formal/README.rst` has the limits and what each run leaves out.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
