@@ -1,3 +1,4 @@
++incdir+dv/common
 +incdir+rtl/pkg
 rtl/lib/mo_crc32_pkg.sv
 rtl/lib/mo_crc32.sv

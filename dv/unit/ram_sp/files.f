@@ -1,3 +1,4 @@
++incdir+dv/common
 +incdir+rtl/pkg
 rtl/lib/mo_ram_sp.sv
 rtl/macros/fakeram7_128x64.sv

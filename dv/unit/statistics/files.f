@@ -1,3 +1,4 @@
++incdir+dv/common
 +incdir+rtl/pkg
 rtl/pkg/mo_pkg.sv
 rtl/lib/mo_ram_sp.sv
