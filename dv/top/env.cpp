@@ -254,24 +254,4 @@ void Env::on_control_frame(const DownstreamFrame& frame, const DownstreamMpcp& m
   onus.deliver(frame, message, (now_ + offset_) / CYCLES_PER_TQ);
 }
 
-Cycle Env::downstream_held(Cycle from, Cycle to, int* runs) const {
-  std::vector<std::pair<Cycle, Cycle>> spans;
-  for (const auto& span : data_spans_)
-    if (span.second + 1 > from && span.first < to)
-      spans.push_back({std::max(span.first, from), std::min(span.second + 1, to)});
-  for (const auto& span : ds_sink.ready_low())
-    if (span.second > from && span.first < to) spans.push_back({std::max(span.first, from), std::min(span.second, to)});
-  std::sort(spans.begin(), spans.end());
-  Cycle held = 0, end = from;
-  int count = 0;
-  for (const auto& span : spans) {
-    if (span.first > end || count == 0) count++;
-    Cycle begin = std::max(span.first, end);
-    if (span.second > begin) held += span.second - begin;
-    end = std::max(end, span.second);
-  }
-  if (runs) *runs = count;
-  return held;
-}
-
 }  // namespace tb

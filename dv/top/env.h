@@ -35,10 +35,6 @@ class Env : public EnvBase {
   OnuPopulation onus;
   SchedulerModel model;
 
-  // Cycles in [from, to) in which the PCS held the downstream (ready low or a data frame on ds_out), and the
-  // number of separate runs they form
-  Cycle downstream_held(Cycle from, Cycle to, int* runs) const;
-
  protected:
   void tick_models() override;
   void reset_models() override;

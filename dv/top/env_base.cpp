@@ -343,6 +343,25 @@ void EnvBase::on_downstream_frame(const DownstreamFrame& frame) {
   if (downstream_hook) downstream_hook(frame, message);
 }
 
+Cycle EnvBase::downstream_held(Cycle from, Cycle to, int* runs) const {
+  std::vector<std::pair<Cycle, Cycle>> spans;
+  for (const auto& span : data_spans_)
+    if (span.second + 1 > from && span.first < to)
+      spans.push_back({std::max(span.first, from), std::min(span.second + 1, to)});
+  for (const auto& span : ds_sink.ready_low())
+    if (span.second > from && span.first < to) spans.push_back({std::max(span.first, from), std::min(span.second, to)});
+  std::sort(spans.begin(), spans.end());
+  Cycle held = 0, end = from;
+  int count = 0;
+  for (const auto& span : spans) {
+    if (span.first > end || count == 0) count++;
+    Cycle begin = std::max(span.first, end);
+    if (span.second > begin) held += span.second - begin;
+    end = std::max(end, span.second);
+  }
+  if (runs) *runs = count;
+  return held;
+}
 Cycle EnvBase::data_blocking(Cycle from, Cycle to) const {
   for (auto span = data_spans_.rbegin(); span != data_spans_.rend(); ++span) {
     if (span->first >= to) continue;

@@ -59,6 +59,9 @@ class EnvBase {
   int64_t olt_time(Cycle cycle) const { return cycle + offset_; }
   bool anchored() const { return anchored_; }
   int control_frames() const { return control_frames_; }
+  // Cycles in [from, to) in which the PCS held the downstream (ready low or a data frame on ds_out), and the
+  // number of separate runs they form
+  Cycle downstream_held(Cycle from, Cycle to, int* runs) const;
   int data_frames() const { return data_frames_; }
 
   Rng rng;

@@ -196,6 +196,7 @@ void OfdmaEnv::check_interrupts() {
   if (counts.global[MO_COUNT_REGISTRATIONS]) expected |= 1u << MO_IRQ_REGISTERED;
   if (counts.global[MO_COUNT_COLLISIONS]) expected |= 1u << MO_IRQ_COLLISION;
   if (counts.global[MO_COUNT_MISSING_BURSTS]) expected |= 1u << MO_IRQ_MISSING_BURST;
+  if (model.early_late()) expected |= 1u << MO_IRQ_EARLY_LATE;
   for (int reason = 0; reason < NUM_DROP_REASONS; reason++)
     if (counts.global[reason]) expected |= 1u << MO_IRQ_MALFORMED;
   const struct {

@@ -12,6 +12,11 @@ constexpr Cycle POLL_SLACK = MAX_FRAME_CYCLES + 600;
 // A poll that the sweep issued just ahead of a REPORT goes out first, and the REPORT waits as the pending request
 constexpr Cycle POLL_RACE = 300;
 
+// A GATE can carry the RTT from before the last change for this long after it, and a poll looked its RTT up at
+// least this long before it left
+constexpr Cycle RTT_CHANGE_REACH = 20000;
+constexpr Cycle POLL_LOOKUP = 20;
+
 }  // namespace
 
 void OfdmaModel::reset() {
@@ -25,6 +30,8 @@ void OfdmaModel::reset() {
   registers_.clear();
   retired_.clear();
   counts_ = ModelCounts();
+  early_late_ = 0;
+  unseen_frame_until_ = INT64_MIN;
   tokens_.reset();
   offset_ = 0;
 }
@@ -190,7 +197,7 @@ void OfdmaModel::reserve_member(int64_t arrival, int64_t scheduled, int llid, in
     if (!(block_last < other.block_first || other.block_last < block_first))
       fail(format("LLID %d gets blocks %d to %d in the reservation frame at %lld, LLID %d already has %d to %d", llid,
                   block_first, block_last, (long long)arrival, other.llid, other.block_first, other.block_last));
-  frame.members.push_back({Kind::FIXED, llid, block_first, block_last, gate_cycle, llids_[llid].epoch});
+  frame.members.push_back({Kind::FIXED, llid, block_first, block_last, gate_cycle, llids_[llid].epoch, llids_[llid].rtt});
   frame.first_gate = std::min(frame.first_gate, gate_cycle);
   figures_.blocks_used += block_last - block_first + 1;
   figures_.members_checked++;
@@ -205,9 +212,15 @@ bool OfdmaModel::clear_of_frames(int64_t from, int64_t length) const {
   return true;
 }
 
-void OfdmaModel::deregister(int index, Cycle now) {
+void OfdmaModel::deregister(int index, Cycle now, DeregCause cause) {
   Llid& llid = llids_[index];
   if (llid.state == Llid::State::FREE) return;
+  if (on_deregistration)
+    on_deregistration({index, llid.epoch, cause, now, static_cast<int>(llid.outstanding.size())});
+  if (cause == DeregCause::DRIFT) {
+    int64_t spacing = config_.frame_cycles() + CYCLES_PER_TQ * (static_cast<int64_t>(config_.guard_tq) + 1);
+    unseen_frame_until_ = olt(now) + 2 * spacing;
+  }
   retired_.push_back({index, llid.epoch, now});
   while (retired_.size() > 16) retired_.pop_front();
   tokens_.deactivate(index, olt(now));
@@ -234,6 +247,8 @@ void OfdmaModel::check_placement(const Frame& frame) {
   int64_t move_lead = moves_allowed_ ? CYCLES_PER_TQ * static_cast<int64_t>(MOVE_LEAD_TQ) : 0;
   int64_t latest = olt(frame.first_gate) + lead_cycles() + move_lead + CYCLES_PER_TQ;
   if (previous_end != INT64_MIN) latest = std::max(latest, previous_end);
+  if (olt(frame.first_gate) < unseen_frame_until_)
+    latest += config_.frame_cycles() + CYCLES_PER_TQ * (static_cast<int64_t>(config_.guard_tq) + 1);
 
   // A reservation released before the frame was placed has moved the tail past it, and a frame that does not fit
   // before a block passes it. This holds whether or not the reservation was sent.
@@ -320,6 +335,7 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
   // Which grant this is
   Kind kind;
   Cycle trigger = -1;
+  Cycle sized_at = frame.sof_cycle - POLL_LOOKUP;
   bool poll_shape = message.bitmap == 0 && message.force_report == 0xFF && total == 0;
   if (llid.state == Llid::State::REGISTERING) {
     kind = Kind::REG_ACK;
@@ -344,12 +360,20 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
   } else if (llid.expected) {
     kind = Kind::DYNAMIC;
     trigger = llid.expected->trigger;
+    sized_at = llid.expected->issued;
     tokens_.first_gate(index, olt(frame.sof_cycle));
     if (!moves_allowed_ || llid.expected->from_report) {
       Cycle latency = frame.sof_cycle - llid.expected->trigger;
       Cycle limit = latency_limit_;
       if (latency_adds_data_ && data_blocking) limit += data_blocking(llid.expected->trigger, frame.sof_cycle);
       if (llid.expected->from_report) latencies_.push_back(latency);
+      if (llid.expected->from_report || completion_latency_) worst_excess_ = std::max(worst_excess_, latency - limit);
+      if (!llid.expected->from_report && completion_latency_) {
+        completion_latencies_.push_back(latency);
+        if (latency > limit)
+          fail(format("frame-start-to-GATE latency %lld cycles for LLID %d (frame start at %lld), limit %lld",
+                      (long long)latency, index, (long long)llid.expected->trigger, (long long)limit));
+      }
       if (llid.expected->from_report && latency > limit) {
         if (moves_allowed_)
           figures_.slow_gates++;
@@ -380,15 +404,29 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
   }
   counts_.llid[index][MO_STAT_TX_GATES]++;
 
-  // The frame this member belongs to, from its target and the RTT ranging measured
-  int64_t arrival = CYCLES_PER_TQ * implied_arrival_tq(target, llid.rtt);
+  // The frame this member belongs to, from its target and the RTT ranging measured. Shortly after the RTT changed,
+  // a grant sized before the change was placed with the old RTT, and one that joins a known frame shows which.
+  int64_t rtt = llid.rtt;
+  int64_t arrival = CYCLES_PER_TQ * implied_arrival_tq(target, rtt);
+  if (llid.previous_rtt != llid.rtt && now - llid.rtt_changed < RTT_CHANGE_REACH) {
+    int64_t earlier = CYCLES_PER_TQ * implied_arrival_tq(target, llid.previous_rtt);
+    Frame* current = frame_near(arrival);
+    Frame* before = frame_near(earlier);
+    bool current_fits = current && current->arrival == arrival;
+    bool before_fits = before && before->arrival == earlier;
+    if ((before_fits && !current_fits) || (!before_fits && !current_fits && sized_at < llid.rtt_changed)) {
+      rtt = llid.previous_rtt;
+      arrival = earlier;
+      figures_.old_rtt_gates++;
+    }
+  }
   Frame* shared = frame_near(arrival);
   if (shared && shared->arrival != arrival) {
-    int64_t expected_wait = wait_target_tq(shared->arrival / CYCLES_PER_TQ, llid.rtt) - timestamp;
+    int64_t expected_wait = wait_target_tq(shared->arrival / CYCLES_PER_TQ, rtt) - timestamp;
     fail(format("GATE for LLID %d at cycle %lld waits %lld TQ, the model expects %lld TQ for the frame at %lld with an "
                 "RTT of %lld cycles",
                 index, (long long)frame.sof_cycle, (long long)wait, (long long)expected_wait,
-                (long long)shared->arrival, (long long)llid.rtt));
+                (long long)shared->arrival, (long long)rtt));
     arrival = shared->arrival;
   }
   if (shared && shared->reserved) {
@@ -416,7 +454,7 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
     if (!(block_last < other.block_first || other.block_last < block_first))
       fail(format("LLID %d gets blocks %d to %d in the frame at %lld, LLID %d already has %d to %d", index, block_first,
                   block_last, (long long)member_frame.arrival, other.llid, other.block_first, other.block_last));
-  member_frame.members.push_back({kind, index, block_first, block_last, frame.sof_cycle, message.epoch});
+  member_frame.members.push_back({kind, index, block_first, block_last, frame.sof_cycle, message.epoch, rtt});
   frame_gates_[member_frame.arrival].push_back({index, timestamp, wait, frame.sof_cycle});
   int members = static_cast<int>(member_frame.members.size());
   if (members == 2) figures_.shared_frames++;
@@ -529,16 +567,28 @@ void OfdmaModel::on_upstream_frame(const UpstreamFrame& frame, Cycle now) {
     on_ack(frame, now);
 }
 
-void OfdmaModel::ranging(int index, const UpstreamFrame& frame) {
+// RTT update and drift check of an accepted REPORT or REGISTER_ACK; true when the alarm deregisters the LLID
+bool OfdmaModel::ranging(int index, const UpstreamFrame& frame, Cycle now) {
   Llid& llid = llids_[index];
   int64_t arrival = olt(frame.sof_cycle) - PCS_RX_LATENCY_CYCLES;
   int64_t stamp = unwrap_tq(get32(frame.bytes, OFS_TIMESTAMP), arrival / CYCLES_PER_TQ);
-  llid.rtt = arrival - stamp * CYCLES_PER_TQ;
-  if (std::llabs(llid.rtt - llid.reference_rtt) >= config_.drift_threshold_cycles) {
-    counts_.global[MO_COUNT_DRIFT_ALARMS]++;
+  int64_t measured = arrival - stamp * CYCLES_PER_TQ;
+  if (measured != llid.rtt) {
+    llid.previous_rtt = llid.rtt;
+    llid.rtt_changed = now;
+  }
+  llid.rtt = measured;
+  if (llid.alarmed || std::llabs(llid.rtt - llid.reference_rtt) < config_.drift_threshold_cycles) return false;
+  llid.alarmed = true;
+  counts_.global[MO_COUNT_DRIFT_ALARMS]++;
+  if (!drift_allowed_) {
     fail(format("LLID %d measures an RTT of %lld cycles against its reference of %lld, a drift the ONUs never make",
                 index, (long long)llid.rtt, (long long)llid.reference_rtt));
+    return false;
   }
+  counts_.llid[index][MO_STAT_ERRORS]++;
+  deregister(index, now, DeregCause::DRIFT);
+  return true;
 }
 
 void OfdmaModel::on_request(const UpstreamFrame& frame, Cycle now) {
@@ -595,7 +645,7 @@ void OfdmaModel::on_ack(const UpstreamFrame& frame, Cycle now) {
   llid.poll_due = true;
   llid.last_gate = now;
   counts_.global[MO_COUNT_REGISTRATIONS]++;
-  ranging(index, frame);
+  ranging(index, frame, now);
 }
 
 void OfdmaModel::on_report(const UpstreamFrame& frame, Cycle now) {
@@ -615,7 +665,7 @@ void OfdmaModel::on_report(const UpstreamFrame& frame, Cycle now) {
   report.epoch = frame.bytes[REPORT_OFS_EPOCH];
   for (int queue = 0; queue < NUM_QUEUES; queue++)
     report.lengths[queue] = get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH + 2 * queue);
-  ranging(index, frame);
+  if (ranging(index, frame, now)) return;
   report_counts_.accepted++;
   if (in_service(llid)) {
     if (llid.has_pending) report_counts_.replaced++;
@@ -691,37 +741,50 @@ void OfdmaModel::on_received_frame(const ReceivedFrame& frame) {
                   (long long)arrival));
       continue;
     }
-    int error = static_cast<int>(arrival - known->arrival);
+    // A member sent after a step of its fiber delay, on a GATE made with the old RTT, is off by the step
+    const Member* listed = nullptr;
+    for (const auto& entry : known->members)
+      if (entry.llid == member.llid && entry.block_first == member.block_first && entry.block_last == member.block_last)
+        listed = &entry;
+    if (!listed) {
+      fail(format("LLID %d sends on blocks %d to %d in the frame at %lld, which its GATE did not give", member.llid,
+                  member.block_first, member.block_last, (long long)known->arrival));
+      continue;
+    }
+    int64_t step = member.rtt - listed->rtt;
+    int error = static_cast<int>(arrival - known->arrival - step);
+    if (step != 0) figures_.stepped_members++;
     figures_.arrival_error_low = std::min(figures_.arrival_error_low, error);
     figures_.arrival_error_high = std::max(figures_.arrival_error_high, error);
     if (std::abs(error) > 2)
-      fail(format("LLID %d symbols arrive %d cycles from the frame time %lld, outside the two cycles of rounding",
-                  member.llid, error, (long long)known->arrival));
-    bool listed = false;
-    for (const auto& entry : known->members)
-      listed = listed || (entry.llid == member.llid && entry.block_first == member.block_first &&
-                          entry.block_last == member.block_last);
-    if (!listed)
-      fail(format("LLID %d sends on blocks %d to %d in the frame at %lld, which its GATE did not give", member.llid,
-                  member.block_first, member.block_last, (long long)known->arrival));
+      fail(format("LLID %d symbols arrive %d cycles from the frame time %lld%s, outside the two cycles of rounding",
+                  member.llid, error, (long long)known->arrival,
+                  step ? format(" less the %lld cycle step of its fiber", (long long)step).c_str() : ""));
   }
 }
 
 void OfdmaModel::on_frame_start(Cycle now) {
   int64_t arrival = olt(now) - PCS_RX_LATENCY_CYCLES;
   Frame* frame = frame_near(arrival);
-  if (!frame || std::llabs(frame->arrival - arrival) > config_.on_time_tol_cycles) {
-    fail(format("frame burst starts at %lld, on time for no frame the model placed", (long long)arrival));
+  int64_t offset = frame ? arrival - frame->arrival : 0;
+  // Only a step of an ONU's fiber delay makes a frame early or late
+  int64_t early = drift_allowed_ ? config_.early_window_cycles : config_.on_time_tol_cycles;
+  int64_t late = drift_allowed_ ? config_.late_window_cycles : config_.on_time_tol_cycles;
+  if (!frame || offset < -early || offset > late) {
+    fail(format("frame burst starts at %lld, %s for no frame the model placed", (long long)arrival,
+                drift_allowed_ ? "in the windows" : "on time"));
     return;
   }
   if (frame->started) {
     fail(format("second burst start for the frame at %lld", (long long)frame->arrival));
     return;
   }
-  complete(*frame, now, false);
+  complete(*frame, now, std::llabs(offset) <= config_.on_time_tol_cycles ? Result::ON_TIME : Result::EARLY_LATE);
 }
 
-void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
+void OfdmaModel::complete(Frame& frame, Cycle now, Result result) {
+  bool missing = result == Result::MISSING;
+  bool bad = result != Result::ON_TIME;
   frame.started = true;
   check_placement(frame);
   // A member whose LLID is registered under the member's epoch is live and counts the frame's result. A
@@ -736,14 +799,15 @@ void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
     }
     if (!live(member)) continue;
     any_live = true;
-    counts_.llid[member.llid][missing ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
+    counts_.llid[member.llid][bad ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
   }
   if (first_fixed && live(*first_fixed)) {
     any_live = true;
-    counts_.llid[first_fixed->llid][missing ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
+    counts_.llid[first_fixed->llid][bad ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
   }
-  if (missing && any_live) {
-    counts_.global[MO_COUNT_MISSING_BURSTS]++;
+  if (bad && any_live) {
+    if (missing) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+    else early_late_++;
     if (frame.reserved) counts_.global[MO_COUNT_DAMAGED_FIXED]++;
   }
   if (!missing && !any_live) counts_.global[MO_COUNT_STALE_BURSTS]++;
@@ -796,7 +860,7 @@ void OfdmaModel::tick(Cycle now) {
     excused = excused || silent;
     if (!excused) fail(format("no burst start for the %s frame at %lld", frame.reserved ? "reservation" : "dynamic",
                                        (long long)frame.arrival));
-    complete(frame, now, true);
+    complete(frame, now, Result::MISSING);
   }
   while (frames_.size() > 64 && frames_.begin()->second.started) frames_.erase(frames_.begin());
   while (frame_gates_.size() > 4096) frame_gates_.erase(frame_gates_.begin());

@@ -24,6 +24,7 @@ class OfdmaModel {
   explicit OfdmaModel(const OfdmaConfig& config) : config_(config), tokens_(config) {}
 
   std::function<Cycle(Cycle from, Cycle to)> data_blocking;
+  std::function<void(const Deregistration&)> on_deregistration;
   std::function<void(Cycle strobe)> expect_strobe;
   std::function<int64_t(uint64_t mac)> rtt_of_mac;
   // A GATE the calendar explains, given its timestamp and wait time in TQ. True when it was a reservation member.
@@ -54,6 +55,8 @@ class OfdmaModel {
     latency_adds_data_ = add_data_in_flight;
   }
   void set_gate_timeout(int cycles) { gate_timeout_ = cycles; }
+  // The latency limit also bounds a grant for a pending request, from its frame's start to its GATE
+  void set_completion_latency(bool enable) { completion_latency_ = enable; }
   void set_service_check(bool enable) { service_check_ = enable; }
   // Late member GATEs may be moved: the latency bound then does not apply, and frames may be placed with the longer lead
   void allow_moves(bool allow) { moves_allowed_ = allow; }
@@ -84,7 +87,10 @@ class OfdmaModel {
   // A count the test has seen happen, which the model cannot predict by itself
   void count(int counter) { counts_.global[counter]++; }
   // Software deregistration, with the REGISTER it owes
-  void deregister(int llid, Cycle now);
+  void deregister(int llid, Cycle now, DeregCause cause = DeregCause::SOFTWARE);
+  // An RTT that moves by the drift threshold raises the alarm and deregisters the LLID, instead of failing the test,
+  // and a frame may start early or late
+  void allow_drift(bool allow) { drift_allowed_ = allow; }
   bool active(int llid) const { return llids_[llid].state == Llid::State::ACTIVE; }
   uint8_t epoch(int llid) const { return llids_[llid].epoch; }
   // Arrival of the oldest frame the LLID holds a member in, or -1
@@ -103,6 +109,8 @@ class OfdmaModel {
     int members_checked = 0;
     int tail_bound_frames = 0;
     int arrival_error_low = INT32_MAX, arrival_error_high = INT32_MIN;
+    int stepped_members = 0;  // sent after a fiber delay step on a GATE of the old RTT
+    int old_rtt_gates = 0;    // GATEs placed with the RTT from before its last change
     int64_t frame_gap_low = INT64_MAX, frame_gap_high = INT64_MIN;  // cycles after the previous frame's tail
     int trims = 0;
     int64_t refunded = 0;
@@ -123,6 +131,11 @@ class OfdmaModel {
   TokenModel& tokens() { return tokens_; }
   const Figures& figures() const { return figures_; }
   const std::vector<Cycle>& latencies() const { return latencies_; }
+  const std::vector<Cycle>& completion_latencies() const { return completion_latencies_; }
+  // Largest latency beyond its limit, negative when every one was within
+  Cycle worst_latency_excess() const { return worst_excess_; }
+  // Frames with a live member that started early or late
+  int early_late() const { return early_late_; }
   const WaitRange& waits(int llid) const { return waits_[llid]; }
   int active_llids() const;
   int discovery_windows() const { return windows_seen_; }
@@ -141,6 +154,7 @@ class OfdmaModel {
 
  private:
   enum class Kind { DYNAMIC, POLL, REG_ACK, FIXED };
+  enum class Result { ON_TIME, EARLY_LATE, MISSING };
 
   struct Grant {
     ReportFields report;
@@ -161,6 +175,7 @@ class OfdmaModel {
     int block_first, block_last;
     Cycle gate_cycle;
     uint8_t epoch;
+    int64_t rtt = 0;  // the RTT its GATE was made with
   };
   struct Frame {
     int64_t arrival;  // OLT cycles, on a TQ edge unless reserved
@@ -178,6 +193,9 @@ class OfdmaModel {
     uint64_t mac = 0;
     int64_t rtt = 0;
     int64_t reference_rtt = 0;
+    int64_t previous_rtt = 0;
+    Cycle rtt_changed = INT64_MIN / 2;
+    bool alarmed = false;
     bool ack_grant_seen = false;
     Cycle register_sent = 0;
     bool has_pending = false;
@@ -211,14 +229,14 @@ class OfdmaModel {
   void on_report(const UpstreamFrame& frame, Cycle now);
   void on_request(const UpstreamFrame& frame, Cycle now);
   void on_ack(const UpstreamFrame& frame, Cycle now);
-  void ranging(int llid, const UpstreamFrame& frame);
+  bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
   bool issue(int llid, const ReportFields& report, Cycle now, bool from_report, Cycle trigger);
   bool check_size(int llid, const DownstreamMpcp& message, const DownstreamFrame& frame, int64_t total);
   Frame* frame_near(int64_t arrival);
   Frame& place_frame(int64_t arrival);
   void check_overlap(const Frame& frame);
   void check_placement(const Frame& frame);
-  void complete(Frame& frame, Cycle now, bool missing);
+  void complete(Frame& frame, Cycle now, Result result);
   void close_windows(int64_t before);
 
   const OfdmaConfig& config_;
@@ -237,6 +255,9 @@ class OfdmaModel {
   Figures figures_;
   WaitRange waits_[NUM_LLIDS];
   std::vector<Cycle> latencies_;
+  std::vector<Cycle> completion_latencies_;
+  bool completion_latency_ = false;
+  Cycle worst_excess_ = INT64_MIN;
 
   int latency_limit_ = 300;
   bool latency_adds_data_ = false;
@@ -257,6 +278,10 @@ class OfdmaModel {
     return table[llid_entry(index, fresh).sla_index % table.size()];
   }
   bool missing_allowed_ = false;
+  bool drift_allowed_ = false;
+  int early_late_ = 0;
+  // A grant sized from the REPORT that raised a drift alarm may still take a frame that the model never sees
+  int64_t unseen_frame_until_ = INT64_MIN;
   bool live(const Member& member) const {
     const Llid& llid = llids_[member.llid];
     return llid.state != Llid::State::FREE && llid.epoch == member.epoch;

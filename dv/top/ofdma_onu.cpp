@@ -8,8 +8,9 @@ namespace tb {
 
 namespace {
 
-// Arrivals of two members of one frame differ by at most four cycles when both are within two of the frame
-constexpr Cycle MEMBER_SPREAD = 10;
+// Arrivals of two members of one frame differ by at most four cycles when both are within two of the frame. A member
+// sent after a delay step of its fiber, on a GATE made with the old RTT, arrives late by the step as well.
+constexpr Cycle MEMBER_SPREAD = 40;
 // Room left at the end of a member's share, for a neighbour that arrives up to four cycles earlier
 constexpr Cycle WINDOW_SLACK = 5;
 
@@ -230,6 +231,7 @@ void OfdmaOnu::transmit(const Grant& grant, Cycle now) {
   Cycle share = static_cast<Cycle>(CYCLES_PER_TQ) * config_.block_tq();
   Cycle window_start = member.arrival + PCS_RX_LATENCY_CYCLES + grant.block_first * share;
   member.window_end = window_start + blocks * share;
+  member.rtt = rtt_cycles();
   uint32_t first_tq = static_cast<uint32_t>(grant.start_tq + grant.block_first * config_.block_tq());
   uint16_t sideband = static_cast<uint16_t>(llid_);
   frames_sent_++;
@@ -249,7 +251,8 @@ void OfdmaOnu::transmit(const Grant& grant, Cycle now) {
   int64_t room = static_cast<int64_t>(blocks) * config_.block_bytes() - REPORT_WIRE_BYTES;
   Cycle cursor = window_start + REPORT_WIRE_BYTES / 4;
   std::vector<std::pair<int, Cycle>> sending;
-  for (int queue = 0; queue < NUM_QUEUES; queue++) {
+  bool carries_data = !report_flood_ && injected_.empty();
+  for (int queue = 0; queue < NUM_QUEUES && carries_data; queue++) {
     int budget = grant.lengths[queue];
     while (!queues_[queue].empty()) {
       int length = queues_[queue].front();
@@ -283,6 +286,41 @@ void OfdmaOnu::transmit(const Grant& grant, Cycle now) {
     frame.llid = sideband;
     frame.bytes = make_payload(rng_, item.first, 0x020000000001ull, mac_, 0x0800);
     member.frames.push_back(frame);
+  }
+
+  // Extra REPORTs on TQ edges of the member's share, stamped with the ONU time at which they leave
+  auto add_report = [&](Cycle at) {
+    PortFrame frame;
+    frame.sof = at;
+    frame.llid = sideband;
+    frame.bytes = encode_report(mac_, static_cast<uint32_t>(first_tq + (at - window_start) / CYCLES_PER_TQ), report);
+    member.frames.push_back(frame);
+    reports_sent_++;
+  };
+  if (two_reports_ && !sending.empty()) {
+    Cycle at = window_start + ceil_div(cursor - window_start, CYCLES_PER_TQ) * CYCLES_PER_TQ;
+    if (at + MPCPDU_BEATS <= member.window_end - WINDOW_SLACK) add_report(at);
+  }
+  const Cycle spacing = 4 * CYCLES_PER_TQ;
+  for (Cycle at = window_start + spacing; report_flood_ && at + MPCPDU_BEATS <= member.window_end - WINDOW_SLACK;
+       at += spacing)
+    add_report(at);
+
+  // Injected frames on TQ edges after the REPORT, and those that do not fit wait for the next member
+  while (!injected_.empty()) {
+    const InjectedFrame& extra = injected_.front();
+    Cycle at = window_start + ceil_div(cursor - window_start, CYCLES_PER_TQ) * CYCLES_PER_TQ;
+    int beats = extra.cut_beats >= 0 ? extra.cut_beats : beats_of(static_cast<int>(extra.bytes.size()));
+    if (at + beats > member.window_end - WINDOW_SLACK) break;
+    PortFrame frame;
+    frame.sof = at;
+    frame.llid = extra.llid;
+    frame.bytes = extra.bytes;
+    frame.cut_beats = extra.cut_beats;
+    member.frames.push_back(frame);
+    cursor = at + (extra.cut_beats >= 0 ? extra.cut_beats
+                                         : beats_of(static_cast<int>(extra.bytes.size()) + FRAME_GAP_BYTES));
+    injected_.pop_front();
   }
   upstream_.add_member(member, now);
 }

@@ -20,6 +20,7 @@ struct MemberSymbols {
   int block_first = 0;
   int block_last = 0;
   Cycle window_end = 0;  // port cycle after the member's share of the frame
+  Cycle rtt = 0;         // the ONU's round trip when it sent
   std::vector<PortFrame> frames;
 };
 
@@ -70,11 +71,21 @@ class OfdmaOnu : public OnuBase {
   OfdmaOnu(int index, const OfdmaOnuSettings& settings, const OfdmaConfig& config, Rng& rng, OfdmaUpstream& upstream);
 
   void deliver(const DownstreamFrame& frame, const DownstreamMpcp& message, int64_t reference_tq);
-  void reset() { clear_registration(); }
+  void reset() {
+    clear_registration();
+    injected_.clear();
+  }
   // New load whose arrivals begin now
   void set_load(double bytes_per_cycle, Cycle now);
   // Keeps its grants and sends nothing in them, so its frames may go without a start
   void set_mute(bool enable) { mute_ = enable; }
+  // Fills every member share with REPORTs, one every 4 TQ, and sends no data
+  void set_report_flood(bool enable) { report_flood_ = enable; }
+  // A second REPORT after the data of a member that carries data
+  void set_two_reports(bool enable) { two_reports_ = enable; }
+  // Extra frames after the REPORT of the next members, in place of their data, as many as each share holds
+  void inject(const InjectedFrame& frame) { injected_.push_back(frame); }
+  bool holds_injected() const { return !injected_.empty(); }
 
   int frames_sent() const { return frames_sent_; }
   int windows_missed() const { return windows_missed_; }
@@ -105,6 +116,9 @@ class OfdmaOnu : public OnuBase {
 
   std::vector<Grant> grants_;
   bool mute_ = false;
+  bool report_flood_ = false;
+  bool two_reports_ = false;
+  std::deque<InjectedFrame> injected_;
   int frames_sent_ = 0;
   int windows_missed_ = 0;
   Cycle shortest_slack_ = INT64_MAX;

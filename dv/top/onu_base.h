@@ -13,6 +13,13 @@
 
 namespace tb {
 
+// An extra frame a test puts into the next burst after the REPORT
+struct InjectedFrame {
+  std::vector<uint8_t> bytes;
+  uint16_t llid = 0;
+  int cut_beats = -1;  // a cut frame is followed by the next one at once, or ends the burst
+};
+
 class OnuBase {
  public:
   enum class State { UNREGISTERED, REQUESTED, REGISTERED, ACTIVE };
@@ -23,6 +30,8 @@ class OnuBase {
   void tick(Cycle now);
   void flush_queues();
   void set_discovery(bool enable) { discovery_enabled_ = enable; }
+  // A step in the upstream fiber delay, which the next RTT measurement shows
+  void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }
   // Takes the first REGISTER_REQ delay from the drawn one on that this accepts, given the receiver slot in testbench
   // cycles at us_in without the PCS latency, and sends no request in a window where it accepts none
   void set_request_filter(std::function<bool(Cycle arrival, Cycle length)> filter) { request_filter_ = std::move(filter); }

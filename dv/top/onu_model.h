@@ -25,13 +25,6 @@ struct OnuSettings {
   int frame_bytes = 0;
 };
 
-// An extra frame a test puts into the next burst after the REPORT
-struct InjectedFrame {
-  std::vector<uint8_t> bytes;
-  uint16_t llid = 0;
-  int cut_beats = -1;  // a cut frame is followed by the next one at once, or ends the burst
-};
-
 class Onu : public OnuBase {
  public:
   Onu(int index, const OnuSettings& settings, const OltConfig& config, Rng& rng, PcsUpstreamSource& upstream);
@@ -52,7 +45,6 @@ class Onu : public OnuBase {
   void set_two_reports(bool enable) { settings_.two_reports = enable; }
   void set_report_flood(bool enable) { settings_.report_flood = enable; }
   void set_random_reports(double chance) { settings_.random_reports = chance; }
-  void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }
   void set_silent(bool enable) { silent_ = enable; }
   void set_ack_flag(uint8_t flag) { ack_flag_ = flag; }
   void request_deregistration() { deregister_next_ = true; }
