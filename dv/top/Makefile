@@ -72,7 +72,12 @@ OFDMA_TESTS := \
   ofdma_ds_backpressure:219 \
   ofdma_cancelled_frame:220 \
   ofdma_reservation_deregistered:221 \
-  ofdma_member_counters:222
+  ofdma_member_counters:222 \
+  ofdma_jumbo_fixed_release:231 \
+  ofdma_drift_alarm:232 \
+  ofdma_mpcpdu_flood_ds_stall:233 \
+  ofdma_two_reports_one_burst:234 \
+  ofdma_malformed_mpcpdus:235
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h
