@@ -52,7 +52,9 @@ ONU population
    REGISTER_REQ and REGISTER_ACK, a pending-grant queue of its declared
    depth, transmission at the granted start (or after the wait time) with
    the granted bytes from each queue, and a REPORT first in every burst. It
-   checks that each GATE arrives before its processing deadline.
+   checks that each GATE arrives before its processing deadline. In both
+   builds a test can step an ONU's upstream delay, add frames behind its
+   REPORT, or have it send a second REPORT or fill its grant with REPORTs.
 
 Reference model
    A transaction-level model of the scheduler in C++, with the sizing,
@@ -939,6 +941,44 @@ the requirements, and DR and R2 are the findings of the design review.
        (missing), as a TDMA entry's does, and the counters read over AXI
        equal the model's count of what the receiver saw.
      - statistics, OFDMA
+   * - ``ofdma_jumbo_fixed_release``
+     - LLID 0 at 20 km alone in a reservation frame twice a period, the
+       release lead at the OFDMA minimum (the TDMA minimum plus
+       ``eq_margin_tq``), three loaded ONUs and back-to-back 9,600-byte
+       downstream frames for 2 ms. ``COUNT_FIXED_GATE_DROPS`` stays 0,
+       every owed reservation gets its GATE, and every member arrives
+       within 1 TQ of A*. The test prints the least slack of a reservation
+       GATE to its latest egress.
+     - R2-5, OFDMA
+   * - ``ofdma_drift_alarm``
+     - Three loaded ONUs, 1 ms without drift and no alarm. Then one ONU's
+       upstream delay steps by 13 cycles (41.6 ns) and another's by 9. The
+       first raises exactly one drift alarm, ``IRQ_CAUSE.DRIFT`` and a
+       deregistration with the drift cause, and the second stays registered
+       with no alarm for 3 ms more. The member each sends on a GATE of the
+       old RTT is judged early or late with the step taken out of its
+       arrival, and every later GATE of the second ONU must carry the wait
+       time of the RTT measured after the step.
+     - UC4, DR-4, OFDMA
+   * - ``ofdma_mpcpdu_flood_ds_stall``
+     - 48 LLIDs within 5 km fill their member shares with REPORTs, one
+       every 4 TQ, for 200,000 cycles, while back-to-back 9,600-byte frames
+       and PCS ready gaps hold the downstream. At least one REPORT every 40
+       cycles, no drop counter rises, every REPORT is accounted for, and
+       every REPORT-driven GATE, and every GATE for a pending request
+       counted from its frame's start, leaves within 300 cycles plus the
+       downstream holds.
+     - flow control, OFDMA
+   * - ``ofdma_two_reports_one_burst``
+     - An ONU sends a second REPORT behind the data of every member. The
+       second REPORTs become pending requests, and the LLID never holds two
+       grants.
+     - R2-3, OFDMA
+   * - ``ofdma_malformed_mpcpdus``
+     - The MPCPDUs of ``malformed_mpcpdus`` sent after the REPORT of one
+       ONU's members. Every drop reason is counted, and the global and
+       per-LLID counters equal the model's.
+     - parser errors, OFDMA
 
 Each counterexample of the protocol models is a directed case in the
 ``registration`` or ``dba_cases`` unit test, listed with the models in the
@@ -972,8 +1012,7 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``report_all_bits_zero``
      - ``ofdma_report_all_bits_zero``.
    * - ``malformed_mpcpdus``
-     - Not run. The OFDMA ONU model has no injection of malformed MPCPDUs,
-       which the TDMA ONU model has. The parser has no OFDMA arm.
+     - ``ofdma_malformed_mpcpdus``.
    * - ``reset_mid_traffic``
      - ``ofdma_reset_mid_traffic``.
    * - ``random_initial_state``
@@ -983,8 +1022,7 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``ds_backpressure``
      - ``ofdma_ds_backpressure``.
    * - ``two_reports_one_burst``
-     - Not run, no OFDMA twin is written. The DBA, which must grant once,
-       has no OFDMA arm.
+     - ``ofdma_two_reports_one_burst``.
    * - ``fast_grant_256``
      - ``ofdma_fast_grant_256``.
    * - ``saturated_upstream``
@@ -994,9 +1032,10 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
      - ``ofdma_registration``, 16 ONUs from 0 to 20 km through colliding
        windows with the backoff rising and falling.
    * - ``drift_alarm``
-     - Not run. The OFDMA ONU model has no delay step, and the OFDMA model
-       has no deregistration hook, both of which the TDMA test uses.
-       Ranging has no OFDMA arm.
+     - ``ofdma_drift_alarm``. The drifted ONU is not registered again,
+       because the OFDMA model gives a new ONU only an LLID that was never
+       used. The run without drift is 1 ms before the step and 3 ms after
+       it, against 10 ms in TDMA.
    * - ``rogue_burst``
      - ``ofdma_rogue_burst``.
    * - ``deregistration_outstanding``
@@ -1009,14 +1048,14 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
      - Not run, no OFDMA twin is written. The restart pass is in the DBA,
        which has no OFDMA arm.
    * - ``mpcpdu_flood_ds_stall``
-     - Not run, no OFDMA twin is written. The MPCPDU path up to the DBA
-       has no OFDMA arm.
+     - ``ofdma_mpcpdu_flood_ds_stall``, with 48 LLIDs instead of 256, so
+       that registration stays short.
    * - ``enable_refused``
      - ``ofdma_enable_refused`` for the OFDMA rules. The rules shared with
        TDMA are not run on the OFDMA top.
    * - ``random_mix``, ``random_mix_2``
-     - Not run. The mix uses injection and delay steps of the TDMA ONU
-       model, which the OFDMA ONU model lacks.
+     - Not run, no OFDMA twin is written. The OFDMA ONU model now has the
+       injection and delay steps the mix uses.
    * - ``low_rate_tokens``, ``token_conformance``,
        ``excess_redistribution``
      - Not run. They measure DBA token behaviour, which has no OFDMA arm.
@@ -1031,8 +1070,7 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
        frames. A REGISTER_REQ that hits a reservation frame is not
        provoked, because the OFDMA ONUs keep their requests clear of them.
    * - ``jumbo_fixed_release``
-     - Not run. A reservation member GATE at the minimum release lead
-       beside 9,600-byte frames is not provoked on the OFDMA build.
+     - ``ofdma_jumbo_fixed_release``, for 2 ms instead of 3.
    * - ``calendar_swap_mid_period``, ``second_swap_calendar``
      - Not run. The calendar hand-over is the same RTL in both builds, and
        the OFDMA calendar model follows only a swap to an empty bank.

@@ -88,6 +88,11 @@ TDMA build unless the test name starts with `ofdma_`:
 | OFDMA REPORT to GATE beside 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,390 cycles over 67 REPORTs | `ofdma_fast_grant_loaded` |
 | OFDMA frames whose members all moved, and reservation frames whose only member was deregistered after its GATE left | no missing-burst and no damaged-fixed event | 3 frames every member left and 2 frames of a deregistered only member: missing bursts +0, damaged fixed +0 | `ofdma_cancelled_frame`, `ofdma_reservation_deregistered` |
 | OFDMA members' burst results in the per-LLID counters | `BURSTS_OK` and `BURSTS_BAD` of every LLID equal to the model's | `BURSTS_OK` 66 and `BURSTS_BAD` 2 over 8 LLIDs, each LLID equal to the model's | `ofdma_member_counters` |
+| OFDMA reservation member at 20 km beside 9,600-byte frames at the minimum release lead (14,565 TQ) | no reservation GATE dropped, start within 1 TQ (5 cycles) of A* | 259 jumbo frames, 31 reservation GATEs in 15 periods, 0 dropped, least slack to the latest egress 754 TQ, members A* - 1 to A* + 1 cycles | `ofdma_jumbo_fixed_release` |
+| OFDMA drift alarm | 40 ns drift raises it, none without drift | 41.6 ns raises one alarm and the deregistration, 28.8 ns on another ONU raises none, 1 ms before the step and 3 ms after it raise none, the later GATEs follow the new RTT | `ofdma_drift_alarm` |
+| OFDMA REPORT flood, 48 LLIDs, downstream held 80.7% of 200,000 cycles | no MPCPDU lost, 300 cycles plus the holds | 8,286 REPORTs (one every 24.1 cycles), 11,402 accepted all accounted for, 180 cycles inside the bound at worst over 48 REPORT-driven and 444 pending grants | `ofdma_mpcpdu_flood_ds_stall` |
+| OFDMA second REPORT behind the data of a member | one grant in service, the second REPORT pending | 15 second REPORTs, 15 grants from pending requests, never two grants held | `ofdma_two_reports_one_burst` |
+| OFDMA malformed MPCPDUs in members | every drop reason counted, counters equal the model's | 12 frames in 2 members: FCS 1, length 1, truncated 2, opcode 2, fields 3, LLID 2 | `ofdma_malformed_mpcpdus` |
 | OFDMA corner cases | timestamp wrap, all-zero REPORT, jumbo move with its tag, deregistration with members out, reset in traffic, live swap, rogue burst | each passes with the model's checks | `ofdma_timestamp_wrap_frame`, `ofdma_report_all_bits_zero`, `ofdma_jumbo_move_tag`, `ofdma_deregistration_outstanding`, `ofdma_reset_mid_traffic`, `ofdma_live_reconfiguration`, `ofdma_rogue_burst` |
 | OFDMA enable checks | each bad OFDMA setting refused, a 65,535 TQ frame taken | 6 refused with nothing sent, the 65,535 TQ frame running 265 cycles after its enable | `ofdma_enable_refused` |
 
@@ -190,11 +195,11 @@ Features and figures not reached yet, so this version is not released:
   member that pushed its entry. The group's other members count in no
   per-LLID counter, and a group whose first sending member was deregistered
   while the others still send raises no missing or damaged event.
-- OFDMA: some TDMA top-level tests have no OFDMA twin (`malformed_mpcpdus`,
-  `two_reports_one_burst`, `drift_alarm`, `restart_poll`,
-  `mpcpdu_flood_ds_stall`, the random mixes, the token tests and the
-  calendar swap, trim and deregistration tests). The test plan gives each
-  one's reason.
+- OFDMA: some TDMA top-level tests have no OFDMA twin (`restart_poll`, the
+  random mixes, the token tests and the calendar swap, trim and
+  deregistration tests). The test plan gives each one's reason.
+  `ofdma_drift_alarm` does not register the drifted ONU again, because the
+  OFDMA model gives a REGISTER_REQ only an LLID that was never used.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
 - After a start or a swap, until the placement walker has read a block of
