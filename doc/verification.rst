@@ -864,14 +864,21 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``calendar_handover_loaded``
      - The load of ``fixed_grants_loaded`` (256 ONUs, four fixed LLIDs,
        every other LLID backlogged), then three calendar swaps between two
-       banks, each commanded in the middle of a period. The hand-over,
-       from the command to the first ``STATUS`` read that finds
-       ``SWAP_PENDING`` clear (reads back to back), must end within three
-       service cycles after the boundary plus the tail's distance beyond
-       ``now + release_lead_tq`` at the boundary, as the calendar bank
-       hand-over section states. The tail is the model's, taken 1,000
-       cycles after the boundary. The test prints each hand-over and the
-       max and mean in cycles and in service cycles, and the calendar
+       banks, each commanded in the middle of a period. The hand-over is
+       measured from the boundary of the swap to the cycle in which the
+       first ``STATUS`` read that finds ``SWAP_PENDING`` clear was taken
+       (reads back to back). It must end within the bound of the calendar
+       bank hand-over section, two periods plus the tail's distance beyond
+       ``now + release_lead_tq`` at the boundary, plus the release walker's
+       wait for its last release of the old bank and 3 cycles for the copy
+       and ``STATUS``. The tail is the model's in the boundary cycle, from
+       the GATEs sent by then, so a grant placed just before the boundary
+       whose GATE leaves after it can only tighten the bound. The wait is
+       worked out from the old bank's last release, the longest release to
+       GATE wait seen and the start of the first period on the new bank,
+       and is zero with these calendars. The RAM refresh is not added,
+       because it ends a few hundred cycles after the boundary. The test
+       prints each hand-over with its bound and margin, and the calendar
        checks of ``calendar_swap_mid_period`` apply to every swap.
      - calendar hand-over
    * - ``discovery_full_calendar``

@@ -127,7 +127,8 @@ void calendar_figures(Env& env, CalendarModel& calendar) {
                            (long long)*std::max_element(samples.begin(), samples.end()), samples.size()));
 }
 
-// A hand-over as software sees it, in OLT cycles, with the tail's distance beyond now + release lead at the boundary
+// A hand-over as software sees it, in OLT cycles, with the tail's distance beyond now + release lead at the boundary.
+// Cleared is the cycle in which the first STATUS read that found SWAP_PENDING clear was taken.
 struct SwapTiming {
   int64_t commanded = -1;
   int64_t boundary = -1;
@@ -363,15 +364,36 @@ bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next,
     env.table_read(MO_TABLE_CALENDAR, 0, first, 2);
     read_done = calendar.olt(env.now());
   }
-  // The hand-over bound grows with the tail's distance beyond now + release lead. A measured hand-over reads STATUS
-  // back to back, and takes the tail a little after the boundary, once the GATEs placed before it have left.
+  // The hand-over bound grows with the tail's distance beyond now + release lead at the swap. The tail is the
+  // model's in the boundary cycle, from the GATEs sent by then. A grant placed just before the boundary whose GATE
+  // leaves after it is left out, which can only tighten the bound.
   int64_t cleared = -1;
   if (timing) {
     timing->boundary = calendar.switch_boundary(era);
-    env.run(std::max<int64_t>(0, timing->boundary + 1000 - calendar.olt(env.now())));
-    int64_t horizon = timing->boundary + CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
+    env.run(std::max<int64_t>(0, timing->boundary - calendar.olt(env.now())));
+    int64_t horizon = calendar.olt(env.now()) + CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
     timing->tail_beyond = std::max<int64_t>(0, env.model.tail() - horizon);
-    cleared = wait_swap(env, calendar, 30 * 125 * MICROSECOND, 0);
+
+    // STATUS back to back, each read dated by the cycle its address was taken
+    Cycle end = env.now() + 30 * 125 * MICROSECOND;
+    while (!env.stopped() && env.now() < end) {
+      auto transfer = env.axi.read(MO_REG_STATUS, env.now());
+      env.run_until([&] { return transfer->done; }, 2000, "a STATUS read during the hand-over");
+      if (env.stopped()) break;
+      if (transfer->response != AXI_OKAY) {
+        fail(format("STATUS read during the hand-over answered %d", transfer->response));
+        break;
+      }
+      if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, transfer->read_data)) {
+        fail("the calendar swap was refused with a configuration error");
+        break;
+      }
+      if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, transfer->read_data)) {
+        cleared = calendar.olt(transfer->address_cycle);
+        break;
+      }
+    }
+    if (cleared < 0 && !env.stopped()) fail(label + ": STATUS.SWAP_PENDING still set 30 service cycles after the swap");
     timing->cleared = cleared;
   } else {
     cleared = wait_swap(env, calendar, std::max<Cycle>(8 * 125 * MICROSECOND, env.swap_limit()));
@@ -861,9 +883,11 @@ void sched_stop_fixed(Env& env) {
   calendar_figures(env, calendar);
 }
 
-// Calendar swaps under the load of fixed_grants_loaded, each hand-over measured from the swap command to the read
-// that finds STATUS.SWAP_PENDING clear. The calendar hand-over section bounds it at three service cycles after the
-// boundary, plus the tail's distance beyond now + release lead at the swap.
+// Calendar swaps under the load of fixed_grants_loaded. Each hand-over is measured from the boundary of its swap to
+// the first STATUS read that finds SWAP_PENDING clear, and checked against the bound of the calendar bank hand-over
+// section: two periods plus the tail's distance beyond now + release lead at the swap, plus the release walker's wait
+// for its last release of the old bank, the cycle of the copy and the two cycles to STATUS. The RAM refresh that
+// also holds SWAP_PENDING is a few hundred cycles from the boundary, far inside the bound, so it adds nothing here.
 void calendar_handover_loaded(Env& env) {
   const int fixed = 4;
   calendar_tables(env.config, NUM_LLIDS, fixed);
@@ -894,37 +918,52 @@ void calendar_handover_loaded(Env& env) {
   env.run(500 * MICROSECOND);
   if (env.stopped()) return;
 
-  const int64_t period = CYCLES_PER_TQ * static_cast<int64_t>(env.config.cycle_period) / 256;
+  // Two periods in cycles, kept exact in 256ths of a cycle
+  const int64_t period_256 = CYCLES_PER_TQ * static_cast<int64_t>(env.config.cycle_period);
+  const int64_t period = period_256 / 256;
+  const int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
+  const int64_t copy_and_status = 3;
   const int swaps = 3;
   std::vector<int64_t> times;
-  int64_t worst_excess = INT64_MIN;
+  int64_t least_margin = INT64_MAX;
   for (int swap = 0; swap < swaps && !env.stopped(); swap++) {
     SwapTiming timing;
     std::string label = format("swap %d under load", swap + 1);
     bool done = swap_and_check(env, calendar, swap % 2 ? first : second, false, label, &timing);
     if (timing.cleared < 0) return;
-    int64_t taken = timing.cleared - timing.commanded;
-    int64_t limit = timing.boundary - timing.commanded + 3 * period + timing.tail_beyond;
+    int64_t taken = timing.cleared - timing.boundary;
+
+    // The release walker waits for the old bank's last release only if that release is taken after the walker
+    // could start the new bank's first period. Its GATE left at most max_wait after the release.
+    int era = calendar.eras() - 1;
+    int64_t first_new = calendar.first_period(era);
+    int64_t release_wait = 0;
+    if (first_new >= 0) {
+      int64_t last_old = calendar.release(first_new - 1, calendar.bank(era - 1).back()) + calendar.max_wait();
+      release_wait = std::max<int64_t>(0, last_old - (calendar.boundary(first_new) - lead));
+    }
+    int64_t limit = 2 * period_256 / 256 + timing.tail_beyond + release_wait + copy_and_status;
+    int64_t margin = limit - taken;
     times.push_back(taken);
-    worst_excess = std::max(worst_excess, taken - limit);
-    status().figure(format("%s: SWAP_PENDING clear %lld cycles (%.2f service cycles) after the command, %lld after "
-                           "the boundary; tail %lld cycles beyond now + release lead at the boundary; bound %lld "
-                           "cycles",
+    least_margin = std::min(least_margin, margin);
+    status().figure(format("%s: SWAP_PENDING seen clear %lld cycles (%.2f service cycles) after the boundary, %lld "
+                           "after the command; tail %lld cycles beyond now + release lead at the boundary, release "
+                           "wait %lld cycles; bound %lld cycles, margin %lld cycles",
                            label.c_str(), (long long)taken, double(taken) / period,
-                           (long long)(timing.cleared - timing.boundary), (long long)timing.tail_beyond,
-                           (long long)limit));
-    require(taken <= limit, format("%s: STATUS.SWAP_PENDING cleared %lld cycles after the swap command, %lld beyond "
-                                   "three service cycles after the boundary plus the tail's distance",
-                                   label.c_str(), (long long)taken, (long long)(taken - limit)));
+                           (long long)(timing.cleared - timing.commanded), (long long)timing.tail_beyond,
+                           (long long)release_wait, (long long)limit, (long long)margin));
+    require(margin >= 0, format("%s: STATUS.SWAP_PENDING cleared %lld cycles after the boundary, %lld beyond two "
+                                "service cycles plus the tail's distance and the release walker's wait",
+                                label.c_str(), (long long)taken, (long long)-margin));
     if (!done) break;
   }
   if (!times.empty()) {
     int64_t longest = *std::max_element(times.begin(), times.end());
     double mean = std::accumulate(times.begin(), times.end(), 0.0) / times.size();
-    status().figure(format("hand-over from the swap command over %zu swaps: max %lld cycles (%.2f service cycles), "
-                           "mean %.0f cycles (%.2f service cycles), largest excess over the bound %lld cycles",
+    status().figure(format("hand-over from the boundary over %zu swaps: max %lld cycles (%.2f service cycles), "
+                           "mean %.0f cycles (%.2f service cycles), smallest margin to the bound %lld cycles",
                            times.size(), (long long)longest, double(longest) / period, mean, mean / period,
-                           (long long)worst_excess));
+                           (long long)least_margin));
   }
   if (env.stopped()) return;
   calendar_finish(env, calendar);

@@ -71,7 +71,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | REPORT flood, 256 LLIDs, downstream held 79.5% of 200,000 cycles | no MPCPDU lost, 300 cycles plus the holds | 12,158 REPORTs all accounted for, 0 cycles beyond the bound | `mpcpdu_flood_ds_stall` |
 | MPCPDUs back to back through parser, registration and ranging | one every 16 cycles without loss | 30,000 slots filled, none lost, every RTT exact | `us_path` (unit test) |
 | Scheduler enable cleared while fixed and REPORT-driven grants are out, 24 stops from 9 cycles before to 15 after a release | no overlap at the receiver, no grant over a reservation | no overlap, 893 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 46 cycles over 4,359 REPORTs | `sched_stop_fixed` |
-| Calendar hand-over under full load, 3 swaps | `STATUS.SWAP_PENDING` clear within the hand-over bound of the specification | max 445,433 cycles (11.40 service cycles), mean 341,266 (8.74), at least 52,570 cycles inside the bound | `calendar_handover_loaded` |
+| Calendar hand-over under full load, 3 swaps, from the boundary | `STATUS.SWAP_PENDING` clear within two periods plus the tail's distance beyond `now + release_lead_tq` at the swap | 152,461, 425,899 and 386,834 cycles (max 10.90 service cycles), tail 112,428 to 361,286 cycles beyond, margins 38,095, 13,515 and 18,716 cycles | `calendar_handover_loaded` |
 | Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
 | Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline` (unit test) |
 | Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline` (unit test) |
@@ -217,11 +217,11 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   final swap in its placement rule only once a reservation GATE shows that
   the bank served it, so a period whose groups all lack an active member is
   left out of that check.
-- `calendar_handover_loaded` checks each hand-over against three service
-  cycles plus the tail's distance, one period looser than the bound the
-  specification now gives. Its three hand-overs also meet the tighter
-  bound, by at least 13,509 cycles, as worked out by hand from the printed
-  figures.
+- `calendar_handover_loaded` takes the tail from the GATEs sent by the
+  boundary, which leaves out a grant placed just before it whose GATE
+  leaves after it, and does not add the RAM refresh to the hand-over bound,
+  taking it to end long before the walkers change banks. Neither was
+  measured.
 - `watchdog_under_load` reaches one MPCPDU every 37.7 cycles, not the one
   every 16 cycles of the walk bound. The `registration` unit test measures
   the bound at that rate.
