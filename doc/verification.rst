@@ -502,9 +502,10 @@ the requirements, and DR and R2 are the findings of the design review.
        configuration then runs within 1,100 cycles and registers its
        ONUs.
      - configuration
-   * - ``random_mix``, ``random_mix_2``
+   * - ``random_mix``, ``random_mix_2``, ``random_mix_3``,
+       ``random_mix_4``
      - 20 ONUs from 0 to 19.5 km, some at equal distances so that the
-       first windows collide, run 5 ms of random events on two seeds: late
+       first windows collide, run 5 ms of random events on four seeds: late
        joins, load changes with all-zero REPORTs and random bitmaps, runs of
        9,600-byte frames with ready gaps, every malformed MPCPDU, every
        deregistration cause, drift, rogue bursts, table swaps, stops and
@@ -522,8 +523,21 @@ the requirements, and DR and R2 are the findings of the design review.
        reference model calls a GATE moved when a data frame that started
        before its grant was sized holds the downstream past the latest
        egress of every placement the sizing time, the lead and the tail
-       allow. Every check of the harness stays on, and each seed must reach
-       a GATE move, a missing burst, an ACK timeout and a nack.
+       allow. For that phase the idle LLIDs are polled every 32,000 TQ,
+       with the service interval and the watchdog timeout raised to match,
+       because at the mix's interval an idle LLID as far as the target is
+       always in service beside it. The restart poll pass then leaves
+       every other LLID idle around a later burst of the target. Each event
+       of the mix is a phase that waits for the state it needs (a quiet
+       moment and a gap between bursts for a stop, no window open, an LLID
+       without bursts near, fewer than three ONUs offline), trying again
+       every 2,000 cycles for at most 3 ms, and then brings the event
+       about. A malformed set counts once the burst that carries it has
+       been sent. Every event is played once, even when that takes the mix
+       past 5 ms, and more at random until 5 ms have passed. The test fails
+       when a phase does not reach its event. Every check of the
+       harness stays on, and each seed must reach a GATE move, a missing
+       burst, an ACK timeout and a nack.
      - all
    * - ``timestamp_wrap_grant``
      - The clock is loaded just below 2^32 TQ so that a granted burst spans
@@ -877,7 +891,8 @@ the requirements, and DR and R2 are the findings of the design review.
        worked out from the old bank's last release, the longest release to
        GATE wait seen and the start of the first period on the new bank,
        and is zero with these calendars. The RAM refresh is not added,
-       because it ends a few hundred cycles after the boundary. The test
+       on the reasoning that its few hundred entries are done long before
+       the walkers change banks (not measured). The test
        prints each hand-over with its bound and margin, and the calendar
        checks of ``calendar_swap_mid_period`` apply to every swap.
      - calendar hand-over
@@ -1021,7 +1036,8 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``enable_refused``
      - ``ofdma_enable_refused`` for the OFDMA rules. The rules shared with
        TDMA are not run on the OFDMA top.
-   * - ``random_mix``, ``random_mix_2``
+   * - ``random_mix``, ``random_mix_2``, ``random_mix_3``,
+       ``random_mix_4``
      - Not run. The mix uses injection and delay steps of the TDMA ONU
        model, which the OFDMA ONU model lacks.
    * - ``low_rate_tokens``, ``token_conformance``,

@@ -32,6 +32,8 @@ TESTS := \
   enable_refused:121 \
   random_mix:122 \
   random_mix_2:123 \
+  random_mix_3:124 \
+  random_mix_4:125 \
   low_rate_tokens:124 \
   token_conformance:125 \
   excess_redistribution:126 \

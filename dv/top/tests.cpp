@@ -1772,6 +1772,9 @@ const char* mix_name(int event) {
 }
 
 constexpr double RANDOM_REPORTS = 0.15;
+// Longest a phase waits for the state it needs, trying again every few thousand cycles. It covers a silent or
+// rebooted ONU's watchdog (45,000 TQ) and a discovery window with the registrations after it.
+constexpr Cycle PHASE_WAIT = 3000 * MICROSECOND;
 
 class Mix {
  public:
@@ -1783,6 +1786,7 @@ class Mix {
 
  private:
   bool attempt(int event);
+  bool play_event(int event);
   bool join();
   bool change_load();
   bool jumbo();
@@ -1805,9 +1809,11 @@ class Mix {
   bool jumbo_ahead(int llid);
   void set_gate_lead(uint16_t lead);
   bool prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla, std::vector<LlidEntry>* llid);
+  bool command_swap(int64_t* boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid);
   bool finish_swap(int64_t boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid);
   bool quiet_for_stop();
   bool stop_scheduler();
+  bool stop_when_quiet(const std::string& what);
   bool start_scheduler(Cycle stopped, const std::function<void()>& while_stopped = nullptr, bool discovery = true);
 
   // ONUs by state. An ONU counts as active from its REGISTER_ACK grant, but its LLID only once the ACK is in.
@@ -1856,7 +1862,7 @@ class Mix {
   int timeout_onu_ = -1;
   int rebooted_llid_ = -1;
   int done_[MIX_EVENTS] = {};
-  int skipped_[MIX_EVENTS] = {};
+  int waits_[MIX_EVENTS] = {};
   int deregistrations_[6] = {};
   int irq_races_ = 0;
   int counters_checked_ = 0;
@@ -1953,7 +1959,7 @@ bool Mix::setup() {
   return true;
 }
 
-// One of every event first in random order, then more at random, until the span is used
+// One of every event first in random order, however long their waits take, then more at random until the span is used
 void Mix::play(Cycle span) {
   // Four of the six late joiners join plainly, and the nack and the ACK timeout take the other two
   static const int extra[MIX_EVENTS] = {3, 10, 5, 1, 2, 1, 0, 1, 1, 1, 0, 3, 5, 1, 2, 0, 0, 0, 0};
@@ -1972,25 +1978,41 @@ void Mix::play(Cycle span) {
   plan.insert(plan.end(), rest.begin(), rest.end());
 
   Cycle end = env_.now() + span;
-  while (env_.now() < end && !env_.stopped()) {
+  size_t firsts = first.size();
+  size_t played = 0;
+  while ((env_.now() < end || played < firsts) && !env_.stopped()) {
     env_.run(env_.rng.range(4000, 24000));
     if (plan.empty() || env_.stopped()) continue;
     int event = plan.front();
     plan.pop_front();
+    played++;
     Cycle started = env_.now();
     bool done = attempt(event);
-    fprintf(stderr, "mix: %s %s at cycle %lld\n", mix_name(event), done ? "done" : "put back", (long long)started);
-    if (done) {
-      done_[event]++;
-    } else {
-      skipped_[event]++;
-      // Conditions were wrong for it now; try again a little later
-      plan.insert(plan.begin() + std::min<size_t>(plan.size(), 2), event);
+    fprintf(stderr, "mix: %s %s at cycle %lld, %lld cycles\n", mix_name(event), done ? "done" : "not reached",
+            (long long)started, (long long)(env_.now() - started));
+    if (!done) {
+      if (!env_.stopped())
+        fail(format("the mix's phase for its %s did not reach its event within %lld cycles of cycle %lld",
+                    mix_name(event), (long long)PHASE_WAIT, (long long)started));
+      return;
     }
+    done_[event]++;
   }
 }
 
+// A phase whose state is not there yet waits for it and tries again, until its bound has passed
 bool Mix::attempt(int event) {
+  Cycle limit = env_.now() + PHASE_WAIT;
+  while (!env_.stopped()) {
+    if (play_event(event)) return true;
+    if (env_.now() >= limit) return false;
+    waits_[event]++;
+    env_.run(2000);
+  }
+  return false;
+}
+
+bool Mix::play_event(int event) {
   switch (event) {
     case MIX_JOIN: return join();
     case MIX_LOAD: return change_load();
@@ -2044,11 +2066,13 @@ bool Mix::jumbo() {
   return true;
 }
 
+// The set rides in the ONU's next burst, which the phase waits for, so that its drops are in before the mix ends
 bool Mix::malformed() {
   int index = pick_online(true);
   if (index < 0) return false;
   for (const auto& frame : malformed_frames(env_, env_.onus[index])) env_.onus[index].inject(frame);
-  return true;
+  return env_.run_until([&] { return !env_.onus[index].holds_injected(); }, PHASE_WAIT,
+                        "the burst that carries the malformed set");
 }
 
 bool Mix::software_deregistration() {
@@ -2139,7 +2163,11 @@ bool Mix::prepare_swap(int64_t* boundary, std::vector<SlaEntry>* sla_out, std::v
     fail("the mix made tables the swap check would refuse: " + violation);
     return false;
   }
+  return command_swap(boundary, sla, llid);
+}
 
+bool Mix::command_swap(int64_t* boundary, const std::vector<SlaEntry>& sla, const std::vector<LlidEntry>& llid) {
+  const OltConfig& config = env_.config;
   int64_t previous = boundary_after(env_, env_.olt_time(env_.now()));
   run_to_olt(env_, previous + 100);
   *boundary = boundary_after(env_, previous + 15000);
@@ -2353,7 +2381,32 @@ bool Mix::gate_move() {
     int id = static_cast<int>(index);
     if (online(id) && (target < 0 || env_.onus[index].rtt_cycles() > env_.onus[target].rtt_cycles())) target = id;
   }
-  if (target < 0 || !stop_scheduler()) return false;
+  if (target < 0) return false;
+
+  // Idle LLIDs polled every 32,000 TQ (160,000 cycles) for the phase. At the mix's interval an idle LLID as far as
+  // the target is always in service, its poll placed beside the target's grant cycle after cycle, and no grant of
+  // such an LLID may be sized around the frame. The restart poll pass polls every LLID at once, so the others are
+  // then free from their first bursts to their next polls, which holds the target's second burst or a later one.
+  // The watchdog timeout and the service interval are raised to match, and the timeout goes back down in the
+  // second stop, because it can only be lowered while the scheduler is stopped.
+  std::vector<LlidEntry> saved_llid = env_.config.llid;
+  std::vector<LlidEntry> sparse = saved_llid;
+  for (int index = 0; index < env_.config.configured_llids; index++) {
+    sparse[index].poll_interval = 500;
+    sparse[index].service_interval = 1200;
+  }
+  uint32_t saved_watchdog = env_.config.watchdog_timeout_tq;
+  env_.config.watchdog_timeout_tq = 80000;
+  env_.write(MO_REG_WATCHDOG_TIMEOUT, env_.config.watchdog_timeout_tq);
+  std::string violation = env_.config.table_violation(env_.config.sla, sparse, env_.config.configured_llids);
+  if (!violation.empty()) {
+    fail("the GATE move phase made tables the swap check would refuse: " + violation);
+    return false;
+  }
+  int64_t boundary = 0;
+  if (!command_swap(&boundary, env_.config.sla, sparse) || !finish_swap(boundary, env_.config.sla, sparse))
+    return false;
+  if (!stop_when_quiet("to start the GATE move phase")) return false;
   Cycle stopped = env_.now();
 
   // Quiet traffic and a lead of 100 TQ, which a 9,600-byte frame outlasts and a move does not
@@ -2386,12 +2439,15 @@ bool Mix::gate_move() {
   bool moved = env_.model.counts().global[MO_COUNT_GATE_MOVES] > before;
   status().figure(format("GATE move phase from cycle %lld: %d frames placed, %s", (long long)stopped, tries,
                          moved ? "a GATE moved" : "no GATE moved"));
+  if (env_.stopped()) return false;
+
+  // The mix's tables again while running, so that every idle LLID is polled before the second stop
+  if (!command_swap(&boundary, env_.config.sla, saved_llid) || !finish_swap(boundary, env_.config.sla, saved_llid))
+    return false;
+  env_.run(2000);
 
   // Back to the mix settings, in a second stop
-  env_.run_until([&] { return quiet_for_stop(); }, 1000 * MICROSECOND, "a quiet moment to end the GATE move phase");
-  limit = env_.now() + 1000 * MICROSECOND;
-  while (!env_.stopped() && !stop_scheduler())
-    if (env_.now() > limit) fail("no gap between bursts to end the GATE move phase");
+  if (!stop_when_quiet("to end the GATE move phase")) return false;
   stopped = env_.now();
   for (size_t index = 0; index < env_.onus.size(); index++) {
     env_.onus[index].set_random_reports(RANDOM_REPORTS);
@@ -2399,8 +2455,23 @@ bool Mix::gate_move() {
   }
   env_.ds_source.set_mode(MacDownstreamSource::Mode::RANDOM, 0.003);
   env_.ds_sink.set_gaps(0.1, 3);
-  if (!start_scheduler(stopped, [&] { set_gate_lead(saved_lead); })) return false;
+  auto restore = [&] {
+    set_gate_lead(saved_lead);
+    env_.config.watchdog_timeout_tq = saved_watchdog;
+    env_.write(MO_REG_WATCHDOG_TIMEOUT, env_.config.watchdog_timeout_tq);
+  };
+  if (!start_scheduler(stopped, restore)) return false;
   return moved;
+}
+
+// A stop inside a phase that has changed the mix's settings, which waits for its quiet moment rather than end the
+// phase
+bool Mix::stop_when_quiet(const std::string& what) {
+  env_.run_until([&] { return quiet_for_stop(); }, 1000 * MICROSECOND, "a quiet moment " + what);
+  Cycle limit = env_.now() + 1000 * MICROSECOND;
+  while (!env_.stopped() && !stop_scheduler())
+    if (env_.now() > limit) fail("no gap between bursts " + what);
+  return !env_.stopped();
 }
 
 // The frame goes out 60 cycles before the LLID's next burst, so it holds ds_out when the completion or the REPORT of
@@ -2476,10 +2547,10 @@ void Mix::report_figures() {
   std::string events, skipped;
   for (int event = 0; event < MIX_EVENTS; event++) {
     events += format("%s%s %d", event ? ", " : "", mix_name(event), done_[event]);
-    if (skipped_[event]) skipped += format(" %s %d", mix_name(event), skipped_[event]);
+    if (waits_[event]) skipped += format(" %s %d", mix_name(event), waits_[event]);
   }
   status().figure("events: " + events);
-  if (!skipped.empty()) status().figure("events put back for a later try:" + skipped);
+  if (!skipped.empty()) status().figure("tries that waited for their state and came again:" + skipped);
   static const char* causes[] = {"ONU request", "software", "watchdog", "drift", "ACK timeout", "nack"};
   std::string deregistrations;
   for (int cause = 0; cause < 6; cause++)
@@ -2501,7 +2572,7 @@ void Mix::report_figures() {
   status().figure(format("counters read in traffic %d, interrupt clears that met an event %d", counters_checked_,
                          irq_races_));
   for (int event = 0; event < MIX_EVENTS; event++)
-    require(done_[event] > 0, format("the mix ran out of time before any of its %s", mix_name(event)));
+    require(done_[event] > 0, format("the mix reached none of its %s", mix_name(event)));
 
   // Outcomes the mix must reach, from the model's counts and the deregistrations it saw
   status().figure(format("GATE moves %llu, missing bursts %llu, REGISTER_ACK timeouts %d, nacks %d",
@@ -2566,6 +2637,8 @@ const std::vector<TestCase>& test_cases() {
       {"enable_refused", 3000000, enable_refused},
       {"random_mix", 8000000, random_mix},
       {"random_mix_2", 8000000, random_mix},
+      {"random_mix_3", 8000000, random_mix},
+      {"random_mix_4", 8000000, random_mix},
       {"low_rate_tokens", 9000000, low_rate_tokens},
       {"token_conformance", 9000000, token_conformance},
       {"excess_redistribution", 6000000, excess_redistribution},

@@ -71,6 +71,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | REPORT flood, 256 LLIDs, downstream held 79.5% of 200,000 cycles | no MPCPDU lost, 300 cycles plus the holds | 12,158 REPORTs all accounted for, 0 cycles beyond the bound | `mpcpdu_flood_ds_stall` |
 | MPCPDUs back to back through parser, registration and ranging | one every 16 cycles without loss | 30,000 slots filled, none lost, every RTT exact | `us_path` (unit test) |
 | Scheduler enable cleared while fixed and REPORT-driven grants are out, 24 stops from 9 cycles before to 15 after a release | no overlap at the receiver, no grant over a reservation | no overlap, 893 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 46 cycles over 4,359 REPORTs | `sched_stop_fixed` |
+| Random mix of 19 kinds of event, 20 ONUs, on seeds 122 to 125 | every event reached, and on every seed a GATE move, a missing burst, an ACK timeout and a nack | every event reached on each seed in 5.49 to 7.18 ms of mix, each seed with 1 GATE move (on the first frame placed), 2 or 3 missing bursts, 1 ACK timeout and 1 nack | `random_mix`, `random_mix_2`, `random_mix_3`, `random_mix_4` |
 | Calendar hand-over under full load, 3 swaps, from the boundary | `STATUS.SWAP_PENDING` clear within two periods plus the tail's distance beyond `now + release_lead_tq` at the swap | 152,461, 425,899 and 386,834 cycles (max 10.90 service cycles), tail 112,428 to 361,286 cycles beyond, margins 38,095, 13,515 and 18,716 cycles | `calendar_handover_loaded` |
 | Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
 | Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline` (unit test) |
@@ -232,13 +233,12 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   failed on the mux's start and end outputs.
 - 10 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
-- The random mix reaches a GATE move on its two committed seeds only; on
-  seeds 124 and 125 its move phase places no frame in time.
+- The random mix's GATE move phase polls the idle LLIDs every 32,000 TQ
+  and raises the watchdog timeout for its duration, so no GATE move is
+  tried at the mix's own poll interval.
 
 Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
-This version lists one: `random_mix_2`, whose mix on seed 123 finds the
-upstream quiet for a stop only once and so ends without a table swap
-around a stop, while every other check of the run passes.
+This version lists none.
 
 ## Building and testing
 
