@@ -926,17 +926,22 @@ the requirements, and DR and R2 are the findings of the design review.
        ``BURSTS_BAD`` do not change.
      - burst monitor, stale entries
    * - ``watchdog_under_load``
-     - 256 ONUs registered, 64 of them flooding the upstream with REPORTs
-       and the rest answering polls every 128 TQ at most, with a watchdog
-       timeout of 120,000 TQ.
-       The service interval is not checked, because the long discovery
-       windows that register 256 ONUs hold idle LLIDs ungranted for longer.
-       Three idle ONUs go silent 3,000 cycles apart. Each LLID's
-       deregistration event (``irq_o`` on the deregistration cause, less
-       its three cycles) must come at most the timeout plus 1,174 cycles
-       (the walk bound of the deregistration section at 256 LLIDs with one
-       MPCPDU every 16 cycles) plus 1 TQ and 5 cycles after the last beat of its last
-       MPCPDU at ``us_in``. No LLID that still sends is deregistered.
+     - 256 ONUs registered, every one flooding the upstream with REPORTs
+       at the rate the line allows, with a watchdog timeout of 300,000 TQ.
+       A 64-byte MPCPDU with its preamble and gap is 84 bytes, 21 beats of
+       the 32-bit stream, and the next one starts on the following TQ edge,
+       so MPCPDUs back to back are 25 cycles apart. Grants of up to 10,000
+       bytes keep the burst overheads small. The service interval is not
+       checked, because the long discovery windows that register 256 ONUs
+       hold idle LLIDs ungranted for longer. Three ONUs go silent 3,000
+       cycles apart. Each LLID's deregistration event (``irq_o`` on the
+       deregistration cause, less its three cycles) must come at most the
+       timeout plus the walk bound of the deregistration section, plus 1 TQ
+       and 5 cycles, after the last beat of its last MPCPDU at ``us_in``.
+       The walk bound is 4 x 256 + 2 + 2 x A with A the MPCPDUs that ended
+       in the 1,192 cycles before the decision, and at most 1,174 cycles.
+       The flood must reach one MPCPDU every 27.5 cycles or better (10% of
+       the line's rate), and no LLID that still sends is deregistered.
      - watchdog
    * - ``ofdma_cancelled_frame``
      - As ``ofdma_shared_frame_move``, jumbo frames make member GATEs late

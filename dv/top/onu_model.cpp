@@ -278,8 +278,8 @@ void Onu::transmit_grant(const Grant& grant, Cycle now) {
       cursor += beats_of(static_cast<int>(frame.bytes.size()) + FRAME_GAP_BYTES);
     burst.frames.push_back(frame);
   }
-  // The flood repeats the first REPORT on every 4th TQ edge up to the end of the grant
-  const Cycle spacing = 4 * CYCLES_PER_TQ;
+  // The flood repeats the first REPORT on every TQ edge of its spacing up to the end of the grant
+  const Cycle spacing = settings_.flood_spacing_tq * CYCLES_PER_TQ;
   for (Cycle cursor = data_start + spacing; settings_.report_flood && !silent_ && cursor + MPCPDU_BEATS <= capacity_end;
        cursor += spacing) {
     PortFrame frame;

@@ -17,8 +17,9 @@ struct OnuSettings {
   double load_bytes_per_cycle = 0.2;  // offered upstream load of all eight queues
   int queue_limit_bytes = 60000;
   bool two_reports = false;
-  // Fill every burst with REPORTs, one every 4 TQ, and send no data
+  // Fill every burst with REPORTs, one every flood_spacing_tq, and send no data
   bool report_flood = false;
+  int flood_spacing_tq = 4;
   // Chance that a burst's REPORT carries a random bitmap and lengths instead of the queues, zero lengths included
   double random_reports = 0.0;
   // Frames of this one length into queue 0 only, instead of the mix over all eight queues
@@ -51,6 +52,7 @@ class Onu : public OnuBase {
   bool holds_injected() const { return !injected_.empty(); }
   void set_two_reports(bool enable) { settings_.two_reports = enable; }
   void set_report_flood(bool enable) { settings_.report_flood = enable; }
+  void set_flood_spacing(int tq) { settings_.flood_spacing_tq = tq; }
   void set_random_reports(double chance) { settings_.random_reports = chance; }
   void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }
   void set_silent(bool enable) { silent_ = enable; }

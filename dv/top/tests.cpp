@@ -1495,25 +1495,19 @@ void mpcpdu_flood_ds_stall(Env& env) {
   traffic_figures(env);
 }
 
-// Three idle LLIDs of 256 go silent, a few thousand cycles apart, while 64 others flood the upstream with REPORTs and
-// the rest answer their polls. Each must be deregistered within the watchdog timeout plus the walk's bound under
-// load, counted from its last MPCPDU.
+// Three LLIDs of 256 go silent, a few thousand cycles apart, while every LLID floods the upstream with REPORTs back to
+// back at the rate the line allows. Each must be deregistered within the watchdog timeout plus the walk's bound under
+// that load, counted from its last MPCPDU.
 void watchdog_under_load(Env& env) {
   default_tables(env.config, NUM_LLIDS);
-  env.config.sla[0].max_window = 2000;
-  env.config.sla[1].max_window = 1800;
+  // Long bursts, so that the burst overheads take little of the line. A lap of 256 bursts of 10,000 bytes is about
+  // 700,000 cycles, which the timeout of 1.5 million cycles leaves room for.
+  env.config.sla[0].max_window = 10000;
+  env.config.sla[1].max_window = 10000;
+  env.config.watchdog_timeout_tq = 300000;
   env.config.disc_random_base_tq = 0xC000;
   env.config.disc_max_exponent = 0;
-  // Idle LLIDs are polled as often as the sweep can, every 128 TQ at most, so that their polls add to the MPCPDUs
-  // of the 64 flooding LLIDs. The long windows that register 256 ONUs hold idle LLIDs ungranted for more than
-  // 320,000 cycles, so the service interval is not checked here, and the timeout leaves room for that.
-  env.config.watchdog_timeout_tq = 120000;
-  for (int index = 0; index < NUM_LLIDS; index++) {
-    env.config.llid[index].poll_interval = 2;
-    env.config.llid[index].service_interval = 1800;
-  }
   env.model.set_service_check(false);
-  const int flooding = 64;
   add_onus(env, NUM_LLIDS, 0.0);
   // The walk bound is checked here, so the model only follows the deregistration it sees
   env.model.set_timer_walk(40000);
@@ -1534,11 +1528,17 @@ void watchdog_under_load(Env& env) {
     last_mpcpdu[frame.llid] = frame.end_cycle;
     if (measuring) mpcpdus.push_back(frame.end_cycle);
   };
-  for (int index = 0; index < flooding; index++) {
+
+  // A 64-byte MPCPDU with its preamble and gap is 84 bytes, 21 beats of the 32-bit stream, and the next one starts
+  // on the following TQ edge, so MPCPDUs back to back are 5 TQ (25 cycles) apart
+  const int spacing_tq = (beats_of(REPORT_WIRE_BYTES) + CYCLES_PER_TQ - 1) / CYCLES_PER_TQ;
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    env.onus[index].set_flood_spacing(spacing_tq);
     env.onus[index].set_report_flood(true);
     env.onus[index].start_load(2.0, env.now());
   }
-  env.run(200000);
+  // One lap of the flood bursts before the measurement
+  env.run(1000000);
   if (env.stopped()) return;
 
   // irq_o on the deregistration cause alone
@@ -1550,6 +1550,8 @@ void watchdog_under_load(Env& env) {
     if (rise < 0 && env.top->irq_o) rise = now;
   };
 
+  measuring = true;
+  Cycle measure_from = env.now();
   const int silent_onus[] = {100, 180, 250};
   std::vector<int> silent_llids;
   for (int onu : silent_onus) {
@@ -1557,15 +1559,12 @@ void watchdog_under_load(Env& env) {
     silent_llids.push_back(env.onus[onu].llid());
     env.run(3000);
   }
-  measuring = true;
-  Cycle measure_from = env.now();
 
   // The deregistration event comes three cycles before irq_o. The last-seen time is kept in whole TQ, and the parser
   // passes the frame on five cycles after its last beat, so the bound allows one TQ and those five cycles.
   const Cycle timeout = CYCLES_PER_TQ * static_cast<Cycle>(env.config.watchdog_timeout_tq);
-  // The specification's watchdog walk bound at 256 LLIDs with one MPCPDU every 16 cycles, more than this load sends
+  // The specification's walk bound at 256 LLIDs with one MPCPDU every 16 cycles, the most the parser passes
   const Cycle walk_bound = 1174;
-  const Cycle bound = timeout + walk_bound + CYCLES_PER_TQ + US_PASS_LATENCY;
   // The model takes each deregistration from its REGISTER, which follows the event, so the two lists pair in order
   std::vector<int> deregistered;
   env.model.on_deregistration = [&](const Deregistration& event) {
@@ -1580,6 +1579,7 @@ void watchdog_under_load(Env& env) {
     env.write(MO_REG_IRQ_CAUSE, 1u << MO_IRQ_DEREGISTERED);
     env.run(10);
   }
+  Cycle measure_to = env.now();
   env.run_until([&] { return deregistered.size() >= events.size(); }, 20000, "the deregistering REGISTERs");
   // Each deregistration's cause was cleared above as its irq_o rose, before the model counted it from its REGISTER
   env.settle_cause(MO_IRQ_DEREGISTERED, env.cause_events(MO_IRQ_DEREGISTERED), false);
@@ -1588,38 +1588,70 @@ void watchdog_under_load(Env& env) {
   env.model.on_deregistration = nullptr;
   if (env.stopped()) return;
 
+  // The walk bound with the MPCPDUs actually taken, 4 x NUM_LLIDS + 2 + 2 x A. The walk's last read before the
+  // decision is at most 1,176 cycles back at any load the parser passes, so A counts the MPCPDUs that ended in the
+  // 1,176 cycles before the decision and the 16 before that, which covers the path from the last beat to registration.
+  auto actions_before = [&](Cycle decision) {
+    return std::count_if(mpcpdus.begin(), mpcpdus.end(),
+                         [&](Cycle end) { return end <= decision && end > decision - 1176 - 16; });
+  };
   std::string figures;
   Cycle worst = 0;
+  Cycle least_margin = INT64_MAX;
   for (size_t index = 0; index < events.size(); index++) {
     int llid = deregistered[index];
     require(std::find(silent_llids.begin(), silent_llids.end(), llid) != silent_llids.end(),
             format("LLID %d, which kept sending, was deregistered by the watchdog", llid));
     Cycle delay = events[index] - last_mpcpdu[llid];
+    Cycle actions = actions_before(events[index] - 1);
+    Cycle bound = std::min<Cycle>(walk_bound, 4 * NUM_LLIDS + 2 + 2 * actions);
+    Cycle limit = timeout + bound + CYCLES_PER_TQ + US_PASS_LATENCY;
     worst = std::max(worst, delay - timeout);
-    figures += format(" LLID %d %lld", llid, (long long)(delay - timeout));
-    require(delay <= bound, format("LLID %d deregistered %lld cycles after its last MPCPDU, beyond the timeout of %lld "
+    least_margin = std::min(least_margin, limit - delay);
+    figures += format(" LLID %d %lld (A %lld, bound %lld)", llid, (long long)(delay - timeout), (long long)actions,
+                      (long long)bound);
+    require(delay <= limit, format("LLID %d deregistered %lld cycles after its last MPCPDU, beyond the timeout of %lld "
                                    "cycles plus the walk bound of %lld (limit %lld)",
-                                   llid, (long long)delay, (long long)timeout, (long long)walk_bound,
-                                   (long long)bound));
+                                   llid, (long long)delay, (long long)timeout, (long long)bound, (long long)limit));
   }
-  Cycle span = env.now() - measure_from;
+
+  // The bound at the rate reached, T <= 4 x 256 + 4 + 2 x (floor(T / R) + 1), less the 2 cycles before the timeout
+  Cycle span = measure_to - measure_from;
+  double rate = mpcpdus.empty() ? 0.0 : double(span) / mpcpdus.size();
+  Cycle at_rate = 0;
+  for (Cycle length = 1; length <= 1176 && rate > 0; length++)
+    if (length <= 4 * NUM_LLIDS + 4 + 2 * (static_cast<Cycle>(length / rate) + 1)) at_rate = length;
   Cycle busiest = 0;
   for (int llid = 0; llid < NUM_LLIDS; llid++)
     if (std::find(silent_llids.begin(), silent_llids.end(), llid) == silent_llids.end())
       busiest = std::max(busiest, longest_gap[llid]);
-  status().figure(format("%zu MPCPDUs in %lld cycles while the silent LLIDs timed out, one every %.1f cycles; longest "
-                         "gap between MPCPDUs of a busy LLID %lld cycles, timeout %lld cycles",
-                         mpcpdus.size(), (long long)span, mpcpdus.empty() ? 0.0 : double(span) / mpcpdus.size(),
-                         (long long)busiest, (long long)timeout));
+  status().figure(format("%zu MPCPDUs in %lld cycles while the silent LLIDs timed out, one every %.2f cycles against "
+                         "the line's one every %d cycles back to back; longest gap between MPCPDUs of a busy LLID "
+                         "%lld cycles, timeout %lld cycles",
+                         mpcpdus.size(), (long long)span, rate, spacing_tq * CYCLES_PER_TQ, (long long)busiest,
+                         (long long)timeout));
   status().figure(format("deregistration event after the last MPCPDU, beyond the timeout (cycles):%s; worst %lld, "
-                         "walk bound %lld",
-                         figures.c_str(), (long long)worst, (long long)walk_bound));
+                         "smallest margin %lld; walk bound %lld at one MPCPDU every 16 cycles, %lld at the rate "
+                         "reached",
+                         figures.c_str(), (long long)worst, (long long)least_margin, (long long)walk_bound,
+                         (long long)(at_rate - 2)));
   for (int llid : silent_llids)
     require(!env.model.active(llid), format("LLID %d still active in the model after its watchdog", llid));
   require(busiest < timeout, "a busy LLID went longer than the watchdog timeout between MPCPDUs");
+  require(!mpcpdus.empty() && rate <= 1.1 * spacing_tq * CYCLES_PER_TQ,
+          format("the flood reached one MPCPDU every %.2f cycles, more than 10%% below the line's rate", rate));
+
+  // Every LLID holds a grant up to a lap ahead, so the flood ends with empty queues and waits for those bursts
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    env.onus[index].set_report_flood(false);
+    env.onus[index].set_load(0);
+    env.onus[index].flush_queues();
+  }
+  env.run_until([&] { return env.model.tail() < env.olt_time(env.now()) + 100000; }, 2000000,
+                "the last bursts of the flood");
+  if (env.stopped()) return;
 
   // The quiet tables at the end have a service interval that the swap check holds against this timeout
-  for (int index = 0; index < flooding; index++) env.onus[index].set_report_flood(false);
   env.config.watchdog_timeout_tq = 5000000;
   env.write(MO_REG_WATCHDOG_TIMEOUT, env.config.watchdog_timeout_tq);
   env.finish();

@@ -77,7 +77,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline` (unit test) |
 | Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline` (unit test) |
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
-| Watchdog among 256 LLIDs under REPORT load | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound (1,174 cycles) | 617 to 1,025 cycles after the timeout, at one MPCPDU every 37.7 cycles | `watchdog_under_load` |
+| Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles (37.7 before) | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
 | OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 224 frames | `ofdma_three_onu` |
 | OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 8 to 648 TQ) | `ofdma_equal_rtt` |
@@ -223,9 +223,11 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   leaves after it, and does not add the RAM refresh to the hand-over bound,
   taking it to end long before the walkers change banks. Neither was
   measured.
-- `watchdog_under_load` reaches one MPCPDU every 37.7 cycles, not the one
-  every 16 cycles of the walk bound. The `registration` unit test measures
-  the bound at that rate.
+- The REPORT flood of the other top-level tests puts its REPORTs 4 TQ
+  apart, 80 bytes on the line, 4 bytes closer than the preamble and gap
+  that the PCS model gives every other frame. `watchdog_under_load` uses
+  5 TQ. One MPCPDU every 16 cycles, the rate of the walk bound, is more
+  than the line carries, and only the `registration` unit test reaches it.
 - The `timeline` unit test takes about 2.5 CPU-minutes, so on a heavily
   loaded machine it can pass the 600 s simulation time limit.
 - The run from X has passed on the TDMA netlist of the current RTL only;
