@@ -887,7 +887,8 @@ void sched_stop_fixed(Env& env) {
 // the first STATUS read that finds SWAP_PENDING clear, and checked against the bound of the calendar bank hand-over
 // section: two periods plus the tail's distance beyond now + release lead at the swap, plus the release walker's wait
 // for its last release of the old bank, the cycle of the copy and the two cycles to STATUS. The RAM refresh that
-// also holds SWAP_PENDING is a few hundred cycles from the boundary, far inside the bound, so it adds nothing here.
+// also holds SWAP_PENDING is not added, because its few hundred entries should be done long before the walkers
+// change banks. That is not measured.
 void calendar_handover_loaded(Env& env) {
   const int fixed = 4;
   calendar_tables(env.config, NUM_LLIDS, fixed);
