@@ -504,9 +504,10 @@ the requirements, and DR and R2 are the findings of the design review.
        configuration then runs within 1,100 cycles and registers its
        ONUs.
      - configuration
-   * - ``random_mix``, ``random_mix_2``
+   * - ``random_mix``, ``random_mix_2``, ``random_mix_3``,
+       ``random_mix_4``
      - 20 ONUs from 0 to 19.5 km, some at equal distances so that the
-       first windows collide, run 5 ms of random events on two seeds: late
+       first windows collide, run 5 ms of random events on four seeds: late
        joins, load changes with all-zero REPORTs and random bitmaps, runs of
        9,600-byte frames with ready gaps, every malformed MPCPDU, every
        deregistration cause, drift, rogue bursts, table swaps, stops and
@@ -524,8 +525,21 @@ the requirements, and DR and R2 are the findings of the design review.
        reference model calls a GATE moved when a data frame that started
        before its grant was sized holds the downstream past the latest
        egress of every placement the sizing time, the lead and the tail
-       allow. Every check of the harness stays on, and each seed must reach
-       a GATE move, a missing burst, an ACK timeout and a nack.
+       allow. For that phase the idle LLIDs are polled every 32,000 TQ,
+       with the service interval and the watchdog timeout raised to match,
+       because at the mix's interval an idle LLID as far as the target is
+       always in service beside it. The restart poll pass then leaves
+       every other LLID idle around a later burst of the target. Each event
+       of the mix is a phase that waits for the state it needs (a quiet
+       moment and a gap between bursts for a stop, no window open, an LLID
+       without bursts near, fewer than three ONUs offline), trying again
+       every 2,000 cycles for at most 3 ms, and then brings the event
+       about. A malformed set counts once the burst that carries it has
+       been sent. Every event is played once, even when that takes the mix
+       past 5 ms, and more at random until 5 ms have passed. The test fails
+       when a phase does not reach its event. Every check of the
+       harness stays on, and each seed must reach a GATE move, a missing
+       burst, an ACK timeout and a nack.
      - all
    * - ``timestamp_wrap_grant``
      - The clock is loaded just below 2^32 TQ so that a granted burst spans
@@ -866,14 +880,22 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``calendar_handover_loaded``
      - The load of ``fixed_grants_loaded`` (256 ONUs, four fixed LLIDs,
        every other LLID backlogged), then three calendar swaps between two
-       banks, each commanded in the middle of a period. The hand-over,
-       from the command to the first ``STATUS`` read that finds
-       ``SWAP_PENDING`` clear (reads back to back), must end within three
-       service cycles after the boundary plus the tail's distance beyond
-       ``now + release_lead_tq`` at the boundary, as the calendar bank
-       hand-over section states. The tail is the model's, taken 1,000
-       cycles after the boundary. The test prints each hand-over and the
-       max and mean in cycles and in service cycles, and the calendar
+       banks, each commanded in the middle of a period. The hand-over is
+       measured from the boundary of the swap to the cycle in which the
+       first ``STATUS`` read that finds ``SWAP_PENDING`` clear was taken
+       (reads back to back). It must end within the bound of the calendar
+       bank hand-over section, two periods plus the tail's distance beyond
+       ``now + release_lead_tq`` at the boundary, plus the release walker's
+       wait for its last release of the old bank and 3 cycles for the copy
+       and ``STATUS``. The tail is the model's in the boundary cycle, from
+       the GATEs sent by then, so a grant placed just before the boundary
+       whose GATE leaves after it can only tighten the bound. The wait is
+       worked out from the old bank's last release, the longest release to
+       GATE wait seen and the start of the first period on the new bank,
+       and is zero with these calendars. The RAM refresh is not added,
+       on the reasoning that its few hundred entries are done long before
+       the walkers change banks (not measured). The test
+       prints each hand-over with its bound and margin, and the calendar
        checks of ``calendar_swap_mid_period`` apply to every swap.
      - calendar hand-over
    * - ``discovery_full_calendar``
@@ -906,17 +928,22 @@ the requirements, and DR and R2 are the findings of the design review.
        ``BURSTS_BAD`` do not change.
      - burst monitor, stale entries
    * - ``watchdog_under_load``
-     - 256 ONUs registered, 64 of them flooding the upstream with REPORTs
-       and the rest answering polls every 128 TQ at most, with a watchdog
-       timeout of 120,000 TQ.
-       The service interval is not checked, because the long discovery
-       windows that register 256 ONUs hold idle LLIDs ungranted for longer.
-       Three idle ONUs go silent 3,000 cycles apart. Each LLID's
-       deregistration event (``irq_o`` on the deregistration cause, less
-       its three cycles) must come at most the timeout plus 1,174 cycles
-       (the walk bound of the deregistration section at 256 LLIDs with one
-       MPCPDU every 16 cycles) plus 1 TQ and 5 cycles after the last beat of its last
-       MPCPDU at ``us_in``. No LLID that still sends is deregistered.
+     - 256 ONUs registered, every one flooding the upstream with REPORTs
+       at the rate the line allows, with a watchdog timeout of 300,000 TQ.
+       A 64-byte MPCPDU with its preamble and gap is 84 bytes, 21 beats of
+       the 32-bit stream, and the next one starts on the following TQ edge,
+       so MPCPDUs back to back are 25 cycles apart. Grants of up to 10,000
+       bytes keep the burst overheads small. The service interval is not
+       checked, because the long discovery windows that register 256 ONUs
+       hold idle LLIDs ungranted for longer. Three ONUs go silent 3,000
+       cycles apart. Each LLID's deregistration event (``irq_o`` on the
+       deregistration cause, less its three cycles) must come at most the
+       timeout plus the walk bound of the deregistration section, plus 1 TQ
+       and 5 cycles, after the last beat of its last MPCPDU at ``us_in``.
+       The walk bound is 4 x 256 + 2 + 2 x A with A the MPCPDUs that ended
+       in the 1,192 cycles before the decision, and at most 1,174 cycles.
+       The flood must reach one MPCPDU every 27.5 cycles or better (10% of
+       the line's rate), and no LLID that still sends is deregistered.
      - watchdog
    * - ``ofdma_cancelled_frame``
      - As ``ofdma_shared_frame_move``, jumbo frames make member GATEs late
@@ -1053,7 +1080,8 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``enable_refused``
      - ``ofdma_enable_refused`` for the OFDMA rules. The rules shared with
        TDMA are not run on the OFDMA top.
-   * - ``random_mix``, ``random_mix_2``
+   * - ``random_mix``, ``random_mix_2``, ``random_mix_3``,
+       ``random_mix_4``
      - Not run, no OFDMA twin is written. The OFDMA ONU model now has the
        injection and delay steps the mix uses.
    * - ``low_rate_tokens``, ``token_conformance``,

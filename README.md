@@ -71,12 +71,13 @@ TDMA build unless the test name starts with `ofdma_`:
 | REPORT flood, 256 LLIDs, downstream held 79.5% of 200,000 cycles | no MPCPDU lost, 300 cycles plus the holds | 12,158 REPORTs all accounted for, 0 cycles beyond the bound | `mpcpdu_flood_ds_stall` |
 | MPCPDUs back to back through parser, registration and ranging | one every 16 cycles without loss | 30,000 slots filled, none lost, every RTT exact | `us_path` (unit test) |
 | Scheduler enable cleared while fixed and REPORT-driven grants are out, 24 stops from 9 cycles before to 15 after a release | no overlap at the receiver, no grant over a reservation | no overlap, 893 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 46 cycles over 4,359 REPORTs | `sched_stop_fixed` |
-| Calendar hand-over under full load, 3 swaps | `STATUS.SWAP_PENDING` clear within the hand-over bound of the specification | max 445,433 cycles (11.40 service cycles), mean 341,266 (8.74), at least 52,570 cycles inside the bound | `calendar_handover_loaded` |
+| Random mix of 19 kinds of event, 20 ONUs, on seeds 122 to 125 | every event reached, and on every seed a GATE move, a missing burst, an ACK timeout and a nack | every event reached on each seed in 5.49 to 7.18 ms of mix, each seed with 1 GATE move (on the first frame placed), 2 or 3 missing bursts, 1 ACK timeout and 1 nack | `random_mix`, `random_mix_2`, `random_mix_3`, `random_mix_4` |
+| Calendar hand-over under full load, 3 swaps, from the boundary | `STATUS.SWAP_PENDING` clear within two periods plus the tail's distance beyond `now + release_lead_tq` at the swap | 152,461, 425,899 and 386,834 cycles (max 10.90 service cycles), tail 112,428 to 361,286 cycles beyond, margins 38,095, 13,515 and 18,716 cycles | `calendar_handover_loaded` |
 | Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
 | Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline` (unit test) |
 | Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline` (unit test) |
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
-| Watchdog among 256 LLIDs under REPORT load | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound (1,174 cycles) | 617 to 1,025 cycles after the timeout, at one MPCPDU every 37.7 cycles | `watchdog_under_load` |
+| Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles (37.7 before) | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
 | OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 224 frames | `ofdma_three_onu` |
 | OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 8 to 648 TQ) | `ofdma_equal_rtt` |
@@ -222,14 +223,16 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   final swap in its placement rule only once a reservation GATE shows that
   the bank served it, so a period whose groups all lack an active member is
   left out of that check.
-- `calendar_handover_loaded` checks each hand-over against three service
-  cycles plus the tail's distance, one period looser than the bound the
-  specification now gives. Its three hand-overs also meet the tighter
-  bound, by at least 13,509 cycles, as worked out by hand from the printed
-  figures.
-- `watchdog_under_load` reaches one MPCPDU every 37.7 cycles, not the one
-  every 16 cycles of the walk bound. The `registration` unit test measures
-  the bound at that rate.
+- `calendar_handover_loaded` takes the tail from the GATEs sent by the
+  boundary, which leaves out a grant placed just before it whose GATE
+  leaves after it, and does not add the RAM refresh to the hand-over bound,
+  taking it to end long before the walkers change banks. Neither was
+  measured.
+- The REPORT flood of the other top-level tests puts its REPORTs 4 TQ
+  apart, 80 bytes on the line, 4 bytes closer than the preamble and gap
+  that the PCS model gives every other frame. `watchdog_under_load` uses
+  5 TQ. One MPCPDU every 16 cycles, the rate of the walk bound, is more
+  than the line carries, and only the `registration` unit test reaches it.
 - The `timeline` unit test takes about 2.5 CPU-minutes, so on a heavily
   loaded machine it can pass the 600 s simulation time limit.
 - The run from X has passed on the TDMA netlist of the current RTL only;
@@ -237,13 +240,12 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   failed on the mux's start and end outputs.
 - 10 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
-- The random mix reaches a GATE move on its two committed seeds only; on
-  seeds 124 and 125 its move phase places no frame in time.
+- The random mix's GATE move phase polls the idle LLIDs every 32,000 TQ
+  and raises the watchdog timeout for its duration, so no GATE move is
+  tried at the mix's own poll interval.
 
 Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
-This version lists one: `random_mix_2`, whose mix on seed 123 finds the
-upstream quiet for a stop only once and so ends without a table swap
-around a stop, while every other check of the run passes.
+This version lists none.
 
 ## Building and testing
 
