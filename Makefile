@@ -268,7 +268,7 @@ test-jobs: $(filter $(BUILD_DIR)/top/%,$(TEST_RESULTS)) $(TEST_RESULTS)
 test:
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -j$(NPROC) test-jobs
-	@if [ -f $(BUILD_DIR)/top/test.log ]; then grep -E '^[a-z0-9_]+: ' $(BUILD_DIR)/top/test.log || true; fi
+	@if [ -f $(BUILD_DIR)/top/test.log ]; then grep -E '^([a-z0-9_]+: |top-level test times)' $(BUILD_DIR)/top/test.log || true; fi
 	@for result in $(TEST_RESULTS); do \
 	  if [ -s $$result ]; then cat $$result; \
 	  else echo "FAIL $$(basename $$(dirname $$result)): no result"; fi; \

@@ -133,49 +133,57 @@ $(OFDMA_BIN): $(SOURCES) $(HEADERS) $(RTL) $(wildcard $(OFDMA_FILELIST)) $(COVER
 	cd $(ROOT) && verilator $(subst $(MDIR),$(OFDMA_MDIR),$(VERILATOR_FLAGS)) -Werror-USERFATAL $(COVERAGE_FLAGS) \
 	  -f $(OFDMA_FILELIST) $(OFDMA_VARIANT) rtl/lint/verilator.vlt $(COVERAGE_SOURCES) $(SOURCES)
 
+# Tests of both builds share one pool of JOBS processes, and the longest
+# start first, because the run lasts as long as its last test. LONG_TESTS is
+# ordered by the CPU time of each test, longest first, and the rest follow in
+# list order. The summary keeps the list order.
+LONG_TESTS := \
+  watchdog_under_load fixed_grants_loaded ofdma_fixed_frames random_mix_4 \
+  random_mix_3 random_mix random_mix_2 calendar_handover_loaded sched_stop_fixed \
+  fast_grant_256 saturated_upstream ofdma_discovery_reservations discovery_full_calendar \
+  mpcpdu_flood_ds_stall ofdma_reservation_spacing ofdma_drift_alarm ofdma_three_onu
+
+REPORT = \
+  for entry in $(1); do \
+    name=$${entry%%:*}; out=$(2)/$$name.out; \
+    grep "^$$name: " $$out; \
+    line=$$(grep -m1 "^\(PASS\|FAIL\) $$name" $$out); \
+    case "$$line" in \
+      "") line="FAIL $$name: simulation stopped without a result (see $(3)/$$name.out)" ;; \
+      *"RTL assertion"*) line="$$line, last: $$(grep -o 'Assertion failed in [^:]*' $$out | tail -1 | sed 's/.* TOP\.//')" ;; \
+    esac; \
+    echo "$$line"; \
+  done
+
 test:
-	@mkdir -p $(LOG)
+	@mkdir -p $(LOG) $(OFDMA_LOG)
+	@rm -f $(LOG)/*.seconds $(OFDMA_LOG)/*.seconds
 	@if $(MAKE) --no-print-directory build > $(LOG)/build.log 2>&1; then rm -f $(LOG)/build.failed; \
 	  else touch $(LOG)/build.failed; fi
-	@echo $(TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c '\
-	  name=$${1%%:*}; seed=$${1##*:}; out=$(LOG)/$$name; \
-	  if [ -f $(LOG)/build.failed ] || [ ! -x $(BIN) ]; then \
-	    echo "FAIL $$name: model of mo_top did not build (see $(SHOWN_LOG)/build.log)" > $$out.out; \
-	  else \
-	    $(BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 $(COVERAGE_RUN) > $$out.out 2> $$out.err; \
-	  fi; exit 0' sh {}
-	@for entry in $(TESTS); do \
-	  name=$${entry%%:*}; out=$(LOG)/$$name.out; \
-	  grep "^$$name: " $$out; \
-	  line=$$(grep -m1 "^\(PASS\|FAIL\) $$name" $$out); \
-	  case "$$line" in \
-	    "") line="FAIL $$name: simulation stopped without a result (see $(SHOWN_LOG)/$$name.out)" ;; \
-	    *"RTL assertion"*) line="$$line, last: $$(grep -o 'Assertion failed in [^:]*' $$out | tail -1 | sed 's/.* TOP\.//')" ;; \
-	  esac; \
-	  echo "$$line"; \
-	done
-	@mkdir -p $(OFDMA_LOG)
 	@if $(MAKE) --no-print-directory build-ofdma > $(OFDMA_LOG)/build.log 2>&1; then rm -f $(OFDMA_LOG)/build.failed; \
 	  else touch $(OFDMA_LOG)/build.failed; fi
 	@if [ ! -f $(OFDMA_FILELIST) ]; then reason="rtl/mo_ofdma.f does not exist yet, so the OFDMA model was not built"; \
-	  else reason="OFDMA model of mo_top did not build (see $(SHOWN_OFDMA_LOG)/build.log)"; fi; \
-	echo $(OFDMA_TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c '\
-	  name=$${1%%:*}; seed=$${1##*:}; out=$(OFDMA_LOG)/$$name; \
-	  if [ -f $(OFDMA_LOG)/build.failed ] || [ ! -x $(OFDMA_BIN) ]; then \
-	    echo "FAIL $$name: $$2" > $$out.out; \
+	else reason="OFDMA model of mo_top did not build (see $(SHOWN_OFDMA_LOG)/build.log)"; fi; \
+	{ for entry in $(TESTS); do echo "$(BIN) $(LOG) $$entry"; done; \
+	  for entry in $(OFDMA_TESTS); do echo "$(OFDMA_BIN) $(OFDMA_LOG) $$entry"; done; } \
+	| awk -v long="$(LONG_TESTS)" ' \
+	    BEGIN { count = split(long, order, " "); for (i = 1; i <= count; i++) rank[order[i]] = i } \
+	    { name = $$3; sub(/:.*/, "", name); if (name in rank) first[rank[name]] = $$0; else rest[++others] = $$0 } \
+	    END { for (i = 1; i <= count; i++) if (i in first) print first[i]; for (i = 1; i <= others; i++) print rest[i] }' \
+	| xargs -P $(JOBS) -L 1 sh -c '\
+	  reason=$$0; bin=$$1; log=$$2; name=$${3%%:*}; seed=$${3##*:}; out=$$log/$$name; begin=$$(date +%s); \
+	  if [ -f $$log/build.failed ] || [ ! -x $$bin ]; then \
+	    if [ $$log = $(LOG) ]; then \
+	      echo "FAIL $$name: model of mo_top did not build (see $(SHOWN_LOG)/build.log)" > $$out.out; \
+	    else echo "FAIL $$name: $$reason" > $$out.out; fi; \
 	  else \
-	    $(OFDMA_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 $(COVERAGE_RUN) > $$out.out 2> $$out.err; \
-	  fi; exit 0' sh {} "$$reason"
-	@for entry in $(OFDMA_TESTS); do \
-	  name=$${entry%%:*}; out=$(OFDMA_LOG)/$$name.out; \
-	  grep "^$$name: " $$out; \
-	  line=$$(grep -m1 "^\(PASS\|FAIL\) $$name" $$out); \
-	  case "$$line" in \
-	    "") line="FAIL $$name: simulation stopped without a result (see $(SHOWN_OFDMA_LOG)/$$name.out)" ;; \
-	    *"RTL assertion"*) line="$$line, last: $$(grep -o 'Assertion failed in [^:]*' $$out | tail -1 | sed 's/.* TOP\.//')" ;; \
-	  esac; \
-	  echo "$$line"; \
-	done
+	    $$bin +test=$$name +seed=$$seed +verilator+rand+reset+2 $(COVERAGE_RUN) > $$out.out 2> $$out.err; \
+	  fi; \
+	  echo "$$name $$(( $$(date +%s) - begin ))" > $$out.seconds; exit 0' "$$reason"
+	@$(call REPORT,$(TESTS),$(LOG),$(SHOWN_LOG))
+	@$(call REPORT,$(OFDMA_TESTS),$(OFDMA_LOG),$(SHOWN_OFDMA_LOG))
+	@echo "top-level test times, longest first: $$(cat $(LOG)/*.seconds $(OFDMA_LOG)/*.seconds 2>/dev/null \
+	  | sort -k2 -n -r | head -n 12 | awk '{ printf "%s%s %d s", (NR > 1 ? ", " : ""), $$1, $$2 }')"
 
 clean:
 	rm -rf $(OUT)
