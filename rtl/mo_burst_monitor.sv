@@ -6,9 +6,10 @@
 // are resolved in place and retire in list order, which is when completions,
 // statistics and events go out. A cancel from the GATE builder and the
 // resolution of its entry meet in the slot update, and a cancel that finds its
-// entry already decided is refused in the next cycle. An OFDMA frame's entry
-// belongs to no LLID. It is never stale here, and its events wait for the
-// allocator's verdict on its members.
+// entry already decided is refused in the next cycle. In the OFDMA build a
+// frame's entry, dynamic or reservation, is judged by its members, which only
+// the allocator knows. It is never stale here, it always completes to the
+// allocator, and its events wait for the allocator's verdict.
 module mo_burst_monitor
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -370,10 +371,11 @@ module mo_burst_monitor
   logic                     needs_completion;
   logic                     completion_push_ready;
   logic                     retire;
+  logic                     chosen_frame;
 
   for (genvar list = 0; list < NUM_LISTS; list++) begin : g_front
-    assign front_damaging[list] = front[list].kind == GRANT_FIXED && !front[list].cancelled &&
-                                  front[list].result != BURST_ON_TIME;
+    assign front_damaging[list] = !OFDMA && front[list].kind == GRANT_FIXED &&
+                                  !front[list].cancelled && front[list].result != BURST_ON_TIME;
   end
 
   always_comb begin
@@ -385,9 +387,9 @@ module mo_burst_monitor
 
   assign chosen = front[retire_reservation];
   assign chosen_llid_index = LLID_INDEX_W'(chosen.llid);
-  assign chosen_stale = !(OFDMA && chosen.kind == GRANT_FRAME) &&
-                        (32'(chosen.llid) >= NUM_LLIDS ||
-                         epoch_i[chosen_llid_index] != chosen.epoch);
+  assign chosen_frame = OFDMA && chosen.kind inside {GRANT_FRAME, GRANT_FIXED};
+  assign chosen_stale = !chosen_frame && (32'(chosen.llid) >= NUM_LLIDS ||
+                                          epoch_i[chosen_llid_index] != chosen.epoch);
   assign chosen_held = front_damaging[retire_reservation] && !chosen_stale && burst_damage;
   assign chosen_done = front_done[retire_reservation] && !chosen_held;
   assign needs_completion = chosen.cancelled ? chosen.drop : !chosen_stale;
@@ -415,6 +417,8 @@ module mo_burst_monitor
   assign cancel_refused_o = cancel_refused_q;
 
   // Completions
+  // A reservation frame's completion names its entry, by which the allocator
+  // finds the frame's members.
   completion_t                                  completion;
   logic        [$clog2(COMPLETION_DEPTH+1)-1:0] completion_count;
 
@@ -424,6 +428,9 @@ module mo_burst_monitor
     completion.epoch = chosen.epoch;
     completion.tag = chosen.tag;
     completion.result = chosen.cancelled ? BURST_DROPPED : chosen.result;
+    if (chosen_frame && chosen.kind == GRANT_FIXED) begin
+      completion.llid = llid_t'(chosen.entry);
+    end
   end
 
   mo_fifo #(
@@ -442,26 +449,34 @@ module mo_burst_monitor
   );
 
   // Statistics and events
-  logic        counted;
-  logic        chosen_frame;
-  logic        chosen_bad;
-  logic        result_damage;
-  logic        brx_reset_q;
-  logic        rogue_q;
-  logic        stat_valid_q;
-  stat_event_t stat_q;
-  logic        stale_burst_q;
-  logic        missing_burst_q;
-  logic        early_late_burst_q;
-  logic        damaged_fixed_q;
+  logic              counted;
+  logic              chosen_bad;
+  logic              result_damage;
+  logic              verdict_damage;
+  logic        [1:0] damage_due;
+  logic        [1:0] damage_waiting_q;
+  logic              brx_reset_q;
+  logic              rogue_q;
+  logic              stat_valid_q;
+  stat_event_t       stat_q;
+  logic              stale_burst_q;
+  logic              missing_burst_q;
+  logic              early_late_burst_q;
+  logic              damaged_fixed_q;
 
   // A dropped entry counts as a bad burst, and one cancelled for a move is not
   // counted because its grant completes again from the later entry. A frame's
   // events come from its verdict, in a cycle in which nothing retires.
   assign counted = retire && !chosen_stale && (!chosen.cancelled || chosen.drop);
-  assign chosen_frame = OFDMA && chosen.kind == GRANT_FRAME;
   assign chosen_bad = chosen.cancelled || chosen.result != BURST_ON_TIME;
   assign result_damage = counted && front_damaging[retire_reservation];
+
+  // A live reservation frame that was not on time pulses damaged-fixed with
+  // its verdict. The verdict cannot wait, so a pulse that meets a burst's
+  // pulse goes out in the next free cycle instead.
+  assign verdict_damage = verdict_valid_i && verdict_i.reservation && verdict_i.live &&
+                          verdict_i.result != BURST_ON_TIME;
+  assign damage_due = damage_waiting_q + 2'(verdict_damage);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,6 +488,7 @@ module mo_burst_monitor
       missing_burst_q <= 1'b0;
       early_late_burst_q <= 1'b0;
       damaged_fixed_q <= 1'b0;
+      damage_waiting_q <= '0;
     end else begin
       brx_reset_q <= |slot_strobe || window_strobe;
       rogue_q <= rogue;
@@ -492,7 +508,8 @@ module mo_burst_monitor
                              chosen.result inside {BURST_EARLY, BURST_LATE}) ||
                             (verdict_valid_i && verdict_i.live &&
                              verdict_i.result inside {BURST_EARLY, BURST_LATE});
-      damaged_fixed_q <= burst_damage || result_damage;
+      damaged_fixed_q <= burst_damage || result_damage || damage_due != '0;
+      damage_waiting_q <= damage_due - 2'(!burst_damage && !result_damage && damage_due != '0);
     end
   end
 
@@ -512,8 +529,7 @@ module mo_burst_monitor
   logic unused_completion_count;
   logic unused_bookkeeping;
   assign unused_active = ^active_i;
-  assign unused_chosen = ^{chosen.valid, chosen.entry, chosen.arrival, chosen.strobe_done,
-                           chosen.resolved};
+  assign unused_chosen = ^{chosen.valid, chosen.arrival, chosen.strobe_done, chosen.resolved};
   assign unused_completion_count = ^completion_count;
   assign unused_bookkeeping = ^{slot_index, resolving, candidate_llid[LIST_MAIN],
                                 candidate_epoch[LIST_MAIN]};
@@ -527,6 +543,7 @@ module mo_burst_monitor
                                                                    ))
   `MO_ASSERT(one_match_a, $onehot0(match))
   `MO_ASSERT(damage_pulses_apart_a, !(burst_damage && result_damage))
+  `MO_ASSERT(damage_waits_little_a, damage_waiting_q != 2'd3)
   `MO_ASSERT(window_match_fixed_a, us_burst_start_i && window_open |-> !match[LIST_MAIN])
   `MO_ASSERT(reservation_fixed_only_a,
              front[LIST_RESERVATION].valid |-> front[LIST_RESERVATION].kind == GRANT_FIXED)
@@ -534,6 +551,9 @@ module mo_burst_monitor
   if (!OFDMA) begin : g_tdma_checks
     `MO_ASSERT(no_frame_a, !(expect_valid_i && expect_i.kind == GRANT_FRAME))
     `MO_ASSERT(no_verdict_a, !verdict_valid_i)
+  end else begin : g_ofdma_checks
+    `MO_ASSERT(reservation_never_cancelled_a,
+               front[LIST_RESERVATION].valid |-> !front[LIST_RESERVATION].cancelled)
   end
   `MO_ASSERT_KNOWN(verdict_valid_known_a, verdict_valid_i)
   `MO_ASSERT(

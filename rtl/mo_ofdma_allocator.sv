@@ -66,7 +66,11 @@ module mo_ofdma_allocator
   // member results to statistics
   output logic                                stat_valid_o,
   input  logic                                stat_ready_i,
-  output stat_event_t                         stat_o
+  output stat_event_t                         stat_o,
+  // reservation frame members from the timeline's GATEs
+  input  logic                                reservation_valid_i,
+  output logic                                reservation_ready_o,
+  input  reservation_member_t                 reservation_i
 );
 
   `include "mo_assert.svh"
@@ -187,7 +191,10 @@ module mo_ofdma_allocator
     .verdict_o          (verdict_o),
     .stat_valid_o       (stat_valid_o),
     .stat_ready_i       (stat_ready_i),
-    .stat_o             (stat_o)
+    .stat_o             (stat_o),
+    .reservation_valid_i(reservation_valid_i),
+    .reservation_ready_o(reservation_ready_o),
+    .reservation_i      (reservation_i)
   );
 
   // Open frame

@@ -8,6 +8,8 @@
 // member at once. A member is live when it was not cancelled and its epoch is
 // still its LLID's. Each live member's result goes to its LLID's counters, and
 // a frame's verdict tells the burst monitor whether any member was live.
+// Reservation frames keep their members in a second ring, tagged with their
+// entry in the monitor's reservation list, and are walked the same way.
 module mo_ofdma_members
   import mo_pkg::*;
   import mo_ofdma_pkg::*;
@@ -49,7 +51,11 @@ module mo_ofdma_members
   // member results to statistics
   output logic                                stat_valid_o,
   input  logic                                stat_ready_i,
-  output stat_event_t                         stat_o
+  output stat_event_t                         stat_o,
+  // reservation frame members
+  input  logic                                reservation_valid_i,
+  output logic                                reservation_ready_o,
+  input  reservation_member_t                 reservation_i
 );
 
   `include "mo_assert.svh"
@@ -69,15 +75,20 @@ module mo_ofdma_members
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
+  localparam int unsigned RESERVED_MEMBERS = 256;
+  localparam int unsigned RESERVED_PTR_W = $clog2(RESERVED_MEMBERS) + 1;
+  localparam int unsigned RESERVED_WORD_W = $bits(reservation_member_t);
 
   typedef logic [MEMBER_PTR_W-1:0] member_ptr_t;
   typedef logic [FRAME_PTR_W-1:0] frame_ptr_t;
+  typedef logic [RESERVED_PTR_W-1:0] reserved_ptr_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ISSUE_NONE,
     ISSUE_DROP,
     ISSUE_WALK,
-    ISSUE_PASS
+    ISSUE_PASS,
+    ISSUE_RESERVED
   } issue_e;
 
   member_ptr_t member_head_q;
@@ -130,15 +141,22 @@ module mo_ofdma_members
   // The walk of one frame ends before the next frame's completion is taken,
   // because the result is kept once for the whole run.
   logic          frame_completion;
+  logic          reserved_completion;
   logic          frame_accept;
+  logic          reserved_accept;
   logic          pass_accept;
   logic          walk_active;
+  logic          reserved_walk_q;
   burst_result_e walk_result_q;
   member_ptr_t   unresolved_start;
 
   assign frame_completion = monitor_i.kind == GRANT_FRAME;
-  assign walk_active      = member_tail_q != resolved_end_q;
-  assign frame_accept     = monitor_valid_i && frame_completion && head_loaded_q && !walk_active;
+  assign reserved_completion = monitor_i.kind == GRANT_FIXED;
+  assign walk_active = member_tail_q != resolved_end_q;
+  assign frame_accept = monitor_valid_i && frame_completion && head_loaded_q && !walk_active &&
+                        !reserved_walk_q;
+  assign reserved_accept = monitor_valid_i && reserved_completion && !walk_active &&
+                           !reserved_walk_q;
   assign unresolved_start = frame_accept ? head_end_q : resolved_end_q;
 
   // Cancels
@@ -214,14 +232,17 @@ module mo_ofdma_members
   logic                              walk_skip;
   logic                              walk_read;
   logic                              walk_step;
+  logic                              reserved_read;
   issue_e                            issue;
   issue_e                            issue_q;
   burst_result_e                     issue_result_q;
   completion_t                       pass_q;
   logic          [MEMBER_WORD_W-1:0] member_rdata;
 
-  assign out_credit = 32'(out_count) + 32'(issue_q != ISSUE_NONE) < OUT_DEPTH;
-  assign stat_credit = 32'(stat_count) + 32'(issue_q inside {ISSUE_DROP, ISSUE_WALK}) < STAT_DEPTH;
+  assign out_credit = 32'(out_count) + 32'(issue_q inside {ISSUE_DROP, ISSUE_WALK, ISSUE_PASS}) <
+                      OUT_DEPTH;
+  assign stat_credit = 32'(stat_count) +
+                       32'(issue_q inside {ISSUE_DROP, ISSUE_WALK, ISSUE_RESERVED}) < STAT_DEPTH;
   assign ram_free = !member_valid_i;
   assign walk_slot = member_tail_q[MEMBER_INDEX_W-1:0];
   assign drop_pop = drop_valid && ram_free && out_credit && stat_credit;
@@ -229,15 +250,26 @@ module mo_ofdma_members
   assign walk_read = !drop_valid && walk_active && !cancelled_q[walk_slot] && ram_free &&
                      out_credit && stat_credit;
   assign walk_step = walk_skip || walk_read;
-  assign pass_accept = monitor_valid_i && !frame_completion && !drop_pop && !walk_read && out_credit;
+  assign pass_accept = monitor_valid_i && !frame_completion && !reserved_completion && !drop_pop &&
+                       !walk_read && !reserved_read && out_credit;
 
-  assign monitor_ready_o = frame_completion ? frame_accept : pass_accept;
+  always_comb begin
+    if (frame_completion) begin
+      monitor_ready_o = frame_accept;
+    end else if (reserved_completion) begin
+      monitor_ready_o = reserved_accept;
+    end else begin
+      monitor_ready_o = pass_accept;
+    end
+  end
 
   always_comb begin
     if (drop_pop) begin
       issue = ISSUE_DROP;
     end else if (walk_read) begin
       issue = ISSUE_WALK;
+    end else if (reserved_read) begin
+      issue = ISSUE_RESERVED;
     end else if (pass_accept) begin
       issue = ISSUE_PASS;
     end else begin
@@ -306,6 +338,9 @@ module mo_ofdma_members
         walk_result_q  <= monitor_i.result;
         frame_tail_q   <= frame_tail_q + 1'b1;
       end
+      if (reserved_accept) begin
+        walk_result_q <= monitor_i.result;
+      end
 
       if (member_valid_i) begin
         cancelled_q[member_slot_o] <= 1'b0;
@@ -331,7 +366,87 @@ module mo_ofdma_members
   assign cancel_refused_o = cancel_refused_q;
   assign stale_cancel_o   = stale_cancel_q;
 
+  // Reservation members
+  // Members of a reservation frame arrive one after the other with their
+  // frame's entry, and frames complete in entry order, so each frame's members
+  // are a run at the ring's tail. The walk reads ahead one word a cycle and
+  // stops at the first word of another entry, or at the head. It may have
+  // read one more word by then, which it ignores, and the next walk reads
+  // both again.
+  reserved_ptr_t                                 reserved_head_q;
+  reserved_ptr_t                                 reserved_tail_q;
+  reserved_ptr_t                                 reserved_read_q;
+  logic                [RESERVATION_ENTRY_W-1:0] reserved_entry_q;
+  logic                                          reserved_matched_q;
+  logic                [    RESERVED_WORD_W-1:0] reserved_rdata;
+  reservation_member_t                           reserved_word;
+  logic                                          reserved_push;
+  logic                                          reserved_match;
+  logic                                          reserved_end;
+  logic                [     RESERVED_PTR_W-2:0] reserved_address;
+
+  assign reserved_word = reservation_member_t'(reserved_rdata);
+  assign reserved_push = reservation_valid_i && reservation_ready_o;
+  assign reservation_ready_o = reserved_head_q - reserved_tail_q !=
+                               reserved_ptr_t'(RESERVED_MEMBERS);
+  assign reserved_match = reserved_walk_q && issue_q == ISSUE_RESERVED &&
+                          reserved_word.entry == reserved_entry_q;
+  assign reserved_end = reserved_walk_q &&
+                        (issue_q == ISSUE_RESERVED ? !reserved_match :
+                                                     reserved_read_q == reserved_head_q);
+  assign reserved_read = reserved_walk_q && reserved_read_q != reserved_head_q && !reserved_push &&
+                         !drop_pop && !walk_read && stat_credit;
+  assign reserved_address = reserved_push ? reserved_head_q[RESERVED_PTR_W-2:0] :
+                                            reserved_read_q[RESERVED_PTR_W-2:0];
+
+  mo_ram_sp #(
+    .DEPTH(RESERVED_MEMBERS),
+    .WIDTH(RESERVED_WORD_W)
+  ) u_reserved (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (reserved_push || reserved_read),
+    .we_i   (reserved_push),
+    .addr_i (reserved_address),
+    .wdata_i(reservation_i),
+    .rdata_o(reserved_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_head_q    <= '0;
+      reserved_tail_q    <= '0;
+      reserved_read_q    <= '0;
+      reserved_walk_q    <= 1'b0;
+      reserved_entry_q   <= '0;
+      reserved_matched_q <= 1'b0;
+    end else begin
+      if (reserved_push) begin
+        reserved_head_q <= reserved_head_q + 1'b1;
+      end
+      if (reserved_match) begin
+        reserved_tail_q <= reserved_tail_q + 1'b1;
+      end
+      if (reserved_end) begin
+        reserved_read_q <= reserved_tail_q;
+      end else if (reserved_read) begin
+        reserved_read_q <= reserved_read_q + 1'b1;
+      end
+      if (reserved_accept) begin
+        reserved_walk_q    <= 1'b1;
+        reserved_entry_q   <= RESERVATION_ENTRY_W'(monitor_i.llid);
+        reserved_matched_q <= 1'b0;
+      end else if (reserved_end) begin
+        reserved_walk_q <= 1'b0;
+      end else if (reserved_match) begin
+        reserved_matched_q <= 1'b1;
+      end
+    end
+  end
+
   // Completions out
+  // A reservation member sends no completion, because the DBA takes none
+  // for a fixed grant.
   ofdma_member_t member_read;
   completion_t   out_data;
   logic          out_ready;
@@ -356,7 +471,7 @@ module mo_ofdma_members
   ) u_completions (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(issue_q != ISSUE_NONE),
+    .push_valid_i(issue_q inside {ISSUE_DROP, ISSUE_WALK, ISSUE_PASS}),
     .push_ready_o(out_ready),
     .push_data_i (out_data),
     .pop_valid_o (completion_valid_o),
@@ -368,17 +483,21 @@ module mo_ofdma_members
   // Member results to statistics
   // A read member is live when its epoch is still its LLID's. A live member
   // counts its frame's result, and a live dropped member counts as bad.
+  llid_t       read_llid;
+  epoch_t      read_epoch;
   logic        member_live;
   logic        stat_push;
   logic        stat_push_ready;
   stat_event_t stat_event;
 
-  assign member_live = 32'(member_read.llid) < NUM_LLIDS &&
-                       epoch_i[LLID_INDEX_W'(member_read.llid)] == member_read.epoch;
-  assign stat_push = issue_q inside {ISSUE_DROP, ISSUE_WALK} && member_live;
+  assign read_llid = issue_q == ISSUE_RESERVED ? reserved_word.llid : member_read.llid;
+  assign read_epoch = issue_q == ISSUE_RESERVED ? reserved_word.epoch : member_read.epoch;
+  assign member_live = 32'(read_llid) < NUM_LLIDS &&
+                       epoch_i[LLID_INDEX_W'(read_llid)] == read_epoch;
+  assign stat_push = (issue_q inside {ISSUE_DROP, ISSUE_WALK} || reserved_match) && member_live;
 
   always_comb begin
-    stat_event.llid    = member_read.llid;
+    stat_event.llid    = read_llid;
     stat_event.counter = (issue_result_q == BURST_ON_TIME) ? STAT_BURSTS_OK : STAT_BURSTS_BAD;
     stat_event.amount  = STAT_AMOUNT_W'(1);
   end
@@ -402,7 +521,8 @@ module mo_ofdma_members
   // The verdict goes out in the cycle after the walk's last member is read,
   // when that member's epoch is known. The frame's result is kept from the
   // last step, because the next frame's completion can be taken in the cycle
-  // after it.
+  // after it. A reservation walk learns it has ended one cycle after its last
+  // member is read, and takes no completion before then.
   logic           walk_last;
   logic           walk_end_q;
   logic           live_seen_q;
@@ -412,7 +532,7 @@ module mo_ofdma_members
   frame_verdict_t verdict_q;
 
   assign walk_last = walk_step && member_tail_q + 1'b1 == resolved_end_q;
-  assign live_now  = issue_q == ISSUE_WALK && member_live;
+  assign live_now  = (issue_q == ISSUE_WALK || reserved_match) && member_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,14 +543,15 @@ module mo_ofdma_members
       verdict_q        <= '0;
     end else begin
       walk_end_q      <= walk_last;
-      verdict_valid_q <= walk_end_q;
+      verdict_valid_q <= walk_end_q || reserved_end;
       if (walk_last) begin
         verdict_result_q <= walk_result_q;
       end
-      if (walk_end_q) begin
-        live_seen_q      <= 1'b0;
-        verdict_q.live   <= live_seen_q || live_now;
-        verdict_q.result <= verdict_result_q;
+      if (walk_end_q || reserved_end) begin
+        live_seen_q           <= 1'b0;
+        verdict_q.reservation <= reserved_end;
+        verdict_q.live        <= live_seen_q || live_now;
+        verdict_q.result      <= reserved_end ? walk_result_q : verdict_result_q;
       end else if (live_now) begin
         live_seen_q <= 1'b1;
       end
@@ -481,10 +602,24 @@ module mo_ofdma_members
     cancel_valid_i && cancel_live && !cancel_stale && !cancel_resolved |-> !cancelled_q[cancel_slot])
   `MO_ASSERT(drop_read_live_a, drop_pop |-> member_ptr_t'(drop_distance) < members_used)
   `MO_ASSERT(read_or_write_a, !(member_valid_i && (drop_pop || walk_read)))
-  `MO_ASSERT(out_room_a, issue_q != ISSUE_NONE |-> out_ready)
+  `MO_ASSERT(out_room_a, issue_q inside {ISSUE_DROP, ISSUE_WALK, ISSUE_PASS} |-> out_ready)
   `MO_ASSERT(stat_room_a, stat_push |-> stat_push_ready)
   `MO_ASSERT_HANDSHAKE(stat_handshake_a, stat_valid_o, stat_ready_i, stat_o)
   `MO_ASSERT(walk_in_frame_a, walk_end_q |-> !walk_last)
+  `MO_ASSERT(one_walk_a, !(walk_active && reserved_walk_q))
+  `MO_ASSERT(one_verdict_a, !(walk_end_q && reserved_end))
+  `MO_ASSERT(
+    reserved_result_a,
+    monitor_valid_i && reserved_completion |-> monitor_i.result inside {BURST_ON_TIME, BURST_EARLY, BURST_LATE, BURST_MISSING})
+  // Every reservation frame has at least the member that pushed its entry, so
+  // a walk that finds none has lost its place in the ring
+  `MO_ASSERT(reserved_member_found_a, reserved_end |-> reserved_matched_q)
+  `MO_ASSERT(reserved_in_range_a,
+             reserved_head_q - reserved_tail_q <= reserved_ptr_t'(RESERVED_MEMBERS))
+  `MO_ASSERT_KNOWN(reservation_valid_known_a, reservation_valid_i)
+  `MO_ASSERT_KNOWN(reservation_known_a, reservation_i, reservation_valid_i)
+  `MO_COVER(reserved_walk_c, reserved_end && reserved_matched_q)
+  `MO_COVER(reserved_full_c, !reservation_ready_o)
   `MO_COVER(drop_refused_c,
             cancel_valid_i && cancel_i.drop && cancel_live && !cancel_resolved && !drop_room)
   `MO_COVER(

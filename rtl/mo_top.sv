@@ -170,6 +170,7 @@ module mo_top
   exp_index_t                             expect_index;
   logic                                   gate_valid;
   logic                                   gate_ready;
+  logic                                   builder_gate_ready;
   gate_desc_t                             gate;
   logic                                   move_valid;
   logic                                   move_ready;
@@ -441,8 +442,22 @@ module mo_top
     logic  allocator_rtt_req_valid;
     logic  allocator_rtt_req_ready;
     llid_t allocator_rtt_req_llid;
-    logic  allocator_rtt_rsp_valid;
-    logic  allocator_stat_valid;
+    logic                allocator_rtt_rsp_valid;
+    logic                allocator_stat_valid;
+    logic                reservation_valid;
+    logic                reservation_ready;
+    logic                reservation_member;
+    reservation_member_t reservation;
+
+    // Reservation members
+    // Each reservation GATE from the timeline also enters the allocator's
+    // reservation ring, so the timeline pushes it only when both can take it.
+    assign reservation_member = gate.kind == GRANT_FIXED;
+    assign reservation_valid  = gate_valid && reservation_member;
+    assign reservation.entry  = RESERVATION_ENTRY_W'(gate.expect_index);
+    assign reservation.llid   = gate.llid;
+    assign reservation.epoch  = gate.epoch;
+    assign gate_ready         = builder_gate_ready && (reservation_ready || !reservation_member);
 
     mo_ofdma_allocator #(
       .NUM_LLIDS(NUM_LLIDS)
@@ -493,7 +508,10 @@ module mo_top
       .verdict_o           (verdict),
       .stat_valid_o        (allocator_stat_valid),
       .stat_ready_i        (stat_ready[SOURCE_MEMBERS]),
-      .stat_o              (stat[SOURCE_MEMBERS])
+      .stat_o              (stat[SOURCE_MEMBERS]),
+      .reservation_valid_i (reservation_valid),
+      .reservation_ready_o (reservation_ready),
+      .reservation_i       (reservation)
     );
 
     mo_ofdma_rtt_arbiter u_rtt_arbiter (
@@ -554,6 +572,7 @@ module mo_top
     assign verdict                  = '0;
     assign stat_valid[SOURCE_MEMBERS] = 1'b0;
     assign stat[SOURCE_MEMBERS]     = '0;
+    assign gate_ready               = builder_gate_ready;
 
     logic unused_ofdma;
     assign unused_ofdma = ^{frame_req_ready, frame_placed_valid, frame_placed, member_ready,
@@ -624,7 +643,7 @@ module mo_top
     .now_i              (now),
     .cfg_i              (cfg),
     .gate_valid_i       (gate_valid),
-    .gate_ready_o       (gate_ready),
+    .gate_ready_o       (builder_gate_ready),
     .gate_i             (gate),
     .gate_waiting_i     (gate_waiting),
     .member_valid_i     (member_valid),

@@ -313,11 +313,25 @@ package mo_pkg;
   } completion_t;
 
   // OFDMA allocator to burst monitor, once a frame's members are completed:
-  // whether any member was live, and the frame's result
+  // whether it was a reservation frame, whether any member was live, and the
+  // frame's result
   typedef struct packed {
+    logic          reservation;
     logic          live;
     burst_result_e result;
   } frame_verdict_t;
+
+  // Member of an OFDMA reservation frame, taken from its GATE descriptor on
+  // the way to the builder. The entry is the frame's place in the burst
+  // monitor's reservation list, which the frame's completion carries in its
+  // llid field.
+  localparam int unsigned RESERVATION_ENTRY_W = EXP_INDEX_W - 1;
+
+  typedef struct packed {
+    logic [RESERVATION_ENTRY_W-1:0] entry;
+    llid_t                          llid;
+    epoch_t                         epoch;
+  } reservation_member_t;
 
   // Burst monitor to registration, at the end of each discovery window
   typedef struct packed {

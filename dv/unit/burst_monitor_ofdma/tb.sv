@@ -1,13 +1,16 @@
-// Unit test of mo_burst_monitor in the OFDMA build: frame entries with their
-// verdicts, and reservation frame entries
+// Unit test of mo_burst_monitor in the OFDMA build: frame and reservation
+// frame entries with their verdicts
 module tb_burst_monitor_ofdma;
   import mo_pkg::*;
   import mo_reg_pkg::*;
 
   localparam int unsigned NUM_LLIDS = MAX_LLIDS;
-  localparam int unsigned ENTRIES = 13;
-  localparam int unsigned STALE_ENTRIES = 2;
+  localparam int unsigned ENTRIES = 16;
   localparam int unsigned VERDICT_DELAY = 3;
+  // A frame whose verdict waits for a cycle in which an entry is ready to
+  // retire
+  localparam int unsigned HELD_VERDICT = 14;
+  localparam int unsigned HELD_VERDICT_LIMIT = 80;
   // A reservation frame whose member GATE was dropped late
   localparam int unsigned DROPPED_MEMBER = 8;
   localparam longint CANCEL_CYCLE = 5_900;
@@ -23,6 +26,7 @@ module tb_burst_monitor_ofdma;
     longint        arrival;
     int            offset;
     burst_result_e result;
+    bit            live;
   } case_t;
 
   logic                   clk = 1'b0;
@@ -108,9 +112,12 @@ module tb_burst_monitor_ofdma;
   int unsigned     refusals;
   int unsigned     stales;
   int unsigned     completed;
-  bit              member_live [NUM_LLIDS];
+  int unsigned     held_verdicts;
+  exp_index_t      entry_index [ENTRIES];
   longint          verdict_at  [$];
   frame_verdict_t  verdicts    [$];
+  bit              verdict_held[$];
+  longint          damage_due  [$];
   stat_event_t     stats_due   [$];
 
   function automatic void fail(string reason);
@@ -148,21 +155,36 @@ module tb_burst_monitor_ofdma;
     cancel.drop  = 1'b1;
   end
 
-  // The allocator's verdict on each frame completion, a few cycles later.
-  // Frame records 9 and 10 have no live member.
+  // The allocator's verdict on each frame completion, a few cycles later. A
+  // held verdict waits for a cycle in which the monitor has an entry ready
+  // to retire, which must then stay for the next cycle. A live reservation
+  // frame that was not on time pulses damaged-fixed in the cycle after its
+  // verdict.
   always @(negedge clk) begin
     verdict_valid = 1'b0;
-    if (verdict_at.size() != 0 && verdict_at[0] == cycle) begin
-      void'(verdict_at.pop_front());
-      verdict_valid = 1'b1;
-      verdict = verdicts.pop_front();
+    if (verdict_at.size() != 0 && verdict_at[0] <= cycle) begin
+      if (verdict_held[0] && !u_dut.chosen_done) begin
+        if (cycle > verdict_at[0] + HELD_VERDICT_LIMIT) fail("no entry ready to retire");
+      end else begin
+        void'(verdict_at.pop_front());
+        verdict_valid = 1'b1;
+        verdict = verdicts.pop_front();
+        if (verdict_held.pop_front()) begin
+          #1;
+          if (u_dut.retire) fail("an entry retires in the cycle of a verdict");
+          held_verdicts++;
+        end
+        if (verdict.reservation && verdict.live && verdict.result != BURST_ON_TIME) begin
+          damage_due.push_back(cycle + 1);
+        end
+      end
     end
   end
 
-  // Frames complete with their record index and no statistics event, and
-  // their events follow their verdicts. A reservation frame completes with
-  // its first member's LLID, counts for that LLID, and raises damaged-fixed
-  // once when it is not on time. A stale entry gives no completion.
+  // Frames complete with their record index and reservation frames with
+  // their entry, neither with a statistics event, and their events follow
+  // their verdicts. Only a dynamic entry can be stale here, and it gives no
+  // completion.
   always @(negedge clk) begin
     if (rst_n) begin
       if (rogue_burst || disc_result_valid) begin
@@ -174,13 +196,13 @@ module tb_burst_monitor_ofdma;
         refusals++;
       end
       if (damaged_fixed) begin
-        if (!(cycle inside {[5_000 + RX_LATENCY - 20 : 5_000 + RX_LATENCY + 40],
-                            [5_500 + RX_LATENCY - 20 : 5_500 + RX_LATENCY + 40],
-                            [6_500 + RX_LATENCY - 20 : 6_500 + RX_LATENCY + 40]})) begin
-          fail("damaged-fixed pulse for a frame that was on time");
+        if (damage_due.size() == 0 || damage_due[0] != cycle) begin
+          fail("damaged-fixed pulse without a live reservation frame's verdict");
         end
+        void'(damage_due.pop_front());
         damaged++;
       end
+      if (damage_due.size() != 0 && damage_due[0] < cycle) fail("damaged-fixed pulse missing");
       if (missing_burst) missing++;
       if (early_late_burst) early_late++;
       if (stat_valid) begin
@@ -192,20 +214,25 @@ module tb_burst_monitor_ofdma;
       end
       if (completion_valid) begin
         case_t expected;
-        while (completed < ENTRIES && cases[completed].kind != GRANT_FRAME &&
+        while (completed < ENTRIES && cases[completed].kind == GRANT_DYNAMIC &&
                cases[completed].epoch != epoch[cases[completed].llid]) begin
           completed++;
         end
         if (completed >= ENTRIES) fail("extra completion");
         expected = cases[completed];
+        if (expected.kind == GRANT_FIXED) begin
+          expected.llid = llid_t'(entry_index[completed]);
+        end
         if (completion.kind != expected.kind || completion.llid != expected.llid ||
             completion.epoch != expected.epoch || completion.tag != '0 ||
             completion.result != expected.result) begin
           fail($sformatf("completion %p, expected %p", completion, expected));
         end
-        if (completion.kind == GRANT_FRAME) begin
+        if (completion.kind inside {GRANT_FRAME, GRANT_FIXED}) begin
           verdict_at.push_back(cycle + VERDICT_DELAY);
-          verdicts.push_back('{live: member_live[completion.llid], result: completion.result});
+          verdicts.push_back('{reservation: completion.kind == GRANT_FIXED, live: expected.live,
+                               result: completion.result});
+          verdict_held.push_back(completed == HELD_VERDICT);
         end
         completions++;
         completed++;
@@ -236,9 +263,9 @@ module tb_burst_monitor_ofdma;
     refusals                = 0;
     stales                  = 0;
     completed               = 0;
+    held_verdicts           = 0;
     verdict_valid           = 1'b0;
     verdict                 = '0;
-    for (int llid = 0; llid < NUM_LLIDS; llid++) member_live[llid] = 1'b1;
     dropped_index           = '0;
     cancel_valid            = 1'b0;
     cancel                  = '0;
@@ -248,36 +275,35 @@ module tb_burst_monitor_ofdma;
     epoch[7]   = 8'd5;
     epoch[200] = 8'd9;
     epoch[3]   = 8'd2;
-    cases[0] = '{GRANT_FRAME, 8'd7, 8'd0, 2_000, 0, BURST_ON_TIME};
-    cases[1] = '{GRANT_FRAME, 8'd8, 8'd0, 2_500, 0, BURST_MISSING};
-    cases[2] = '{GRANT_FRAME, 8'd200, 8'd0, 3_000, 6, BURST_LATE};
-    cases[3] = '{GRANT_FRAME, 8'd201, 8'd0, 3_500, -5, BURST_EARLY};
-    cases[4] = '{GRANT_DYNAMIC, 8'd3, 8'd2, 4_000, 0, BURST_ON_TIME};
+    cases[0] = '{GRANT_FRAME, 8'd7, 8'd0, 2_000, 0, BURST_ON_TIME, 1'b1};
+    cases[1] = '{GRANT_FRAME, 8'd8, 8'd0, 2_500, 0, BURST_MISSING, 1'b1};
+    cases[2] = '{GRANT_FRAME, 8'd200, 8'd0, 3_000, 6, BURST_LATE, 1'b1};
+    cases[3] = '{GRANT_FRAME, 8'd201, 8'd0, 3_500, -5, BURST_EARLY, 1'b1};
+    cases[4] = '{GRANT_DYNAMIC, 8'd3, 8'd2, 4_000, 0, BURST_ON_TIME, 1'b1};
     // Reservation frames carry their first sending member's LLID and epoch.
-    // LLID 10's epoch has moved on, so that frame has no live member and its
-    // start counts as a stale burst.
+    // LLID 10's epoch has moved on since, but the frame's other members are
+    // live, so the frame completes and its start is no stale burst.
     epoch[10] = 8'd4;
-    cases[5] = '{GRANT_FIXED, 8'd10, 8'd3, 4_500, 0, BURST_ON_TIME};
-    cases[6] = '{GRANT_FIXED, 8'd11, 8'd0, 5_000, 0, BURST_MISSING};
-    cases[7] = '{GRANT_FIXED, 8'd12, 8'd0, 5_500, 6, BURST_LATE};
-    cases[8] = '{GRANT_FIXED, 8'd13, 8'd0, 6_000, 1, BURST_ON_TIME};
-    cases[9] = '{GRANT_FIXED, 8'd14, 8'd0, 6_500, -5, BURST_EARLY};
+    cases[5] = '{GRANT_FIXED, 8'd10, 8'd3, 4_500, 0, BURST_ON_TIME, 1'b1};
+    cases[6] = '{GRANT_FIXED, 8'd11, 8'd0, 5_000, 0, BURST_MISSING, 1'b1};
+    cases[7] = '{GRANT_FIXED, 8'd12, 8'd0, 5_500, 6, BURST_LATE, 1'b1};
+    cases[8] = '{GRANT_FIXED, 8'd13, 8'd0, 6_000, 1, BURST_ON_TIME, 1'b1};
+    cases[9] = '{GRANT_FIXED, 8'd14, 8'd0, 6_500, -5, BURST_EARLY, 1'b1};
     // Frames whose members were all cancelled or deregistered, one with no
     // start and one with its start, which counts as a stale burst
-    member_live[9]  = 1'b0;
-    member_live[10] = 1'b0;
-    cases[10] = '{GRANT_FRAME, 8'd9, 8'd0, 7_000, 0, BURST_MISSING};
-    cases[11] = '{GRANT_FRAME, 8'd10, 8'd0, 7_500, 0, BURST_ON_TIME};
-    // A reservation frame whose only sending member was deregistered after
-    // its GATE left, with no start
+    cases[10] = '{GRANT_FRAME, 8'd9, 8'd0, 7_000, 0, BURST_MISSING, 1'b0};
+    cases[11] = '{GRANT_FRAME, 8'd10, 8'd0, 7_500, 0, BURST_ON_TIME, 1'b0};
+    // Reservation frames with no live member, one missing and one started
     epoch[15] = 8'd1;
-    cases[12] = '{GRANT_FIXED, 8'd15, 8'd0, 8_000, 0, BURST_MISSING};
-    // Per-LLID events of the dynamic entry and of the live reservation frames
+    cases[12] = '{GRANT_FIXED, 8'd15, 8'd0, 8_000, 0, BURST_MISSING, 1'b0};
+    cases[13] = '{GRANT_FIXED, 8'd15, 8'd0, 8_500, 0, BURST_ON_TIME, 1'b0};
+    // A frame on time whose verdict meets the retirement of the missing
+    // dynamic entry behind it. Their windows do not overlap.
+    cases[14] = '{GRANT_FRAME, 8'd11, 8'd0, 9_000, 0, BURST_ON_TIME, 1'b1};
+    cases[15] = '{GRANT_DYNAMIC, 8'd16, 8'd0, 9_030, 0, BURST_MISSING, 1'b1};
+    // Per-LLID events of the dynamic entries only
     stats_due.push_back('{llid: 8'd3, counter: STAT_BURSTS_OK, amount: 16'd1});
-    stats_due.push_back('{llid: 8'd11, counter: STAT_BURSTS_BAD, amount: 16'd1});
-    stats_due.push_back('{llid: 8'd12, counter: STAT_BURSTS_BAD, amount: 16'd1});
-    stats_due.push_back('{llid: 8'd13, counter: STAT_BURSTS_OK, amount: 16'd1});
-    stats_due.push_back('{llid: 8'd14, counter: STAT_BURSTS_BAD, amount: 16'd1});
+    stats_due.push_back('{llid: 8'd16, counter: STAT_BURSTS_BAD, amount: 16'd1});
 
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -295,16 +321,19 @@ module tb_burst_monitor_ofdma;
       expect_entry.length_tq = 16'd8;
       @(posedge clk);
       while (!expect_ready) @(posedge clk);
+      entry_index[k] = expect_index;
       if (k == DROPPED_MEMBER) dropped_index = expect_index;
       #1 expect_valid = 1'b0;
     end
     if (!dropped_index[EXP_INDEX_W-1]) fail("reservation frame not in the reservation list");
 
-    repeat (9_000) @(posedge clk);
-    $display("burst_monitor_ofdma: %0d starts, %0d completions, %0d statistics events, %0d missing, %0d early or late, %0d damaged fixed, %0d stale, %0d refused cancels",
-             starts, completions, stats, missing, early_late, damaged, stales, refusals);
-    if (starts != ENTRIES - 4 || completions != ENTRIES - STALE_ENTRIES || stats != 5 ||
-        missing != 2 || early_late != 4 || damaged != 3 || stales != 2 || refusals != 1) begin
+    repeat (9_500) @(posedge clk);
+    $display("burst_monitor_ofdma: %0d starts, %0d completions, %0d statistics events, %0d missing, %0d early or late, %0d damaged fixed, %0d stale, %0d refused cancels, %0d verdicts in a retirement cycle",
+             starts, completions, stats, missing, early_late, damaged, stales, refusals,
+             held_verdicts);
+    if (starts != ENTRIES - 5 || completions != ENTRIES || stats != 2 || missing != 3 ||
+        early_late != 4 || damaged != 3 || stales != 2 || refusals != 1 ||
+        held_verdicts != 1 || verdict_at.size() != 0 || damage_due.size() != 0) begin
       fail("wrong number of results");
     end
     $display("PASS %s", name);

@@ -39,6 +39,8 @@ module tb_ofdma_allocator;
     int unsigned     next_block;
     member_c         members[$];
     bit              live;
+    bit              reservation;
+    int unsigned     entry;
   endclass
 
   // One request taken by the allocator, with what we expect of it
@@ -100,6 +102,9 @@ module tb_ofdma_allocator;
   logic                stat_valid;
   logic                stat_ready;
   stat_event_t         stat;
+  logic                reservation_valid;
+  logic                reservation_ready;
+  reservation_member_t reservation;
 
   always #1.6 clk = ~clk;
 
@@ -150,7 +155,10 @@ module tb_ofdma_allocator;
     .verdict_o           (verdict),
     .stat_valid_o        (stat_valid),
     .stat_ready_i        (stat_ready),
-    .stat_o              (stat)
+    .stat_o              (stat),
+    .reservation_valid_i (reservation_valid),
+    .reservation_ready_o (reservation_ready),
+    .reservation_i       (reservation)
   );
 
   string name;
@@ -243,6 +251,7 @@ module tb_ofdma_allocator;
   int unsigned frame_ready_percent;
   int unsigned lookup_ready_percent;
   int unsigned completion_delay_max;
+  int unsigned reservation_percent;
   int unsigned grants_to_send;
   bit          hold_completions;
   bit          fixed_arrival_mode;
@@ -270,6 +279,11 @@ module tb_ofdma_allocator;
   member_c         last_member;
   bit              cancel_stale_expected;
   frame_c          verdicts_due[$];
+  frame_c          reserved_pushing[$];
+  frame_c          reserved_frames[$];
+  int unsigned     reserved_next_member;
+  int unsigned     reserved_entry;
+  longint unsigned reservation_wait_cycle;
   int unsigned     stats_due[int unsigned];
   int unsigned     stats_seen[int unsigned];
   grant_req_t      directed[$];
@@ -321,6 +335,11 @@ module tb_ofdma_allocator;
   int unsigned live_verdicts;
   int unsigned dead_verdicts;
   int unsigned member_stats;
+  int unsigned reserved_live_verdicts;
+  int unsigned reserved_dead_verdicts;
+  int unsigned reserved_first_dead;
+  int unsigned reserved_members;
+  int unsigned reserved_full_cycles;
   int unsigned stale_cancels;
   int unsigned stale_cancels_refused;
   int unsigned stat_percent;
@@ -337,6 +356,9 @@ module tb_ofdma_allocator;
     cancel_member = null;
     forced_cancel = null;
     verdicts_due.delete();
+    reserved_pushing.delete();
+    reserved_frames.delete();
+    reserved_next_member = 0;
     stats_due.delete();
     stats_seen.delete();
     tail = '0;
@@ -624,6 +646,42 @@ module tb_ofdma_allocator;
     end
   endfunction
 
+  // A reservation frame's completion names its entry. Each live member
+  // counts the frame's result, and no member completes to the DBA.
+  function automatic void complete_reservation(frame_c frame, burst_result_e result);
+    frame.completed = 1'b1;
+    frame.complete_cycle = cycle;
+    frame.result = result;
+    frame.live = 1'b0;
+    verdicts_due.push_back(frame);
+    foreach (frame.members[i]) begin
+      expect_stat(frame.members[i].gate, result);
+      if (live_member(frame.members[i].gate)) frame.live = 1'b1;
+    end
+    if (!live_member(frame.members[0].gate) && frame.live) reserved_first_dead++;
+  endfunction
+
+  // A reservation frame of one to six members, each mostly of its LLID's
+  // epoch, as the timeline sends them one after the other
+  function automatic frame_c new_reservation();
+    frame_c frame;
+    frame = new();
+    frame.reservation = 1'b1;
+    frame.entry = reserved_entry % 256;
+    reserved_entry++;
+    repeat (random_range(1, 6)) begin
+      member_c member;
+      member = new();
+      member.gate = '0;
+      member.gate.kind = GRANT_FIXED;
+      member.gate.llid = llid_t'(random_word());
+      member.gate.epoch = chance(75) ? epochs[member.gate.llid] : epochs[member.gate.llid] + 1'b1;
+      member.frame = frame;
+      frame.members.push_back(member);
+    end
+    return frame;
+  endfunction
+
   function automatic void take_completion(completion_t received);
     completions_seen++;
     foreach (completions_due[i]) begin
@@ -667,6 +725,7 @@ module tb_ofdma_allocator;
       response_valid <= 1'b0;
       placed_valid <= 1'b0;
       monitor_valid <= 1'b0;
+      reservation_valid <= 1'b0;
       clear_model();
     end else begin
       // Cancel answers, ahead of the frame completions of this cycle
@@ -832,6 +891,8 @@ module tb_ofdma_allocator;
           frame = frames.pop_front();
           complete_frame(frame, monitor.result);
           if (monitor.result == BURST_MISSING) missing_frames++;
+        end else if (monitor.kind == GRANT_FIXED) begin
+          complete_reservation(reserved_frames.pop_front(), monitor.result);
         end else begin
           completions_due.push_back(monitor);
           passed++;
@@ -840,7 +901,7 @@ module tb_ofdma_allocator;
       end else if (!monitor_valid) begin
         if (completion_wait != 0) begin
           completion_wait--;
-        end else if (!hold_completions && frames.size() != 0) begin
+        end else if (!hold_completions && (frames.size() != 0 || reserved_frames.size() != 0)) begin
           burst_result_e result;
           case (random_range(2))
             0: result = BURST_ON_TIME;
@@ -849,14 +910,55 @@ module tb_ofdma_allocator;
           endcase
           if (chance(missing_percent)) result = BURST_MISSING;
           monitor_valid <= 1'b1;
-          monitor <= '{
-            kind: GRANT_FRAME, llid: llid_t'(frames[0].index), epoch: '0, tag: '0, result: result
-          };
+          if (reserved_frames.size() != 0 && (frames.size() == 0 || chance(40))) begin
+            monitor <= '{
+              kind: GRANT_FIXED, llid: llid_t'(reserved_frames[0].entry),
+              epoch: reserved_frames[0].members[0].gate.epoch, tag: '0, result: result
+            };
+          end else begin
+            monitor <= '{
+              kind: GRANT_FRAME, llid: llid_t'(frames[0].index), epoch: '0, tag: '0, result: result
+            };
+          end
         end else if (chance(pass_percent)) begin
+          grant_kind_e kind;
+          case (random_range(2))
+            0: kind = GRANT_DYNAMIC;
+            1: kind = GRANT_POLL;
+            default: kind = GRANT_REG_ACK;
+          endcase
           monitor_valid <= 1'b1;
           monitor <= '{
-            kind: GRANT_FIXED, llid: llid_t'(random_word()), epoch: epoch_t'(random_word()),
+            kind: kind, llid: llid_t'(random_word()), epoch: epoch_t'(random_word()),
             tag: tag_t'(random_word()), result: burst_result_e'(random_range(3))
+          };
+        end
+      end
+
+      // Reservation members from the timeline, one frame after the other.
+      // A frame waits for its completion once its last member is in.
+      if (reservation_valid && reservation_ready) begin
+        reserved_members++;
+        reserved_next_member++;
+        if (reserved_next_member == reserved_pushing[0].members.size()) begin
+          reserved_frames.push_back(reserved_pushing.pop_front());
+          reserved_next_member = 0;
+        end
+      end
+      if (reservation_valid && !reservation_ready) begin
+        reserved_full_cycles++;
+      end else begin
+        reservation_valid <= 1'b0;
+        if (reserved_pushing.size() == 0 && grants_to_send != 0 && chance(reservation_percent)) begin
+          reserved_pushing.push_back(new_reservation());
+        end
+        if (reserved_pushing.size() != 0 && chance(70)) begin
+          member_c member;
+          member = reserved_pushing[0].members[reserved_next_member];
+          reservation_valid <= 1'b1;
+          reservation <= '{
+            entry: RESERVATION_ENTRY_W'(reserved_pushing[0].entry), llid: member.gate.llid,
+            epoch: member.gate.epoch
           };
         end
       end
@@ -868,13 +970,17 @@ module tb_ofdma_allocator;
         bit live;
         if (verdicts_due.size() == 0) fail("verdict without a frame completion");
         frame = verdicts_due.pop_front();
-        live = frame.live || (gate_valid && !gate_ready && gate.arrival.tq == frame.arrival &&
-                              live_member(gate));
-        if (verdict.result != frame.result || verdict.live != live) begin
-          fail($sformatf("verdict live %0b result %0d for the frame at %0d, expected %0b %0d",
-                         verdict.live, verdict.result, frame.arrival, live, frame.result));
+        live = frame.live || (!frame.reservation && gate_valid && !gate_ready &&
+                              gate.arrival.tq == frame.arrival && live_member(gate));
+        if (verdict.result != frame.result || verdict.live != live ||
+            verdict.reservation != frame.reservation) begin
+          fail($sformatf("verdict reservation %0b live %0b result %0d for the frame at %0d entry %0d, expected %0b %0b %0d",
+                         verdict.reservation, verdict.live, verdict.result, frame.arrival,
+                         frame.entry, frame.reservation, live, frame.result));
         end
-        if (verdict.live) live_verdicts++;
+        if (frame.reservation && verdict.live) reserved_live_verdicts++;
+        else if (frame.reservation) reserved_dead_verdicts++;
+        else if (verdict.live) live_verdicts++;
         else dead_verdicts++;
       end
 
@@ -957,7 +1063,8 @@ module tb_ofdma_allocator;
            frames.size() == 0 && answer_frame == null && !grant_valid && !ack_valid &&
            !move_valid && !move_pending && cancel_stage == 0 && !monitor_valid && !gate_valid &&
            !refund_valid && !completion_valid && !frame_valid && !stat_valid &&
-           verdicts_due.size() == 0;
+           verdicts_due.size() == 0 && reserved_frames.size() == 0 &&
+           reserved_pushing.size() == 0 && !reservation_valid;
   endfunction
 
   // Stop the sources, release every hold and wait until everything is
@@ -1162,6 +1269,34 @@ module tb_ofdma_allocator;
     size_mode = SIZE_MIXED;
   endtask
 
+  // Reservation frames with their completions held until the ring is full
+  // and has refused members for a while, then released
+  task automatic reservation_ring_full();
+    longint unsigned start;
+    int unsigned     held;
+    int unsigned     full_start;
+    hold_completions = 1'b1;
+    grant_percent = 0;
+    ack_percent = 0;
+    cancel_percent = 0;
+    reservation_percent = 100;
+    readies(100);
+    // One grant left to send keeps the reservation source running
+    grants_to_send = 1;
+    start = cycle;
+    full_start = reserved_full_cycles;
+    while (reserved_full_cycles - full_start < STALL_CHECK_CYCLES) begin
+      run(1);
+      if (cycle - start > PHASE_LIMIT) fail("reservation ring never filled");
+    end
+    held = reserved_next_member;
+    foreach (reserved_frames[i]) held += reserved_frames[i].members.size();
+    $display("ofdma_allocator: reservation ring full with %0d members waiting", held);
+    if (held != 256) fail("reservation ring full at other than 256 members");
+    drain();
+    reservation_percent = 5;
+  endtask
+
   initial begin
     void'($value$plusargs("test_name=%s", name));
     if (name == "") name = "ofdma_allocator";
@@ -1183,6 +1318,9 @@ module tb_ofdma_allocator;
     response = '0;
     placed = '0;
     monitor = '0;
+    reservation = '0;
+    reservation_valid = 1'b0;
+    reserved_entry = 0;
     grant_valid = 1'b0;
     ack_valid = 1'b0;
     move_valid = 1'b0;
@@ -1204,6 +1342,7 @@ module tb_ofdma_allocator;
     cancel_percent = 0;
     drop_percent = 40;
     pass_percent = 10;
+    reservation_percent = 5;
     missing_percent = 15;
     completion_delay_max = 40;
     grants_to_send = 0;
@@ -1278,6 +1417,7 @@ module tb_ofdma_allocator;
     random_config(1'b1);
     random_rtts();
     fill(1'b0);
+    reservation_ring_full();
 
     // Resets in mid-traffic
     for (int round = 0; round < 5; round++) begin
@@ -1307,10 +1447,15 @@ module tb_ofdma_allocator;
              resets_in_traffic, late_gates);
     $display("ofdma_allocator: %0d frame verdicts with a live member, %0d without, %0d member results counted",
              live_verdicts, dead_verdicts, member_stats);
+    $display("ofdma_allocator: %0d reservation members, %0d reservation verdicts with a live member (%0d of them with the first member not live), %0d without, %0d cycles with the reservation ring full",
+             reserved_members, reserved_live_verdicts, reserved_first_dead, reserved_dead_verdicts,
+             reserved_full_cycles);
     if (trims < 50 || moves_taken < 50 || drops_taken < 50 || drops_refused_resolved + moves_refused == 0 ||
         missing_frames < 20 || passed < 20 || closed_by_room < 50 || closed_by_time < 10 ||
         max_frames != FRAME_LIMIT || max_members != MEMBER_LIMIT || acks_sent < 50 ||
-        live_verdicts < 50 || dead_verdicts < 10 || member_stats < 100) begin
+        live_verdicts < 50 || dead_verdicts < 10 || member_stats < 100 ||
+        reserved_live_verdicts < 50 || reserved_first_dead < 10 || reserved_dead_verdicts < 5 ||
+        reserved_full_cycles == 0) begin
       fail("coverage goals not met");
     end
     $display("PASS %s", name);
