@@ -72,7 +72,8 @@ OFDMA_TESTS := \
   ofdma_ds_backpressure:219 \
   ofdma_cancelled_frame:220 \
   ofdma_reservation_deregistered:221 \
-  ofdma_member_counters:222
+  ofdma_member_counters:222 \
+  ofdma_reservation_group_deregistered:223
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

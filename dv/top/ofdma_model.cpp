@@ -724,23 +724,13 @@ void OfdmaModel::on_frame_start(Cycle now) {
 void OfdmaModel::complete(Frame& frame, Cycle now, bool missing) {
   frame.started = true;
   check_placement(frame);
-  // A member whose LLID is registered under the member's epoch is live and counts the frame's result. A
-  // reservation frame is judged by its first sending member, the one with the lowest blocks, whose entry the
-  // monitor holds. A frame with no live member raises no event, and its start counts as a stale burst.
+  // A member whose LLID is registered under the member's epoch is live and counts the frame's result, in dynamic and
+  // reservation frames alike. A frame with no live member raises no event, and its start counts as a stale burst.
   bool any_live = false;
-  const Member* first_fixed = nullptr;
   for (const auto& member : frame.members) {
-    if (member.kind == Kind::FIXED) {
-      if (!first_fixed || member.block_first < first_fixed->block_first) first_fixed = &member;
-      continue;
-    }
     if (!live(member)) continue;
     any_live = true;
     counts_.llid[member.llid][missing ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
-  }
-  if (first_fixed && live(*first_fixed)) {
-    any_live = true;
-    counts_.llid[first_fixed->llid][missing ? MO_STAT_BURSTS_BAD : MO_STAT_BURSTS_OK]++;
   }
   if (missing && any_live) {
     counts_.global[MO_COUNT_MISSING_BURSTS]++;

@@ -1201,7 +1201,7 @@ void ofdma_deregistration_outstanding(OfdmaEnv& env) {
 
 // LLID 0 alone in one reservation frame and LLIDs 1 and 2 together in another. Each of 0 and 1 is deregistered once
 // its reservation GATE has left, so its ONU drops the grant. The first frame then has no live member and retires
-// without an event, and the second is judged by LLID 2, which sends on time.
+// without an event, and the second is judged by LLID 2, which sends on time and counts it.
 void ofdma_reservation_deregistered(OfdmaEnv& env) {
   OfdmaConfig& config = env.config;
   const int fixed = 3;
@@ -1210,8 +1210,6 @@ void ofdma_reservation_deregistered(OfdmaEnv& env) {
   add_background(env, fixed);
   fixed_class(config, fixed);
   env.model.set_latency_limit(300, false);
-  env.free_llid_counter(MO_STAT_BURSTS_OK);
-  env.free_llid_counter(MO_STAT_BURSTS_BAD);
   CalendarBank bank = {{0, 1000, 1500}, {1, 4500, 1500}, {2, 4500, 1000}};
   OfdmaCalendar calendar(env);
   if (!calendar_bring_up(env, calendar, bank)) return;
@@ -1252,6 +1250,143 @@ void ofdma_reservation_deregistered(OfdmaEnv& env) {
             format("reservation frame of deregistered LLID %d gave %u missing-burst and %u damaged-fixed events "
                    "(IRQ_CAUSE 0x%03x)",
                    llid, missing_rise, damaged_rise, cause));
+  }
+  env.downstream_hook = nullptr;
+  calendar_finish(env, calendar);
+  calendar_figures(calendar);
+  frame_figures(env);
+}
+
+// Burst counters of the group's LLIDs and the frame events, read from the design and taken from the model at a
+// time when no reservation frame is near
+struct GroupCounts {
+  uint64_t design[5] = {};
+  uint64_t model[5] = {};
+};
+
+GroupCounts read_group_counts(OfdmaEnv& env, int members) {
+  GroupCounts counts;
+  const ModelCounts& model = env.model.counts();
+  counts.design[0] = env.read(MO_REG_COUNT(MO_COUNT_MISSING_BURSTS));
+  counts.design[1] = env.read(MO_REG_COUNT(MO_COUNT_DAMAGED_FIXED));
+  counts.model[0] = model.global[MO_COUNT_MISSING_BURSTS];
+  counts.model[1] = model.global[MO_COUNT_DAMAGED_FIXED];
+  for (int llid = 0; llid < members && !env.stopped(); llid++) {
+    // OK and BAD kept in one number, OK + 2^32 x BAD, so that one comparison covers both
+    uint64_t ok = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_OK);
+    uint64_t bad = env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_BAD);
+    counts.design[2 + llid] = ok | bad << 32;
+    counts.model[2 + llid] = model.llid[llid][MO_STAT_BURSTS_OK] | model.llid[llid][MO_STAT_BURSTS_BAD] << 32;
+  }
+  return counts;
+}
+
+// Half a period after the group's next frame, when that frame has retired and the one after it is far off
+void run_between_frames(OfdmaEnv& env, OfdmaCalendar& calendar, const OfdmaCalendar::Group& group) {
+  int64_t now = calendar.olt(env.now());
+  int64_t period = calendar.period_of(now);
+  while (calendar.scheduled(period, group) < now + 2000) period++;
+  int64_t target = (calendar.scheduled(period, group) + calendar.scheduled(period + 1, group)) / 2;
+  env.run(target - now);
+}
+
+// LLIDs 0, 1 and 2 share one reservation group, in that order. LLID 0, the group's first sending member, is
+// deregistered once its reservation GATE has left, while LLIDs 1 and 2 still send in the frames already granted.
+// Those frames are on time for LLIDs 1 and 2 and raise no missing-burst event. Then LLID 1, now the first sending
+// member, is deregistered the same way while LLID 2's ONU is kept silent, so the frames already granted are missing
+// and must still raise their missing-burst and damaged-fixed events, judged by LLID 2. Over each step the events and
+// the burst counters of the three LLIDs must rise as the model's do.
+void ofdma_reservation_group_deregistered(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int fixed = 3;
+  const Cycle rtts[] = {3000 * CYCLES_PER_TQ, 7000 * CYCLES_PER_TQ + 1, 11000 * CYCLES_PER_TQ + 3};
+  for (Cycle rtt : rtts) add_onu(env, rtt, 0.01, 8);
+  add_background(env, fixed);
+  fixed_class(config, fixed);
+  env.model.set_latency_limit(300, false);
+  CalendarBank bank = {{0, 1000, 1500}, {1, 1000, 1500}, {2, 1000, 1000}};
+  std::vector<OfdmaCalendar::Group> groups = OfdmaCalendar::groups(config, bank);
+  require(groups.size() == 1 && groups[0].members.size() == 3, "the calendar does not give one group of three");
+  if (env.stopped()) return;
+  const OfdmaCalendar::Group group = groups[0];
+  OfdmaCalendar calendar(env);
+  if (!calendar_bring_up(env, calendar, bank)) return;
+  if (!register_in_order(env, fixed)) return;
+  env.run(500 * MICROSECOND);
+  if (env.stopped()) return;
+
+  Cycle last_gate[NUM_LLIDS] = {};
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode == OPCODE_GATE && !message.discovery() && frame.llid < NUM_LLIDS)
+      last_gate[frame.llid] = frame.sof_cycle;
+  };
+  const Cycle lead = CYCLES_PER_TQ * static_cast<Cycle>(config.release_lead_tq);
+  const char* const names[] = {"missing bursts", "damaged fixed", "LLID 0", "LLID 1", "LLID 2"};
+
+  for (int step = 0; step < 2 && !env.stopped(); step++) {
+    int first = step;
+    OfdmaOnu& silent = env.onus[2];
+    run_between_frames(env, calendar, group);
+    GroupCounts before = read_group_counts(env, fixed);
+    if (env.stopped()) return;
+
+    // The first sending member's GATE and those of the members after it have left
+    Cycle since = env.now();
+    env.run_until([&] { return last_gate[2] > since && last_gate[first] > since; }, 400 * MICROSECOND,
+                  format("reservation GATEs of LLIDs %d to 2", first));
+    if (env.stopped()) return;
+    env.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(first));
+    env.model.deregister(first, env.now());
+    Cycle deregistered = env.now();
+    if (step == 1) {
+      env.model.allow_missing_llid(silent.llid(), true);
+      silent.set_mute(true);
+    }
+
+    // Every frame granted before the deregistration has passed. LLID 2's ONU speaks again half a period after it
+    // would have sent in the last of them, so it sends in the next one.
+    int64_t granted = calendar.olt(last_gate[first]) + lead;
+    int64_t last_granted = calendar.scheduled(calendar.period_of(granted), group);
+    if (last_granted < granted - lead / 2) last_granted = calendar.scheduled(calendar.period_of(granted) + 1, group);
+    if (step == 1) {
+      int64_t period = CYCLES_PER_TQ * static_cast<int64_t>(config.cycle_period) / 256;
+      int64_t speak = last_granted - rtts[2] / 2 + period / 2;
+      if (speak > calendar.olt(env.now())) env.run(speak - calendar.olt(env.now()));
+      silent.set_mute(false);
+    }
+    env.run(last_granted + config.late_window_cycles + 4 * config.frame_cycles() + 2000 - calendar.olt(env.now()));
+    if (step == 1) env.model.allow_missing_llid(silent.llid(), false);
+    run_between_frames(env, calendar, group);
+    GroupCounts after = read_group_counts(env, fixed);
+    if (env.stopped()) return;
+
+    std::string rises, differing;
+    for (int index = 0; index < 5; index++) {
+      uint64_t design = after.design[index] - before.design[index];
+      uint64_t model = after.model[index] - before.model[index];
+      auto text = [&](uint64_t rise) {
+        return index < 2 ? format("+%llu", (unsigned long long)rise)
+                         : format("OK +%llu BAD +%llu", (unsigned long long)(rise & 0xFFFFFFFF),
+                                  (unsigned long long)(rise >> 32));
+      };
+      rises += format("%s%s %s", index ? ", " : "", names[index], text(design).c_str());
+      if (design != model)
+        differing += format(" %s %s (model %s)", names[index], text(design).c_str(), text(model).c_str());
+    }
+    status().figure(format("LLID %d deregistered %lld cycles after its reservation GATE left, %s: %s", first,
+                           (long long)(deregistered - last_gate[first]),
+                           step == 0 ? "LLIDs 1 and 2 still send" : "LLID 2 kept silent until its granted frames passed",
+                           rises.c_str()));
+    uint64_t model_missing = after.model[0] - before.model[0];
+    uint64_t model_damaged = after.model[1] - before.model[1];
+    uint64_t model_ok2 = (after.model[4] - before.model[4]) & 0xFFFFFFFF;
+    if (step == 0)
+      require(model_missing == 0 && model_ok2 > 0, "test error: the model saw no on-time frame of LLID 2 or a missing one");
+    else
+      require(model_missing > 0 && model_damaged == model_missing,
+              "test error: the model saw no missing reservation frame judged by LLID 2");
+    require(differing.empty(), format("after deregistering LLID %d the design's rises differ from the model's:%s", first,
+                                      differing.c_str()));
   }
   env.downstream_hook = nullptr;
   calendar_finish(env, calendar);
@@ -1497,6 +1632,7 @@ const std::vector<OfdmaTestCase>& ofdma_test_cases() {
       {"ofdma_cancelled_frame", 6000000, ofdma_cancelled_frame},
       {"ofdma_reservation_deregistered", 9000000, ofdma_reservation_deregistered},
       {"ofdma_member_counters", 6000000, ofdma_member_counters},
+      {"ofdma_reservation_group_deregistered", 9000000, ofdma_reservation_group_deregistered},
   };
   return cases;
 }
