@@ -409,3 +409,21 @@ written yet. Which tests run and pass is stated in the README's results.
        member's does, and the window's lead grows by the same amount.
      - every OFDMA top-level test (model check of each discovery GATE),
        ``timeline_ofdma`` unit test
+   * - RD-43
+     - In the OFDMA build a reservation frame is judged, and counted per
+       LLID, only by the member that pushed its entry. The group's other
+       members count in no per-LLID counter, and a frame whose first
+       sending member was deregistered after its GATE left while the others
+       still send is taken as stale, so a missing frame raises no
+       missing-burst or damaged-fixed event.
+     - major
+     - Every member that sends enters a reservation ring in the allocator
+       with its frame's entry. The monitor completes each reservation entry
+       to the allocator, which walks the frame's members, counts every live
+       member's result for its own LLID and sends the monitor a verdict,
+       from which the monitor raises the frame's events and damaged-fixed
+       pulse.
+     - ``ofdma_reservation_group_deregistered``,
+       ``ofdma_reservation_deregistered`` (per-LLID counters now checked),
+       ``burst_monitor_ofdma`` and ``ofdma_allocator`` unit tests, assertion
+       ``reserved_member_found_a`` of the member list

@@ -822,9 +822,12 @@ In the OFDMA build a frame's result counts in ``STAT_BURSTS_OK`` or
 or dropped and whose LLID was not deregistered since their grant. A dropped
 member counts in ``STAT_BURSTS_BAD``. The frame raises the missing-burst or
 early-or-late cause once, and only with a live member, and a start in a
-frame without one counts as a stale burst. A reservation frame is judged by
-the member that pushed its entry, and only that member's LLID counts it. A
-member cancel refused because the member's slot has gone to a later member
+frame without one counts as a stale burst. Reservation frames follow the
+same rule, with every member whose LLID was not deregistered since its
+release counting for its own LLID, and a live reservation frame that was
+not on time also counts once in ``COUNT_DAMAGED_FIXED``. A reservation
+member whose GATE was dropped late is still live there and counts its
+frame's result. A member cancel refused because the member's slot has gone to a later member
 counts in ``COUNT_STALE_CANCELS`` and raises no cause.
 
 Requests that meet
@@ -1101,6 +1104,19 @@ DBA, timeline and builder
        keeps its slot and completes with its own frame.
    * - OFDMA: frame verdict meets an entry ready to retire in the monitor
      - The entry waits one cycle, so their events never share a cycle.
+   * - OFDMA: damaged-fixed pulse of a reservation frame's verdict meets
+       the pulse of a damaged burst
+     - The verdict's pulse goes out in the next cycle, so each counts once
+       in ``COUNT_DAMAGED_FIXED``.
+   * - OFDMA: reservation member GATE meets a full reservation ring (256
+       members waiting for their frames to complete)
+     - The timeline holds the GATE, and the release behind it, until a
+       frame's walk frees room. No member is lost.
+   * - OFDMA: reservation frame's completion meets the walk of a dynamic
+       frame
+     - The completion waits at the allocator until that walk has sent its
+       verdict, and the reverse. One frame is walked at a time, in the
+       order of the completions.
    * - OFDMA: member result meets a full statistics FIFO
      - The allocator's completion walk and drop reads wait. No result is
        lost.

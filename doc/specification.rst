@@ -2256,8 +2256,13 @@ allocator's own types.
        completion out
    * - ``frame_verdict_t``
      - allocator to monitor (pulse)
-     - for each completed frame, in frame order, whether any member was
-       live and the frame's result
+     - for each completed frame, dynamic or reservation, in the order of
+       their completions: whether it was a reservation frame, whether any
+       member was live, and the frame's result
+   * - ``reservation_member_t``
+     - timeline's GATEs to allocator (valid/ready)
+     - each reservation member GATE on its way to the builder: the frame's
+       entry in the monitor's reservation list, the LLID and the epoch
    * - ``stat_event_t``
      - allocator to statistics (valid/ready)
      - the result of each live member for its LLID's counters
@@ -2325,6 +2330,27 @@ result, and the allocator sends those completions to the DBA one per cycle.
 A frame with no start completes its members as missing. Every completion of
 another kind passes through the allocator to the DBA unchanged.
 
+Reservation frames keep their members in a second ring of 256, each with
+its LLID, its epoch at release and its frame's entry in the monitor's
+reservation list. ``mo_top`` takes every reservation member GATE from the
+timeline on its way to the builder, and the timeline pushes such a GATE
+only in a cycle in which the ring has room too. The monitor completes a
+reservation frame's entry to the allocator with the entry in the ``llid``
+field. Members come in release order and the entries complete in list
+order, so a frame's members are always the run at the ring's tail. The
+walk reads one member a cycle ahead and ends at the first member of another
+entry, or at the head, one cycle after the frame's last member. It sends
+the statistics events and the verdict as for a dynamic frame, with
+``reservation`` set in the verdict, and no completion to the DBA, which
+takes none for a fixed grant. The two kinds of walk take turns, one frame
+at a time, in the order in which the completions arrive.
+
+For example, a group of LLIDs 3, 4 and 5 has entry 17. LLID 3 is
+deregistered after its GATE left, and the frame arrives late. The walk of
+entry 17 reads the three members, LLIDs 4 and 5 count ``STAT_BURSTS_BAD``,
+LLID 3 counts nothing, and the verdict (live, late) makes the monitor raise
+one early-or-late event and one ``damaged_fixed_o`` pulse.
+
 Live members
 ~~~~~~~~~~~~
 
@@ -2333,7 +2359,10 @@ A member is live when it was not cancelled and its epoch still equals
 after the frame's completion is taken. A member that was moved or dropped,
 or whose LLID was deregistered (or registered again) after its grant, is
 not live. The allocator judges the frame by its live members, as the
-monitor judges an entry in TDMA.
+monitor judges an entry in TDMA. A reservation member is never cancelled in
+the allocator, so it is live while its epoch is its LLID's, and this holds
+for a member whose GATE the builder dropped late as well (see fixed
+reservations below).
 
 * Each live member sends one statistics event for its own LLID,
   ``STAT_BURSTS_OK`` when the frame was on time and ``STAT_BURSTS_BAD``
@@ -2346,9 +2375,10 @@ monitor judges an entry in TDMA.
 * When the walk has read the frame's last member, the allocator sends the
   monitor the frame's verdict (``frame_verdict_t``), with ``live`` set if
   any member was live and the frame's result. The monitor then raises the
-  missing-burst or early-or-late event of a live frame, counts a stale
-  burst for a frame with no live member that had a start, and raises
-  nothing else. A frame whose members were all cancelled therefore raises
+  missing-burst or early-or-late event of a live frame, with one
+  ``damaged_fixed_o`` pulse for a reservation frame, counts a stale burst
+  for a frame with no live member that had a start, and raises nothing
+  else. A frame whose members were all cancelled therefore raises
   no event.
 
 The DBA's ``STAT_GRANT_BYTES`` event is sent when the grant is issued, in
@@ -2429,8 +2459,9 @@ registration on one side and the timeline on the other. The allocator takes
 the DBA's grants, registration's REGISTER_ACK grants and the builder's
 moves, member cancels and ``move_pending``, sends the only refunds to the
 DBA, and carries every completion from the monitor to the DBA. It also
-reads every LLID's epoch, sends the monitor its frame verdicts, the
-statistics unit its members' results and the registers its stale cancels.
+reads every LLID's epoch, takes the timeline's reservation member GATEs,
+and sends the monitor its frame verdicts, the statistics unit its members'
+results and the registers its stale cancels.
 
 The allocator and the timeline share ranging's RTT look-up port through
 ``mo_ofdma_rtt_arbiter`` in ``mo_top``. The allocator goes first, because it
@@ -2487,16 +2518,20 @@ The burst monitor treats the entries of OFDMA frames as follows.
   The monitor retires no entry in the cycle of a verdict, so the verdict's
   event and an entry's event never share a cycle.
 * A reservation frame's ``GRANT_FIXED`` entry carries the LLID and epoch of
-  the member that pushed it, the first member of the group that sends, and
-  the monitor judges it by that member like a TDMA fixed entry. When the
-  member is live, the frame completes with that LLID, sends that LLID's
-  ``STAT_BURSTS_OK`` or ``STAT_BURSTS_BAD`` event, and a missing, early or
-  late frame raises its event and ``damaged_fixed_o`` once, as the damaged
-  fixed bursts section says. When that member's epoch has moved on, the
-  entry is stale. It completes nothing and raises nothing, and a start in
-  it counts as a stale burst. The monitor does not know the group's other
-  members, so they count in no per-LLID counter and do not make the frame
-  live.
+  the member that pushed it, the first member of the group that sends. It
+  is treated like a ``GRANT_FRAME`` entry. It is never stale, its
+  completion carries its entry (bits 7:0 of its index) in ``llid`` and
+  always goes to the allocator, and its statistics and events follow the
+  allocator's verdict on the frame's members. A live reservation frame that
+  was missing, early or late raises its event and ``damaged_fixed_o`` once.
+  The verdict cannot wait, so when its pulse meets the pulse of a damaged
+  burst (below) it goes out in the next cycle.
+* The damage of a running reservation burst, a bad frame inside a
+  discovery window or an overlapping start, is still judged by the member
+  that pushed the entry, because the monitor decides it within two cycles
+  and holds no member list. A frame whose first sending member was
+  deregistered while the others still send gives no pulse for such
+  damage.
 * Neither takes a cancel, so a frame's entry is consumed by its burst start
   or as missing. A ``GRANT_FRAME`` entry never sees one. A cancel of a
   reservation frame's entry (bit 8 of the index set) is always refused with
@@ -2563,8 +2598,10 @@ a member of its group's frame.
 4. The first member of the group that sends also pushes the group's one
    expected entry to the reservation list, with kind ``GRANT_FIXED``, the
    LLID and epoch of that member, tag zero, arrival A and length L. The
-   later members push only their GATE. A group none of whose members is
-   active sends nothing and pushes no entry, and its time stays reserved.
+   later members push only their GATE. Every member that sends also enters
+   the allocator's reservation ring with its GATE. A group none of whose
+   members is active sends nothing and pushes no entry, and its time stays
+   reserved.
 5. The tail becomes ``A* + 5 x (L + guard_tq) + 2`` cycles if it is not
    already past that, as after a TDMA fixed grant.
 
@@ -2618,21 +2655,24 @@ edge, as for a dynamic frame, the rounding would add up to 4 cycles to the
 members' own 2. For example, an A* at phase 1 rounds up by 4 cycles, and a
 member whose RTT has phase 2 then arrives 2 cycles after that edge, 6
 cycles after A*. The frame's entry is matched with the same windows as any
-other entry and judged by the member that pushed it, as the burst monitor
-section above says. A missing, early or late reservation frame whose entry
-is live raises ``damaged_fixed_o`` once, with the missing-burst or
-early-or-late event and the statistics event of that member's LLID. Its
-completion passes through the allocator to the DBA, which ignores it.
+other entry and judged by the frame's live members, as the burst monitor
+section above says. A missing, early or late reservation frame with a live
+member raises ``damaged_fixed_o`` once, with the missing-burst or
+early-or-late event, and each live member counts the result for its own
+LLID. The allocator ends the frame's completion there.
 
 A member GATE that the builder finds late is dropped and counted in
 ``fixed_gate_drop`` as in TDMA, and it is never moved. Its drop cancel names
 the frame's entry, and the monitor refuses it, because the other members
 still send in the frame and the entry must stay. The builder needs no answer
 to a drop cancel, so the refusal changes nothing there. A stale member is
-dropped in the same way. A frame whose members were all dropped late is
-missing and raises the damaged-fixed pulse, because its entry's member is
-still live. A frame whose entry's member was deregistered, before its GATE
-left or after, is stale and raises nothing.
+dropped in the same way. The dropped member stays in the allocator's
+reservation ring, because the cancel goes to the monitor, so a member
+dropped late is still live and counts its frame's result. A frame whose
+members were all dropped late is therefore missing and raises the
+damaged-fixed pulse. A frame all of whose members were deregistered, before
+their GATEs left or after, has no live member. It raises nothing, and a
+start in it counts as a stale burst.
 
 A release makes one RTT look-up, which waits at most one cycle behind the
 allocator's, and otherwise takes its own path as in TDMA, so the 540 TQ

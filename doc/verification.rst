@@ -269,7 +269,13 @@ Unit tests
        records and 512 members in use with allocation stalled for 400
        cycles, random backpressure on every output, resets in mid-traffic,
        the rate (at least 0.45 grants a cycle with 1-block grants) and the
-       grant-to-GATE latency
+       grant-to-GATE latency. Reservation frames of one to six members,
+       some of another epoch, enter the reservation ring between the dynamic
+       traffic, and their completions (by entry) interleave with the frame
+       completions. Each live member's result reaches its LLID, each verdict
+       has ``reservation`` set with the frame's liveness and result (at
+       least 10 frames live only through a member after the first), and the
+       ring holds 256 members and then refuses more for 400 cycles
    * - ``timeline_ofdma``
      - the timeline in the OFDMA build: 4,000 frame requests with random
        lengths, leads and moves, placed from now or at the tail, each
@@ -305,11 +311,15 @@ Unit tests
        with the frame index and are never stale, raise the missing and
        early-or-late events and no statistics event, and a dynamic entry
        behind them still counts. Reservation frame entries (``GRANT_FIXED``)
-       go to the reservation list, complete with their member's LLID and
-       epoch even when that epoch has moved on, send no statistics event,
-       and raise ``damaged_fixed_o`` exactly once when missing, late or
-       early. A drop cancel of a reservation frame's entry, as the builder
-       sends for a late member, is refused and the frame completes on time
+       go to the reservation list, complete with their entry even when the
+       epoch of the member that pushed them has moved on, send no
+       statistics event, and take their events from the verdict, so a live
+       frame that was missing, late or early pulses ``damaged_fixed_o`` in
+       the cycle after its verdict and a started frame with no live member
+       counts a stale burst. A drop cancel of a reservation frame's entry, as
+       the builder sends for a late member, is refused and the frame
+       completes on time. One frame's verdict is held until a missing
+       dynamic entry is ready to retire, which then waits one cycle
 
 The ``dba_cases`` service-level cases check values worked out by hand from
 the specification.
@@ -930,8 +940,20 @@ the requirements, and DR and R2 are the findings of the design review.
        left, so their ONUs drop the grants. The first frame then has no
        live member and retires without a missing-burst or damaged-fixed
        event, and the second is judged by LLID 2, which sends on time. The
-       calendar checks of ``ofdma_fixed_frames`` apply.
+       calendar checks of ``ofdma_fixed_frames`` apply, and every member's
+       burst counters must equal the model's at the end.
      - corner case 4, UC3
+   * - ``ofdma_reservation_group_deregistered``
+     - LLIDs 0, 1 and 2 in one reservation group. LLID 0, the first
+       sending member, is deregistered just after its reservation GATE has
+       left while LLIDs 1 and 2 still send, and the frames already granted
+       raise no missing-burst event. Then LLID 1 is deregistered the same
+       way while LLID 2's ONU stays silent through the frames already
+       granted, which must raise their missing-burst and damaged-fixed
+       events, judged by LLID 2. Over each step the two events and
+       ``BURSTS_OK`` and ``BURSTS_BAD`` of all three LLIDs, read over AXI,
+       rise as the model's do.
+     - corner case 4, UC3, statistics, OFDMA
    * - ``ofdma_member_counters``
      - Eight loaded ONUs sharing frames, one of them kept from sending for
        600 us so that its frames go missing. Every live member's result

@@ -35,10 +35,10 @@ Two builds come from one source tree: TDMA (`rtl/mo_tdma.f`) and OFDMA
 | Timeline | `mo_timeline` and its stage modules (`_input`, `_lead`, `_place`, `_output`, `_release_path`), the walkers `mo_timeline_place_walker` and `mo_timeline_release_walker`, `mo_timeline_length`, `mo_timeline_trim` | bytes to TQ, burst overheads, placement on the tail, the fixed-grant calendar's placement and release walkers with blocks and bank hand-over, releases on a path of their own to the output stage, trimming before a block with a refund, discovery windows over reservations, moves; in the OFDMA build, frame placement against the reservation blocks and reservations sent as OFDMA frames (block ranges in entry order, wait-time targets, one expected entry per frame) |
 | GATE builder | `mo_gate_builder` and its submodules | descriptor queues with the check fields in flops, the payload store in flops and a 32-entry timed queue for fixed GATEs in 32 x 46 macros, epoch and latest-egress checks, moves and drops, GATE, discovery GATE and REGISTER frames; in the OFDMA build, member GATEs from the allocator and reservation members |
 | Downstream mux | `mo_ds_mux` | frame-boundary insertion at phase 0, timestamp and wait-time fill, CRC-32 and FCS |
-| Burst monitor | `mo_burst_monitor` and its submodules | main and reservation expected-burst lists with cancel bits in RAM, on-time, early, late, missing, rogue and stale bursts, damaged fixed bursts of live entries only, discovery windows and collisions, cancels taken or refused, `brx_reset_o` for both lists; in the OFDMA build, frame entries judged by the allocator's verdict on their members, and one entry per reservation frame judged by the member that pushed it |
+| Burst monitor | `mo_burst_monitor` and its submodules | main and reservation expected-burst lists with cancel bits in RAM, on-time, early, late, missing, rogue and stale bursts, damaged fixed bursts of live entries only, discovery windows and collisions, cancels taken or refused, `brx_reset_o` for both lists; in the OFDMA build, frame entries, dynamic and reservation, judged by the allocator's verdict on their members |
 | Statistics | `mo_statistics` | per-LLID counters in RAM with one read-modify-write pipeline; in the OFDMA build the allocator's member results are a seventh source, which waits for ready and takes the slots the others leave |
 | Registers and tables | `mo_registers`, `mo_config_tables`, `mo_config_calendar`, `mo_config_calendar_check`, `mo_config_check`, `mo_registers_derive` | AXI4-Lite slave, configuration, interrupts, enable checks and the values they compute (bytes per TQ, release periods, bytes per block), shadowed service-level, LLID and calendar tables, swap checks of the calendar, swap at the boundary with the calendar hand-over to the walkers |
-| OFDMA allocator | `mo_ofdma_allocator`, `mo_ofdma_sizer`, `mo_ofdma_members`, `mo_ofdma_rtt_arbiter` | OFDMA build only: block counts by reciprocal, one open frame of 64 blocks, contiguous block ranges, frames placed through the timeline, wait-time targets, member lists in RAM with per-member completion, cancels that name the slot's generation (a stale one refused and counted), member liveness and per-LLID burst results, frame verdicts to the monitor, moves, the RTT look-up shared with the timeline's releases |
+| OFDMA allocator | `mo_ofdma_allocator`, `mo_ofdma_sizer`, `mo_ofdma_members`, `mo_ofdma_rtt_arbiter` | OFDMA build only: block counts by reciprocal, one open frame of 64 blocks, contiguous block ranges, frames placed through the timeline, wait-time targets, member lists in RAM with per-member completion, cancels that name the slot's generation (a stale one refused and counted), member liveness and per-LLID burst results, reservation frame members in a ring of their own, frame verdicts to the monitor, moves, the RTT look-up shared with the timeline's releases |
 
 The software register header is `sw/mo_regs.h`. The documents are in `doc/`:
 the specification, the interface (ports, messages, registers and the outcome
@@ -87,6 +87,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | OFDMA reservation frames at the swap check's smallest spacing and smallest dynamic gap | the guard at the receiver between any two frames | frames of 640 TQ every 649 TQ and a 1,299 TQ gap: smallest receiver gap 42 cycles over 421 gaps (guard 40 cycles), 34 dynamic frames in 41 periods | `ofdma_reservation_spacing` |
 | OFDMA REPORT to GATE beside 9,600-byte downstream frames | 300 cycles plus the rest of the frame in flight | 0 cycles beyond the bound, max 2,390 cycles over 67 REPORTs | `ofdma_fast_grant_loaded` |
 | OFDMA frames whose members all moved, and reservation frames whose only member was deregistered after its GATE left | no missing-burst and no damaged-fixed event | 3 frames every member left and 2 frames of a deregistered only member: missing bursts +0, damaged fixed +0 | `ofdma_cancelled_frame`, `ofdma_reservation_deregistered` |
+| OFDMA reservation group of three whose first sending member is deregistered after its GATE left | the frames judged by the live members, every member's `BURSTS_OK` and `BURSTS_BAD` equal to the model's | LLID 0 deregistered while LLIDs 1 and 2 send: missing +0, damaged fixed +0, LLIDs 1 and 2 `BURSTS_OK` +4 each; LLID 1 deregistered while LLID 2 is silent: missing +2, damaged fixed +2, LLID 2 `BURSTS_BAD` +2, each equal to the model's | `ofdma_reservation_group_deregistered` |
 | OFDMA members' burst results in the per-LLID counters | `BURSTS_OK` and `BURSTS_BAD` of every LLID equal to the model's | `BURSTS_OK` 66 and `BURSTS_BAD` 2 over 8 LLIDs, each LLID equal to the model's | `ofdma_member_counters` |
 | OFDMA corner cases | timestamp wrap, all-zero REPORT, jumbo move with its tag, deregistration with members out, reset in traffic, live swap, rogue burst | each passes with the model's checks | `ofdma_timestamp_wrap_frame`, `ofdma_report_all_bits_zero`, `ofdma_jumbo_move_tag`, `ofdma_deregistration_outstanding`, `ofdma_reset_mid_traffic`, `ofdma_live_reconfiguration`, `ofdma_rogue_burst` |
 | OFDMA enable checks | each bad OFDMA setting refused, a 65,535 TQ frame taken | 6 refused with nothing sent, the 65,535 TQ frame running 265 cycles after its enable | `ofdma_enable_refused` |
@@ -120,7 +121,10 @@ files and 95.4% for the OFDMA build's, every cover point hit but the 10
 known misses of `dv/coverage/known_misses` and the exclusions of
 `dv/coverage/exclusions`, each with its reason, and all 71 of the test
 plan's cover points collected (51 as `MO_COVER` points in the RTL and 20
-as cover records of the unit testbenches).
+as cover records of the unit testbenches). These figures predate the
+reservation ring of the OFDMA allocator, and the coverage run has not been
+repeated on it. Since then `verdict_holds_retire_c` is reached by the
+`burst_monitor_ofdma` unit test and has left the known misses.
 
 `make mutants` runs the 51 deliberate faults of `dv/mutants/mutants.tsv`
 against their unit tests: 47 are killed, two (m003 and m058) are proved
@@ -186,10 +190,6 @@ Features and figures not reached yet, so this version is not released:
   grant bound and one grant in service are bounded at depth 25 with zero
   refill rates. Neither closes, and the split of the timeline proof into
   the walkers' block stream and the placement against it is not written.
-- OFDMA: a reservation frame is judged, and counted per LLID, only by the
-  member that pushed its entry. The group's other members count in no
-  per-LLID counter, and a group whose first sending member was deregistered
-  while the others still send raises no missing or damaged event.
 - OFDMA: some TDMA top-level tests have no OFDMA twin (`malformed_mpcpdus`,
   `two_reports_one_burst`, `drift_alarm`, `restart_poll`,
   `mpcpdu_flood_ds_stall`, the random mixes, the token tests and the
@@ -230,8 +230,19 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
 - The run from X has passed on the TDMA netlist of the current RTL only;
   the OFDMA netlist was last run before the downstream mux fix, when it
   failed on the mux's start and end outputs.
-- 10 cover points are listed in `dv/coverage/known_misses` with their
+- 9 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
+- In the OFDMA build a reservation member whose GATE the builder dropped
+  late stays in the allocator's reservation ring and counts its frame's
+  result, while the OFDMA model leaves a member whose GATE never left out
+  of the frame. No OFDMA top-level test drops a reservation GATE late, so
+  the two have not been compared there.
+- The damage of a running reservation burst (a bad frame in a discovery
+  window or an overlapping start) is still judged by the member that
+  pushed the frame's entry, so a frame whose first sending member was
+  deregistered gives no damaged-fixed pulse for it. The verdict's
+  damaged-fixed pulse that waits a cycle behind such a pulse is reached by
+  no test.
 - The random mix reaches a GATE move on its two committed seeds only; on
   seeds 124 and 125 its move phase places no frame in time.
 
