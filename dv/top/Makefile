@@ -79,7 +79,8 @@ OFDMA_TESTS := \
   ofdma_drift_alarm:232 \
   ofdma_mpcpdu_flood_ds_stall:233 \
   ofdma_two_reports_one_burst:234 \
-  ofdma_malformed_mpcpdus:235
+  ofdma_malformed_mpcpdus:235 \
+  ofdma_reservation_group_deregistered:223
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h
