@@ -1162,6 +1162,57 @@ module tb_ofdma_allocator;
     size_mode = SIZE_MIXED;
   endtask
 
+  // Three trimmed grants with the refund port held. A trimmed grant's refund
+  // goes out with its GATE, so once the first GATE is out the second grant,
+  // placed in a new frame, waits with its GATE until the first refund is
+  // taken. Every refund then arrives in grant order with its own bytes.
+  task automatic refund_held_case();
+    int unsigned first_gates;
+    int unsigned first_trims;
+    int unsigned held_cycles;
+    longint unsigned start;
+    random_config(1'b1);
+    random_rtts();
+    readies(100);
+    refund_ready_percent = 0;
+    cancel_percent = 0;
+    first_gates = gates;
+    first_trims = trims;
+    for (int i = 0; i < 3; i++) begin
+      grant_req_t request;
+      request = '0;
+      request.kind = GRANT_DYNAMIC;
+      request.llid = llid_t'(random_range(MAX_LLIDS - 1));
+      request.epoch = epochs[request.llid];
+      request.tag = tag_t'(random_word());
+      for (int queue = 0; queue < NUM_QUEUES; queue++) request.lengths[queue] = 16'd65_535;
+      request.bitmap = '1;
+      request.total_bytes = bytes_t'(NUM_QUEUES * 65_535);
+      directed.push_back(request);
+    end
+
+    start = cycle;
+    held_cycles = 0;
+    while (held_cycles < 200) begin
+      run(1);
+      if (u_dut.sized_valid && u_dut.fits && u_dut.sized.trimmed && !u_dut.refund_free) begin
+        held_cycles++;
+      end
+      if (cycle - start > PHASE_LIMIT) fail("no trimmed grant waited for the refund port");
+    end
+    if (!refund_valid || refund.bytes != refunds_due[0]) fail("first refund not held");
+    if (gates - first_gates != 1) begin
+      fail($sformatf("%0d GATEs out while the first refund was held, expected 1",
+                     gates - first_gates));
+    end
+    $display("ofdma_allocator: trimmed grant held %0d cycles for the refund port, %0d GATE out",
+             held_cycles, gates - first_gates);
+
+    refund_ready_percent = 100;
+    drain();
+    if (gates - first_gates != 3 || trims - first_trims != 3) fail("trimmed grants lost");
+  endtask
+
   initial begin
     void'($value$plusargs("test_name=%s", name));
     if (name == "") name = "ofdma_allocator";
@@ -1294,6 +1345,8 @@ module tb_ofdma_allocator;
       traffic(300);
       drain();
     end
+
+    refund_held_case();
 
     $display("ofdma_allocator: %0d grants, %0d REGISTER_ACK grants, %0d moves, %0d GATEs, %0d frames",
              grants_sent, acks_sent, moves_taken, gates, frames_total);
