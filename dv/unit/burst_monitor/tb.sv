@@ -281,6 +281,10 @@ module tb_burst_monitor;
   int             count_race_refused;
   int             count_cancel_ram;
   int             count_cancel_read_ahead;
+  int             count_retire_waits;
+  int             count_main_waits;
+  int             count_overlap_after_bad;
+  int             count_clear_waits;
 
   function automatic void clear_schedule();
     entries.delete();
@@ -1166,6 +1170,157 @@ module tb_burst_monitor;
     end
   endfunction
 
+  // A fixed burst on time and a start before its end that falls early in the
+  // next fixed entry's window, after that entry's strobe. The overlap damages
+  // the first burst, and the early entry, which pulses with its own result,
+  // waits a cycle so the two pulses stay apart. With a main entry cancelled
+  // in the same cycle, both fronts are done and the main one waits too,
+  // because the reservation front has the earlier arrival.
+  function automatic void add_overlap_into_early(longint earliest_push, bit with_main);
+    entry_t first;
+    entry_t early;
+    entry_t main_entry;
+    longint start;
+    longint second;
+    longint finish;
+    int shift;
+
+    first = new_entry(GRANT_FIXED, max2(cursor, busy_until + 1) + early_window + rand_range(0, 20));
+    first.epoch = llid_epoch[first.llid];
+    first.outcome = OUT_ON_TIME;
+    start = first.port_arrival;
+    second = start + rand_range(2, 4);
+    finish = second + rand_range(1, 4);
+    shift = rand_range(tolerance + 1, early_window < lead ? early_window : lead);
+    early = new_entry(GRANT_FIXED, second + shift);
+    early.epoch = llid_epoch[early.llid];
+    early.outcome = OUT_EARLY;
+    start_at[start] = 1'b1;
+    start_at[second] = 1'b1;
+    end_at[finish] = 1'b1;
+    end_at[finish+rand_range(2, 6)] = 1'b1;
+    damaged_at[second+2] = 1'b1;
+    busy_until = finish + 12;
+    last_event = max2(last_event, busy_until);
+    count_overlaps++;
+
+    set_push_time(first, earliest_push);
+    push_entry(first);
+    expect_entry_results(first);
+    set_push_time(early, earliest_push);
+    push_entry(early);
+    expect_entry_results(early);
+
+    // The cancel is driven in the cycle of the overlapping start
+    if (with_main) begin
+      main_entry = new_entry(random_main_kind(),
+                             second + max2(lead, early_window) + rand_range(10, 20));
+      main_entry.epoch = llid_epoch[main_entry.llid];
+      main_entry.cancelled = 1'b1;
+      main_entry.drop = chance(50);
+      main_entry.race_drop = main_entry.drop;
+      set_push_time(main_entry, earliest_push);
+      push_entry(main_entry);
+      race_cancel_at[second] = entries.size() - 1;
+      expect_entry_results(main_entry);
+      cursor = main_entry.port_arrival + late_window + 1;
+    end
+    cursor = max2(max2(cursor, early.port_arrival + late_window + 1), busy_until + 1) +
+        rand_range(8, 80);
+    last_event = max2(last_event, cursor);
+  endfunction
+
+  // A fixed burst in a discovery window carries a bad frame, and a discovery
+  // burst starts before the fixed one has ended. The bad frame damages the
+  // fixed burst, and the overlap adds no second pulse.
+  function automatic void add_overlap_after_bad_frame(longint earliest_push);
+    entry_t window;
+    entry_t fixed;
+    longint open_at;
+    longint close_at;
+    longint start;
+    longint bad_frame;
+    longint second;
+    longint finish;
+    longint second_finish;
+
+    open_at = max2(max2(cursor, busy_until + 2), window_free_at + max2(lead, early_window) + 420) +
+        rand_range(0, 10);
+    window = new_entry(GRANT_DISCOVERY, open_at);
+    window.llid = llid_t'(rand32());
+    window.epoch = epoch_t'(rand32());
+    window.length_tq = rand_range(60, 140);
+    close_at = open_at + 5 * window.length_tq;
+    set_push_time(window, max2(earliest_push, window_free_at + 2));
+    push_entry(window);
+    brx_at[open_at-lead] = 1'b1;
+    count_windows++;
+
+    fixed = new_entry(GRANT_FIXED, open_at + early_window + rand_range(0, 20));
+    fixed.epoch = llid_epoch[fixed.llid];
+    fixed.outcome = OUT_ON_TIME;
+    start = fixed.port_arrival;
+    bad_frame = start + rand_range(1, 2);
+    second = bad_frame + rand_range(2, 4);
+    finish = second + rand_range(1, 4);
+    second_finish = finish + rand_range(2, 6);
+    start_at[start] = 1'b1;
+    frame_good_at[bad_frame] = 1'b0;
+    start_at[second] = 1'b1;
+    end_at[finish] = 1'b1;
+    end_at[second_finish] = 1'b1;
+    damaged_at[bad_frame+2] = 1'b1;
+    count_damaged++;
+    count_collisions++;
+    busy_until = second_finish + 6;
+    set_push_time(fixed, earliest_push);
+    push_entry(fixed);
+    expect_entry_results(fixed);
+
+    window_results.push_back('{collision: 1'b1, any_burst: 1'b1, earliest: close_at + 1,
+                             latest: max2(close_at, second_finish + 3 + 9) + 3});
+    window_free_at = window_results[$].latest;
+    cursor = max2(close_at, busy_until + 1) + rand_range(10, 60);
+    last_event = max2(last_event, close_at + 40);
+  endfunction
+
+  function automatic void generate_damage_waits(int count, longint first_push);
+    int first;
+    first  = entries.size();
+    cursor = max2(cycle + 700, busy_until + 1);
+    for (int i = 0; i < count; i++) begin
+      if (i % 3 == 2) begin
+        add_overlap_after_bad_frame(first_push);
+      end else if (tolerance < early_window && tolerance < lead) begin
+        add_overlap_into_early(first_push, i % 3 == 1);
+      end
+    end
+    entries[first].push_at = first_push;
+  endfunction
+
+  // Entries pushed just after a reset, while the cancel words are still being
+  // cleared, each cancelled in the cycle after its push. The cancel write
+  // takes the cancel RAM's port, so the clear waits a cycle. Plain entries
+  // follow in both lists.
+  function automatic void generate_cancel_after_push(longint first_push);
+    cursor = max2(cycle + 700, busy_until + 1);
+    for (int i = 0; i < 6; i++) begin
+      entry_t entry;
+      entry = new_entry(i % 2 == 0 ? random_main_kind() : GRANT_FIXED, cursor + early_window);
+      entry.epoch = llid_epoch[entry.llid];
+      entry.cancelled = 1'b1;
+      entry.drop = i % 4 < 2;
+      entry.push_at = first_push + 2 * i;
+      push_entry(entry);
+      cancel_at[entry.push_at] = entries.size() - 1;
+      expect_entry_results(entry);
+      cursor = entry.port_arrival + late_window + rand_range(8, 40);
+    end
+    busy_until = max2(busy_until, cursor);
+    for (int i = 0; i < 12; i++) add_normal(first_push + 12);
+    last_event = max2(last_event, cursor);
+  endfunction
+
   // Per-cycle driving and checking, in one process
   always @(negedge clk) begin
     drive_inputs();
@@ -1442,6 +1597,18 @@ module tb_burst_monitor;
         u_dut.g_list[RESERVATION].u_list.cancel_write) begin
       count_cancel_ram++;
     end
+    // Damage pulses that hold a retirement, an overlap after a bad frame and
+    // a cancel word clear that waits for a cancel write
+    if (u_dut.chosen_held && u_dut.retire_reservation) count_retire_waits++;
+    if (u_dut.chosen_held && u_dut.front_done[MAIN]) count_main_waits++;
+    if (us_burst_start && !us_burst_end && u_dut.fixed_running_q && u_dut.fixed_flagged_q) begin
+      count_overlap_after_bad++;
+    end
+    if ((u_dut.g_list[MAIN].u_list.dirty_q != '0 && u_dut.g_list[MAIN].u_list.cancel_write) ||
+        (u_dut.g_list[RESERVATION].u_list.dirty_q != '0 &&
+         u_dut.g_list[RESERVATION].u_list.cancel_write)) begin
+      count_clear_waits++;
+    end
     if ((u_dut.g_list[MAIN].u_list.cancel_listed_o && !u_dut.g_list[MAIN].u_list.cancel_write) ||
         (u_dut.g_list[RESERVATION].u_list.cancel_listed_o &&
          !u_dut.g_list[RESERVATION].u_list.cancel_write)) begin
@@ -1590,6 +1757,50 @@ module tb_burst_monitor;
              tolerance, early_window, late_window, lead, cycle);
   endtask
 
+  // Directed cases after the seeds, on the windows of the first and the
+  // third seed, so the seeds' own traffic stays as it was
+  task automatic run_directed(int seed_index);
+    rng_state = SEEDS[seed_index] ^ 64'h0F1E_2D3C_4B5A_6978;
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    start_cycle = cycle + 1;
+    start_tq = START_TQ[seed_index];
+    if (seed_index == 0) begin
+      tolerance = 2;
+      early_window = 12;
+      late_window = 15;
+      lead = 8;
+    end else begin
+      tolerance = 0;
+      early_window = 6;
+      late_window = 24;
+      lead = 3;
+    end
+    cfg = random_cfg();
+    cfg.on_time_tol_cycles = 16'(tolerance);
+    cfg.early_window_cycles = 16'(early_window);
+    cfg.late_window_cycles = 16'(late_window);
+    cfg.brx_lead_cycles = 16'(lead);
+    for (int l = 0; l < int'(TB_LLIDS); l++) begin
+      last_arrival[l] = 0;
+      next_tag[l] = tag_t'(rand32());
+    end
+    stall_left = 0;
+    apply_reset(5);
+
+    // A start overlapping a fixed burst, early for the next fixed entry, and
+    // one after a bad frame in a window
+    generate_damage_waits(12, cycle + 1);
+    wait_done(cycle + 200000);
+
+    // Cancels in the cycle after the push, while the words clear after reset
+    apply_reset(rand_range(1, 6));
+    generate_cancel_after_push(cycle + 1);
+    wait_done(cycle + 200000);
+    $display("directed cases on the windows of seed %0d done at cycle %0d", seed_index, cycle);
+  endtask
+
   initial begin
     cycle = 0;
     start_cycle = 0;
@@ -1616,6 +1827,8 @@ module tb_burst_monitor;
     tight_percent = 20;
     clear_schedule();
     for (int s = 0; s < int'(NUM_SEEDS); s++) run_seed(s);
+    run_directed(0);
+    run_directed(2);
     $display("on time %0d, early %0d, late %0d, missing %0d, rogue %0d, stale %0d", count_on_time,
              count_early, count_late, count_missing, count_rogue, count_stale);
     $display("cancelled %0d silent, %0d dropped, windows %0d, collisions %0d, damaged %0d",
@@ -1631,6 +1844,10 @@ module tb_burst_monitor;
     $display("cancels kept in the cancel RAM %0d, in the read-ahead %0d", count_cancel_ram,
              count_cancel_read_ahead);
     $display("both lists full: %0b", both_full);
+    $display("retirements held for damage %0d, main front held with them %0d",
+             count_retire_waits, count_main_waits);
+    $display("overlaps after a bad frame %0d, cancel word clears held %0d",
+             count_overlap_after_bad, count_clear_waits);
     if (count_on_time == 0 || count_early == 0 || count_late == 0 || count_missing == 0 ||
         count_rogue == 0 || count_stale == 0 || count_cancel_silent == 0 ||
         count_cancel_dropped == 0 || count_windows == 0 || count_collisions == 0 ||
@@ -1638,7 +1855,8 @@ module tb_burst_monitor;
         count_held < int'(NUM_SEEDS) || count_race_refused == 0 || count_race_taken == 0 ||
         count_fixed_damaged == 0 || count_overlaps == 0 || count_both_heads == 0 ||
         count_epoch_held < int'(NUM_SEEDS) || !both_full || count_cancel_ram == 0 ||
-        count_cancel_read_ahead == 0 || count_stale_overlaps == 0) begin
+        count_cancel_read_ahead == 0 || count_stale_overlaps == 0 || count_retire_waits == 0 ||
+        count_main_waits == 0 || count_overlap_after_bad == 0 || count_clear_waits == 0) begin
       fail("a case was never exercised");
     end
     $display("PASS %s", name);
