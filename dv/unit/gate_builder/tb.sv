@@ -134,6 +134,69 @@ module tb_gate_builder;
     end
   end
 
+  // A third build, OFDMA, that takes member GATEs from an allocator in the
+  // directed case at the end. It is idle until then.
+  logic       member_gate_valid;
+  gate_desc_t member_gate;
+  logic       member_gate_ready;
+  logic       member_valid;
+  gate_desc_t member;
+  logic       member_ready;
+  logic       member_ctl_valid;
+  logic       member_ctl_ready;
+  logic       member_ctl_sof;
+  wire_llid_t member_ctl_llid;
+  logic       member_ctl_started;
+
+  mo_gate_builder #(
+      .NUM_LLIDS(NUM_LLIDS),
+      .VARIANT  (VARIANT_OFDMA)
+  ) u_member_dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .now_i                  (now),
+      .cfg_i                  (cfg),
+      .gate_valid_i           (member_gate_valid),
+      .gate_ready_o           (member_gate_ready),
+      .gate_i                 (member_gate),
+      .gate_waiting_i         (1'b0),
+      .member_valid_i         (member_valid),
+      .member_ready_o         (member_ready),
+      .member_i               (member),
+      .member_waiting_i       (1'b0),
+      .register_valid_i       (1'b0),
+      .register_ready_o       (),
+      .register_i             ('0),
+      .register_sent_o        (),
+      .disc_random_range_i    (random_range),
+      .active_i               (active),
+      .epoch_i                (epoch),
+      .move_valid_o           (),
+      .move_ready_i           (1'b1),
+      .move_o                 (),
+      .move_pending_o         (),
+      .cancel_valid_o         (),
+      .cancel_o               (),
+      .cancel_refused_i       (1'b0),
+      .member_cancel_valid_o  (),
+      .member_cancel_refused_i(1'b0),
+      .ctl_valid_o            (member_ctl_valid),
+      .ctl_ready_i            (member_ctl_ready),
+      .ctl_data_o             (),
+      .ctl_sof_o              (member_ctl_sof),
+      .ctl_eof_o              (),
+      .ctl_llid_o             (member_ctl_llid),
+      .ctl_wait_fill_o        (),
+      .ctl_wait_target_o      (),
+      .ctl_started_i          (member_ctl_started),
+      .ctl_refused_i          (1'b0),
+      .stat_valid_o           (),
+      .stat_o                 (),
+      .gate_move_o            (),
+      .fixed_gate_drop_o      (),
+      .late_gate_drop_o       ()
+  );
+
   // Failure reporting
   function automatic void fail(string reason);
     dump_model();
@@ -1719,6 +1782,66 @@ module tb_gate_builder;
     wait_idle(5000);
   endtask
 
+  // The timeline and the allocator push into one queue in the same cycle.
+  // The timeline's GATE goes in, the member waits a cycle, and the two GATEs
+  // leave in that order. A mux model takes each first beat and starts the
+  // frame two cycles later.
+  task automatic test_member_waits(grant_kind_e kind);
+    item_t from_timeline;
+    item_t from_allocator;
+    wire_llid_t sent[$];
+    int started_at;
+    bit waiting;
+    from_timeline = new_gate(kind, 2000);
+    from_allocator = new_gate(kind, 2000);
+    while (from_allocator.desc.llid == from_timeline.desc.llid) begin
+      from_allocator = new_gate(kind, 2000);
+    end
+
+    @(negedge clk);
+    member_gate_valid = 1'b1;
+    member_gate = from_timeline.desc;
+    member_valid = 1'b1;
+    member = from_allocator.desc;
+    #1;
+    if (!member_gate_ready || member_ready) begin
+      fail($sformatf("%s: timeline ready %b and member ready %b in the shared cycle", kind.name(),
+                     member_gate_ready, member_ready));
+    end
+    @(negedge clk);
+    member_gate_valid = 1'b0;
+    #1;
+    if (!member_ready) fail($sformatf("%s: member not taken in the next cycle", kind.name()));
+    @(negedge clk);
+    member_valid = 1'b0;
+
+    waiting = 1'b0;
+    started_at = -1;
+    for (int c = 0; c < 200; c++) begin
+      member_ctl_started = waiting && c == started_at;
+      member_ctl_ready = !waiting || member_ctl_started;
+      #1;
+      if (member_ctl_valid && member_ctl_sof && member_ctl_ready) begin
+        sent.push_back(member_ctl_llid);
+        waiting = 1'b1;
+        started_at = c + 2;
+      end else if (member_ctl_started) begin
+        waiting = 1'b0;
+      end
+      @(negedge clk);
+    end
+    member_ctl_started = 1'b0;
+    member_ctl_ready = 1'b0;
+    if (sent.size() != 2 || sent[0] != wire_llid_t'(from_timeline.desc.llid) ||
+        sent[1] != wire_llid_t'(from_allocator.desc.llid)) begin
+      fail($sformatf("%s: GATEs to LLIDs %p, expected %0d then %0d", kind.name(), sent,
+                     from_timeline.desc.llid, from_allocator.desc.llid));
+    end
+    #1;
+    if (member_ctl_valid) fail($sformatf("%s: a GATE still offered", kind.name()));
+    $display("member %s GATE waited a cycle for the timeline's and left after it", kind.name());
+  endtask
+
   task automatic run_seed(int seed_index);
     rng_state = SEEDS[seed_index];
     // Time is loaded while the block is in reset
@@ -1805,9 +1928,17 @@ module tb_gate_builder;
     ctl_started = 1'b0;
     ctl_refused = 1'b0;
     refuse_left = 0;
+    member_gate_valid = 1'b0;
+    member_gate = '0;
+    member_valid = 1'b0;
+    member = '0;
+    member_ctl_ready = 1'b0;
+    member_ctl_started = 1'b0;
     for (int s = 0; s < 3; s++) begin
       run_seed(s);
     end
+    test_member_waits(GRANT_DYNAMIC);
+    test_member_waits(GRANT_POLL);
     if (moves_seen == 0 || fixed_drops_seen == 0 || late_drops_seen == 0 || register_frames == 0 ||
         refusals_seen == 0 || moves_refused == 0) begin
       fail("random traffic missed a case");
