@@ -864,6 +864,10 @@ module mo_registers
           end
         end
         SCHED_CHECKING: begin
+          // The table walk takes at least 260 cycles and the derive at most
+          // 257, so the derive terms never hold the enable back. We keep
+          // them because the margin is 3 cycles and depends on the table
+          // size, and reservations_ok_q needs the settled derive.
           if (check_request_q && active_check_done_i && derive_done && derive_settled_q &&
               !checked_change) begin
             if (active_check_pass_i && settings_ok && reservations_ok_q) begin
@@ -994,7 +998,8 @@ module mo_registers
   `MO_COVER(swap_held_c, swap_wait_q)
   `MO_COVER(enable_refused_c, enable_refused)
   `MO_COVER(check_restarted_c, sched_state_q == SCHED_CHECKING && checked_change)
-  `MO_COVER(derive_last_c, sched_state_q == SCHED_CHECKING && active_check_done_i && !derive_done)
+  // The derive finishes before the table walk (formal/registers_derive.sby)
+  `MO_ASSERT(derive_first_a, sched_state_q == SCHED_CHECKING && active_check_done_i |-> derive_done)
   `MO_COVER(reservations_refused_c, enable_refused && !reservations_ok_q)
   `MO_COVER(enable_cleared_in_check_c, sched_state_q == SCHED_CHECKING && !cfg_d.sched_enable)
   `MO_COVER(read_write_same_register_c, read_valid && write_valid && read_addr == write_addr)
