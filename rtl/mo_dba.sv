@@ -948,7 +948,8 @@ module mo_dba
             granted && decide_request.kind == GRANT_DYNAMIC && !size_sufficient)
   `MO_COVER(pool_drawn_c, pool_update && pool_take != '0)
   `MO_COVER(pool_saturated_c, pool_update && pool == '1)
-  `MO_COVER(pool_cleared_c, cycle_boundary_i && pool != '0)
+  // An operation sizing in a boundary cycle finds the pool empty
+  `MO_ASSERT(pool_empty_at_boundary_a, cycle_boundary_i |-> pool == '0)
   `MO_COVER(fixed_not_polled_c, decide_valid_q && refill_op_q.kind == OP_SWEEP && fixed_held)
 
   // Every active LLID is refilled within 2^21 TQ of running time, so the

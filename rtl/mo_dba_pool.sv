@@ -42,4 +42,6 @@ module mo_dba_pool
 
   `MO_ASSERT(take_within_pool_a, update_i && !clear_i |-> 32'(take_i) <= 32'(pool_q))
 
+  `MO_COVER(pool_cleared_c, clear_i && pool_q != '0)
+
 endmodule
