@@ -278,6 +278,10 @@ module tb_burst_monitor;
   int             count_epoch_held;
   int             count_full_lists;
   bit             both_full;
+  bit             completion_always_ready;
+  int             read_watch_position;
+  int             read_cancel_position;
+  bit             no_retirement_at     [longint];
   int             count_race_refused;
   int             count_cancel_ram;
   int             count_cancel_read_ahead;
@@ -296,6 +300,7 @@ module tb_burst_monitor;
     brx_at.delete();
     rogue_at.delete();
     damaged_at.delete();
+    no_retirement_at.delete();
     foreach (completions[l]) completions[l].delete();
     foreach (records[l]) records[l].delete();
     window_results.delete();
@@ -1200,6 +1205,9 @@ module tb_burst_monitor;
     end_at[finish] = 1'b1;
     end_at[finish+rand_range(2, 6)] = 1'b1;
     damaged_at[second+2] = 1'b1;
+    // Nothing retires in the cycle the early entry is held, so no
+    // retirement event follows it
+    no_retirement_at[second+2] = 1'b1;
     busy_until = finish + 12;
     last_event = max2(last_event, busy_until);
     count_overlaps++;
@@ -1321,6 +1329,38 @@ module tb_burst_monitor;
     last_event = max2(last_event, cursor);
   endfunction
 
+  // Four main entries fill the slots, so two more wait in the list RAM.
+  // The first of them is cancelled there, and the second is cancelled in the
+  // cycle after the first is read ahead, so the clear of the first one's
+  // cancel word waits a cycle. When the list is filled past its depth later,
+  // the entry that takes that word again must not come out cancelled.
+  function automatic void generate_cancel_after_read(longint first_push);
+    int first;
+    first  = entries.size();
+    cursor = max2(cycle + 700, busy_until + 1);
+    for (int i = 0; i < int'(TB_SLOTS) + 2; i++) begin
+      entry_t entry;
+      entry = new_entry(random_main_kind(), cursor);
+      entry.epoch = llid_epoch[entry.llid];
+      entry.push_at = first_push + 2 * i + (i < int'(TB_SLOTS) ? 0 : 30);
+      if (i >= int'(TB_SLOTS)) begin
+        entry.cancelled = 1'b1;
+        entry.drop = i == int'(TB_SLOTS) ? 1'b1 : chance(50);
+        entry.race_drop = entry.drop;
+      end
+      push_entry(entry);
+      if (i == int'(TB_SLOTS)) begin
+        cancel_at[entry.push_at] = entries.size() - 1;
+        read_watch_position = entries.size() - 1;
+      end else if (i > int'(TB_SLOTS)) begin
+        read_cancel_position = entries.size() - 1;
+      end
+      expect_entry_results(entry);
+      cursor += early_window + late_window + rand_range(20, 40);
+    end
+    last_event = max2(last_event, cursor);
+  endfunction
+
   // Per-cycle driving and checking, in one process
   always @(negedge clk) begin
     drive_inputs();
@@ -1415,6 +1455,7 @@ module tb_burst_monitor;
     if (cycle >= hold_from && cycle < hold_until) begin
       completion_ready = 1'b0;
     end
+    if (completion_always_ready) completion_ready = 1'b1;
   endfunction
 
   function automatic void check_quiet();
@@ -1516,6 +1557,13 @@ module tb_burst_monitor;
       record_damaged = record.damaged;
     end
 
+    if (no_retirement_at.exists(cycle)) begin
+      if (stat_valid || stale_burst || missing_burst || early_late_burst) begin
+        fail($sformatf("cycle %0d: an entry retired while a held one waited", cycle));
+      end
+      no_retirement_at.delete(cycle);
+    end
+
     // Damaged fixed bursts, from a burst or from a result, never both at once
     expected = damaged_at.exists(cycle) || record_damaged;
     if (damaged_fixed !== expected) begin
@@ -1591,6 +1639,13 @@ module tb_burst_monitor;
       end
     end
     if (u_dut.window_retire) retires[MAIN]++;
+
+    // The cancel that waits for a read ahead goes out in the next cycle
+    if (read_watch_position >= 0 && u_dut.g_list[MAIN].u_list.read &&
+        u_dut.g_list[MAIN].u_list.read_ptr_q == entries[read_watch_position].index[7:0]) begin
+      race_cancel_at[cycle+1] = read_cancel_position;
+      read_watch_position = -1;
+    end
 
     // Where the monitor kept the cancels of entries not landed yet
     if (u_dut.g_list[MAIN].u_list.cancel_write ||
@@ -1790,20 +1845,35 @@ module tb_burst_monitor;
     apply_reset(5);
 
     // A start overlapping a fixed burst, early for the next fixed entry, and
-    // one after a bad frame in a window
+    // one after a bad frame in a window. The DBA side stays ready, so every
+    // earlier entry has retired when the early one is held.
+    completion_always_ready = 1'b1;
     generate_damage_waits(12, cycle + 1);
     wait_done(cycle + 200000);
+    completion_always_ready = 1'b0;
 
-    // Cancels in the cycle after the push, while the words clear after reset
+    // Cancels in the cycle after the push, while the words clear after reset,
+    // and in the cycle after a read ahead, then both lists filled past their
+    // depth, so every cancel word cleared late is used again
     apply_reset(rand_range(1, 6));
     generate_cancel_after_push(cycle + 1);
     wait_done(cycle + 200000);
+    generate_cancel_after_read(cycle + 1);
+    wait_done(cycle + 200000);
+    if (read_watch_position >= 0) fail("the cancelled entry in the list RAM was never read");
+    exact_ready = 1'b1;
+    generate_full_list(cycle + 2);
+    wait_done(cycle + 200000);
+    exact_ready = 1'b0;
     $display("directed cases on the windows of seed %0d done at cycle %0d", seed_index, cycle);
   endtask
 
   initial begin
     cycle = 0;
     start_cycle = 0;
+    completion_always_ready = 1'b0;
+    read_watch_position = -1;
+    read_cancel_position = -1;
     start_tq = START_TQ[0];
     now = time_at(0);
     cfg = '0;
