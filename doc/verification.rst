@@ -181,7 +181,9 @@ Unit tests
        refused, fixed GATEs made late by a downstream frame dropped and
        counted, never moved, and in the OFDMA build every cancel of a
        dynamic, poll or REGISTER_ACK GATE sent to the allocator and its
-       answer taken from there
+       answer taken from there, and a member GATE and a timeline GATE for
+       one queue in one cycle, where the member waits a cycle and leaves
+       second
    * - ``burst_monitor``
      - fixed and other entries interleaved on both lists against the
        testbench's model, on time, early, late, missing, rogue and stale
@@ -192,8 +194,13 @@ Unit tests
        stale entries, discovery windows with reservations inside,
        collisions, damaged fixed bursts from results, bad frames and
        overlaps, strobes of both lists to the cycle, completions in the
-       order of each list, both lists full, and entries of a new epoch held
-       until the epoch change has reached the monitor
+       order of each list, both lists full, entries of a new epoch held
+       until the epoch change has reached the monitor, an overlap that is
+       early for the next fixed entry, which waits a cycle for the overlap's
+       pulse (with a main front that waits with it), an overlap after a bad
+       frame that adds no second pulse, and cancels in the cycle after the
+       push while the cancel words are cleared after reset and in the cycle
+       after a read ahead, with both lists then filled past their depth
    * - ``registers``
      - AXI4-Lite handshakes with address and data in either order, reset
        values, read and write of one register in one cycle, write-one-to-
@@ -268,8 +275,9 @@ Unit tests
        in the completion's own cycle, passed-through completions, 256 frame
        records and 512 members in use with allocation stalled for 400
        cycles, random backpressure on every output, resets in mid-traffic,
-       the rate (at least 0.45 grants a cycle with 1-block grants) and the
-       grant-to-GATE latency
+       the rate (at least 0.45 grants a cycle with 1-block grants), the
+       grant-to-GATE latency, and three trimmed grants with the refund port
+       held, where only the first GATE leaves until its refund is taken
    * - ``timeline_ofdma``
      - the timeline in the OFDMA build: 4,000 frame requests with random
        lengths, leads and moves, placed from now or at the tail, each
@@ -1287,6 +1295,10 @@ them into free inputs, which covers every value they could take. The running
 timeline check reaches the walkers' start and bank swaps but no fixed
 burst, pass or trim, and the DBA check reaches the grants that leave in
 steps 23 and 24, so those events are checked in the Verilator runs only.
+
+``registers_derive``, added after that run, proves by k-induction at depth 4
+that the walk over the active tables is never done before the derived
+values of the scheduler enable (``derive_first_a``). It took 3 s on its own.
 
 CI targets
 ==========

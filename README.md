@@ -105,7 +105,10 @@ refill rates of zero and narrowed widths. A wrapper that adds the rates to
 the bound did not finish step 23, the first at which a grant can leave,
 within 25 minutes, so it is not in the run. In the `.ci/run` of this
 version the four proofs took 241 s, 108 s, 188 s and 2 s, running side by
-side. `formal/README.rst` has the limits and what each run leaves out.
+side. A fifth proof, added since, shows by k-induction at depth 4 that the
+table walk of the scheduler enable is never done before the derived values
+are, so the enable never waits for them (3 s on its own).
+`formal/README.rst` has the limits and what each run leaves out.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -120,7 +123,14 @@ files and 95.4% for the OFDMA build's, every cover point hit but the 10
 known misses of `dv/coverage/known_misses` and the exclusions of
 `dv/coverage/exclusions`, each with its reason, and all 71 of the test
 plan's cover points collected (51 as `MO_COVER` points in the RTL and 20
-as cover records of the unit testbenches).
+as cover records of the unit testbenches). Since that run, six of its
+known misses are reached by directed cases in the unit tests of the burst
+monitor, the OFDMA allocator and the GATE builder. Two were shown
+unreachable and are now assertions: the DBA's pool as an operation reads it
+in a boundary cycle is always empty, and the derive of the scheduler enable
+always finishes before the table walk. The DBA point now counts the pool
+register itself at a boundary, which two `dba_cases` cases reach. No full
+coverage run has been made since.
 
 `make mutants` runs the 51 deliberate faults of `dv/mutants/mutants.tsv`
 against their unit tests: 47 are killed, two (m003 and m058) are proved
@@ -230,7 +240,7 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
 - The run from X has passed on the TDMA netlist of the current RTL only;
   the OFDMA netlist was last run before the downstream mux fix, when it
   failed on the mux's start and end outputs.
-- 10 cover points are listed in `dv/coverage/known_misses` with their
+- 2 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
 - The random mix reaches a GATE move on its two committed seeds only; on
   seeds 124 and 125 its move phase places no frame in time.
