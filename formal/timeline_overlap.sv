@@ -15,6 +15,8 @@ module mo_timeline_overlap
   input  logic            [NUM_LLIDS-1:0]               active_i,
   input  calendar_entry_t [          1:0][CAL_USED-1:0] cal_entries_i,
   input  cal_count_t      [          1:0]               cal_counts_i,
+  // block starts left free: any hint must keep the placements clear
+  input  cal_starts_t     [          1:0]               cal_block_starts_i,
   input  logic                                          cal_active_bank_i,
   input  logic                                          grant_valid_i,
   output logic                                          grant_ready_o,
@@ -199,6 +201,7 @@ module mo_timeline_overlap
     .epoch_i             ('0),
     .cal_banks_i         (cal_banks),
     .cal_counts_i        (cal_counts),
+    .cal_block_starts_i  (cal_block_starts_i),
     .cal_active_bank_i   (cal_active_bank),
     .cal_release_bank_o  (cal_release_bank),
     .grant_valid_i       (grant_valid_i),

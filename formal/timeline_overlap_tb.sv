@@ -47,6 +47,7 @@ module mo_timeline_overlap_tb #(
   logic            [NUM_LLIDS-1:0]               active;
   calendar_entry_t [          1:0][CAL_USED-1:0] cal_entries;
   cal_count_t      [          1:0]               cal_counts;
+  cal_starts_t     [          1:0]               cal_block_starts;
   logic                                          cal_active_bank;
 
   mo_timeline_overlap #(
@@ -62,6 +63,7 @@ module mo_timeline_overlap_tb #(
     .active_i         (active),
     .cal_entries_i    (cal_entries),
     .cal_counts_i     (cal_counts),
+    .cal_block_starts_i(cal_block_starts),
     .cal_active_bank_i(cal_active_bank),
     .grant_valid_i    (grant_valid),
     .grant_ready_o    (grant_ready),
@@ -259,6 +261,11 @@ module mo_timeline_overlap_tb #(
     end else begin
       span_cycle <= span_cycle + 1;
     end
+  end
+
+  // Block starts drawn afresh every cycle, as the proof leaves them free
+  always_ff @(posedge clk) begin
+    cal_block_starts <= {$urandom(), $urandom()};
   end
 
   // Requests, each held until taken

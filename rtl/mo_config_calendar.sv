@@ -29,9 +29,10 @@ module mo_config_calendar
   input  logic                              active_check_restart_i,
   output logic                              active_check_done_o,
   output logic                              active_check_pass_o,
-  // banks for the timeline
+  // banks for the timeline, with the block starts their last check found
   output calendar_bank_t  [            1:0] banks_o,
   output cal_count_t      [            1:0] counts_o,
+  output cal_starts_t     [            1:0] block_starts_o,
   // DBA count, with the latency and bank of the table look-up
   input  logic                              dba_req_i,
   input  llid_t                             dba_llid_i,
@@ -131,19 +132,46 @@ module mo_config_calendar
   assign banks_o      = bank_q;
   assign counts_o     = count_q;
 
+  // Block starts
+  // A bank is checked before every swap that makes it active and again at
+  // every enable, and software writes only the shadow bank, so the starts
+  // of the active bank always belong to its entries. The placement walker
+  // takes them when it takes the bank.
+  cal_starts_t [NUM_BANKS-1:0] block_starts_q;
+  cal_starts_t                 swap_check_starts;
+  cal_starts_t                 active_check_starts;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_starts_q <= '1;
+    end else if (copy_i) begin
+      block_starts_q[shadow] <= block_starts_q[active_i];
+    end else begin
+      if (swap_check_done_o && swap_check_pass_o) begin
+        block_starts_q[shadow] <= swap_check_starts;
+      end
+      if (active_check_done_o && active_check_pass_o) begin
+        block_starts_q[active_i] <= active_check_starts;
+      end
+    end
+  end
+
+  assign block_starts_o = block_starts_q;
+
   // Check walks
   mo_config_calendar_check #(
     .VARIANT(VARIANT)
   ) u_swap_check (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .run_i       (swap_check_run_i),
-    .restart_i   (1'b0),
-    .cfg_i       (cfg_i),
-    .count_rule_i(cfg_i.sched_enable),
-    .bank_i      (bank_q[shadow]),
-    .done_o      (swap_check_done_o),
-    .pass_o      (swap_check_pass_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .run_i         (swap_check_run_i),
+    .restart_i     (1'b0),
+    .cfg_i         (cfg_i),
+    .count_rule_i  (cfg_i.sched_enable),
+    .bank_i        (bank_q[shadow]),
+    .done_o        (swap_check_done_o),
+    .pass_o        (swap_check_pass_o),
+    .block_starts_o(swap_check_starts)
   );
 
   // The enable applies the reservation-count rule itself, with the release
@@ -151,15 +179,16 @@ module mo_config_calendar
   mo_config_calendar_check #(
     .VARIANT(VARIANT)
   ) u_active_check (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .run_i       (active_check_run_i),
-    .restart_i   (active_check_restart_i),
-    .cfg_i       (cfg_i),
-    .count_rule_i(1'b0),
-    .bank_i      (bank_q[active_i]),
-    .done_o      (active_check_done_o),
-    .pass_o      (active_check_pass_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .run_i         (active_check_run_i),
+    .restart_i     (active_check_restart_i),
+    .cfg_i         (cfg_i),
+    .count_rule_i  (1'b0),
+    .bank_i        (bank_q[active_i]),
+    .done_o        (active_check_done_o),
+    .pass_o        (active_check_pass_o),
+    .block_starts_o(active_check_starts)
   );
 
   // DBA count: match, group counts, sum, output

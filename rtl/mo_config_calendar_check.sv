@@ -20,7 +20,10 @@ module mo_config_calendar_check
   input  calendar_bank_t bank_i,
   // result, valid while done_o is set
   output logic           done_o,
-  output logic           pass_o
+  output logic           pass_o,
+  // entries that begin a block of the placement walker, and every entry past
+  // the last valid one
+  output cal_starts_t    block_starts_o
 );
 
   `include "mo_assert.svh"
@@ -50,7 +53,7 @@ module mo_config_calendar_check
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(CAL_ENTRIES + 2);
   localparam int unsigned MAX_RESERVATIONS = EXP_DEPTH / 2;
   localparam int unsigned MAX_GROUP_BLOCKS = NUM_BLOCKS;
-  localparam int unsigned GAP_ROUNDING_TQ = (VARIANT == VARIANT_OFDMA) ? 3 : 2;
+  localparam int unsigned FRAME_ROUNDING_TQ = (VARIANT == VARIANT_OFDMA) ? 1 : 0;
 
   `MO_STATIC_ASSERT(
     AIR_TQ_W < LENGTH_W && OVERHEAD_W < LENGTH_W && FRAME_TQ_W < LENGTH_W && CAL_PHASE_W + PERIOD_FRAC_W < 32,
@@ -134,6 +137,7 @@ module mo_config_calendar_check
   logic            [ GROUP_BLOCKS_W-1:0] group_blocks_q;
   logic            [ GROUP_BLOCKS_W-1:0] group_blocks;
   logic                                  gap_found_q;
+  logic            [    CAL_ENTRIES-1:0] block_starts_q;
   logic                                  refused_q;
   logic                                  step_refuse;
   logic                                  step_gap;
@@ -279,15 +283,15 @@ module mo_config_calendar_check
     h_blocks_q      <= g_blocks_q;
   end
 
-  // A gap holds a minimum grant when it is at least that grant's burst, two
-  // guard times and 2 TQ of rounding. In the OFDMA build the minimum grant is
-  // a dynamic frame, whose tail takes 1 TQ more than the frame for the
-  // rounding of its members' start times, so the gap needs that TQ as well.
+  // Gap that holds a minimum grant, the rule the placement walker joins by.
+  // In the OFDMA build the minimum grant is a dynamic frame, whose tail takes
+  // 1 TQ more than the frame for the rounding of its members' start times.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gap_need_q <= '0;
     end else if (f_q.active && f_q.kind == KIND_MIN_GRANT) begin
-      gap_need_q <= f_length_q + LENGTH_W'({guard_q, 1'b0}) + LENGTH_W'(GAP_ROUNDING_TQ);
+      gap_need_q <=
+        LENGTH_W'(min_grant_gap_tq(tq_t'(f_length_q) + tq_t'(FRAME_ROUNDING_TQ), guard_q));
     end
   end
 
@@ -330,6 +334,7 @@ module mo_config_calendar_check
       last_gap_point_q   <= '0;
       group_blocks_q     <= '0;
       gap_found_q        <= 1'b0;
+      block_starts_q     <= '1;
       refused_q          <= 1'b0;
       wrap_valid_q       <= 1'b0;
       wrap_point_q       <= '0;
@@ -340,6 +345,7 @@ module mo_config_calendar_check
       seen_valid_q   <= 1'b0;
       count_q        <= '0;
       gap_found_q    <= 1'b0;
+      block_starts_q <= '1;
       refused_q      <= 1'b0;
       wrap_valid_q   <= 1'b0;
       finished_q     <= 1'b0;
@@ -354,9 +360,10 @@ module mo_config_calendar_check
         if (!h_q.valid) begin
           seen_invalid_q <= 1'b1;
         end else begin
-          seen_valid_q   <= 1'b1;
-          count_q        <= count_q + 1'b1;
-          group_blocks_q <= group_blocks;
+          seen_valid_q                          <= 1'b1;
+          count_q                               <= count_q + 1'b1;
+          block_starts_q[CAL_INDEX_W'(count_q)] <= !seen_valid_q || step_gap;
+          group_blocks_q                        <= group_blocks;
           if (!seen_valid_q) begin
             first_phase_q <= h_q.phase;
           end
@@ -394,6 +401,7 @@ module mo_config_calendar_check
 
   assign done_o = !start && finished_q;
   assign pass_o = !refused_q;
+  assign block_starts_o = block_starts_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i, issue_entry.llid};

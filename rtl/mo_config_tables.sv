@@ -42,6 +42,7 @@ module mo_config_tables
   // calendar for the timeline and registration
   output calendar_bank_t [  1:0] cal_banks_o,
   output cal_count_t     [  1:0] cal_counts_o,
+  output cal_starts_t    [  1:0] cal_block_starts_o,
   output logic                   cal_active_bank_o,
   input  logic                   cal_release_bank_i,
   input  llid_t                  cal_lookup_llid_i,
@@ -328,6 +329,7 @@ module mo_config_tables
     .active_check_pass_o   (cal_active_pass),
     .banks_o               (cal_banks_o),
     .counts_o              (cal_counts_o),
+    .block_starts_o        (cal_block_starts_o),
     .dba_req_i             (dba_req_i),
     .dba_llid_i            (dba_llid_i),
     .dba_count_o           (dba_cal_count_o),

@@ -1,18 +1,13 @@
 // Placement walker of the fixed-grant calendar. It steps through the
-// reservations in time order, one a cycle, from the period it was started at,
-// and merges reservations closer than a minimum grant into blocks. The next
-// block that the tail has not passed is presented to the placement stage, and
-// when no block is ready the walker presents how far it has looked (the
-// frontier). Periods behind the tail are skipped one or four a cycle, and
-// entries of the period under the tail are passed over in one jump. Once a
-// block has been read in full, its last entry is recorded for the bank, and a
-// later read of the block goes from its first entry straight to its last. The
-// walker reads a
-// whole period and closes its last block at the period's end, but starts the
-// next period only once the later of the tail and now + release_lead_tq has
-// reached the current one. It takes the active bank whenever it starts a
-// period, and records the number of the period at which the bank changed for
-// the release walker. In the OFDMA build every reservation is a frame.
+// reservations in time order, one a cycle, and merges reservations whose gap
+// cannot hold a minimum grant into blocks. The next block the tail has not
+// passed goes to the placement stage, or else the frontier, how far the
+// walker has looked. Periods behind the tail are skipped one or four a cycle,
+// entries behind it are passed over in one jump, and a block is read from its
+// first entry straight to its last with the block ends the calendar check
+// found. The next period, which takes the active bank, is started only once
+// the later of the tail and now + release_lead_tq has reached the current
+// one. In the OFDMA build every reservation is a frame.
 module mo_timeline_place_walker
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -32,6 +27,7 @@ module mo_timeline_place_walker
   // calendar
   input  calendar_bank_t [                1:0] cal_banks_i,
   input  cal_count_t     [                1:0] cal_counts_i,
+  input  cal_starts_t    [                1:0] cal_block_starts_i,
   input  logic                                 cal_active_bank_i,
   // timeline state
   input  time_t                                tail_i,
@@ -71,12 +67,9 @@ module mo_timeline_place_walker
 
   // A forced item joins the open block whatever its start
   typedef struct packed {
-    logic                   marker;
-    logic                   period_end;
-    logic                   forced;
-    logic                   bank;
-    logic [CAL_INDEX_W-1:0] index;
-    time_t                  arrival;
+    logic  marker;
+    logic  forced;
+    time_t arrival;
   } item_tag_t;
 
   typedef struct packed {
@@ -327,11 +320,8 @@ module mo_timeline_place_walker
   item_tag_t                length_tag;
 
   always_comb begin
-    emit_tag.marker     = !emit_entry;
-    emit_tag.period_end = emit_end;
-    emit_tag.forced     = force_q && emit_entry;
-    emit_tag.bank       = bank_q;
-    emit_tag.index      = index_q[CAL_INDEX_W-1:0];
+    emit_tag.marker = !emit_entry;
+    emit_tag.forced = force_q && emit_entry;
     if (skip_far) begin
       emit_tag.arrival = far_cycle_q;
     end else if (step_skip) begin
@@ -359,19 +349,19 @@ module mo_timeline_place_walker
 
   // Reservation extent
   // A reservation occupies A* - 2 to A* + L + 2 cycles. The next reservation
-  // joins its block when it starts before the end plus a minimum grant, two
-  // guard times and 2 TQ. An OFDMA reservation is a whole frame, whose members
-  // arrive within two cycles of A* like a TDMA fixed burst.
-  tq_t guard_q;
-  tq_t merge_span_q;
-  tq_t frame_span_q;
-  tq_t item_length;
-  logic item_valid_q;
-  logic item_marker_q;
-  logic item_end_q;
-  logic item_forced_q;
-  logic item_bank_q;
-  logic [CAL_INDEX_W-1:0] item_index_q;
+  // joins its block unless its A* leaves a gap that holds a minimum grant
+  // (min_grant_gap_tq), the rule the swap check counts gaps by. The limit is
+  // compared with the next start, 2 cycles ahead of its A*, so it is 2 cycles
+  // short of A* + L + gap. An OFDMA reservation is a whole frame, whose
+  // members arrive within two cycles of A* like a TDMA fixed burst, and its
+  // minimum grant is a dynamic frame of one frame plus 1 TQ.
+  tq_t   guard_q;
+  tq_t   merge_span_q;
+  tq_t   frame_span_q;
+  tq_t   item_length;
+  logic  item_valid_q;
+  logic  item_marker_q;
+  logic  item_forced_q;
   time_t item_start_q;
   time_t item_finish_q;
   time_t item_limit_q;
@@ -387,7 +377,7 @@ module mo_timeline_place_walker
       in_flight_q  <= '0;
     end else begin
       guard_q      <= TQ_W'(cfg_i.guard_tq);
-      merge_span_q <= TQ_W'(min_length_tq_i) + (guard_q << 1) + 2;
+      merge_span_q <= min_grant_gap_tq(TQ_W'(min_length_tq_i) + TQ_W'(OFDMA), cfg_i.guard_tq);
       frame_span_q <= TQ_W'(frame_length_tq_i);
       item_valid_q <= length_valid && run_i && !start_i;
       if (!run_i || start_i) begin
@@ -402,17 +392,16 @@ module mo_timeline_place_walker
 
   always_ff @(posedge clk_i) begin
     item_marker_q <= length_tag.marker;
-    item_end_q    <= length_tag.period_end;
     item_forced_q <= length_tag.forced;
-    item_bank_q   <= length_tag.bank;
-    item_index_q  <= length_tag.index;
     if (length_tag.marker) begin
       item_start_q <= length_tag.arrival;
     end else begin
       item_start_q <= time_sub(length_tag.arrival, TWO_CYCLES);
     end
     item_finish_q <= time_add(length_tag.arrival, '{tq: item_length + guard_q, phase: 3'd2});
-    item_limit_q  <= time_add(length_tag.arrival, '{tq: item_length + merge_span_q, phase: 3'd2});
+    item_limit_q <= time_add(
+      length_tag.arrival, '{tq: item_length + merge_span_q - 1, phase: 3'd3}
+    );
   end
 
   // Block former and the queue of closed blocks
@@ -470,63 +459,32 @@ module mo_timeline_place_walker
     end
   end
 
-  // Learned block ends
-  // A block read entry by entry in one period, and closed by the next entry
-  // or by the period's end, runs from its first to its last entry in every
-  // period of that bank, because a block never crosses a period's end. The
-  // record of a bank is cleared whenever the walker takes it anew after a
-  // swap, since software may have rewritten it while it was the shadow bank.
-  logic [CAL_INDEX_W-1:0]                                   open_first_q;
-  logic [CAL_INDEX_W-1:0]                                   open_last_q;
-  logic                                                     open_bank_q;
-  logic                                                     open_clean_q;
-  logic [            1:0][CAL_ENTRIES-1:0]                  known_q;
-  logic [            1:0][CAL_ENTRIES-1:0][CAL_INDEX_W-1:0] last_of_q;
-  logic                                                     follows;
-  logic                                                     learn;
+  // Block ends
+  // Whenever the walker takes a bank, at the start and at a bank change, it
+  // loads the bank's block ends from the block starts that the bank's last
+  // check found. A block under the tail is therefore read from its first
+  // entry straight to its last from the first period of a bank on. The check
+  // splits blocks by the walker's gap rule within one period, so for every
+  // calendar it accepts its blocks are the walker's.
+  logic [CAL_ENTRIES-1:0][CAL_INDEX_W-1:0] last_of_q;
+  logic [CAL_ENTRIES-1:0][CAL_INDEX_W-1:0] taken_last_of;
 
-  assign follows = item_bank_q == open_bank_q && 32'(item_index_q) == 32'(open_last_q) + 1;
-  assign learn = closes && open_clean_q &&
-                 (item_marker_q ? item_end_q && item_bank_q == open_bank_q : follows);
-  assign learned_skip = known_q[bank_q][index_q[CAL_INDEX_W-1:0]] &&
-                        32'(learned_last) > 32'(index_q) + 1;
-  assign learned_last = last_of_q[bank_q][index_q[CAL_INDEX_W-1:0]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      known_q <= '0;
-    end else if (!run_i || start_i) begin
-      known_q <= '0;
-    end else begin
-      if (learn) begin
-        for (int index = 0; index < CAL_ENTRIES; index++) begin
-          if (index >= int'(open_first_q) && index <= int'(open_last_q)) begin
-            known_q[open_bank_q][index] <= 1'b1;
-          end
-        end
-      end
-      if (bank_changes) begin
-        known_q[cal_active_bank_i] <= '0;
-      end
+  always_comb begin
+    taken_last_of[CAL_ENTRIES-1] = CAL_INDEX_W'(CAL_ENTRIES - 1);
+    for (int index = CAL_ENTRIES - 2; index >= 0; index--) begin
+      taken_last_of[index] = cal_block_starts_i[cal_active_bank_i][index+1] ?
+          CAL_INDEX_W'(index) : taken_last_of[index+1];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (learn) begin
-      for (int index = 0; index < CAL_ENTRIES; index++) begin
-        if (index >= int'(open_first_q) && index <= int'(open_last_q)) begin
-          last_of_q[open_bank_q][index] <= open_last_q;
-        end
-      end
-    end
-    if (joins) begin
-      open_last_q  <= item_index_q;
-      open_clean_q <= open_clean_q && follows && !item_forced_q;
-    end else if (item_valid_q && !item_marker_q) begin
-      open_first_q <= item_index_q;
-      open_last_q  <= item_index_q;
-      open_bank_q  <= item_bank_q;
-      open_clean_q <= !item_forced_q;
+  assign learned_last = last_of_q[index_q[CAL_INDEX_W-1:0]];
+  assign learned_skip = 32'(learned_last) > 32'(index_q) + 1 && 32'(learned_last) < 32'(count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_of_q <= '0;
+    end else if (run_i && (start_i || bank_changes)) begin
+      last_of_q <= taken_last_of;
     end
   end
 

@@ -251,6 +251,7 @@ module mo_top
   // Calendar
   calendar_bank_t    [               1:0] cal_banks;
   cal_count_t        [               1:0] cal_counts;
+  cal_starts_t       [               1:0] cal_block_starts;
   logic                                   cal_active_bank;
   logic                                   cal_release_bank;
   cal_count_t                             table_cal_count;
@@ -575,6 +576,7 @@ module mo_top
     .epoch_i            (epoch),
     .cal_banks_i        (cal_banks),
     .cal_counts_i       (cal_counts),
+    .cal_block_starts_i (cal_block_starts),
     .cal_active_bank_i  (cal_active_bank),
     .cal_release_bank_o (cal_release_bank),
     .grant_valid_i      (timeline_grant_valid),
@@ -783,6 +785,7 @@ module mo_top
     .dba_cal_count_o       (table_cal_count),
     .cal_banks_o           (cal_banks),
     .cal_counts_o          (cal_counts),
+    .cal_block_starts_o    (cal_block_starts),
     .cal_active_bank_o     (cal_active_bank),
     .cal_release_bank_i    (cal_release_bank),
     .cal_lookup_llid_i     (cal_lookup_llid),

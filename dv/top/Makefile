@@ -48,7 +48,9 @@ TESTS := \
   calendar_handover_loaded:137 \
   discovery_full_calendar:138 \
   deregistration_fixed_rogue:139 \
-  watchdog_under_load:140
+  watchdog_under_load:140 \
+  calendar_gap_at_minimum:141 \
+  discovery_after_swap:142
 
 OFDMA_TESTS := \
   ofdma_three_onu:201 \

@@ -1103,6 +1103,205 @@ void fixed_20km(Env& env) {
   calendar_figures(env, calendar);
 }
 
+// A calendar whose only gap that holds a minimum grant is exactly the swap check's minimum, the minimum grant's burst,
+// two guard times and 2 TQ, after entry 15. The gap across the period's end is shorter. The placement walker must
+// leave that gap open, so the loaded ONUs get a grant in it in every period, and the receiver checks see no overlap.
+void calendar_gap_at_minimum(Env& env) {
+  const int fixed = 16;
+  const int onus = 24;
+  calendar_tables(env.config, onus, fixed);
+  env.config.disc_random_base_tq = 0x4000;
+  for (int index = 0; index < onus; index++) {
+    OnuSettings settings;
+    settings.distance_km = env.rng.uniform() * 20.0;
+    settings.load_bytes_per_cycle = 0.0;
+    settings.pending_depth = 8;
+    env.onus.add(settings);
+  }
+  env.model.set_latency_limit(300, false);
+  CalendarModel calendar(env);
+
+  // Entries 1 TQ beyond the spacing rule apart, the one gap at the minimum, and the rest of the period spread over
+  // the others so that the gap across the end stays below the minimum
+  const int guard = env.config.guard_tq;
+  const int minimum = env.config.burst_tq(env.config.min_grant_bytes) + 2 * guard + 2;
+  const double period_tq = env.config.cycle_period / 256.0;
+  const int gap_after = 15;
+  uint16_t bytes = 64;
+  while (CAL_ENTRIES * (env.config.burst_tq(bytes + 16) + guard + 1) + minimum < period_tq) bytes += 16;
+  const int length = env.config.burst_tq(bytes);
+  int spare = static_cast<int>(period_tq) - CAL_ENTRIES * (length + guard + 1) - (minimum - guard - 1);
+  CalendarBank bank;
+  uint32_t phase = 50;
+  for (int index = 0; index < CAL_ENTRIES; index++) {
+    bank.push_back({index % fixed, phase, bytes});
+    int extra = index + 1 < CAL_ENTRIES && index != gap_after ?
+                    std::min(spare / (CAL_ENTRIES - index), minimum - guard - 2) : 0;
+    spare -= extra;
+    phase += static_cast<uint32_t>(length + (index == gap_after ? minimum : guard + 1 + extra));
+  }
+  std::string violation = calendar_violation(env.config, bank);
+  double wrap_gap = bank.front().phase_tq + period_tq - bank.back().phase_tq - length;
+  if (!violation.empty() || wrap_gap >= minimum) {
+    fail(format("test error: the calendar would be refused (%s) or has a second gap (%.1f TQ across the end)",
+                violation.c_str(), wrap_gap));
+    return;
+  }
+  for (size_t index = 1; index < bank.size(); index++) {
+    int gap = static_cast<int>(bank[index].phase_tq - bank[index - 1].phase_tq) - length;
+    if ((gap >= minimum) != (static_cast<int>(index) == gap_after + 1)) {
+      fail(format("test error: gap of %d TQ before entry %zu", gap, index));
+      return;
+    }
+  }
+
+  // The ONUs register under a calendar of one entry, which leaves them room
+  if (!calendar_bring_up(env, calendar, {{0, 150, 200}}, true)) return;
+  if (!wait_active(env, range(0, onus), 3000000)) return;
+  env.enable(false);
+  env.run_until([&] { return !env.model.windows_open(); }, 400000, "the last discovery window to close");
+  if (env.stopped()) return;
+  if (!swap_and_check(env, calendar, bank, false, "the swap to the calendar with its gap at the minimum")) return;
+
+  // Dynamic bursts by arrival, beside the calendar model's record of every burst
+  std::vector<int64_t> arrivals;
+  auto before = env.model.on_slot;
+  env.model.on_slot = [&, before](int64_t arrival, int64_t length_cycles, int llid) {
+    if (before) before(arrival, length_cycles, llid);
+    if (llid >= fixed) arrivals.push_back(arrival);
+  };
+  for (int index = 0; index < onus; index++)
+    if (env.onus[index].llid() >= fixed) env.onus[index].start_load(1.0, env.now());
+  int64_t loaded = calendar.olt(env.now());
+  env.run(5000 * MICROSECOND);
+  env.model.on_slot = before;
+  if (env.stopped()) return;
+
+  // Every period whose gap lies between the first and the last dynamic arrival after the load began
+  std::sort(arrivals.begin(), arrivals.end());
+  auto first = std::lower_bound(arrivals.begin(), arrivals.end(), loaded);
+  if (first == arrivals.end()) {
+    fail("no dynamic burst after the load began");
+    return;
+  }
+  int64_t from = CYCLES_PER_TQ * static_cast<int64_t>(bank[gap_after].phase_tq + length);
+  int64_t to = CYCLES_PER_TQ * static_cast<int64_t>(bank[gap_after + 1].phase_tq);
+  int checked = 0;
+  int filled = 0;
+  std::string empty;
+  for (int64_t period = calendar.period_of(*first); calendar.boundary(period) + to <= arrivals.back(); period++) {
+    int64_t begin = calendar.boundary(period) + from;
+    int64_t end = calendar.boundary(period) + to;
+    if (begin < *first) continue;
+    auto found = std::lower_bound(arrivals.begin(), arrivals.end(), begin);
+    checked++;
+    if (found != arrivals.end() && *found < end) filled++;
+    else if (empty.empty()) empty = format("period %lld (gap from %lld to %lld)", (long long)period, (long long)begin,
+                                           (long long)end);
+  }
+  status().figure(format("only gap at the minimum (%d TQ, the one across the end %.1f TQ): %zu dynamic bursts, a "
+                         "dynamic burst in the gap in %d of %d periods",
+                         minimum, wrap_gap, arrivals.size(), filled, checked));
+  require(checked >= 20, format("only %d periods with the gap at the minimum checked", checked));
+  require(empty.empty(), "no dynamic burst in the gap at the minimum of " + empty);
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
+// A discovery window right after each of several swaps between two full calendars of 32 entries in one block, while
+// every LLID of 256 reports. The placement walker takes the new bank behind the window, and a REPORT that reaches
+// the timeline then must still get its GATE within 300 cycles.
+void discovery_after_swap(Env& env) {
+  const int fixed = CAL_ENTRIES;
+  calendar_tables(env.config, NUM_LLIDS, fixed);
+  // Short grants, so REPORTs arrive often
+  env.config.sla[0].max_window = env.config.min_grant_bytes;
+  env.config.sla[1].max_window = env.config.min_grant_bytes;
+  env.config.disc_random_base_tq = 0xC000;
+  env.config.disc_max_exponent = 0;
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    OnuSettings settings;
+    settings.distance_km = env.rng.uniform() * 20.0;
+    settings.load_bytes_per_cycle = 0.0;
+    settings.pending_depth = 8;
+    env.onus.add(settings);
+  }
+  CalendarModel calendar(env);
+
+  // Each gap 1 TQ short of a minimum grant, so the 32 entries form one block and the rest of the period is free
+  const int minimum = env.config.burst_tq(env.config.min_grant_bytes) + 2 * env.config.guard_tq + 2;
+  const uint32_t spacing = static_cast<uint32_t>(env.config.burst_tq(200) + minimum - 1);
+  CalendarBank banks[2];
+  for (int index = 0; index < CAL_ENTRIES; index++) {
+    banks[0].push_back({index, 100 + static_cast<uint32_t>(index) * spacing, 200});
+    banks[1].push_back({(index + fixed / 2) % fixed, 100 + static_cast<uint32_t>(index) * spacing, 200});
+  }
+  std::string violation = calendar_violation(env.config, banks[0]);
+  if (!violation.empty()) {
+    fail("test error: the full calendar would be refused: " + violation);
+    return;
+  }
+  if (!calendar_bring_up(env, calendar, {{0, 150, 200}}, true)) return;
+  if (!wait_active(env, range(0, NUM_LLIDS), 4000000)) return;
+  env.enable(false);
+  status().figure(format("256 ONUs registered by cycle %lld", (long long)env.now()));
+  env.run_until([&] { return !env.model.windows_open(); }, 400000, "the last discovery window to close");
+  if (env.stopped()) return;
+  if (!swap_and_check(env, calendar, banks[0], false, "the swap to the first full calendar")) return;
+
+  // Windows of about 14,000 TQ, each asked for as discovery is enabled just after a swap's boundary
+  env.config.disc_random_base_tq = 1024;
+  env.write(MO_REG_DISC_RANDOM, MO_FIELD_SET(MO_DISC_RANDOM_BASE, env.config.disc_random_base_tq) |
+                                    MO_FIELD_SET(MO_DISC_RANDOM_MAX_EXPONENT, env.config.disc_max_exponent));
+  env.model.set_latency_limit(1000000, false);
+  size_t first_sample = env.model.latencies().size();
+  for (int index = 0; index < NUM_LLIDS; index++)
+    if (env.onus[index].llid() >= fixed) env.onus[index].start_load(1.0, env.now());
+  env.run(500 * MICROSECOND);
+
+  const int swaps = 8;
+  int windows = 0;
+  for (int swap = 0; swap < swaps && !env.stopped(); swap++) {
+    const CalendarBank& next = banks[(swap + 1) % 2];
+    calendar.write_shadow(next);
+    run_to_mid_period(env, calendar);
+    env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+    calendar.swap(next, env.now());
+    int era = calendar.eras() - 1;
+    env.run(std::max<int64_t>(1, calendar.switch_boundary(era) + 10 - calendar.olt(env.now())));
+    int before = env.model.discovery_windows();
+    env.enable(true);
+    env.run_until([&] { return env.model.discovery_windows() > before; }, 200000,
+                  format("the discovery window after swap %d", swap + 1));
+    env.enable(false);
+    if (env.stopped()) return;
+    windows++;
+    if (wait_swap(env, calendar, std::max<Cycle>(8 * 125 * MICROSECOND, env.swap_limit())) < 0) return;
+    env.run_until([&] { return !env.model.windows_open(); }, 400000, "the discovery window to close");
+    env.run(200 * MICROSECOND);
+  }
+  if (env.stopped()) return;
+
+  std::vector<Cycle> samples(env.model.latencies().begin() + static_cast<long>(first_sample),
+                             env.model.latencies().end());
+  if (samples.empty()) {
+    fail("no REPORT-driven GATE during the swaps");
+    return;
+  }
+  Cycle longest = *std::max_element(samples.begin(), samples.end());
+  double mean = std::accumulate(samples.begin(), samples.end(), 0.0) / samples.size();
+  int beyond = static_cast<int>(std::count_if(samples.begin(), samples.end(), [](Cycle value) { return value > 300; }));
+  status().figure(format("%d swaps, each with a discovery window just after its boundary: REPORT-to-GATE max %lld "
+                         "cycles, mean %.1f cycles over %zu REPORTs, %d beyond 300 cycles",
+                         windows, (long long)longest, mean, samples.size(), beyond));
+  require(longest <= 300, format("REPORT-to-GATE latency of %lld cycles beside discovery windows after swaps, beyond "
+                                 "300 (%d of %zu REPORTs)",
+                                 (long long)longest, beyond, samples.size()));
+  env.model.set_latency_limit(300, false);
+  calendar_finish(env, calendar);
+  calendar_figures(env, calendar);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& calendar_test_cases() {
@@ -1120,6 +1319,8 @@ const std::vector<TestCase>& calendar_test_cases() {
       {"discovery_full_calendar", 10000000, discovery_full_calendar},
       {"fixed_near_far", 6000000, fixed_near_far},
       {"fixed_20km", 6000000, fixed_20km},
+      {"calendar_gap_at_minimum", 8000000, calendar_gap_at_minimum},
+      {"discovery_after_swap", 12000000, discovery_after_swap},
   };
   return cases;
 }

@@ -378,6 +378,8 @@ package mo_pkg;
   // One calendar bank; the valid entries fill indexes 0 to count - 1
   typedef calendar_entry_t [CAL_ENTRIES-1:0] calendar_bank_t;
   typedef logic [CAL_COUNT_W-1:0] cal_count_t;
+  // Entries of a bank that begin a block of the placement walker
+  typedef logic [CAL_ENTRIES-1:0] cal_starts_t;
 
   // Time arithmetic
 
@@ -439,6 +441,16 @@ package mo_pkg;
     result.phase = phase_t'(fraction >= 8'd52) + phase_t'(fraction >= 8'd103) +
                    phase_t'(fraction >= 8'd154) + phase_t'(fraction >= 8'd205);
     return result;
+  endfunction
+
+  // Fixed reservations
+  // A gap between two reservations holds a minimum grant when the second's
+  // scheduled arrival is at least this far after the first's plus its burst.
+  // The 2 TQ cover the grant's rounding to a whole TQ (up to 4 cycles) and
+  // both reservations' arrivals, each within 2 cycles of its schedule. The
+  // swap check counts such gaps and the placement walker never closes one.
+  function automatic tq_t min_grant_gap_tq(tq_t min_grant_tq, logic [7:0] guard_tq);
+    return min_grant_tq + (tq_t'(guard_tq) << 1) + tq_t'(2);
   endfunction
 
   function automatic time_t tq_to_time(tq_t tq);

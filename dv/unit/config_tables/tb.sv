@@ -51,6 +51,7 @@ module tb_config_tables;
   logic                  init_done;
   cal_count_t            dba_cal_count;
   calendar_bank_t [1:0]  cal_banks;
+  logic [1:0][CAL_ENTRIES-1:0] cal_block_starts;
   cal_count_t     [1:0]  cal_counts;
   logic                  cal_active_bank;
   logic                  cal_release_bank;
@@ -90,6 +91,7 @@ module tb_config_tables;
     .dba_cal_count_o       (dba_cal_count),
     .cal_banks_o           (cal_banks),
     .cal_counts_o          (cal_counts),
+    .cal_block_starts_o    (cal_block_starts),
     .cal_active_bank_o     (cal_active_bank),
     .cal_release_bank_i    (cal_release_bank),
     .cal_lookup_llid_i     (cal_lookup_llid),
@@ -222,6 +224,19 @@ module tb_config_tables;
       return "more reservations within the release lead than the list holds";
     end
     return "";
+  endfunction
+
+  // Entries that begin a block of the placement walker: the first, each one
+  // whose gap before it holds a minimum grant, and all past the last valid one
+  function automatic logic [CAL_ENTRIES-1:0] block_starts(calendar_entry_t entries[CAL_ENTRIES]);
+    logic [CAL_ENTRIES-1:0] starts;
+    starts = '1;
+    for (int index = 1; index < CAL_ENTRIES && entries[index].valid; index++) begin
+      starts[index] = 256 * (longint'(entries[index].phase_tq) - longint'(entries[index-1].phase_tq) -
+                             burst_tq(entries[index-1].length_bytes)) >=
+          256 * (burst_tq(cfg.min_grant_bytes) + 2 * longint'(cfg.guard_tq) + 2);
+    end
+    return starts;
   endfunction
 
   function automatic bit calendar_passes(bit bank, bit running);
@@ -1017,6 +1032,10 @@ module tb_config_tables;
                      rule));
     end
     swap_and_wait(rule == "");
+    if (rule == "" && cal_block_starts[model_active] !== block_starts(entries)) begin
+      fail($sformatf("case \"%s\": block starts %h of the new active bank, expected %h", what,
+                     cal_block_starts[model_active], block_starts(entries)));
+    end
     $display("calendar, %s: %s", what, rule == "" ? "accepted" : {"refused (", rule, ")"});
   endtask
 
@@ -1091,6 +1110,7 @@ module tb_config_tables;
     calendar_case("thirty-two packed reservations", packed_calendar(CAL_ENTRIES), "");
 
     exact_gap_cases();
+    wrap_gap_cases();
     write_calendar(empty_calendar());
     swap_and_wait(1'b1);
   endtask
@@ -1149,6 +1169,29 @@ module tb_config_tables;
     calendar_case("the only gap exactly a minimum grant's", entries, "");
     calendar_case("the only gap 1 TQ short of a minimum grant's", short_gap,
                   "no gap holds a minimum grant");
+  endtask
+
+  // The gap across the period's end is the only one and exactly a minimum
+  // grant's, then 1/256 TQ short of it
+  task automatic wrap_gap_cases();
+    calendar_t   entries;
+    longint      minimum;
+    longint      phase;
+    logic [23:0] period_before;
+    period_before = cfg.cycle_period;
+    minimum = burst_tq(cfg.min_grant_bytes) + 2 * longint'(cfg.guard_tq) + 2;
+    entries = empty_calendar();
+    phase = 0;
+    for (int index = 0; index < 6; index++) begin
+      entries[index] = reservation(index % 4, int'(phase), 300);
+      phase += burst_tq(300) + longint'(cfg.guard_tq) + 1;
+    end
+    cfg.cycle_period = 24'(256 * (phase - longint'(cfg.guard_tq) - 1 + minimum));
+    calendar_case("the gap across the end exactly a minimum grant's", entries, "");
+    cfg.cycle_period = cfg.cycle_period - 1'b1;
+    calendar_case("the gap across the end 1/256 TQ short of a minimum grant's", entries,
+                  "no gap holds a minimum grant");
+    cfg.cycle_period = period_before;
   endtask
 
   // Reservation count, and the hand-over while the scheduler runs
@@ -1216,6 +1259,7 @@ module tb_config_tables;
   logic           ofdma_run;
   logic           ofdma_done;
   logic           ofdma_pass;
+  logic [CAL_ENTRIES-1:0] ofdma_starts;
   int unsigned    ofdma_cases = 0;
 
   mo_config_calendar_check #(
@@ -1228,8 +1272,9 @@ module tb_config_tables;
     .cfg_i       (ofdma_cfg),
     .count_rule_i(1'b0),
     .bank_i      (ofdma_bank),
-    .done_o      (ofdma_done),
-    .pass_o      (ofdma_pass)
+    .done_o        (ofdma_done),
+    .pass_o        (ofdma_pass),
+    .block_starts_o(ofdma_starts)
   );
 
   function automatic longint ofdma_blocks(longint bytes);
@@ -1277,6 +1322,19 @@ module tb_config_tables;
     return "";
   endfunction
 
+  // A group begins a block when the gap before it holds a dynamic frame
+  function automatic logic [CAL_ENTRIES-1:0] ofdma_block_starts(calendar_bank_t entries);
+    logic [CAL_ENTRIES-1:0] starts;
+    longint frame;
+    frame  = longint'(ofdma_cfg.ofdma_frame_symbols) * longint'(ofdma_cfg.ofdma_symbol_tq);
+    starts = '1;
+    for (int index = 1; index < CAL_ENTRIES && entries[index].valid; index++) begin
+      starts[index] = longint'(entries[index].phase_tq) - longint'(entries[index-1].phase_tq) - frame >=
+          frame + 1 + 2 * longint'(ofdma_cfg.guard_tq) + 2;
+    end
+    return starts;
+  endfunction
+
   // Bytes of one entry that needs the given number of blocks
   function automatic int ofdma_bytes_for(longint blocks);
     int bytes = 0;
@@ -1307,6 +1365,10 @@ module tb_config_tables;
     end
     if (ofdma_pass != (rule == "")) begin
       fail($sformatf("OFDMA case \"%s\": walk gave %0b", what, ofdma_pass));
+    end
+    if (rule == "" && ofdma_starts !== ofdma_block_starts(entries)) begin
+      fail($sformatf("OFDMA case \"%s\": block starts %h, expected %h", what, ofdma_starts,
+                     ofdma_block_starts(entries)));
     end
     ofdma_cases++;
     ofdma_run <= 1'b0;

@@ -52,6 +52,7 @@ module tb_timeline_ofdma;
   logic                   cycle_boundary;
   calendar_bank_t [1:0]   cal_banks;
   cal_count_t [1:0]       cal_counts;
+  logic [1:0][CAL_ENTRIES-1:0] cal_block_starts;
   logic                   lookup_ready;
   llid_t                  lookup_llid;
   logic                   response_valid;
@@ -73,6 +74,7 @@ module tb_timeline_ofdma;
     .epoch_i             (epoch),
     .cal_banks_i         (cal_banks),
     .cal_counts_i        (cal_counts),
+    .cal_block_starts_i  (cal_block_starts),
     .cal_active_bank_i   (1'b0),
     .cal_release_bank_o  (release_bank),
     .grant_valid_i       (1'b0),
@@ -273,6 +275,19 @@ module tb_timeline_ofdma;
     length = longint'(cfg.ofdma_frame_symbols) * longint'(cfg.ofdma_symbol_tq);
     return length > 65535 ? 65535 : length;
   endfunction
+
+  // Block starts as the calendar check gives them: a group begins a block
+  // when the gap before it holds a dynamic frame (a frame plus 1 TQ) with
+  // its guards and 2 TQ
+  always @(cal_banks or cal_counts or cfg) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int i = 0; i < CAL_ENTRIES; i++) begin
+        cal_block_starts[bank][i] = i == 0 || i >= int'(cal_counts[bank]) ||
+            longint'(cal_banks[bank][i].phase_tq) >= longint'(cal_banks[bank][i-1].phase_tq) +
+            2 * frame_tq() + 1 + 2 * longint'(cfg.guard_tq) + 2;
+      end
+    end
+  end
 
   function automatic longint period_cycle(int unsigned period);
     return exact_cycle((tb_origin_exact + longint'(period) * longint'(cfg.cycle_period)) % EXACT_MOD);
