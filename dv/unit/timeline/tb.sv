@@ -1,4 +1,8 @@
 // Random test of mo_timeline against a placement model in cycles
+`ifdef TIMELINE_CASE
+`define TIMELINE_CASE_NAME `"`TIMELINE_CASE`"
+`endif
+
 module tb_timeline;
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -91,6 +95,7 @@ module tb_timeline;
   epoch_t [MAX_LLIDS-1:0] epoch;
   calendar_bank_t [1:0] cal_banks;
   cal_count_t [1:0]  cal_counts;
+  logic [1:0][CAL_ENTRIES-1:0] cal_block_starts;
   logic              cal_active_bank;
   logic              cal_release_bank;
 
@@ -107,6 +112,7 @@ module tb_timeline;
     .epoch_i            (epoch),
     .cal_banks_i        (cal_banks),
     .cal_counts_i       (cal_counts),
+    .cal_block_starts_i (cal_block_starts),
     .cal_active_bank_i  (cal_active_bank),
     .cal_release_bank_o (cal_release_bank),
     .grant_valid_i      (grant_valid),
@@ -302,6 +308,8 @@ module tb_timeline;
   bit start_check;
   longint unsigned start_after;
   longint unsigned last_latency;
+  bit gap_watch;
+  longint unsigned gap_arrivals[$];
   longint unsigned first_exact;
   int unsigned generated_periods;
   bit old_bank;
@@ -391,13 +399,14 @@ module tb_timeline;
     return cycles_add(item.astar, 5 * (item.length + longint'(cfg.guard_tq)) + 2);
   endfunction
 
+  // A gap holds a minimum grant when the next A* is at least the last one's
+  // A* plus its burst, the minimum grant, two guard times and 2 TQ
   function automatic longint unsigned reservation_limit(reservation_t item);
-    return cycles_add(item.astar, 5 * (item.length + min_length() + 2 * longint'(cfg.guard_tq) + 2) + 2);
+    return cycles_add(item.astar, 5 * (item.length + min_length() + 2 * longint'(cfg.guard_tq) + 2));
   endfunction
 
   // The first block whose end is after the given time. A reservation joins
-  // the block when it starts before the end of the previous one plus a
-  // minimum grant, two guard times and 2 TQ.
+  // the block unless the gap before it holds a minimum grant.
   function automatic bit head_block(longint unsigned after, output longint unsigned start,
                                     output longint unsigned finish);
     int unsigned index;
@@ -409,8 +418,7 @@ module tb_timeline;
       finish = reservation_finish(reservations[index]);
       limit  = reservation_limit(reservations[index]);
       index++;
-      while (index < reservations.size() &&
-             cycles_before(cycles_sub(reservations[index].astar, 2), limit)) begin
+      while (index < reservations.size() && cycles_before(reservations[index].astar, limit)) begin
         finish = reservation_finish(reservations[index]);
         limit  = reservation_limit(reservations[index]);
         index++;
@@ -419,6 +427,21 @@ module tb_timeline;
     end
     return 1'b0;
   endfunction
+
+  // Block starts as the calendar check gives them with each bank: an entry
+  // begins a block when the gap before it holds a minimum grant, and every
+  // entry past the last valid one is marked
+  always @(cal_banks or cal_counts or cfg) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int i = 0; i < CAL_ENTRIES; i++) begin
+        cal_block_starts[bank][i] = i == 0 || i >= int'(cal_counts[bank]) ||
+            longint'(cal_banks[bank][i].phase_tq) >=
+            longint'(cal_banks[bank][i-1].phase_tq) +
+            burst_length(bytes_t'(cal_banks[bank][i-1].length_bytes)) + min_length() +
+            2 * longint'(cfg.guard_tq) + 2;
+      end
+    end
+  end
 
   // Drops reservations that are released and well behind now
   function automatic void prune_reservations();
@@ -767,6 +790,7 @@ module tb_timeline;
     end
 
     last_latency = cycle - request.offer_cycle;
+    if (gap_watch && request.source == SOURCE_GRANT) gap_arrivals.push_back(arrival);
     if (tail_decides) at_tail++;
     else at_now++;
     counts[request.source]++;
@@ -1454,6 +1478,10 @@ module tb_timeline;
       calendar_stop();
     end
 
+  endtask
+
+  task automatic calendar_window_runs();
+
     // Tail far ahead of now: big grants at full rate
     phase_name = "tail far ahead";
     for (int round = 0; round < 2; round++) begin
@@ -1607,12 +1635,108 @@ module tb_timeline;
     grant_since = cycle + 1;
   endtask
 
-  // +case=NAME runs one directed case alone: stop, bound, window, reset or
-  // trim
+  // Full calendar of 32 reservations 50 TQ apart, which form one block
+  task automatic full_calendar_config();
+    calendar_config(1'b1, 1'b0);
+    cfg.laser_on_tq = 8'd1;
+    cfg.laser_off_tq = 8'd1;
+    cfg.sync_tq = 8'd2;
+    cfg.guard_tq = 8'd2;
+    cfg.coding_mult = 18'h0_0D33;
+    cfg.min_grant_bytes = 16'd200;
+    cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
+    cfg.cycle_period = 24'(4096 * 256);
+    run(8);
+    calendar_llids();
+    active = '1;
+  endtask
+
+  task automatic full_calendar(bit bank);
+    cal_banks[bank] = '0;
+    for (int i = 0; i < 32; i++) begin
+      cal_banks[bank][i].valid = 1'b1;
+      cal_banks[bank][i].llid = llid_t'(random_word());
+      cal_banks[bank][i].phase_tq = 23'(100 + 50 * i);
+      cal_banks[bank][i].length_bytes = 16'(500);
+    end
+    cal_counts[bank] = cal_count_t'(32);
+  endtask
+
+  // Window from the tail or t0 whose close is inside the block of entry
+  // 4 x round + 1 of a period at least 60,000 TQ ahead
+  task automatic window_into_block(int round);
+    longint unsigned after;
+    longint unsigned target;
+    after = cycles_add(cycles_of(now), 5 * (longint'(cfg.proc_margin_tq) +
+                                            longint'(cfg.gate_lead_tq) + PCS_TX_LATENCY_TQ) + 8);
+    if (model_tail_valid && cycles_before(after, model_tail)) after = model_tail;
+    target = cycles_add(period_start(generated_periods - 1), 5 * (100 + 50 * (4 * round + 1)));
+    while (cycles_before(target, cycles_add(after, 5 * 60_000))) target = cycles_add(target, 5 * 4096);
+    disc_valid = 1'b1;
+    disc.length_tq = 16'(cycles_sub(target, after) / 5);
+    disc_since = cycle + 1;
+    while (disc_valid) run(1);
+  endtask
+
+  // Calendar whose only gap that holds a minimum grant is exactly the
+  // minimum, after a random entry, and whose gap across the period's end is
+  // shorter. Returns the gap's offsets in the period, in TQ.
+  task automatic minimum_gap_calendar(bit bank, output longint unsigned gap_from,
+                                      output longint unsigned gap_to);
+    longint unsigned guard;
+    longint unsigned minimum;
+    longint unsigned phase;
+    longint unsigned first;
+    longint unsigned length;
+    longint unsigned period;
+    int unsigned bytes_high;
+    int unsigned gap_after;
+    int count;
+    guard = longint'(cfg.guard_tq);
+    minimum = min_length() + 2 * guard + 2;
+    bytes_high = 3_000;
+    forever begin
+      gap_after = random_range(0, 7);
+      cal_banks[bank] = '0;
+      first = random_range(0, 60);
+      phase = first;
+      count = 0;
+      while (count < CAL_ENTRIES && phase < first + 4_200) begin
+        cal_banks[bank][count].valid = 1'b1;
+        cal_banks[bank][count].llid = llid_t'(random_word());
+        cal_banks[bank][count].phase_tq = 23'(phase);
+        cal_banks[bank][count].length_bytes = 16'(random_range(64, bytes_high));
+        length = burst_length(bytes_t'(cal_banks[bank][count].length_bytes));
+        if (count == int'(gap_after)) begin
+          gap_from = phase + length;
+          gap_to = phase + length + minimum;
+          phase = gap_to;
+        end else begin
+          phase += length + guard + 1 + random_range(0, int'(min_length() + guard < 40 ?
+                                                            min_length() + guard : 40));
+        end
+        count++;
+      end
+      // The gap across the end stays below the minimum
+      length = burst_length(bytes_t'(cal_banks[bank][count-1].length_bytes));
+      if (count > int'(gap_after) + 1 && phase >= first + 4_200) begin
+        period = longint'(cal_banks[bank][count-1].phase_tq) + length + guard + 1 +
+                 random_range(0, int'(min_length() + guard - 1)) - first;
+        break;
+      end
+      bytes_high += 2_000;
+    end
+    cal_counts[bank] = cal_count_t'(count);
+    cfg.cycle_period = 24'(period * 256 + random_range(255));
+  endtask
+
+  // +case=NAME, or the define TIMELINE_CASE of a variant, runs one group:
+  // basic, directed, calendar or calendar_windows, or one directed case alone:
+  // stop, bound, window, window_swap, gap, held, reset or trim
   string only_case;
 
   function automatic bit case_on(string which);
-    return only_case == "" || only_case == which;
+    return only_case == "" || only_case == "directed" || only_case == which;
   endfunction
 
   task automatic directed_cases();
@@ -1690,45 +1814,17 @@ module tb_timeline;
     // the window ending inside the block the whole period forms
     phase_name = "window over a full calendar";
     if (case_on("window")) begin
-      calendar_config(1'b1, 1'b0);
-      cfg.laser_on_tq = 8'd1;
-      cfg.laser_off_tq = 8'd1;
-      cfg.sync_tq = 8'd2;
-      cfg.guard_tq = 8'd2;
-      cfg.coding_mult = 18'h0_0D33;
-      cfg.min_grant_bytes = 16'd200;
-      cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
-      cfg.cycle_period = 24'(4096 * 256);
-      run(8);
-      calendar_llids();
-      active = '1;
-      cal_banks[cal_active_bank] = '0;
-      for (int i = 0; i < 32; i++) begin
-        cal_banks[cal_active_bank][i].valid = 1'b1;
-        cal_banks[cal_active_bank][i].llid = llid_t'(random_word());
-        cal_banks[cal_active_bank][i].phase_tq = 23'(100 + 50 * i);
-        cal_banks[cal_active_bank][i].length_bytes = 16'(500);
-      end
-      cal_counts[cal_active_bank] = cal_count_t'(32);
+      full_calendar_config();
+      full_calendar(cal_active_bank);
       calendar_start();
       run(5 * 4096 * 3);
       begin
         longint unsigned worst;
         worst = 0;
         for (int round = 0; round < 8; round++) begin
-          longint unsigned after;
-          longint unsigned target;
           drain();
           // Window end inside the block, a little further each round
-          after = cycles_add(cycles_of(now), 5 * (longint'(cfg.proc_margin_tq) +
-                                                  longint'(cfg.gate_lead_tq) + PCS_TX_LATENCY_TQ) + 8);
-          if (model_tail_valid && cycles_before(after, model_tail)) after = model_tail;
-          target = cycles_add(period_start(generated_periods - 1), 5 * (100 + 50 * (4 * round + 1)));
-          while (cycles_before(target, cycles_add(after, 5 * 60_000))) target = cycles_add(target, 5 * 4096);
-          disc_valid = 1'b1;
-          disc.length_tq = 16'(cycles_sub(target, after) / 5);
-          disc_since = cycle + 1;
-          while (disc_valid) run(1);
+          window_into_block(round);
           offer_grant(llid, 100);
           drain();
           if (last_latency > worst) worst = last_latency;
@@ -1737,6 +1833,144 @@ module tb_timeline;
                  worst, WINDOW_WAIT_BUDGET);
         if (worst > WINDOW_WAIT_BUDGET) fail("request behind a discovery window waited too long");
       end
+      calendar_stop();
+    end
+
+    // The same request behind a window placed right after a swap to a full
+    // bank, before the placement walker has read any block of it
+    phase_name = "window after a swap";
+    if (case_on("window_swap")) begin
+      full_calendar_config();
+      full_calendar(cal_active_bank);
+      calendar_start();
+      run(5 * 4096 * 3);
+      begin
+        longint unsigned worst;
+        worst = 0;
+        for (int round = 0; round < 8; round++) begin
+          drain();
+          if (swap_made) wait_handover(1'b1);
+          full_calendar(!cal_active_bank);
+          @(posedge clk);
+          while (cycle_boundary !== 1'b1) @(posedge clk);
+          #1;
+          cal_active_bank = !cal_active_bank;
+          flip_now = now;
+          record_swap();
+          window_into_block(round);
+          offer_grant(llid, 100);
+          drain();
+          $display("timeline: window after swap %0d, request behind it placed in %0d cycles", round + 1,
+                   last_latency);
+          if (last_latency > worst) worst = last_latency;
+        end
+        $display("timeline: window after a swap to a full calendar, request behind it placed within %0d cycles (limit %0d)",
+                 worst, WINDOW_WAIT_BUDGET);
+        if (worst > WINDOW_WAIT_BUDGET) fail("request behind a discovery window after a swap waited too long");
+      end
+      calendar_stop();
+    end
+
+    // Only gap at the swap check's minimum: REPORT-driven grants are placed
+    // in it in every period, and the receiver checks see no overlap
+    phase_name = "gap at the minimum";
+    if (case_on("gap")) begin
+      longint unsigned gap_from;
+      longint unsigned gap_to;
+      longint unsigned horizon;
+      int checked;
+      int filled;
+      calendar_config(1'b1, 1'b0);
+      calendar_llids();
+      active = '1;
+      minimum_gap_calendar(cal_active_bank, gap_from, gap_to);
+      run(8);
+      calendar_start();
+      gap_arrivals.delete();
+      gap_watch = 1'b1;
+      for (int unsigned step = 0; step < 30 * 5 * (cfg.cycle_period / 256); step++) begin
+        horizon = cycles_add(cycles_of(now), 5 * (longint'(cfg.release_lead_tq) + 2 * longint'(cfg.cycle_period) / 256));
+        if (!grant_valid && (!model_tail_valid || cycles_before(model_tail, horizon))) begin
+          offer_grant(random_range(MAX_LLIDS - 1), bytes_t'(random_range(1, cfg.min_grant_bytes)));
+        end
+        run(1);
+      end
+      drain();
+      gap_watch = 1'b0;
+      if (gap_arrivals.size() < 2) fail("no grants placed with the gap at the minimum");
+      checked = 0;
+      filled = 0;
+      for (int period = 0; cycles_before(period_start(period), gap_arrivals[$]); period++) begin
+        longint unsigned from;
+        longint unsigned to;
+        bit found;
+        from = cycles_add(period_start(period), 5 * gap_from);
+        to = cycles_add(period_start(period), 5 * gap_to);
+        if (cycles_before(from, gap_arrivals[0]) || cycles_before(gap_arrivals[$], to)) continue;
+        found = 1'b0;
+        foreach (gap_arrivals[i]) begin
+          if (!cycles_before(gap_arrivals[i], from) && cycles_before(gap_arrivals[i], to)) found = 1'b1;
+        end
+        checked++;
+        filled += found;
+      end
+      $display("timeline: only gap at the minimum (%0d TQ), %0d grants, a grant in the gap in %0d of %0d periods",
+               gap_to - gap_from, gap_arrivals.size(), filled, checked);
+      if (checked < 20) fail("too few periods with the gap at the minimum");
+      if (filled != checked) fail("a period whose gap at the minimum holds no grant");
+      calendar_stop();
+    end
+
+    // Release walker at a period's end under backpressure. Four
+    // reservations late in the period form four blocks, and the GATE
+    // builder holds off from just before the second one's release until
+    // now + release_lead_tq is past the period's end, so the releases wait
+    // in their path and the tail stays behind the second block. The release
+    // walker's assertion checks that the placement walker has started the
+    // next period all the same.
+    phase_name = "release walker at a period's end";
+    if (case_on("held")) begin
+      int held;
+      calendar_config(1'b0, 1'b0);
+      cfg.laser_on_tq = 8'd1;
+      cfg.laser_off_tq = 8'd1;
+      cfg.sync_tq = 8'd2;
+      cfg.guard_tq = 8'd2;
+      cfg.coding_mult = 18'h0_0D33;
+      cfg.min_grant_bytes = 16'd64;
+      cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
+      cfg.cycle_period = 24'(4096 * 256);
+      run(8);
+      calendar_llids();
+      active = '1;
+      cal_banks[cal_active_bank] = '0;
+      for (int i = 0; i < 4; i++) begin
+        cal_banks[cal_active_bank][i].valid = 1'b1;
+        cal_banks[cal_active_bank][i].llid = llid_t'(random_word());
+        cal_banks[cal_active_bank][i].phase_tq = 23'(3730 + 70 * i);
+        cal_banks[cal_active_bank][i].length_bytes = 16'(500);
+      end
+      cal_counts[cal_active_bank] = cal_count_t'(4);
+      calendar_start();
+      run(5 * 4096 * 2);
+      index = next_release();
+      while (cycles_sub(reservations[index].astar, period_start(reservations[index].period)) != 5 * 3800) index++;
+      astar = reservations[index].astar;
+      run_until(cycles_sub(release_cycle(astar), 10));
+      backpressure_on = 1'b1;
+      gate_ready_rate = 0;
+      held = 0;
+      while (cycles_before(cycles_of(now),
+                           cycles_add(release_cycle(period_start(reservations[index].period + 1)), 250))) begin
+        run(1);
+        if (u_dut.u_release_walker.want_step) held++;
+      end
+      gate_ready_rate = 100;
+      drain();
+      backpressure_on = 1'b0;
+      $display("timeline: release walker ready to step for %0d cycles with the GATE builder held off",
+               held);
+      if (held == 0) fail("the release walker never reached the period's end under backpressure");
       calendar_stop();
     end
 
@@ -1812,63 +2046,10 @@ module tb_timeline;
     end
   endtask
 
-  initial begin
+  // Placement without a calendar: idle latency, rate, products, random
+  // traffic, resets and the TQ wrap
+  task automatic basic_runs();
     int unsigned mark;
-    fork
-      begin
-        repeat (WATCHDOG_CYCLES) @(posedge clk);
-        fail("watchdog");
-      end
-    join_none
-
-    if (!$value$plusargs("test_name=%s", name)) name = "timeline";
-    if (!$value$plusargs("case=%s", only_case)) only_case = "";
-    cfg = '0;
-    cfg.sched_enable = 1'b0;
-    cal_banks = '0;
-    cal_counts = '0;
-    cal_active_bank = 1'b0;
-    active = '1;
-    epoch = '0;
-    cycle_boundary = 1'b0;
-    last_boundary = '0;
-    tb_last_exact = 0;
-    now = '{tq: 32'h0001_0000, phase: 3'd2};
-    sources_on = 1'b0;
-    expect_ready_rate = 100;
-    gate_ready_rate = 100;
-    lookup_ready_rate = 100;
-    max_bytes = 2_000;
-    max_window = 20_000;
-    move = '0;
-    grant = '0;
-    ack = '0;
-    disc = '0;
-    expect_ready = 1'b1;
-    gate_ready = 1'b1;
-    lookup_ready = 1'b1;
-    refund_ready = 1'b0;
-    response = '0;
-    expect_index = '0;
-    index_counter = exp_index_t'(random_word());
-    clear_model();
-    rst_n = 1'b1;
-    #1;
-    reset_dut(3);
-    random_rtts(1'b0);
-    cfg.laser_on_tq = 8'd10;
-    cfg.laser_off_tq = 8'd10;
-    cfg.sync_tq = 8'd20;
-    cfg.guard_tq = 8'd8;
-    cfg.proc_margin_tq = 16'd1000;
-    cfg.gate_lead_tq = 16'd200;
-    cfg.coding_mult = 18'h0_0D33;
-    run(6);
-    if (only_case != "") begin
-      directed_cases();
-      $display("PASS %s", name);
-      $finish;
-    end
 
     // Latency from an idle timeline
     measure_latency = 1'b1;
@@ -1956,10 +2137,67 @@ module tb_timeline;
       drain();
     end
     if (wraps_inside == 0) fail("no burst spans the TQ wrap");
+  endtask
 
-    // Fixed-grant calendar runs
-    directed_cases();
-    calendar_runs();
+  initial begin
+    fork
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        fail("watchdog");
+      end
+    join_none
+
+    if (!$value$plusargs("test_name=%s", name)) name = "timeline";
+    only_case = "";
+`ifdef TIMELINE_CASE
+    only_case = `TIMELINE_CASE_NAME;
+`endif
+    void'($value$plusargs("case=%s", only_case));
+    cfg = '0;
+    cfg.sched_enable = 1'b0;
+    cal_banks = '0;
+    cal_counts = '0;
+    cal_active_bank = 1'b0;
+    active = '1;
+    epoch = '0;
+    cycle_boundary = 1'b0;
+    last_boundary = '0;
+    tb_last_exact = 0;
+    now = '{tq: 32'h0001_0000, phase: 3'd2};
+    sources_on = 1'b0;
+    expect_ready_rate = 100;
+    gate_ready_rate = 100;
+    lookup_ready_rate = 100;
+    max_bytes = 2_000;
+    max_window = 20_000;
+    move = '0;
+    grant = '0;
+    ack = '0;
+    disc = '0;
+    expect_ready = 1'b1;
+    gate_ready = 1'b1;
+    lookup_ready = 1'b1;
+    refund_ready = 1'b0;
+    response = '0;
+    expect_index = '0;
+    index_counter = exp_index_t'(random_word());
+    clear_model();
+    rst_n = 1'b1;
+    #1;
+    reset_dut(3);
+    random_rtts(1'b0);
+    cfg.laser_on_tq = 8'd10;
+    cfg.laser_off_tq = 8'd10;
+    cfg.sync_tq = 8'd20;
+    cfg.guard_tq = 8'd8;
+    cfg.proc_margin_tq = 16'd1000;
+    cfg.gate_lead_tq = 16'd200;
+    cfg.coding_mult = 18'h0_0D33;
+    run(6);
+    if (only_case == "" || only_case == "basic") basic_runs();
+    if (only_case != "basic" && only_case != "calendar" && only_case != "calendar_windows") directed_cases();
+    if (only_case == "" || only_case == "calendar") calendar_runs();
+    if (only_case == "" || only_case == "calendar_windows") calendar_window_runs();
 
     $display("timeline: %0d placements (%0d moves, %0d grants, %0d ack grants, %0d windows)",
              pushes, counts[SOURCE_MOVE], counts[SOURCE_GRANT], counts[SOURCE_ACK],
@@ -1976,13 +2214,19 @@ module tb_timeline;
              trims, long_served, passes, far_ahead);
     $display("timeline: %0d bank changes, %0d reservations inside discovery windows",
              bank_switches, windows_over_fixed);
-    if (at_tail < 1000 || at_now < 300 || counts[SOURCE_MOVE] < 100 || counts[SOURCE_ACK] < 100 ||
-        counts[SOURCE_DISC] < 50 || saturated == 0) begin
+    // Coverage goals of each part
+    if ((only_case == "" || only_case == "basic") &&
+        (at_tail < 1000 || at_now < 300 || counts[SOURCE_MOVE] < 100 || counts[SOURCE_ACK] < 100 ||
+         counts[SOURCE_DISC] < 50 || saturated == 0)) begin
       fail("coverage goals not met");
     end
-    if (releases < 400 || silent_releases < 20 || trims < 100 || long_served < 20 || passes < 100 ||
-        far_ahead < 100 || bank_switches < 4 || windows_over_fixed == 0) begin
+    if ((only_case == "" || only_case == "calendar") &&
+        (releases < 400 || silent_releases < 20 || trims < 100 || long_served < 20 || passes < 100 ||
+         far_ahead < 100)) begin
       fail("calendar coverage goals not met");
+    end
+    if ((only_case == "" || only_case == "calendar_windows") && (bank_switches < 4 || windows_over_fixed == 0)) begin
+      fail("bank change and window coverage goals not met");
     end
     $display("PASS %s", name);
     $finish;
