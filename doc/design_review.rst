@@ -409,3 +409,40 @@ written yet. Which tests run and pass is stated in the README's results.
        member's does, and the window's lead grows by the same amount.
      - every OFDMA top-level test (model check of each discovery GATE),
        ``timeline_ofdma`` unit test
+   * - RD-43
+     - In the TDMA build the swap check counts a gap of ``L1 + Lmin + 2 x
+       guard + 2`` TQ between scheduled arrivals as holding a minimum grant,
+       but the placement walker merged a gap up to 4 cycles longer into one
+       block. A calendar whose only gap is at the check's minimum passes,
+       and every REPORT-driven request then passes block after block and is
+       never placed while the calendar is active.
+     - critical
+     - The gap rule is defined once (``min_grant_gap_tq`` in ``mo_pkg``).
+       The swap check counts gaps by it in both builds, across the period's
+       end included, and the walker merges a reservation into the block
+       before it only when its A* is less than that far after the last one's
+       A* plus its burst. A gap at the minimum leaves 2 cycles to spare.
+     - ``timeline_directed`` (case ``gap``: a grant in the gap in every
+       period), ``calendar_gap_at_minimum``, ``config_tables`` unit test
+       (a gap at the minimum and 1 TQ or 1/256 TQ below it, block starts of
+       each accepted calendar)
+   * - RD-44
+     - After a start or a swap the placement walker knew no block end of
+       the bank until it had read a block of it in full. A discovery window
+       placed then makes the walker take the bank behind the window, and it
+       reads the block under the tail one reservation a cycle, so a REPORT
+       behind the window waits up to 31 cycles beyond the 20 the cycle
+       budget allows (56 cycles against 38 in the unit test).
+     - major
+     - The calendar check marks the entries that begin a block, by the
+       walker's gap rule. The tables keep these block starts with each bank
+       (taken when the swap check or the enable's check passes, copied by
+       the refresh) and give them to the timeline, and the walker turns
+       them into block ends whenever it takes a bank. A wrong block end can
+       only lengthen a block, so the placement stays clear of every
+       reservation whatever the block starts say.
+     - ``timeline_directed`` (case ``window_swap``, 22 cycles against 38),
+       ``discovery_after_swap`` (which passes on the earlier RTL as well,
+       as no REPORT met the window there), ``config_tables`` unit test
+       (block starts of the new active bank), ``timeline_overlap_calendar``
+       with the block starts left free

@@ -1042,8 +1042,9 @@ DBA, timeline and builder
      - The timeline takes the enable one cycle later, once it knows
        ``now + release_lead_tq``, and starts its walkers after it.
    * - calendar swap meets the walkers in mid-period
-     - The placement walker takes the new bank at the next period it
-       starts and records its number. The release walker reads the old bank
+     - The placement walker takes the new bank, with the block starts its
+       swap check found, at the next period it starts and records its
+       number. The release walker reads the old bank
        until it reaches that period, and ``cal_release_bank_o`` shows the
        bank it reads.
    * - discovery window meets reservations

@@ -968,12 +968,12 @@ Placement walker
    An empty bank is read the same way, with the period's end as the
    frontier, so there a request whose burst and guard are longer than one
    period can wait until ``now + release_lead_tq`` has moved on, while a
-   shorter one always fits before the frontier. Periods that lie wholly behind the tail are skipped, four in
-   a cycle while the period four ahead is still behind the tail and
-   otherwise one. In the period under the tail the walker jumps over the
-   reservations behind it, and it reads a block it has already read in
-   full from its first reservation straight to its last (see discovery
-   windows).
+   shorter one always fits before the frontier. Periods that lie wholly
+   behind the tail are skipped, four in a cycle while the period four ahead
+   is still behind the tail and otherwise one. In the period under the tail
+   the walker jumps over the reservations behind it, and it reads every
+   block from its first reservation straight to its last, with the block
+   ends the calendar check found for the bank (see discovery windows).
 
 Release walker
    releases each reservation when ``now + release_lead_tq`` reaches its
@@ -987,9 +987,14 @@ Release walker
    that. A reservation whose LLID is not active when it reaches the end of
    its path keeps its slot (the tail moves past it) but sends nothing. The
    release walker starts a period only after the placement walker has
-   started it. In the OFDMA build each release is handled as a member of its
-   reservation frame instead, with the arrival, start time, entry and tail
-   that the OFDMA section gives.
+   started it. The placement walker starts period n + 1 once the later of
+   the tail and ``now + release_lead_tq`` has reached the start of period
+   n, so it is there before the release walker is done with n, and an
+   assertion in the release walker checks this in every test. The wait is
+   kept all the same, because the bank hand-over rests on it. In the OFDMA
+   build each release is handled as a member of its reservation frame
+   instead, with the arrival, start time, entry and tail that the OFDMA
+   section gives.
 
 Because every reservation is released at its release time and not when a
 placement passes it, the timed GATE queue and the reservation list only hold
@@ -1047,14 +1052,29 @@ cycle, so the burst starts within four cycles, less than 1 TQ, of its
 schedule.
 
 Reservations whose gap is too small to hold a minimum grant are merged into
-one block, so two fixed LLIDs can have adjacent phases. A reservation joins
-the block of the one before it when it starts (``A* - 2`` cycles) before
-that one's end (``A* + 5 x L + 2`` cycles) plus ``5 x (Lmin + 2 x guard_tq +
-2)`` cycles, where Lmin is the burst length of ``min_grant_bytes``. A block
-runs from its first reservation's start to its last reservation's end plus
-the guard time. The block a reservation belongs to does not change when the
+one block, so two fixed LLIDs can have adjacent phases. The gap between a
+reservation of length L1 and the next one holds a minimum grant when the
+next one's scheduled arrival is at least ``L1 + Lmin + 2 x guard_tq + 2``
+TQ after its own, where Lmin is the burst length of ``min_grant_bytes``
+(``min_grant_gap_tq`` in ``mo_pkg``). The swap check counts gaps by this
+rule and the placement walker merges by it, so every gap the check counts
+is one the walker leaves open. A reservation joins the block of the one
+before it unless the gap between them holds a minimum grant. A block runs
+from its first reservation's start to its last reservation's end plus the
+guard time. The block a reservation belongs to does not change when the
 tail passes part of it, and a block is dropped only once the tail is at or
 past its end. A placement passes at most one block.
+
+The 2 TQ cover the rounding at both ends of the gap. After the first
+reservation the tail is ``A1* + 5 x (L1 + guard_tq) + 2`` cycles, a minimum
+grant placed there arrives up to 4 cycles later, and its burst and guard
+take ``5 x (Lmin + guard_tq)`` cycles, so it ends at or before the second
+reservation's start ``A2* - 2`` when ``A2* - A1*`` is at least
+``5 x (L1 + Lmin + 2 x guard_tq) + 8`` cycles. The rule asks 2 cycles more
+than that. Within a period ``A2* - A1*`` is exactly 5 times the phase
+difference, and across the period's end it is more than 5 times the exact
+difference less one cycle, which the check compares with the fraction of
+the period kept.
 
 A block never reaches past the end of its period, because the walker
 closes the last block of a period without reading the next one, whose bank
@@ -1067,8 +1087,9 @@ grant.
 
 For example, with a guard of 8 TQ and Lmin of 120 TQ the join distance is
 138 TQ. Reservations of 100 TQ at phases 1,000 and 1,200 are merged, because
-the second starts 100 TQ after the first ends. A third at phase 1,500 starts
-200 TQ after the second ends, so it begins a new block.
+the second starts 100 TQ after the first ends. A third at phase 1,438 starts
+exactly 138 TQ after the second ends, so it begins a new block, and the
+gap between them holds one grant of 120 TQ.
 
 Calendar bank hand-over
 -----------------------
@@ -1114,11 +1135,14 @@ so an enable that is already high in the first cycle after reset is taken
 one cycle later, once that value is known.
 
 The tables give the timeline both banks (``cal_banks``), the number of valid
-entries of each (``cal_counts``) and the bank the last swap made active
+entries of each (``cal_counts``), the block starts the last check of each
+bank found (``cal_block_starts``) and the bank the last swap made active
 (``cal_active_bank``), and the timeline returns the bank its release walker
 reads (``cal_release_bank``). While the scheduler is stopped that is always
-the active bank. The old bank is copied from the active bank in the first
-cycle after the swap in which the two are equal, and
+the active bank. A bank's block starts are taken when its swap check passes
+and when the enable's check of the active bank passes, and the refresh
+copies them with the bank. The old bank is copied from the active bank in
+the first cycle after the swap in which the two are equal, and
 ``STATUS.SWAP_PENDING`` clears two cycles after that copy or after the last
 RAM refresh, whichever is later. For example, if the release
 walker starts its first period on the new bank two boundaries after the
@@ -1326,19 +1350,26 @@ steps.
    successor starts at or before the tail. The result is ready three
    cycles after the walker enters the period.
 3. It reads the block under the tail from its first reservation straight
-   to its last, because it records for each bank where every block it has
-   read in full ends. The record of a bank is cleared when the walker takes
-   that bank anew after a swap.
+   to its last, because it holds the block ends of the bank it reads. The
+   calendar check marks every entry that begins a block (the first one,
+   and each one whose gap before it holds a minimum grant), the tables keep
+   these block starts with each bank, and the walker turns them into block
+   ends whenever it takes a bank, at the start and at a bank change. The
+   check splits blocks by the walker's own rule within one period, so for
+   every calendar it accepts the two agree.
 
 For example, with a full calendar of 32 reservations that form one block
 and a window that ends inside it, a request behind the window reads the
 block's first and last reservations instead of all 32. The timeline unit
 test measures the wait of such a request from its offer to its push and
 checks it against the timeline's 18 cycles plus the 20 the cycle budget
-allows. Until the walker has read a block of the bank in full after a
-start or a swap, nothing is recorded for it, and a block under the tail is
-read one reservation a cycle. A REPORT behind a window in that time can
-wait up to 31 cycles longer than the budget allows.
+allows, in a period long after the start and in the first period of a bank
+just swapped in.
+
+A block end that does not match the entries costs time and never space.
+One too early is followed by the next reservation, which joins by the rule,
+and one too late merges a gap. An end past the last valid entry is not
+used.
 
 Other requests
 --------------
@@ -2540,8 +2571,8 @@ bytes and LLID 4 with 500 bytes gives LLID 3 the 12 blocks 0 to 11
 
 The walkers run as in TDMA, with two differences in the placement walker.
 A reservation's length is L whatever its bytes, and the minimum grant in
-the merge distance is one frame (L). The entries of a group have one
-scheduled arrival, so they always fall into one block. The release walker
+the gap rule is a dynamic frame, one frame plus 1 TQ. The entries of a
+group have one scheduled arrival, so they always fall into one block. The release walker
 releases each entry on its own, and the members of a group go through the
 timeline one after the other.
 
@@ -2661,11 +2692,10 @@ tail is ``5 x (L + guard + 1)`` cycles after that. That tail must be at or
 before the second group's block start, ``A2* - 2``, so the frame fits when
 ``A2* - A1*`` is at least ``5 x (2L + 2 x guard + 3) - 2`` cycles. The
 placement walker leaves the gap open (does not merge the second group into
-the first one's block) when ``A2* - A1*`` is at least
-``5 x (2L + 2 x guard + 2) + 4`` cycles, which every gap the check counts
-is. For example, with L = 640 TQ and a guard of 8 TQ the spacing rule asks
-649 TQ, and a dynamic frame needs a gap of 1,299 TQ between scheduled
-arrivals.
+the first one's block) by the same rule as the check, when ``A2* - A1*``
+is at least ``5 x (2L + 2 x guard + 3)`` cycles. For example, with L =
+640 TQ and a guard of 8 TQ the spacing rule asks 649 TQ, and a dynamic
+frame needs a gap of 1,299 TQ between scheduled arrivals.
 
 Discovery windows are placed as in TDMA. The discovery GATE carries a start
 time and no wait time, because an unregistered ONU's RTT is not known. Its
@@ -2877,7 +2907,7 @@ holds:
   or two reservations (within the period or across its end) closer than
   the first one's burst length plus the guard time plus 1 TQ
 * a calendar in which no gap, the one across the period's end included,
-  holds a minimum grant
+  holds a minimum grant (by the rule of the fixed-grant calendar section)
 * more reservations within the release lead than the reservation list
   holds, that is ``valid entries x (ceil(release_lead_tq / period) + 1)``
   above 256, checked while the scheduler runs
@@ -2889,7 +2919,9 @@ multiply, one entry a cycle. In the OFDMA build a reservation occupies a
 whole frame (``ofdma_frame_symbols x ofdma_symbol_tq``), the minimum grant
 is a dynamic frame, one frame plus 1 TQ, and the entries of an equal-phase
 group are one reservation, so the spacing and gap rules apply between
-groups.
+groups. The walk also marks the entries that begin a block of the
+placement walker, which the tables keep with the bank (see the calendar
+bank hand-over).
 
 The limits are taken from the registers while the walk runs (``MIN_GRANT``,
 ``WATCHDOG_TIMEOUT``, the cycle period, burst overheads, coding multiplier

@@ -151,7 +151,19 @@ Unit tests
        bank changes taken from one recorded period by both walkers, the
        hand-over bound, idle latency with the calendar running, and a reset
        with the scheduler left enabled (the release walker on the active
-       bank from the first cycle after it, and grants placed afterwards)
+       bank from the first cycle after it, and grants placed afterwards).
+       Directed cases: a stop with a release in flight, the walker bound at
+       a swap, a request behind a discovery window over a full calendar,
+       both long after the start and right after a swap to a full bank (38
+       cycles from offer to push), a calendar whose only gap is at the swap
+       check's minimum (a grant in it in every period), the release walker
+       held at a period's end while the placement walker cannot close its
+       last block, an enable high after reset and a release behind a trim.
+       The test runs as four tests of its own, ``timeline_basic`` (no
+       calendar), ``timeline_directed``, ``timeline_calendar`` (random
+       calendars) and ``timeline_calendar_windows`` (tail far ahead,
+       discovery windows, bank changes, hand-over, light load, reset while
+       enabled), each with the coverage goals of its part
    * - ``ranging``
      - RTT in cycles, reference and current RTT, drift at and below the
        threshold, one alarm per registration, look-up latency and priority
@@ -890,6 +902,31 @@ the requirements, and DR and R2 are the findings of the design review.
        The test prints the max and mean, the number of windows and how far
        ahead of its GATE each window opened.
      - UC1, discovery windows over reservations
+   * - ``calendar_gap_at_minimum``
+     - 24 ONUs, 16 fixed LLIDs with two entries each in a calendar of 32
+       entries whose only gap that holds a minimum grant is exactly the
+       swap check's minimum (the minimum grant's burst, two guards and
+       2 TQ) after entry 15, with the gap across the period's end shorter.
+       The ONUs register under a one-entry calendar and the calendar is
+       swapped in. Then 5 ms with the eight other LLIDs backlogged. Every
+       period whose gap lies between the first and the last dynamic
+       arrival of the load must hold a dynamic burst in that gap, at least
+       20 periods are checked, and the receiver's overlap and guard checks
+       and the calendar checks apply.
+     - fixed-grant calendar, gap rule
+   * - ``discovery_after_swap``
+     - 256 ONUs, 32 fixed LLIDs in a calendar of 32 entries whose gaps are
+       each 1 TQ short of a minimum grant, so they form one block, and the
+       other LLIDs backlogged with grants of the minimum size. Eight swaps
+       between two such banks, each commanded in mid-period. Discovery is
+       enabled 10 cycles after each swap's boundary, so a window is asked
+       for at once and the placement walker takes the new bank behind it,
+       and disabled once its GATE is seen. Every REPORT-to-GATE latency from
+       the start of the load must be at most 300 cycles. The test prints the
+       max and mean. Whether a REPORT reaches the timeline while the walker
+       reads the new bank's block is left to chance, and the wait itself is
+       measured by the ``timeline_directed`` case ``window_swap``.
+     - UC1, calendar bank hand-over, discovery windows over reservations
    * - ``deregistration_fixed_rogue``
      - Two fixed LLIDs, each deregistered by software once its fixed GATE
        has left, and a burst with no GATE started in the reserved slot
@@ -1042,6 +1079,14 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``deregistration_fixed``
      - Not run, no OFDMA twin is written. Reservation members whose LLID
        is not active are checked in the ``timeline_ofdma`` unit test.
+   * - ``calendar_gap_at_minimum``
+     - ``ofdma_reservation_spacing`` runs a calendar whose only dynamic
+       gap is the OFDMA minimum, and ``config_tables`` checks the block
+       starts of the OFDMA check walk.
+   * - ``discovery_after_swap``
+     - Not run. The walker's block ends come from the same RTL in both
+       builds, and the OFDMA calendar model follows only a swap to an empty
+       bank.
 
 Cover points
 ============
@@ -1165,8 +1210,8 @@ with the data of the tests that run that build's configuration. The
 top-level tests named ``ofdma_`` run the OFDMA model and the others the
 TDMA model. A unit test counts for both builds unless
 ``dv/coverage/builds`` names the one it runs, which it does for the tests
-whose modules take the build as a parameter (``timeline`` and
-``timeline_ofdma``, for example) and for ``ofdma_allocator``.
+whose modules take the build as a parameter (the four ``timeline`` runs
+and ``timeline_ofdma``, for example) and for ``ofdma_allocator``.
 ``config_tables`` and ``gate_builder`` instantiate both builds' modules and
 count for both.
 The line points are block bodies, case items and ``else if`` arms, and the

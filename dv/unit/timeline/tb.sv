@@ -2221,11 +2221,12 @@ module tb_timeline;
       fail("coverage goals not met");
     end
     if ((only_case == "" || only_case == "calendar") &&
-        (releases < 400 || silent_releases < 20 || trims < 100 || long_served < 20 || passes < 100 ||
+        (releases < 200 || silent_releases < 20 || trims < 100 || long_served < 20 || passes < 100 ||
          far_ahead < 100)) begin
       fail("calendar coverage goals not met");
     end
-    if ((only_case == "" || only_case == "calendar_windows") && (bank_switches < 4 || windows_over_fixed == 0)) begin
+    if ((only_case == "" || only_case == "calendar_windows") &&
+        (releases < 200 || bank_switches < 4 || windows_over_fixed == 0)) begin
       fail("bank change and window coverage goals not met");
     end
     $display("PASS %s", name);

@@ -37,7 +37,7 @@ Two builds come from one source tree: TDMA (`rtl/mo_tdma.f`) and OFDMA
 | Downstream mux | `mo_ds_mux` | frame-boundary insertion at phase 0, timestamp and wait-time fill, CRC-32 and FCS |
 | Burst monitor | `mo_burst_monitor` and its submodules | main and reservation expected-burst lists with cancel bits in RAM, on-time, early, late, missing, rogue and stale bursts, damaged fixed bursts of live entries only, discovery windows and collisions, cancels taken or refused, `brx_reset_o` for both lists; in the OFDMA build, frame entries judged by the allocator's verdict on their members, and one entry per reservation frame judged by the member that pushed it |
 | Statistics | `mo_statistics` | per-LLID counters in RAM with one read-modify-write pipeline; in the OFDMA build the allocator's member results are a seventh source, which waits for ready and takes the slots the others leave |
-| Registers and tables | `mo_registers`, `mo_config_tables`, `mo_config_calendar`, `mo_config_calendar_check`, `mo_config_check`, `mo_registers_derive` | AXI4-Lite slave, configuration, interrupts, enable checks and the values they compute (bytes per TQ, release periods, bytes per block), shadowed service-level, LLID and calendar tables, swap checks of the calendar, swap at the boundary with the calendar hand-over to the walkers |
+| Registers and tables | `mo_registers`, `mo_config_tables`, `mo_config_calendar`, `mo_config_calendar_check`, `mo_config_check`, `mo_registers_derive` | AXI4-Lite slave, configuration, interrupts, enable checks and the values they compute (bytes per TQ, release periods, bytes per block), shadowed service-level, LLID and calendar tables, swap checks of the calendar and the block starts they give the placement walker, swap at the boundary with the calendar hand-over to the walkers |
 | OFDMA allocator | `mo_ofdma_allocator`, `mo_ofdma_sizer`, `mo_ofdma_members`, `mo_ofdma_rtt_arbiter` | OFDMA build only: block counts by reciprocal, one open frame of 64 blocks, contiguous block ranges, frames placed through the timeline, wait-time targets, member lists in RAM with per-member completion, cancels that name the slot's generation (a stale one refused and counted), member liveness and per-LLID burst results, frame verdicts to the monitor, moves, the RTT look-up shared with the timeline's releases |
 
 The software register header is `sw/mo_regs.h`. The documents are in `doc/`:
@@ -73,8 +73,12 @@ TDMA build unless the test name starts with `ofdma_`:
 | Scheduler enable cleared while fixed and REPORT-driven grants are out, 24 stops from 9 cycles before to 15 after a release | no overlap at the receiver, no grant over a reservation | no overlap, 893 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 46 cycles over 4,359 REPORTs | `sched_stop_fixed` |
 | Calendar hand-over under full load, 3 swaps | `STATUS.SWAP_PENDING` clear within the hand-over bound of the specification | max 445,433 cycles (11.40 service cycles), mean 341,266 (8.74), at least 52,570 cycles inside the bound | `calendar_handover_loaded` |
 | Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
-| Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline` (unit test) |
-| Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline` (unit test) |
+| A discovery window right after each of 8 swaps between two 32-entry calendars of one block, 256 LLIDs reporting | at most 300 cycles | 8 windows, REPORT-to-GATE max 49 cycles, mean 31.7 over 2,183 REPORTs (max 49, mean 31.8 before the block starts came with the bank) | `discovery_after_swap` |
+| Calendar of 32 entries whose only gap is at the swap check's minimum (122 TQ), 8 LLIDs backlogged | a dynamic burst in the gap in every period, no overlap at the receiver | 51 dynamic bursts, one in the gap in 44 of 44 periods, REPORT-to-GATE max 47 cycles (before the gap rule was shared, LLID 16 went ungranted past its service interval) | `calendar_gap_at_minimum` |
+| Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline_directed` (unit test) |
+| Same, window placed right after each of 8 swaps to a full bank | within the same 38 cycles | 22 cycles (56 before the block starts came with the bank) | `timeline_directed` (unit test) |
+| Calendar whose only gap is at the swap check's minimum | a grant in the gap in every period | 36 of 36 periods (before the gap rule was shared, the first request was still not placed after the test's 5,000-cycle stall limit) | `timeline_directed` (unit test) |
+| Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline_directed` (unit test) |
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
 | Watchdog among 256 LLIDs under REPORT load | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound (1,174 cycles) | 617 to 1,025 cycles after the timeout, at one MPCPDU every 37.7 cycles | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
@@ -193,18 +197,15 @@ Features and figures not reached yet, so this version is not released:
 - OFDMA: some TDMA top-level tests have no OFDMA twin (`malformed_mpcpdus`,
   `two_reports_one_burst`, `drift_alarm`, `restart_poll`,
   `mpcpdu_flood_ds_stall`, the random mixes, the token tests and the
-  calendar swap, trim and deregistration tests). The test plan gives each
+  calendar swap, trim, deregistration and gap tests). The test plan gives each
   one's reason.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
-- After a start or a swap, until the placement walker has read a block of
-  the new bank in full, a REPORT behind a discovery window can wait up to
-  31 cycles beyond the cycle budget's allowance. This was found by reading
-  and was not measured.
-- The walker merges a gap of exactly the swap check's minimum (the first
-  burst, a minimum grant, two guards and 2 TQ) and leaves a gap open only
-  from 4 cycles more, so a TDMA calendar whose only gap is at the minimum
-  passes the swap check but gives dynamic grants no gap (found by reading).
+- `discovery_after_swap` gives the same REPORT-to-GATE figures on the RTL
+  before the block starts came with the bank, because in none of its eight
+  swaps did a REPORT reach the timeline while the walker read the new
+  bank's block. The wait itself is measured only by the `timeline_directed`
+  unit case (56 cycles before, 22 after, against 38).
 - A calendar whose last reservation lies within the join distance of the
   next period's first gives two blocks, so a placement can pass both where
   one gap would have held it. On an empty calendar bank a grant whose burst
@@ -225,12 +226,10 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
 - `watchdog_under_load` reaches one MPCPDU every 37.7 cycles, not the one
   every 16 cycles of the walk bound. The `registration` unit test measures
   the bound at that rate.
-- The `timeline` unit test takes about 2.5 CPU-minutes, so on a heavily
-  loaded machine it can pass the 600 s simulation time limit.
 - The run from X has passed on the TDMA netlist of the current RTL only;
   the OFDMA netlist was last run before the downstream mux fix, when it
   failed on the mux's start and end outputs.
-- 10 cover points are listed in `dv/coverage/known_misses` with their
+- 9 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
 - The random mix reaches a GATE move on its two committed seeds only; on
   seeds 124 and 125 its move phase places no frame in time.
