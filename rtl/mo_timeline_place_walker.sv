@@ -465,7 +465,9 @@ module mo_timeline_place_walker
   // check found. A block under the tail is therefore read from its first
   // entry straight to its last from the first period of a bank on. The check
   // splits blocks by the walker's gap rule within one period, so for every
-  // calendar it accepts its blocks are the walker's.
+  // calendar it accepts its blocks are the walker's. A wrong end only costs
+  // time: the forced last entry covers the ones skipped, a read goes on past
+  // an end too early, and an end past the last valid entry is not used.
   logic [CAL_ENTRIES-1:0][CAL_INDEX_W-1:0] last_of_q;
   logic [CAL_ENTRIES-1:0][CAL_INDEX_W-1:0] taken_last_of;
 
