@@ -282,7 +282,8 @@ written yet. Which tests run and pass is stated in the README's results.
        block read in full before is read from its first reservation to its
        last. The same case showed the release walker's five-bit index
        wrapping on a full bank of 32 entries, so that it released the
-       period's entries again. The index now counts to 32.
+       period's entries again. The index now counts to 32. The block ends
+       now come with the bank (RD-44).
      - ``timeline`` unit test (window over a full calendar)
    * - RD-8
      - The timeline's horizon register resets to zero, so a scheduler

@@ -79,6 +79,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | Same, window placed right after each of 8 swaps to a full bank | within the same 38 cycles | 22 cycles (56 before the block starts came with the bank) | `timeline_directed` (unit test) |
 | Calendar whose only gap is at the swap check's minimum | a grant in the gap in every period | 36 of 36 periods (before the gap rule was shared, the first request was still not placed after the test's 5,000-cycle stall limit) | `timeline_directed` (unit test) |
 | Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline_directed` (unit test) |
+| Timeline unit test as four runs, on a machine with about 20 jobs in its run queue | each well inside the 600 s simulation limit | simulation CPU time 3.5 s, 22.5 s, 17.0 s and 28.1 s, build and run 84 s to 154 s of wall time each | `timeline_basic`, `timeline_directed`, `timeline_calendar`, `timeline_calendar_windows` (unit tests) |
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
 | Watchdog among 256 LLIDs under REPORT load | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound (1,174 cycles) | 617 to 1,025 cycles after the timeout, at one MPCPDU every 37.7 cycles | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
