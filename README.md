@@ -207,6 +207,16 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   swaps did a REPORT reach the timeline while the walker read the new
   bank's block. The wait itself is measured only by the `timeline_directed`
   unit case (56 cycles before, 22 after, against 38).
+- The block starts of a bank are those of its last passed check. A swap
+  that passed its checks while the scheduler was stopped and waits for its
+  boundary is not checked again, so if the burst settings change before
+  that boundary and the scheduler is enabled first, the walker takes block
+  ends found with the old settings. A wrong end costs time and never
+  space, and the next swap or enable corrects it (found by reading).
+- `placement_ahead_a`, which replaced the cover point `step_held_c`, holds
+  in every test run on this version, including a directed case that holds
+  the GATE builder off across a period's end. It is argued in the
+  specification and not proved.
 - A calendar whose last reservation lies within the join distance of the
   next period's first gives two blocks, so a placement can pass both where
   one gap would have held it. On an empty calendar bank a grant whose burst
