@@ -214,11 +214,11 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   ends found with the old settings. A wrong end costs time and never
   space, and the next swap or enable corrects it (found by reading).
 - `placement_ahead_a`, which replaced the cover point `step_held_c`, held
-  in every test run for this change (the timeline, `timeline_ofdma` and
-  `config_tables` unit tests and the calendar top-level tests of both
-  builds), including a directed case that holds the GATE builder off
-  across a period's end. It is argued in the specification and not proved,
-  and the rest of `make test` has not run with it.
+  in every test that contains the timeline (the four timeline runs,
+  `timeline_ofdma`, the overlap check's Verilator runs and every top-level
+  test of both builds), including a directed case that holds the GATE
+  builder off across a period's end. It is argued in the specification and
+  not proved, and no coverage run has been made with it.
 - A calendar whose last reservation lies within the join distance of the
   next period's first gives two blocks, so a placement can pass both where
   one gap would have held it. On an empty calendar bank a grant whose burst
