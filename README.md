@@ -215,10 +215,10 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   space, and the next swap or enable corrects it (found by reading).
 - `placement_ahead_a`, which replaced the cover point `step_held_c`, held
   in every test that contains the timeline (the four timeline runs,
-  `timeline_ofdma`, the overlap check's Verilator runs and every top-level
-  test of both builds), including a directed case that holds the GATE
-  builder off across a period's end. It is argued in the specification and
-  not proved, and no coverage run has been made with it.
+  `timeline_ofdma`, the Verilator runs of the running overlap check and
+  every top-level test of both builds), including a directed case that
+  holds the GATE builder off across a period's end. It is argued in the
+  specification and not proved, and no coverage run has been made with it.
 - A calendar whose last reservation lies within the join distance of the
   next period's first gives two blocks, so a placement can pass both where
   one gap would have held it. On an empty calendar bank a grant whose burst
