@@ -37,7 +37,7 @@ Two builds come from one source tree: TDMA (`rtl/mo_tdma.f`) and OFDMA
 | Downstream mux | `mo_ds_mux` | frame-boundary insertion at phase 0, timestamp and wait-time fill, CRC-32 and FCS |
 | Burst monitor | `mo_burst_monitor` and its submodules | main and reservation expected-burst lists with cancel bits in RAM, on-time, early, late, missing, rogue and stale bursts, damaged fixed bursts of live entries only, discovery windows and collisions, cancels taken or refused, `brx_reset_o` for both lists; in the OFDMA build, frame entries, dynamic and reservation, judged by the allocator's verdict on their members |
 | Statistics | `mo_statistics` | per-LLID counters in RAM with one read-modify-write pipeline; in the OFDMA build the allocator's member results are a seventh source, which waits for ready and takes the slots the others leave |
-| Registers and tables | `mo_registers`, `mo_config_tables`, `mo_config_calendar`, `mo_config_calendar_check`, `mo_config_check`, `mo_registers_derive` | AXI4-Lite slave, configuration, interrupts, enable checks and the values they compute (bytes per TQ, release periods, bytes per block), shadowed service-level, LLID and calendar tables, swap checks of the calendar, swap at the boundary with the calendar hand-over to the walkers |
+| Registers and tables | `mo_registers`, `mo_config_tables`, `mo_config_calendar`, `mo_config_calendar_check`, `mo_config_check`, `mo_registers_derive` | AXI4-Lite slave, configuration, interrupts, enable checks and the values they compute (bytes per TQ, release periods, bytes per block), shadowed service-level, LLID and calendar tables, swap checks of the calendar and the block starts they give the placement walker, swap at the boundary with the calendar hand-over to the walkers |
 | OFDMA allocator | `mo_ofdma_allocator`, `mo_ofdma_sizer`, `mo_ofdma_members`, `mo_ofdma_rtt_arbiter` | OFDMA build only: block counts by reciprocal, one open frame of 64 blocks, contiguous block ranges, frames placed through the timeline, wait-time targets, member lists in RAM with per-member completion, cancels that name the slot's generation (a stale one refused and counted), member liveness and per-LLID burst results, reservation frame members in a ring of their own, frame verdicts to the monitor, moves, the RTT look-up shared with the timeline's releases |
 
 The software register header is `sw/mo_regs.h`. The documents are in `doc/`:
@@ -74,8 +74,13 @@ TDMA build unless the test name starts with `ofdma_`:
 | Random mix of 19 kinds of event, 20 ONUs, on seeds 122 to 125 | every event reached, and on every seed a GATE move, a missing burst, an ACK timeout and a nack | every event reached on each seed in 5.49 to 7.18 ms of mix, each seed with 1 GATE move (on the first frame placed), 2 or 3 missing bursts, 1 ACK timeout and 1 nack | `random_mix`, `random_mix_2`, `random_mix_3`, `random_mix_4` |
 | Calendar hand-over under full load, 3 swaps, from the boundary | `STATUS.SWAP_PENDING` clear within two periods plus the tail's distance beyond `now + release_lead_tq` at the swap | 152,461, 425,899 and 386,834 cycles (max 10.90 service cycles), tail 112,428 to 361,286 cycles beyond, margins 38,095, 13,515 and 18,716 cycles | `calendar_handover_loaded` |
 | Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
-| Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline` (unit test) |
-| Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline` (unit test) |
+| A discovery window right after each of 8 swaps between two 32-entry calendars of one block, 256 LLIDs reporting | at most 300 cycles | 8 windows, REPORT-to-GATE max 49 cycles, mean 31.7 over 2,183 REPORTs (max 49, mean 31.8 before the block starts came with the bank) | `discovery_after_swap` |
+| Calendar of 32 entries whose only gap is at the swap check's minimum (122 TQ), 8 LLIDs backlogged | a dynamic burst in the gap in every period, no overlap at the receiver | 51 dynamic bursts, one in the gap in 44 of 44 periods, REPORT-to-GATE max 47 cycles (before the gap rule was shared, LLID 16 went ungranted past its service interval) | `calendar_gap_at_minimum` |
+| Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline_directed` (unit test) |
+| Same, window placed right after each of 8 swaps to a full bank | within the same 38 cycles | 22 cycles (56 before the block starts came with the bank) | `timeline_directed` (unit test) |
+| Calendar whose only gap is at the swap check's minimum | a grant in the gap in every period | 36 of 36 periods (before the gap rule was shared, the first request was still not placed after the test's 5,000-cycle stall limit) | `timeline_directed` (unit test) |
+| Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline_directed` (unit test) |
+| Timeline unit test as four runs, on a machine with about 20 jobs in its run queue | each well inside the 600 s simulation limit | simulation CPU time 3.5 s, 22.5 s, 17.0 s and 28.1 s, build and run 84 s to 154 s of wall time each | `timeline_basic`, `timeline_directed`, `timeline_calendar`, `timeline_calendar_windows` (unit tests) |
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
 | Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles (37.7 before) | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
@@ -205,20 +210,29 @@ Features and figures not reached yet, so this version is not released:
   refill rates. Neither closes, and the split of the timeline proof into
   the walkers' block stream and the placement against it is not written.
 - OFDMA: some TDMA top-level tests have no OFDMA twin (`restart_poll`, the
-  random mixes, the token tests and the calendar swap, trim and
-  deregistration tests). The test plan gives each one's reason.
+  random mixes, the token tests and the calendar swap, trim, deregistration and
+  gap tests). The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again, because the
   OFDMA model gives a REGISTER_REQ only an LLID that was never used.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
-- After a start or a swap, until the placement walker has read a block of
-  the new bank in full, a REPORT behind a discovery window can wait up to
-  31 cycles beyond the cycle budget's allowance. This was found by reading
-  and was not measured.
-- The walker merges a gap of exactly the swap check's minimum (the first
-  burst, a minimum grant, two guards and 2 TQ) and leaves a gap open only
-  from 4 cycles more, so a TDMA calendar whose only gap is at the minimum
-  passes the swap check but gives dynamic grants no gap (found by reading).
+- `discovery_after_swap` gives the same REPORT-to-GATE figures on the RTL
+  before the block starts came with the bank, because in none of its eight
+  swaps did a REPORT reach the timeline while the walker read the new
+  bank's block. The wait itself is measured only by the `timeline_directed`
+  unit case (56 cycles before, 22 after, against 38).
+- The block starts of a bank are those of its last passed check. A swap
+  that passed its checks while the scheduler was stopped and waits for its
+  boundary is not checked again, so if the burst settings change before
+  that boundary and the scheduler is enabled first, the walker takes block
+  ends found with the old settings. A wrong end costs time and never
+  space, and the next swap or enable corrects it (found by reading).
+- `placement_ahead_a`, which replaced the cover point `step_held_c`, held
+  in every test that contains the timeline (the four timeline runs,
+  `timeline_ofdma`, the Verilator runs of the running overlap check and
+  every top-level test of both builds), including a directed case that
+  holds the GATE builder off across a period's end. It is argued in the
+  specification and not proved, and no coverage run has been made with it.
 - A calendar whose last reservation lies within the join distance of the
   next period's first gives two blocks, so a placement can pass both where
   one gap would have held it. On an empty calendar bank a grant whose burst
@@ -241,13 +255,9 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   that the PCS model gives every other frame. `watchdog_under_load` uses
   5 TQ. One MPCPDU every 16 cycles, the rate of the walk bound, is more
   than the line carries, and only the `registration` unit test reaches it.
-- The `timeline` unit test takes about 2.5 CPU-minutes, so on a heavily
-  loaded machine it can pass the 600 s simulation time limit.
 - The run from X has passed on the TDMA netlist of the current RTL only;
   the OFDMA netlist was last run before the downstream mux fix, when it
   failed on the mux's start and end outputs.
-- One cover point (`step_held_c`) is listed in `dv/coverage/known_misses`
-  with its reason.
 - The random mix's GATE move phase polls the idle LLIDs every 32,000 TQ
   and raises the watchdog timeout for its duration, so no GATE move is
   tried at the mix's own poll interval.
