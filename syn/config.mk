@@ -48,9 +48,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Hold repair aims 20 ps past zero, because without a margin the routed
-# mo_statistics ended a few picoseconds short of hold at the fast corner
-export HOLD_SLACK_MARGIN ?= 20
+# Hold repair aims 40 ps past zero at the slow corner. Repair at 20 ps left
+# the routed mo_statistics 0.6 ps short of hold at the fast corner, on the
+# data pins of its 256 x 256 macro, whose 50 ps hold time is the same in both
+# corners' libraries.
+export HOLD_SLACK_MARGIN ?= 40
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
