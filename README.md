@@ -137,11 +137,11 @@ build, and `TOP=<unit>` for one unit):
 | Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
 | TDMA `mo_top`, current RTL | 255,500 | 1,161.7 ps | 1,959.7 ps |
-| OFDMA `mo_top`, RTL at the start of this version | 246,192 | 1,288.9 ps | 1,975.0 ps |
+| OFDMA `mo_top`, current RTL | 286,936 | 1,214.5 ps | 1,973.7 ps |
 
-The OFDMA build was not synthesized again on the current RTL. The TDMA top
-grew from 223,334 cells because `mo_ram_sp` now keeps the small stores in
-flops and the timeline's walkers grew.
+The TDMA top grew from 223,334 cells because `mo_ram_sp` now keeps the
+small stores in flops and the timeline's walkers grew. The OFDMA top had
+246,192 cells at the start of this version, before those changes.
 
 `syn/README.rst` has every unit's row, with the RTL version each was
 measured on. `mo_ram_sp` now keeps stores of up to 4,096 bits in flops and
@@ -158,15 +158,21 @@ setup and hold slack at both corners. `syn/README.rst` has the figures.
 The other units have no routed row on the current RTL.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
-The run from X in Icarus (`make gate GATE_RUNS=x`) passes on the TDMA
-netlist of the current RTL: over 4,448 cycles after reset every control
-output is known from the first cycle, with `STATUS.INIT_DONE` read at cycle
-259 and six downstream frames passed through. The upstream start, end and
-FCS-error outputs are unknown for 3 to 4 cycles inside reset only. Before
-the downstream mux held its start and end low without valid, the same run
-failed on both builds, because those two outputs showed the unreset FIFO
-storage until the first downstream beat. The OFDMA netlist of the current
-RTL was not run from X, and no top-level test has run on a netlist.
+For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
+the OFDMA build) Yosys builds the cells from their Liberty functions and
+flattens the netlist into one module, which Verilator builds with the
+harness of `dv/top`. On the netlists of the
+current RTL `one_onu_end_to_end` (TDMA, 550,417 cycles) and
+`ofdma_three_onu` (OFDMA, 1,588,885 cycles) pass with the checks of the RTL
+run, and every figure they print matches the RTL run of the same seed. The
+build takes 18 to 28 minutes and peaks at 3.7 GB. The run from X in Icarus
+(`make gate GATE_RUNS=x`) passes on both netlists: over 4,448 cycles after
+reset every control output is known from the first cycle, with
+`STATUS.INIT_DONE` read at cycle 259 and six downstream frames passed
+through. The upstream start, end and FCS-error outputs are unknown for 3 to
+4 cycles inside reset only. Both runs are without delays, on the netlist
+before placement, and one top-level test per build has run on it.
+`syn/README.rst` has the build and run figures.
 
 ## Known issues
 
@@ -176,11 +182,6 @@ Features and figures not reached yet, so this version is not released:
   GATE builder, the burst monitor, the statistics, the downstream mux and
   the OFDMA allocator have no current routed row, and `mo_timeline` and `mo_config_tables` are past the 40,000
   cells at which a unit is to run at a reduced size.
-- Gate level: no top-level test has run on a netlist. The Verilator build
-  of the harness against the netlist did not finish (52 minutes and 5.5 GB
-  to verilate, the C++ compile stopped after 46 minutes), because Verilator
-  keeps each of the 12,562 instances of the platform's flop model as a
-  module of its own.
 - Formal: non-overlap with the scheduler running is bounded at depth 14,
   which reaches no reservation, trim, pass or late bank swap, and the DBA's
   grant bound and one grant in service are bounded at depth 25 with zero
@@ -227,9 +228,6 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   the bound at that rate.
 - The `timeline` unit test takes about 2.5 CPU-minutes, so on a heavily
   loaded machine it can pass the 600 s simulation time limit.
-- The run from X has passed on the TDMA netlist of the current RTL only;
-  the OFDMA netlist was last run before the downstream mux fix, when it
-  failed on the mux's start and end outputs.
 - 10 cover points are listed in `dv/coverage/known_misses` with their
   reasons.
 - The random mix reaches a GATE move on its two committed seeds only; on
