@@ -141,10 +141,11 @@ $(OFDMA_BIN): $(SOURCES) $(HEADERS) $(RTL) $(wildcard $(OFDMA_FILELIST)) $(COVER
 # ordered by the CPU time of each test, longest first, and the rest follow in
 # list order. The summary keeps the list order.
 LONG_TESTS := \
-  watchdog_under_load fixed_grants_loaded ofdma_fixed_frames random_mix_4 \
-  random_mix_3 random_mix random_mix_2 calendar_handover_loaded sched_stop_fixed \
-  fast_grant_256 saturated_upstream ofdma_discovery_reservations discovery_full_calendar \
-  mpcpdu_flood_ds_stall ofdma_reservation_spacing ofdma_drift_alarm ofdma_three_onu
+  watchdog_under_load fixed_grants_loaded sched_stop_fixed ofdma_fixed_frames \
+  calendar_handover_loaded token_conformance low_rate_tokens random_mix_4 random_mix \
+  discovery_after_swap discovery_full_calendar random_mix_3 excess_redistribution \
+  drift_alarm random_mix_2 fast_grant_256 ofdma_reservation_spacing mpcpdu_flood_ds_stall \
+  calendar_gap_at_minimum ofdma_discovery_reservations ofdma_fast_grant_256 saturated_upstream
 
 REPORT = \
   for entry in $(1); do \
