@@ -17,10 +17,7 @@ module mo_dba_refill_contract
 
   `include "mo_assert.svh"
 
-  localparam int unsigned EXACT_W = REFILL_TIME_W + RATE_W + 2;
-  localparam int unsigned HALF_W = 16;
-
-  typedef logic [EXACT_W-1:0] exact_t;
+  `include "dba_refill_reference.svh"
 
   // Unit
   mo_dba_refill u_refill (
@@ -34,30 +31,18 @@ module mo_dba_refill_contract
     .tokens_o (tokens_o)
   );
 
-  // Reference on the inputs of the cycle before. The product is written as the
-  // expansion of (eh 2^16 + el)(rh 2^16 + rl) over the 16-bit halves and
-  // summed in the unit's order, because neither bitwuzla nor yices showed a
-  // single 22 x 24 multiply equal to the unit's partial products in the time
-  // they were given (formal/README.rst).
-  refill_time_t                                     elapsed_q;
-  logic         [                       RATE_W-1:0] rate_q;
-  tokens_t                                          tokens_q;
-  logic         [                      TOKEN_W-1:0] depth_q;
-  bytes_t                                           refund_q;
-  logic                                             fill_q;
-  logic                                             loaded_q;
-  logic         [                       HALF_W-1:0] elapsed_low;
-  logic         [                       HALF_W-1:0] rate_low;
-  logic         [         REFILL_TIME_W-HALF_W-1:0] elapsed_high;
-  logic         [                RATE_W-HALF_W-1:0] rate_high;
-  logic         [                     2*HALF_W-1:0] low_low;
-  logic         [                       RATE_W-1:0] low_high;
-  logic         [                REFILL_TIME_W-1:0] high_low;
-  logic         [REFILL_TIME_W+RATE_W-2*HALF_W-1:0] high_high;
-  exact_t                                           exact_sum;
-  exact_t                                           exact_depth;
-  tokens_t                                          expected;
-  logic                                             exact;
+  // Reference on the inputs of the cycle before
+  refill_time_t               elapsed_q;
+  logic         [ RATE_W-1:0] rate_q;
+  tokens_t                    tokens_q;
+  logic         [TOKEN_W-1:0] depth_q;
+  bytes_t                     refund_q;
+  logic                       fill_q;
+  logic                       loaded_q;
+  reference_t                 exact_sum;
+  reference_t                 exact_depth;
+  tokens_t                    expected;
+  logic                       exact;
 
   always_ff @(posedge clk_i) begin
     elapsed_q <= elapsed_i;
@@ -76,20 +61,13 @@ module mo_dba_refill_contract
     end
   end
 
-  assign elapsed_low = elapsed_q[HALF_W-1:0];
-  assign elapsed_high = elapsed_q[REFILL_TIME_W-1:HALF_W];
-  assign rate_low = rate_q[HALF_W-1:0];
-  assign rate_high = rate_q[RATE_W-1:HALF_W];
-  assign low_low = elapsed_low * rate_low;
-  assign low_high = elapsed_low * rate_high;
-  assign high_low = elapsed_high * rate_low;
-  assign high_high = elapsed_high * rate_high;
-  assign exact_sum = EXACT_W'(tokens_q) + EXACT_W'(low_low) + (EXACT_W'(low_high) << HALF_W) +
-      (EXACT_W'(high_low) << HALF_W) + (EXACT_W'(high_high) << (2 * HALF_W)) +
-      (EXACT_W'(refund_q) << RATE_FRAC_W);
-  assign exact_depth = EXACT_W'(depth_q) << RATE_FRAC_W;
-  assign expected = (fill_q || exact_sum > exact_depth) ? TOKENS_W'(exact_depth) :
-      TOKENS_W'(exact_sum);
+  // Sum and limit before the clamp, which the testbench counts
+  assign exact_sum = reference_t'(tokens_q) + refill_product(elapsed_q, rate_q) +
+      (reference_t'(refund_q) << RATE_FRAC_W);
+  assign exact_depth = reference_t'(depth_q) << RATE_FRAC_W;
+
+  assign expected = refill_expected(tokens_q, refill_product(elapsed_q, rate_q), refund_q, depth_q,
+                                    fill_q);
   assign exact = !loaded_q || tokens_o == expected;
 
 `ifdef FORMAL
