@@ -99,13 +99,19 @@ reaches no fixed burst, trim or pass, so those are checked in the Verilator
 run of the same properties and in the unit and top-level tests. The DBA's
 refill unit `mo_dba_refill` is proved by k-induction at depth 4 to give
 exactly min(depth, tokens + rate x elapsed + refund), with the product
-taken over its 16-bit halves. The DBA's grant bound, with the token bound
-and one grant in service per LLID, is a bounded check to depth 25 with
-refill rates of zero and narrowed widths. A wrapper that adds the rates to
-the bound did not finish step 23, the first at which a grant can leave,
-within 25 minutes, so it is not in the run. In the `.ci/run` of this
-version the four proofs took 241 s, 108 s, 188 s and 2 s, running side by
-side. `formal/README.rst` has the limits and what each run leaves out.
+taken over its 16-bit halves. With nonzero refill rates, the context RAM
+cut to the word of one watched LLID and the refill unit cut to that
+contract, k-induction at depth 4 proves that every grant of `mo_dba` is
+within its window, legal and empty if a poll, that an LLID never has a
+second grant taken while one is in service, and that within 2^21 TQ of an
+activation the refills credit no more time than has passed (widths and
+rates narrowed as `formal/README.rst` states). The token bound with refill
+(`within_tokens_a`) does not close and runs in Verilator only, and the
+bounded check of the whole unit to depth 25 with rates of zero stays in the
+run. In the `.ci/run` of the previous version the four proofs then in the
+run took 241 s, 108 s, 188 s and 2 s, running side by side.
+`formal/README.rst` has the times of the DBA proofs with refill, the limits
+and what each run leaves out.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -182,10 +188,11 @@ Features and figures not reached yet, so this version is not released:
   keeps each of the 12,562 instances of the platform's flop model as a
   module of its own.
 - Formal: non-overlap with the scheduler running is bounded at depth 14,
-  which reaches no reservation, trim, pass or late bank swap, and the DBA's
-  grant bound and one grant in service are bounded at depth 25 with zero
-  refill rates. Neither closes, and the split of the timeline proof into
-  the walkers' block stream and the placement against it is not written.
+  which reaches no reservation, trim, pass or late bank swap, and the split
+  of the timeline proof into the walkers' block stream and the placement
+  against it is not written. The DBA's token bound with refill rates is not
+  proved (its induction does not finish), so it rests on a bounded check to
+  depth 25 with rates of zero and on the Verilator run.
 - OFDMA: a reservation frame is judged, and counted per LLID, only by the
   member that pushed its entry. The group's other members count in no
   per-LLID counter, and a group whose first sending member was deregistered
