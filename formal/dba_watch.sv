@@ -513,7 +513,10 @@ module mo_dba_watch
       u_dba.refund_q.epoch == watched_epoch;
   assign refund_look_current = look_op_valid && op_current(u_dba.look_op_q, OP_REFUND);
   assign refund_fetch_current = fetch_op_valid && op_current(u_dba.fetch_op_q, OP_REFUND);
-  assign refund_pending = (refund_held_current ? bound_t'(u_dba.refund_q.bytes) : '0) +
+  assign refund_pending = (refill_watched && u_dba.refill_op_q.kind == OP_REFUND &&
+                           u_dba.refill_op_q.epoch == watched_epoch ?
+                           bound_t'(u_dba.refill_op_q.bytes) : '0) +
+      (refund_held_current ? bound_t'(u_dba.refund_q.bytes) : '0) +
       (refund_look_current ? bound_t'(u_dba.look_op_q.bytes) : '0) +
       (refund_fetch_current ? bound_t'(u_dba.fetch_op_q.bytes) : '0);
 
@@ -529,16 +532,14 @@ module mo_dba_watch
       u_dba.refill_state_q.active && u_dba.refill_state_q.epoch == watched_epoch;
 
   always_comb begin
-    if (refill_at_cut) begin
-      bucket = bound_t'(refilled);
-    end else if (refill_at_decide) begin
+    if (refill_at_decide) begin
       bucket = bound_t'(best_effort ? u_dba.decide_pir_q : u_dba.decide_cir_q);
     end else begin
       bucket = bound_t'(best_effort ? word_next.pir_tokens : word_next.cir_tokens);
     end
   end
 
-  assign bound_now = bound_q + (refill_watched ? bound_t'(product) : '0);
+  assign bound_now = bound_q;
 
   // Operations on the watched LLID between its read and its write
   logic [5:0] watched_stage;
@@ -909,7 +910,24 @@ module mo_dba_watch
   logic tokens_held;
   logic bucket_within_depth;
 
-  assign tokens_held = bound_q <= BOUND_CAP && (!watched_active || !(assured || best_effort) || ((current ? bucket : depth) +
+`ifdef FORMAL
+  logic   cut_held;
+  tokens_t cut_tokens;
+  bytes_t  cut_refund;
+  logic    cut_fill;
+
+  assign cut_tokens = best_effort ? u_dba.u_pir_refill.tokens_q : u_dba.u_cir_refill.tokens_q;
+  assign cut_refund = best_effort ? u_dba.u_pir_refill.refund_q : u_dba.u_cir_refill.refund_q;
+  assign cut_fill   = best_effort ? u_dba.u_pir_refill.fill_q : u_dba.u_cir_refill.fill_q;
+  assign cut_held = !refill_watched || !(assured || best_effort) || (cut_tokens == (best_effort ? word.pir_tokens :
+      word.cir_tokens) && !cut_fill && cut_refund == (u_dba.refill_op_q.kind == OP_REFUND &&
+      u_dba.refill_op_q.epoch == watched_epoch ? u_dba.refill_op_q.bytes : '0));
+`else
+  logic cut_held;
+  assign cut_held = 1'b1;
+`endif
+
+  assign tokens_held = cut_held && bound_q <= BOUND_CAP && (!watched_active || !(assured || best_effort) || ((current ? bucket : depth) +
       (grant_bytes << RATE_FRAC_W) + (refund_pending << RATE_FRAC_W) <=
       bound_now));
   function automatic bound_t tracked(tokens_t cir, tokens_t pir);

@@ -3,8 +3,8 @@ proof
 
 [options]
 proof: mode prove
-proof: depth 4
-proof: timeout 600
+proof: depth 2
+proof: timeout 1200
 multiclock off
 
 [engines]
