@@ -14,7 +14,7 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_fifo.sv mo_timeline_pkg.sv mo_timeline_length.sv mo_timeline_trim.sv mo_timeline_place_walker.sv mo_timeline_release_walker.sv mo_timeline_input.sv mo_timeline_lead.sv mo_timeline_place.sv mo_timeline_output.sv mo_timeline_release_path.sv mo_timeline.sv timeline_overlap.sv --top mo_timeline_overlap
+read_slang -D FORMAL -D SYNTHESIS -I . mo_pkg.sv mo_reg_pkg.sv mo_fifo.sv mo_timeline_pkg.sv mo_timeline_length.sv mo_timeline_trim.sv mo_timeline_place_walker.sv mo_timeline_release_walker.sv mo_timeline_input.sv mo_timeline_lead.sv mo_timeline_place.sv mo_timeline_output.sv mo_timeline_release_path.sv mo_timeline.sv timeline_contract.sv timeline_overlap.sv --top mo_timeline_overlap
 prep -top mo_timeline_overlap
 
 [files]
@@ -33,4 +33,5 @@ prep -top mo_timeline_overlap
 ../rtl/mo_timeline_output.sv
 ../rtl/mo_timeline_release_path.sv
 ../rtl/mo_timeline.sv
+timeline_contract.sv
 timeline_overlap.sv

@@ -2,9 +2,11 @@
 module mo_timeline_overlap
   import mo_pkg::*;
   import mo_reg_pkg::*;
+  import mo_timeline_pkg::*;
 #(
   parameter int unsigned NUM_LLIDS = 4,
   parameter bit          RUNNING   = 1'b0,
+  parameter bit          CUT       = 1'b0,
   parameter int unsigned CAL_USED  = 3
 ) (
   input  logic                                          clk_i,
@@ -35,15 +37,18 @@ module mo_timeline_overlap
   input  logic                                          gate_ready_i,
   input  logic                                          refund_ready_i,
   input  exp_index_t                                    expect_index_i,
-  input  logic                                          watch_i
+  input  logic                                          watch_i,
+  input  time_t                                         watch_arrival_i,
+  input  logic            [            QLEN_W-1:0]       watch_bytes_i
 );
 
   `include "mo_assert.svh"
 
-  // We hold the environment to a backlog below 2^25 TQ. Every LLID has at most
-  // one burst in service and a burst is at most 65,535 TQ plus the guard, so
-  // 256 LLIDs stay below that. Without a bound the tail could run 2^31 TQ
-  // ahead of now, where the signed time compare wraps.
+  // We hold the environment to a backlog below 2^25 TQ, and in the cut proof
+  // the tail too, which a grant passing block after block can move on. Every
+  // LLID has at most one burst in service and a burst is at most 65,535 TQ
+  // plus the guard, so 256 LLIDs stay below that. Without a bound the tail
+  // could run 2^31 TQ ahead of now, where the signed time compare wraps.
   localparam int unsigned BACKLOG_LIMIT_TQ = 1 << 25;
   // A watched burst is forgotten 2^24 TQ after its end, well inside the
   // compare range, so a late reservation is still checked against it
@@ -239,6 +244,49 @@ module mo_timeline_overlap
     .refund_o            (refund_data)
   );
 
+  // Walker contract at the cut
+  // With the walkers cut, the placement proof holds their outputs to the
+  // contract that the walker proof asserts. A main burst is checked against
+  // the fixed burst of the watched reservation only, which the solver picks
+  // freely, so every reservation is checked. The output stage names it by
+  // the A* and bytes it holds.
+  localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
+
+  logic watch_reservation_q;
+  logic reservation_push;
+
+  if (CUT) begin : g_contract
+    mo_timeline_contract #(
+      .GUARANTEE(1'b0)
+    ) u_contract (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg),
+      .now_i            (now_q),
+      .tail_i           (u_timeline.tail),
+      .tail_valid_i     (u_timeline.tail_valid),
+      .walkers_start_i  (u_timeline.walkers_start),
+      .head_valid_i     (u_timeline.head_valid),
+      .head_frontier_i  (u_timeline.head_frontier),
+      .head_start_i     (u_timeline.head_start),
+      .head_end_i       (u_timeline.head_end),
+      .release_valid_i  (u_timeline.release_valid),
+      .release_ready_i  (u_timeline.release_ready),
+      .release_llid_i   (u_timeline.release_llid),
+      .release_bytes_i  (u_timeline.release_bytes),
+      .release_arrival_i(u_timeline.release_arrival),
+      .watch_arrival_i  (watch_arrival_i),
+      .watch_bytes_i    (watch_bytes_i)
+    );
+
+    // The output stage holds a fixed grant with its A* as the earliest time
+    assign reservation_push = u_contract.released_q && !u_contract.expired_q &&
+        u_timeline.u_output.out_earliest_q == watch_arrival_i &&
+        u_timeline.u_output.out_desc_q.total_bytes == bytes_t'(watch_bytes_i);
+  end else begin : g_no_contract
+    assign reservation_push = 1'b0;
+  end
+
   // Pushed bursts
   // The main stream carries every kind but fixed, the reservation stream the
   // fixed grants. Each stream is placed in arrival order.
@@ -264,9 +312,13 @@ module mo_timeline_overlap
   logic  placed_after_now;
 
   assign backlog_tq = time_sub(last_end_q, now_q).tq;
-  assign backlog_legal = !last_valid_q || time_before(
+  assign backlog_legal = (!last_valid_q || time_before(
     last_end_q, now_q
-  ) || backlog_tq < BACKLOG_LIMIT_TQ;
+  ) || backlog_tq < BACKLOG_LIMIT_TQ) && (!CUT || !u_timeline.tail_valid || time_before(
+    u_timeline.tail, now_q
+  ) || time_sub(
+    u_timeline.tail, now_q
+  ).tq < BACKLOG_LIMIT_TQ);
   assign placed_after_last = !time_before(expect_data.arrival, last_end_q);
   assign placed_after_now = !time_before(expect_data.arrival, now_q);
 
@@ -320,8 +372,9 @@ module mo_timeline_overlap
   logic  watch_exempt;
   logic  watch_apart;
 
-  assign watch_exempt = watch_fixed_q ? expect_data.kind == GRANT_DISCOVERY :
-      watch_discovery_q && expect_data.kind == GRANT_FIXED;
+  assign watch_exempt = watch_fixed_q ? expect_data.kind == GRANT_DISCOVERY ||
+      (CUT && !watch_reservation_q && expect_data.kind != GRANT_FIXED) :
+      expect_data.kind == GRANT_FIXED && (watch_discovery_q || (CUT && !reservation_push));
   assign watch_apart = !time_before(
     expect_data.arrival, watch_end_q
   ) || !time_before(
@@ -335,8 +388,10 @@ module mo_timeline_overlap
       watch_discovery_q <= 1'b0;
       watch_start_q     <= '0;
       watch_end_q       <= '0;
+      watch_reservation_q <= 1'b0;
     end else if (expect_valid && watch_i) begin
       watch_valid_q     <= 1'b1;
+      watch_reservation_q <= reservation_push;
       watch_fixed_q     <= expect_data.kind == GRANT_FIXED;
       watch_discovery_q <= expect_data.kind == GRANT_DISCOVERY;
       watch_start_q     <= expect_data.arrival;
@@ -641,6 +696,417 @@ module mo_timeline_overlap
   assign unused_outputs = ^{gate_data, gate_waiting, disc_window_valid, disc_window, refund_valid,
                             refund_data, rtt_req_llid, gate_valid, cfg_masked, cfg_masked_q};
 
+  // Helpers of the cut proof
+  // The first group ties the placement pipeline to the watched reservation.
+  // While it is pending, a burst in the output stage ends before it, and
+  // once the tail or now has passed it, every burst starts after it. The
+  // second group keeps the release path in release order, with every
+  // stage's A*, length and end as the release gave them.
+  if (CUT) begin : g_cut_helpers
+    localparam int unsigned STAGES = 5;
+
+    function automatic time_t extent_of(cfg_t cfg_value, time_t arrival, bytes_t bytes);
+      return time_add(arrival, '{tq: TQ_W'(burst_length(cfg_value, bytes)) +
+                                     TQ_W'(cfg_value.guard_tq), phase: TWO_CYCLES.phase});
+    endfunction
+
+    function automatic logic shortly_before(time_t value, time_t reference);
+      return time_before(value, reference) && time_sub(reference, value).tq < (1 << 30);
+    endfunction
+
+    function automatic logic within_two(time_t arrival, time_t scheduled);
+      time_t offset;
+      offset = time_sub(time_add(arrival, TWO_CYCLES), scheduled);
+      return offset.tq == '0 && offset.phase <= 3'd4;
+    endfunction
+
+    time_t reservation_start;
+    time_t reservation_end;
+    logic  live;
+    logic  pending;
+
+    assign reservation_start = g_contract.u_contract.watch_start;
+    assign reservation_end = g_contract.u_contract.watch_end;
+    assign live = g_contract.u_contract.started_q && !g_contract.u_contract.violated_q &&
+        !g_contract.u_contract.expired_q;
+    assign pending = live && !g_contract.u_contract.covered_q;
+
+    function automatic logic clear_of(time_t start, time_t finish, time_t reserved_start,
+                                      time_t reserved_end);
+      return !time_before(reserved_start, finish) || !time_before(start, reserved_end);
+    endfunction
+
+    // Output stage against the reservation
+    gate_desc_t out_desc;
+    decision_e  out_decision;
+    logic       out_main;
+    logic       out_clear;
+    logic       trim_clear;
+    logic       pass_clear;
+    logic       covered_ahead;
+    logic       watch_clear;
+
+    assign out_desc = u_timeline.u_output.out_desc_q;
+    assign out_decision = u_timeline.u_output.out_decision_q;
+    assign out_main = u_timeline.u_output.out_valid_q && !u_timeline.u_output.out_fixed_q &&
+        out_desc.kind != GRANT_DISCOVERY;
+    assign out_clear = !live || !out_main || out_decision != DECIDE_PUSH || clear_of(
+      out_desc.arrival, u_timeline.u_output.out_tail_q, reservation_start, reservation_end
+    );
+    assign trim_clear = !live || !out_main || out_decision != DECIDE_TRIM ||
+        !time_before(out_desc.arrival, reservation_end) ||
+        (!time_before(reservation_start, u_timeline.u_output.out_head_start_q) &&
+         clear_of(u_timeline.u_output.out_tail_q, u_timeline.u_output.out_tail_q,
+                  reservation_start, reservation_end));
+    assign pass_clear = !live || !out_main || out_decision != DECIDE_PASS || clear_of(
+      u_timeline.u_output.out_tail_q, u_timeline.u_output.out_tail_q, reservation_start,
+      reservation_end
+    );
+    assign covered_ahead = !live || !g_contract.u_contract.covered_q ||
+        (u_timeline.tail_valid && !time_before(u_timeline.tail, reservation_end)) ||
+        !time_before(now_q, reservation_end);
+    assign watch_clear = !live || !watch_valid_q || watch_fixed_q || watch_discovery_q ||
+        clear_of(watch_start_q, watch_end_q, reservation_start, reservation_end);
+
+    // A result in the output stage ends within 2^23 TQ of the later of the
+    // tail and now, and a request there was placed no earlier than now less
+    // the longest a trim holds the stage
+    time_t reach;
+    logic  out_near;
+
+    assign reach = u_timeline.tail_valid && time_before(now_q, u_timeline.tail) ?
+        u_timeline.tail : now_q;
+    assign out_near = !u_timeline.u_output.out_valid_q || (time_before(
+      u_timeline.u_output.out_tail_q, time_add(reach, tq_to_time(32'd1 << 23))
+    ) && !time_before(
+      u_timeline.u_output.out_tail_q, time_sub(now_q, tq_to_time(32'd1 << 24))
+    ) && (u_timeline.u_output.out_fixed_q || !time_before(
+      out_desc.arrival, time_sub(now_q, tq_to_time(32'd1024))
+    )));
+
+    // The tail never moves back while it is valid, as the walkers assume, and
+    // the result in the output stage is never behind it
+    time_t tail_q;
+    logic  tail_valid_q;
+    logic  tail_forward;
+
+    always_ff @(posedge clk_i) begin
+      tail_q       <= u_timeline.tail;
+      tail_valid_q <= u_timeline.tail_valid && rst_ni;
+    end
+
+    assign tail_forward = (!tail_valid_q || !u_timeline.tail_valid ||
+                           !time_before(u_timeline.tail, tail_q)) &&
+        (!u_timeline.u_output.out_valid_q || !u_timeline.tail_valid ||
+         !time_before(u_timeline.u_output.out_tail_q, u_timeline.tail));
+
+    // Trimmed burst within the room before its block
+    logic trim_fits;
+    logic trim_state;
+    logic trim_room;
+
+    assign trim_state = (!u_timeline.u_output.trimming_q ||
+                         (u_timeline.u_output.out_valid_q && !u_timeline.u_output.out_fixed_q &&
+                          out_decision == DECIDE_TRIM)) &&
+        (!u_timeline.u_output.trim_result_q || u_timeline.u_output.trimming_q) &&
+        (u_timeline.u_output.u_trim.step_q & (u_timeline.u_output.u_trim.step_q - 1'b1)) == '0 &&
+        !(u_timeline.u_output.u_trim.step_q != '0 && u_timeline.u_output.u_trim.length_busy_q) &&
+        ((u_timeline.u_output.u_trim.step_q == '0 && !u_timeline.u_output.u_trim.length_busy_q) ||
+         (u_timeline.u_output.trimming_q && !u_timeline.u_output.trim_result_q));
+    logic trim_span_settled;
+
+    assign trim_span_settled = 32'(enable_wait_q) < ENABLE_SETTLE_CYCLES || u_timeline.trim_span_q ==
+        TQ_W'(burst_length(cfg, BYTES_W'(cfg.min_grant_bytes))) + TQ_W'(cfg.guard_tq);
+
+    assign trim_room = (!u_timeline.u_output.trimming_q || u_timeline.u_output.u_trim.room_q ==
+                        time_sub(u_timeline.u_output.out_head_start_q, out_desc.arrival).tq) &&
+        (!u_timeline.u_output.out_valid_q || u_timeline.u_output.out_fixed_q ||
+         out_decision != DECIDE_TRIM ||
+         (!time_before(u_timeline.u_output.out_head_start_q,
+                       time_add(out_desc.arrival, tq_to_time(u_timeline.trim_span_q))) &&
+          !time_before(u_timeline.u_output.out_tail_q, u_timeline.u_output.out_head_start_q)));
+
+    assign trim_fits = !u_timeline.u_output.trim_result || !time_before(
+      u_timeline.u_output.out_head_start_q,
+      time_add(out_desc.arrival, tq_to_time(TQ_W'(u_timeline.u_output.trim_length_tq) +
+                                            TQ_W'(cfg.guard_tq)))
+    );
+
+    // Release path, oldest stage first
+    logic   [STAGES-1:0] held;
+    time_t  [STAGES-1:0] scheduled;
+    bytes_t [STAGES-1:0] bytes;
+    time_t  [STAGES-1:0] extent;
+    logic                path_ordered;
+    logic                path_after_pushed;
+    logic                path_before_last;
+    logic                youngest_held;
+    time_t               youngest_end;
+    logic                youngest_last;
+    logic                pushed_before_last;
+    logic                watch_fixed_behind;
+
+    assign held = {u_timeline.u_release_path.a_valid_q, u_timeline.u_release_path.b_valid_q,
+                   u_timeline.u_release_path.c_valid_q, u_timeline.u_release_path.d_valid_q,
+                   u_timeline.u_output.out_valid_q && u_timeline.u_output.out_fixed_q};
+    assign scheduled = {u_timeline.u_release_path.a_desc_q.arrival,
+                        u_timeline.u_release_path.b_desc_q.arrival,
+                        u_timeline.u_release_path.c_desc_q.arrival,
+                        u_timeline.u_release_path.d_desc_q.arrival,
+                        u_timeline.u_output.out_earliest_q};
+    assign bytes = {u_timeline.u_release_path.a_desc_q.total_bytes,
+                    u_timeline.u_release_path.b_desc_q.total_bytes,
+                    u_timeline.u_release_path.c_desc_q.total_bytes,
+                    u_timeline.u_release_path.d_desc_q.total_bytes, out_desc.total_bytes};
+
+    always_comb begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        extent[stage] = extent_of(cfg, scheduled[stage], bytes[stage]);
+      end
+      path_ordered = 1'b1;
+      path_after_pushed = 1'b1;
+      path_before_last = 1'b1;
+      youngest_held = 1'b0;
+      youngest_end = '0;
+      for (int older = 0; older < STAGES; older++) begin
+        for (int younger = older + 1; younger < STAGES; younger++) begin
+          if (held[older] && held[younger] && shortly_before(
+                  scheduled[younger], time_add(extent[older], TWO_CYCLES))) begin
+            path_ordered = 1'b0;
+          end
+        end
+        if (held[older] && scheduled[older].phase > LAST_PHASE) begin
+          path_ordered = 1'b0;
+        end
+        if (held[older] && fixed_valid_q && shortly_before(
+                time_sub(scheduled[older], TWO_CYCLES), fixed_end_q)) begin
+          path_after_pushed = 1'b0;
+        end
+        // The youngest release in the path is the last one the walkers gave
+        if (held[older] && (!g_contract.u_contract.last_valid_q || shortly_before(
+                g_contract.u_contract.last_end_q, time_add(extent[older], TWO_CYCLES)))) begin
+          path_before_last = 1'b0;
+        end
+        if (held[older]) begin
+          youngest_held = 1'b1;
+          youngest_end = time_add(extent[older], TWO_CYCLES);
+        end
+      end
+    end
+
+    // Every reservation in the path is released at most 2^21 TQ ahead of its
+    // A*, and the environment never holds one for 2^23 TQ, so a fixed burst
+    // is pushed well before the watched bursts lapse
+    localparam int unsigned AHEAD_TQ = 1 << 22;
+    localparam int unsigned STALL_TQ = 1 << 23;
+
+    logic path_recent;
+    logic path_ahead;
+    logic ends_ahead;
+
+    always_comb begin
+      path_recent = 1'b1;
+      path_ahead = 1'b1;
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (held[stage] && !time_before(time_sub(now_q, tq_to_time(STALL_TQ)), scheduled[stage])) begin
+          path_recent = 1'b0;
+        end
+        if (held[stage] && !time_before(scheduled[stage], time_add(now_q, tq_to_time(AHEAD_TQ)))) begin
+          path_ahead = 1'b0;
+        end
+      end
+    end
+
+    assign ends_ahead = (!fixed_valid_q || time_before(fixed_end_q, time_add(now_q, tq_to_time(2 * AHEAD_TQ)))) &&
+        (!g_contract.u_contract.last_valid_q ||
+         time_before(g_contract.u_contract.last_end_q, time_add(now_q, tq_to_time(2 * AHEAD_TQ))));
+
+    assign youngest_last = !youngest_held || g_contract.u_contract.last_end_q == youngest_end;
+
+    assign pushed_before_last = !fixed_valid_q || !g_contract.u_contract.last_valid_q ||
+        !shortly_before(time_sub(g_contract.u_contract.last_end_q, TWO_CYCLES), fixed_end_q);
+    assign watch_fixed_behind = (!watch_valid_q || !watch_fixed_q ||
+                                 (fixed_valid_q && !time_before(fixed_end_q, watch_end_q))) &&
+        (!watch_valid_q || (!time_before(watch_end_q, watch_start_q) &&
+                            time_sub(watch_end_q, watch_start_q).tq < (1 << 17) &&
+                            time_before(watch_end_q, time_add(now_q, tq_to_time(32'd1 << 26)))));
+
+    // Stage contents
+    logic stage_c_exact;
+    logic stage_d_exact;
+    logic out_fixed_exact;
+
+    logic path_fixed;
+
+    assign path_fixed =
+        (!u_timeline.u_release_path.a_valid_q || u_timeline.u_release_path.a_desc_q.kind == GRANT_FIXED) &&
+        (!u_timeline.u_release_path.b_valid_q || u_timeline.u_release_path.b_desc_q.kind == GRANT_FIXED) &&
+        (!u_timeline.u_release_path.c_valid_q || u_timeline.u_release_path.c_desc_q.kind == GRANT_FIXED);
+
+    assign stage_c_exact = !u_timeline.u_release_path.c_valid_q ||
+        (u_timeline.u_release_path.c_desc_q.length_tq == burst_length(cfg, bytes[2]) &&
+         u_timeline.u_release_path.c_rtt_q.phase <= LAST_PHASE &&
+         u_timeline.u_release_path.c_delta_q == time_sub(scheduled[2],
+                                                         rtt_to_time(u_timeline.u_release_path.c_rtt_q)));
+    assign stage_d_exact = !u_timeline.u_release_path.d_valid_q ||
+        (u_timeline.u_release_path.d_desc_q.length_tq == burst_length(cfg, bytes[1]) &&
+         u_timeline.u_release_path.d_rtt_q.phase <= LAST_PHASE &&
+         u_timeline.u_release_path.d_end_q == extent[1] &&
+         within_two(u_timeline.u_release_path.desc_o.arrival, scheduled[1]) &&
+         u_timeline.u_release_path.desc_o.kind == GRANT_FIXED);
+    assign out_fixed_exact = !held[0] ||
+        (out_desc.length_tq == burst_length(cfg, bytes[0]) &&
+         within_two(out_desc.arrival, scheduled[0]) && out_desc.kind == GRANT_FIXED &&
+         !time_before(u_timeline.u_output.out_tail_q, extent[0]) &&
+         (out_decision == DECIDE_PUSH || out_decision == DECIDE_SILENT));
+
+    // Lengths of the releases in stages A and B, in the FIFO or on their way
+    logic [1:0] lengths_out;
+    logic [1:0] lengths_owed;
+    logic       lengths_exact;
+
+    assign lengths_out = 2'(u_timeline.u_release_path.u_length.valid_q[0]) +
+        2'(u_timeline.u_release_path.u_length.valid_q[1]) +
+        2'(u_timeline.u_release_path.u_length.valid_q[2]);
+    assign lengths_owed = 2'(u_timeline.u_release_path.a_valid_q) +
+        2'(u_timeline.u_release_path.b_valid_q);
+
+    always_comb begin
+      logic [DUR_TQ_W-1:0] oldest;
+      logic [DUR_TQ_W-1:0] second;
+      oldest = u_timeline.u_release_path.u_lengths.data_q[u_timeline.u_release_path.u_lengths.read_ptr_q];
+      second = u_timeline.u_release_path.u_lengths.data_q[!u_timeline.u_release_path.u_lengths.read_ptr_q];
+      lengths_exact = 2'(u_timeline.u_release_path.u_lengths.count_q) + lengths_out == lengths_owed &&
+          u_timeline.u_release_path.u_lengths.count_q <= 2'd2;
+      if (u_timeline.u_release_path.b_valid_q && u_timeline.u_release_path.u_lengths.count_q != '0 &&
+          oldest != burst_length(cfg, bytes[3])) begin
+        lengths_exact = 1'b0;
+      end
+      if (u_timeline.u_release_path.a_valid_q && lengths_out == '0) begin
+        if (u_timeline.u_release_path.b_valid_q ? second != burst_length(cfg, bytes[4]) :
+            oldest != burst_length(cfg, bytes[4])) begin
+          lengths_exact = 1'b0;
+        end
+      end
+    end
+
+    // FIFO shapes and the RTTs held for releases
+    logic fifos_shape;
+    logic release_rtts_legal;
+
+    assign fifos_shape = u_timeline.u_release_path.u_lengths.write_ptr_q ==
+        u_timeline.u_release_path.u_lengths.read_ptr_q + 1'(u_timeline.u_release_path.u_lengths.count_q) &&
+        u_timeline.u_release_path.u_lengths.pop_valid_q == (u_timeline.u_release_path.u_lengths.count_q != '0) &&
+        (!u_timeline.u_release_path.u_lengths.push_ready_q || u_timeline.u_release_path.u_lengths.count_q != 2'd2) &&
+        u_timeline.u_release_path.u_responses.count_q <= 2'd2 &&
+        u_timeline.u_release_path.u_responses.write_ptr_q ==
+        u_timeline.u_release_path.u_responses.read_ptr_q + 1'(u_timeline.u_release_path.u_responses.count_q) &&
+        u_timeline.u_release_path.u_responses.pop_valid_q == (u_timeline.u_release_path.u_responses.count_q != '0) &&
+        (!u_timeline.u_release_path.u_responses.push_ready_q || u_timeline.u_release_path.u_responses.count_q != 2'd2) &&
+        u_timeline.u_release_path.u_owners.count_q <= 4'd8 &&
+        u_timeline.u_release_path.u_owners.write_ptr_q ==
+        u_timeline.u_release_path.u_owners.read_ptr_q + 3'(u_timeline.u_release_path.u_owners.count_q) &&
+        u_timeline.u_release_path.u_owners.pop_valid_q == (u_timeline.u_release_path.u_owners.count_q != '0) &&
+        u_timeline.u_release_path.u_owners.count_q == 4'(lookup_q[0]) + 4'(lookup_q[1]);
+
+    always_comb begin
+      rtt_t held_rtt;
+      release_rtts_legal = 1'b1;
+      for (int unsigned offset = 0; offset < 2; offset++) begin
+        held_rtt = u_timeline.u_release_path.u_responses.data_q[u_timeline.u_release_path.u_responses.read_ptr_q+1'(offset)];
+        if (offset < 32'(u_timeline.u_release_path.u_responses.count_q) &&
+            held_rtt.phase > LAST_PHASE) begin
+          release_rtts_legal = 1'b0;
+        end
+      end
+    end
+
+`ifdef FORMAL
+    res_out_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_clear);
+    res_trim_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) trim_clear);
+    res_pass_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pass_clear);
+    res_covered_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) covered_ahead);
+    res_watch_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) watch_clear);
+    trim_fits_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) trim_fits);
+    tail_forward_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tail_forward);
+    out_near_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_near);
+    trim_state_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) trim_state);
+    trim_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) trim_room);
+    trim_span_settled_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) trim_span_settled);
+    path_ordered_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) path_ordered);
+    path_after_pushed_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) path_after_pushed);
+    path_before_last_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) path_before_last);
+    youngest_last_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) youngest_last);
+    pushed_before_last_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pushed_before_last);
+    watch_fixed_behind_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) watch_fixed_behind);
+    path_recent_m :
+    assume property (@(posedge clk_i) !rst_ni || path_recent);
+    path_ahead_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) path_ahead);
+    ends_ahead_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ends_ahead);
+    path_fixed_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) path_fixed);
+    stage_c_exact_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stage_c_exact);
+    stage_d_exact_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stage_d_exact);
+    out_fixed_exact_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_fixed_exact);
+    lengths_exact_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lengths_exact);
+    fifos_shape_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fifos_shape);
+    release_rtts_legal_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) release_rtts_legal);
+`else
+    `MO_ASSERT(res_out_a, out_clear)
+    `MO_ASSERT(res_trim_a, trim_clear)
+    `MO_ASSERT(res_pass_a, pass_clear)
+    `MO_ASSERT(res_covered_a, covered_ahead)
+    `MO_ASSERT(res_watch_a, watch_clear)
+    `MO_ASSERT(trim_fits_a, trim_fits)
+    `MO_ASSERT(tail_forward_a, tail_forward)
+    `MO_ASSERT(out_near_a, out_near)
+    `MO_ASSERT(trim_state_a, trim_state)
+    `MO_ASSERT(trim_room_a, trim_room)
+    `MO_ASSERT(trim_span_settled_a, trim_span_settled)
+    `MO_ASSERT(path_ordered_a, path_ordered)
+    `MO_ASSERT(path_after_pushed_a, path_after_pushed)
+    `MO_ASSERT(path_before_last_a, path_before_last)
+    `MO_ASSERT(youngest_last_a, youngest_last)
+    `MO_ASSERT(pushed_before_last_a, pushed_before_last)
+    `MO_ASSERT(watch_fixed_behind_a, watch_fixed_behind)
+    `MO_ASSERT(path_recent_m, path_recent)
+    `MO_ASSERT(path_ahead_a, path_ahead)
+    `MO_ASSERT(ends_ahead_a, ends_ahead)
+    `MO_ASSERT(path_fixed_a, path_fixed)
+    `MO_ASSERT(stage_c_exact_a, stage_c_exact)
+    `MO_ASSERT(stage_d_exact_a, stage_d_exact)
+    `MO_ASSERT(out_fixed_exact_a, out_fixed_exact)
+    `MO_ASSERT(lengths_exact_a, lengths_exact)
+    `MO_ASSERT(fifos_shape_a, fifos_shape)
+    `MO_ASSERT(release_rtts_legal_a, release_rtts_legal)
+`endif
+  end
+
 `ifdef FORMAL
   logic initial_q = 1'b0;
 
@@ -721,68 +1187,77 @@ module mo_timeline_overlap
       push_fixed && watch_valid_q && !watch_fixed_q && !watch_discovery_q);
   trimmed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refund_valid && watch_valid_q);
-  swap_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      started_q && cal_active_bank_i != active_bank_q && u_timeline.u_release_walker.started_q);
-  switch_taken_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) u_timeline.switch_taken);
   passed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_timeline.u_output.settle && u_timeline.u_output.out_decision_q == 3'd4);
+
+  // With the walkers cut, a swap is covered in the walker proof, and here a
+  // main burst is compared with the watched reservation's fixed burst
+  if (CUT) begin : g_cut_covers
+    reservation_checked_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        push_fixed && reservation_push && watch_valid_q && !watch_fixed_q && !watch_discovery_q);
+  end else begin : g_calendar_covers
+    swap_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        started_q && cal_active_bank_i != active_bank_q && u_timeline.u_release_walker.started_q);
+    switch_taken_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) u_timeline.switch_taken);
+  end
 
   // Helpers for the induction
   // Only the stopped proof uses them. The bounded check of a running
   // scheduler leaves them to the Verilator run, which keeps the solver on the
   // four properties.
   tail_tracked_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT))
       RUNNING || u_timeline.u_output.tail_valid_q == last_valid_q);
   tail_equal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT))
       RUNNING || !last_valid_q || u_timeline.u_output.tail_q == last_end_q);
   now_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) now_q.phase <= LAST_PHASE);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) now_q.phase <= LAST_PHASE);
   last_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT))
       !last_valid_q || last_end_q.phase <= LAST_PHASE);
   tail_covers_last_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) tail_covers_last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) tail_covers_last);
   watch_behind_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) watch_behind);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) watch_behind);
   watch_recent_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) watch_recent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) watch_recent);
   no_fixed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT))
       RUNNING || (!watch_fixed_q && !fixed_valid_q));
   leads_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !settled_q || leads_match);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) !settled_q || leads_match);
   s5_lead_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.u_lead.s5_valid_q || lead_legal(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) !u_timeline.u_lead.s5_valid_q || lead_legal(
     u_timeline.u_lead.s5_lead_q
   ));
   place_lead_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.u_place.place_valid_q || lead_legal(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) !u_timeline.u_place.place_valid_q || lead_legal(
     u_timeline.u_place.place_lead_q
   ));
   s5_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT))
       !u_timeline.u_lead.s5_valid_q || u_timeline.u_lead.s5_rtt_phase_q <= LAST_PHASE);
   place_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT))
       !u_timeline.u_place.place_valid_q || u_timeline.u_place.place_rtt_phase_q <= LAST_PHASE);
   place_span_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) !u_timeline.u_place.place_valid_q || span_matches);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) !u_timeline.u_place.place_valid_q || span_matches);
   responses_shape_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) responses_shape);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) responses_shape);
   responses_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) responses_phase);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) responses_phase);
   earliest_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT))
       !(started_q && u_timeline.u_place.place_valid_q) || u_timeline.u_place.earliest_now_q == earliest_now);
   calendar_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) RUNNING || calendar_idle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) RUNNING || calendar_idle);
   no_frame_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || RUNNING) no_frame);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (RUNNING && !CUT)) no_frame);
 `else
   // Environment
   start_phase_m :

@@ -1,6 +1,7 @@
 // Random legal stimulus for mo_timeline_overlap, so its SVA runs in Verilator
 module mo_timeline_overlap_tb #(
   parameter bit    RUNNING = 1'b0,
+  parameter bit    CUT     = 1'b0,
   parameter string NAME    = "timeline_overlap"
 );
   import mo_pkg::*;
@@ -43,6 +44,8 @@ module mo_timeline_overlap_tb #(
   exp_index_t                                    expect_index;
   logic                                          watch;
   logic                                          watch_drawn;
+  time_t                                         watch_arrival;
+  logic            [            QLEN_W-1:0]       watch_bytes;
 
   logic            [NUM_LLIDS-1:0]               active;
   calendar_entry_t [          1:0][CAL_USED-1:0] cal_entries;
@@ -52,6 +55,7 @@ module mo_timeline_overlap_tb #(
   mo_timeline_overlap #(
     .NUM_LLIDS(NUM_LLIDS),
     .RUNNING  (RUNNING),
+    .CUT      (CUT),
     .CAL_USED (CAL_USED)
   ) u_props (
     .clk_i            (clk),
@@ -82,7 +86,9 @@ module mo_timeline_overlap_tb #(
     .gate_ready_i     (gate_ready),
     .refund_ready_i   (refund_ready),
     .expect_index_i   (expect_index),
-    .watch_i          (watch)
+    .watch_i          (watch),
+    .watch_arrival_i  (watch_arrival),
+    .watch_bytes_i    (watch_bytes)
   );
 
   initial begin
@@ -182,7 +188,11 @@ module mo_timeline_overlap_tb #(
     entries = '0;
     count = '0;
     wanted = chance(90) ? $urandom_range(1, CAL_USED) : 0;
+    // The cut proof takes no reservation at phase 0, see the formal notes
     phase = $urandom_range(period_tq / 4);
+    if (CUT && phase == 0) begin
+      phase = 1;
+    end
     first = phase;
     for (int index = 0; index < int'(wanted); index++) begin
       bytes  = chance(90) ? $urandom_range(1_500) : $urandom_range(20_000);
@@ -291,6 +301,20 @@ module mo_timeline_overlap_tb #(
         move       <= pick_move();
       end
       move_pending <= busy && chance(5);
+    end
+  end
+
+  // Watched reservation of the contract, the first one after the walkers'
+  // start. Before that no head is shown, so the contract's record of it
+  // starts clean.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_arrival <= time_add(start_time, tq_to_time(32'h4000_0000));
+      watch_bytes   <= '0;
+    end else if (u_props.u_timeline.walkers_start && cal_counts[cal_active_bank] != '0) begin
+      watch_arrival <= time_add(exact_to_time(u_props.u_timeline.search_q),
+                                tq_to_time(TQ_W'(cal_entries[cal_active_bank][0].phase_tq)));
+      watch_bytes   <= cal_entries[cal_active_bank][0].length_bytes;
     end
   end
 
