@@ -94,18 +94,30 @@ TDMA build unless the test name starts with `ofdma_`:
 `make formal` runs in CI at four LLIDs. Burst non-overlap in `mo_timeline`,
 every pair of bursts across the main and reservation streams, is proved by
 k-induction at depth 16 with the scheduler stopped. With the scheduler
-running and a small calendar it is a bounded check to depth 14 only, which
-reaches no fixed burst, trim or pass, so those are checked in the Verilator
-run of the same properties and in the unit and top-level tests. The DBA's
+running it is checked in two parts cut at the walkers' outputs: the walkers
+against a contract on their block stream (`timeline_walkers`), and the
+placement, trim, release path and output stages against that contract as an
+assumption (`timeline_cut`). Both are bounded checks, to depth 8 and 10, and
+neither closes: a k-induction of the placement part at depth 10, with the
+invariants written so far, still fails from unreachable states. Cover tasks
+show that the walker part's environment reaches releases and swaps by
+step 6 and a presented block at step 10, beyond its check's depth, and the
+placement part's a pass, a fixed burst and a trim at steps 12, 18 and 21,
+beyond its check's depth too. The bounded check
+of the whole running timeline to depth 14 stays, and the Verilator runs
+check the contract on the real walkers and the four properties with them.
+The walker proof found the two calendar weaknesses listed below. The DBA's
 refill unit `mo_dba_refill` is proved by k-induction at depth 4 to give
 exactly min(depth, tokens + rate x elapsed + refund), with the product
 taken over its 16-bit halves. The DBA's grant bound, with the token bound
 and one grant in service per LLID, is a bounded check to depth 25 with
 refill rates of zero and narrowed widths. A wrapper that adds the rates to
 the bound did not finish step 23, the first at which a grant can leave,
-within 25 minutes, so it is not in the run. In the `.ci/run` of this
-version the four proofs took 241 s, 108 s, 188 s and 2 s, running side by
-side. `formal/README.rst` has the limits and what each run leaves out.
+within 25 minutes, so it is not in the run. In the `.ci/run` of the
+previous version the four older proofs took 241 s, 108 s, 188 s and 2 s,
+running side by side, and one `make formal` of this version on the loaded
+machine took 448 s in all, the two cut proofs 178 s and 384 s.
+`formal/README.rst` has the limits and what each run leaves out.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -181,11 +193,13 @@ Features and figures not reached yet, so this version is not released:
   to verilate, the C++ compile stopped after 46 minutes), because Verilator
   keeps each of the 12,562 instances of the platform's flop model as a
   module of its own.
-- Formal: non-overlap with the scheduler running is bounded at depth 14,
-  which reaches no reservation, trim, pass or late bank swap, and the DBA's
-  grant bound and one grant in service are bounded at depth 25 with zero
-  refill rates. Neither closes, and the split of the timeline proof into
-  the walkers' block stream and the placement against it is not written.
+- Formal: non-overlap with the scheduler running is bounded: the whole
+  timeline to depth 14, the walkers against their contract to depth 8 and
+  the placement against that contract to depth 10, none of which reaches a
+  fixed burst, trim or pass. The cut proof's induction does not close yet,
+  and the cut proof assumes the tail stays within 2^25 TQ of `now` and a
+  release leaves the release path within 2^23 TQ. The DBA's grant bound and
+  one grant in service are bounded at depth 25 with zero refill rates.
 - OFDMA: a reservation frame is judged, and counted per LLID, only by the
   member that pushed its entry. The group's other members count in no
   per-LLID counter, and a group whose first sending member was deregistered
@@ -197,6 +211,15 @@ Features and figures not reached yet, so this version is not released:
   one's reason.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
+- At the walkers' start the placement walker shows the start period itself
+  as its frontier, while a reservation at phase 0 of that period can have
+  its fixed burst arrive 2 cycles before its A*, so a grant placed in that
+  cycle can leave up to 2 cycles less than the guard time before it (found
+  by the walker proof against its contract).
+- The swap checks look at one calendar bank at a time, so after a swap the
+  new bank's first reservation can lie closer to the old bank's last one
+  than the spacing rule, and their fixed bursts closer than the guard time
+  (found by the walker proof).
 - After a start or a swap, until the placement walker has read a block of
   the new bank in full, a REPORT behind a discovery window can wait up to
   31 cycles beyond the cycle budget's allowance. This was found by reading
