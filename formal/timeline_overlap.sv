@@ -923,8 +923,8 @@ module mo_timeline_overlap
 
     assign youngest_last = !youngest_held || g_contract.u_contract.last_end_q == youngest_end;
 
-    assign pushed_before_last = !fixed_valid_q || !g_contract.u_contract.last_valid_q ||
-        !shortly_before(time_sub(g_contract.u_contract.last_end_q, TWO_CYCLES), fixed_end_q);
+    assign pushed_before_last = !fixed_valid_q || (g_contract.u_contract.last_valid_q &&
+        !shortly_before(time_sub(g_contract.u_contract.last_end_q, TWO_CYCLES), fixed_end_q));
     assign watch_fixed_behind = (!watch_valid_q || !watch_fixed_q ||
                                  (fixed_valid_q && !time_before(fixed_end_q, watch_end_q))) &&
         (!watch_valid_q || (!time_before(watch_end_q, watch_start_q) &&
