@@ -116,7 +116,7 @@ the bound did not finish step 23, the first at which a grant can leave,
 within 25 minutes, so it is not in the run. In the `.ci/run` of the
 previous version the four older proofs took 241 s, 108 s, 188 s and 2 s,
 running side by side, and one `make formal` of this version on the loaded
-machine took 448 s in all, the two cut proofs 178 s and 384 s.
+machine took 268 s in all, the two cut proofs 128 s and 209 s.
 `formal/README.rst` has the limits and what each run leaves out.
 
 `make model` (outside CI) runs both protocol models on the reworked
