@@ -106,9 +106,19 @@ TDMA build unless the test name starts with `ofdma_`:
 `make formal` runs in CI at four LLIDs. Burst non-overlap in `mo_timeline`,
 every pair of bursts across the main and reservation streams, is proved by
 k-induction at depth 16 with the scheduler stopped. With the scheduler
-running and a small calendar it is a bounded check to depth 14 only, which
-reaches no fixed burst, trim or pass, so those are checked in the Verilator
-run of the same properties and in the unit and top-level tests. The DBA's
+running it is checked in two parts cut at the walkers' outputs: the walkers
+against a contract on their block stream (`timeline_walkers`), and the
+placement, trim, release path and output stages against that contract as an
+assumption (`timeline_cut`). Both are bounded checks, to depth 8 and 10, and
+neither closes: a k-induction of the placement part at depth 10, with the
+invariants written so far, still fails from unreachable states. Cover tasks
+show that the walker part's environment reaches releases and swaps by
+step 6 and a presented block at step 10, beyond its check's depth, and the
+placement part's a pass, a fixed burst and a trim at steps 12, 18 and 21,
+beyond its check's depth too. The bounded check
+of the whole running timeline to depth 14 stays, and the Verilator runs
+check the contract on the real walkers and the four properties with them.
+The walker proof found the two calendar weaknesses listed below. The DBA's
 refill unit `mo_dba_refill` is proved by k-induction at depth 4 to give
 exactly min(depth, tokens + rate x elapsed + refund), with the product
 taken over its 16-bit halves. With nonzero refill rates, the context RAM
@@ -120,8 +130,12 @@ activation the refills credit no more time than has passed (widths and
 rates narrowed as `formal/README.rst` states). The token bound with refill
 (`within_tokens_a`) does not close and runs in Verilator only, and the
 bounded check of the whole unit to depth 25 with rates of zero stays in the
-run. In the `.ci/run` of the previous version the four proofs then in the
-run took 241 s, 108 s, 188 s and 2 s, running side by side.
+run. The timeline's running check is also split at the walkers' block stream:
+the walkers against their contract and the placement against that contract
+are bounded checks (depth 8 and 10), with cover tasks that reach a fixed
+burst, a trim, a pass and a bank swap inside the cut proof's environment.
+In the `.ci/run` of the previous version the four proofs then in the run
+took 241 s, 108 s, 188 s and 2 s, running side by side.
 A further proof shows by k-induction at depth 4 that the table walk of the
 scheduler enable is never done before the derived values are, so the
 enable never waits for them (3 s on its own).
@@ -211,12 +225,15 @@ Features and figures not reached yet, so this version is not released:
   GATE builder, the burst monitor, the statistics, the downstream mux and
   the OFDMA allocator have no current routed row, and `mo_timeline` and `mo_config_tables` are past the 40,000
   cells at which a unit is to run at a reduced size.
-- Formal: non-overlap with the scheduler running is bounded at depth 14,
-  which reaches no reservation, trim, pass or late bank swap, and the split
-  of the timeline proof into the walkers' block stream and the placement
-  against it is not written. The DBA's token bound with refill rates is not
-  proved (its induction does not finish), so it rests on a bounded check to
-  depth 25 with rates of zero and on the Verilator run.
+- Formal: non-overlap with the scheduler running is bounded: the whole
+  timeline to depth 14, the walkers against their contract to depth 8 and
+  the placement against that contract to depth 10, none of which reaches a
+  fixed burst, trim or pass. The cut proof's induction does not close, and
+  the cut proof assumes the tail stays within 2^25 TQ of `now` and a
+  release leaves the release path within 2^23 TQ. The DBA's token bound
+  with refill rates is not proved (its induction does not finish), so it
+  rests on a bounded check to depth 25 with rates of zero and on the
+  Verilator run.
 - OFDMA: some TDMA top-level tests have no OFDMA twin (`restart_poll`, the
   random mixes, the token tests and the calendar swap, trim, deregistration and
   gap tests). The test plan gives each one's reason.
@@ -224,6 +241,15 @@ Features and figures not reached yet, so this version is not released:
   OFDMA model gives a REGISTER_REQ only an LLID that was never used.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
+- At the walkers' start the placement walker shows the start period itself
+  as its frontier, while a reservation at phase 0 of that period can have
+  its fixed burst arrive 2 cycles before its A*, so a grant placed in that
+  cycle can leave up to 2 cycles less than the guard time before it (found
+  by the walker proof against its contract).
+- The swap checks look at one calendar bank at a time, so after a swap the
+  new bank's first reservation can lie closer to the old bank's last one
+  than the spacing rule, and their fixed bursts closer than the guard time
+  (found by the walker proof).
 - `discovery_after_swap` gives the same REPORT-to-GATE figures on the RTL
   before the block starts came with the bank, because in none of its eight
   swaps did a REPORT reach the timeline while the walker read the new
