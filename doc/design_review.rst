@@ -465,3 +465,20 @@ written yet. Which tests run and pass is stated in the README's results.
        as no REPORT met the window there), ``config_tables`` unit test
        (block starts of the new active bank), ``timeline_overlap_calendar``
        with the block starts left free
+   * - RD-46
+     - A reservation at phase 0 of the walkers' first period. The placement
+       walker showed the start period's boundary as its first frontier, and
+       the search let the walkers start at a boundary just after the tail,
+       while the reservation's fixed burst can arrive 2 cycles before the
+       boundary. A grant placed against that frontier, or the burst before
+       the tail, could end up to 2 cycles short of the guard time before
+       the fixed burst (``reservation_seen_a`` of the walker proof failed
+       at step 5).
+     - major
+     - The first frontier lies 2 cycles before the start period's
+       boundary, like the frontier at the end of a period, and the walkers
+       start only at a boundary at least 2 cycles after the tail. The walker
+       proof no longer assumes that no entry has phase 0.
+     - ``timeline_directed`` (case ``phase0``: a grant whose burst and guard
+       end at the first boundary is trimmed or passed, and a tail 1 cycle
+       before a boundary moves the start one period on), ``timeline_walkers``

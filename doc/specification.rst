@@ -965,6 +965,10 @@ Placement walker
    waiting for it does not move it on. While no block is ready it presents
    its frontier, the time before which it has read every reservation, and
    a placement that does not fit before the frontier waits for the walker.
+   At the walkers' start and at the end of a period the frontier lies
+   2 cycles before the boundary of the next period to be read, because a
+   reservation at phase 0 occupies the receiver from that cycle. After a
+   skip it is the boundary itself, which is then behind the tail.
    An empty bank is read the same way, with the period's end as the
    frontier, so there a request whose burst and guard are longer than one
    period can wait until ``now + release_lead_tq`` has moved on, while a
@@ -1124,10 +1128,12 @@ again before the walkers had ever used the new one.
 While the scheduler is stopped the walkers do not run,
 ``cal_release_bank_o`` follows ``cal_active_bank_i``, and a swap completes
 at the next boundary followed by its refresh. On enable both walkers start
-at the first period that begins after ``now + release_lead_tq``, or after the
-tail if the tail is later, so that no reservation lands under a burst placed
-before a stop. The start steps one period per cycle from the time base's
-last boundary, and placements wait until it is done. It ends only once the
+at the first period that begins after ``now + release_lead_tq`` and at least
+2 cycles after the tail, so that no reservation lands under a burst placed
+before a stop. The 2 cycles are there for a reservation at phase 0, which
+occupies the receiver from 2 cycles before its period's boundary. The start
+steps one period per cycle from the time base's last boundary, and
+placements wait until it is done. It ends only once the
 output stage and the release path are empty, and it compares with the tail
 as it stands then, because a request pushed or a release settled after the
 enable moves the tail on. The timeline registers ``now + release_lead_tq``,

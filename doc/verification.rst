@@ -160,8 +160,10 @@ Unit tests
        cycles from offer to push), a calendar whose only gap is at the swap
        check's minimum (a grant in it in every period), the release walker
        held at a period's end while the placement walker cannot close its
-       last block, an enable high after reset and a release behind a trim.
-       The test runs as four tests of its own, ``timeline_basic`` (no
+       last block, an enable high after reset, a release behind a trim and
+       a reservation at phase 0 of the walkers' first period (a grant whose
+       burst and guard would end at that boundary, and a tail 1 cycle before
+       a boundary). The test runs as four tests of its own, ``timeline_basic`` (no
        calendar), ``timeline_directed``, ``timeline_calendar`` (random
        calendars) and ``timeline_calendar_windows`` (tail far ahead,
        discovery windows, bank changes, hand-over, light load, reset while

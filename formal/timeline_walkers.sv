@@ -31,6 +31,7 @@ module mo_timeline_walkers
   localparam int unsigned EXACT_W = TQ_W + BOUNDARY_FRACTION_W;
   localparam int unsigned PERIOD_NUMBER_W = 16;
   localparam time_t ONE_CYCLE = '{tq: '0, phase: 3'd1};
+  localparam time_t TWO_CYCLES = '{tq: '0, phase: 3'd2};
   localparam int unsigned MIN_PERIOD_EXACT = 32 << BOUNDARY_FRACTION_W;
 
   typedef logic [EXACT_W-1:0] exact_t;
@@ -87,8 +88,9 @@ module mo_timeline_walkers
   end
 
   // Service-cycle boundaries of the walkers' grid
-  // The walkers are started at a boundary after the horizon and the tail, up
-  // to 15 periods on, as the timeline's search finds it.
+  // The walkers are started at a boundary after the horizon and at least
+  // 2 cycles after the tail, up to 15 periods on, as the timeline's search
+  // finds it.
   logic   started_q;
   exact_t grid_q;
   exact_t start_period;
@@ -282,7 +284,7 @@ module mo_timeline_walkers
       32'(cfg.gate_lead_tq) + 540;
   assign start_legal = !start_i || (enable_i && !started_q && !first_q &&
       !time_before(start_cycle, horizon_q) &&
-      (!tail_valid_i || time_before(tail_i, start_cycle)));
+      (!tail_valid_i || !time_before(start_cycle, time_add(tail_i, TWO_CYCLES))));
 
   // A short release lead and short entries keep the solver's numbers small
   localparam int unsigned SMALL_LEAD_TQ = 1 << 11;
@@ -325,7 +327,7 @@ module mo_timeline_walkers
         entry  = cal_entries_i[bank][index];
         length = burst_length(cfg, BYTES_W'(entry.length_bytes));
         if (index < 32'(cal_counts_i[bank])) begin
-          if (!entry.valid || 32'(entry.llid) >= NUM_LLIDS || entry.phase_tq == '0 ||
+          if (!entry.valid || 32'(entry.llid) >= NUM_LLIDS ||
               {entry.phase_tq, 8'h00} >= (CAL_PHASE_W + 8)'(cfg.cycle_period)) begin
             bank_legal[bank] = 1'b0;
           end

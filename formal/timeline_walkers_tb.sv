@@ -70,9 +70,8 @@ module mo_timeline_walkers_tb;
     return length > 65_535 ? 65_535 : int'(length);
   endfunction
 
-  // A bank whose entries, phase 1 or later, end with room for a minimum
-  // grant before the period's end, so any two banks keep the spacing across
-  // a swap
+  // A bank whose entries end with room for a minimum grant before the
+  // period's end, so any two banks keep the spacing across a swap
   function automatic void pick_bank(output calendar_entry_t [CAL_USED-1:0] entries,
                                     output cal_count_t count);
     int unsigned period_tq;
@@ -86,7 +85,7 @@ module mo_timeline_walkers_tb;
     guard = cfg.guard_tq;
     entries = '0;
     count = '0;
-    phase = $urandom_range(1, period_tq / 4);
+    phase = $urandom_range(0, period_tq / 4);
     for (int index = 0; index < CAL_USED; index++) begin
       if (chance(15)) begin
         break;
@@ -175,7 +174,7 @@ module mo_timeline_walkers_tb;
           candidate = exact_to_time(u_walkers.grid_q + (TQ_W + 8)'(cfg.cycle_period) *
                                     (TQ_W + 8)'(periods));
           if (!time_before(candidate, u_walkers.horizon_q) &&
-              (!tail_valid || time_before(tail, candidate))) begin
+              (!tail_valid || !time_before(candidate, time_add(tail, '{tq: '0, phase: 3'd2})))) begin
             start_periods = 4'(periods);
             start_cycle = candidate;
           end

@@ -227,13 +227,17 @@ module mo_timeline
 
   // Walker start
   // On enable both walkers start at the first period that begins after
-  // now + release_lead_tq, or after the tail when that is later, so that no
-  // reservation lands under a burst placed before the stop. The search steps
-  // one period a cycle from the time base's last boundary. It ends only once
-  // the output stage and the release path are empty, and it compares with the
-  // tail as it stands then, because a push or a release still settling from
-  // before the enable can move the tail on. The horizon is not known in the
-  // first cycle after reset, so an enable already high then waits a cycle.
+  // now + release_lead_tq and at least 2 cycles after the tail, so that no
+  // reservation lands under a burst placed before the stop. The 2 cycles are
+  // for a reservation at phase 0, whose burst can arrive that much ahead of
+  // the boundary. The search steps one period a cycle from the time base's
+  // last boundary. It ends only once the output stage and the release path
+  // are empty, and it compares with the tail as it stands then, because a
+  // push or a release still settling from before the enable can move the
+  // tail on. The horizon is not known in the first cycle after reset, so an
+  // enable already high then waits a cycle.
+  localparam time_t START_MARGIN = '{tq: '0, phase: 3'd2};
+
   logic   running;
   logic   enabled_q;
   logic   searching_q;
@@ -250,8 +254,8 @@ module mo_timeline
   assign search_period = exact_to_time(search_q);
   assign search_clear = time_before(
     search_after_q, search_period
-  ) && (!tail_valid || time_before(
-    tail, search_period
+  ) && (!tail_valid || !time_before(
+    search_period, time_add(tail, START_MARGIN)
   ));
   assign search_done = searching_q && search_clear && !releases_busy && !output_busy;
   assign walkers_start = running && search_done;

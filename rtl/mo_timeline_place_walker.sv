@@ -491,8 +491,10 @@ module mo_timeline_place_walker
   end
 
   always_ff @(posedge clk_i) begin
+    // A reservation at phase 0 of the first period can start 2 cycles ahead
+    // of its boundary, so the first frontier lies there
     if (start_i) begin
-      frontier_q <= exact_to_time(start_period_i);
+      frontier_q <= time_sub(exact_to_time(start_period_i), TWO_CYCLES);
     end else if (item_valid_q) begin
       frontier_q <= item_start_q;
     end

@@ -147,7 +147,8 @@ void CalendarModel::swap(const CalendarBank& bank, Cycle commanded) {
 
 void CalendarModel::stop(Cycle effective) { pauses_.push_back({olt(effective), NO_PERIOD, NO_PERIOD, false}); }
 
-// The walkers start again at the first period that begins after now + release lead, or after the tail if it is later
+// The walkers start again at the first period that begins after now + release lead and at least 2 cycles after the
+// tail
 void CalendarModel::restart(Cycle enable_from, Cycle enable_to) {
   if (pauses_.empty() || pauses_.back().restarted) {
     fail("test error: calendar restart without a stop");
@@ -156,8 +157,8 @@ void CalendarModel::restart(Cycle enable_from, Cycle enable_to) {
   int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
   int64_t tail = env_.model.tail();
   Pause& pause = pauses_.back();
-  pause.low = period_of(std::max(olt(enable_from) + lead, tail)) + 1;
-  pause.high = period_of(std::max(olt(enable_to) + CHECK_CYCLES + lead, tail)) + 1;
+  pause.low = period_of(std::max(olt(enable_from) + lead, tail + 1)) + 1;
+  pause.high = period_of(std::max(olt(enable_to) + CHECK_CYCLES + lead, tail + 1)) + 1;
   pause.restarted = true;
 }
 

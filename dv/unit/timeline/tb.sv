@@ -1322,8 +1322,8 @@ module tb_timeline;
   endtask
 
   // Start the walkers as the timeline does: the first period that begins
-  // after now + release_lead_tq as it stood in the cycle before, or after the
-  // tail when that is later
+  // after now + release_lead_tq as it stood in the cycle before, and at least
+  // 2 cycles after the tail
   task automatic calendar_start();
     longint unsigned after;
     longint unsigned exact;
@@ -1338,7 +1338,9 @@ module tb_timeline;
     #1;
     cfg.sched_enable = 1'b1;
     after = cycles_add(cycles_sub(cycles_of(now), 1), 5 * longint'(cfg.release_lead_tq));
-    if (model_tail_valid && cycles_before(after, model_tail)) after = model_tail;
+    if (model_tail_valid && cycles_before(after, cycles_add(model_tail, 1))) begin
+      after = cycles_add(model_tail, 1);
+    end
     exact = tb_last_exact;
     while (!cycles_before(after, exact_cycle(exact))) begin
       exact = (exact + longint'(cfg.cycle_period)) % EXACT_MOD;
@@ -1730,9 +1732,28 @@ module tb_timeline;
     cfg.cycle_period = 24'(period * 256 + random_range(255));
   endtask
 
+  // Grant placed at a tail far ahead of now, with an RTT and a length that
+  // make its burst and guard end exactly at the given cycle
+  task automatic grant_ending_at(int unsigned llid, longint unsigned target);
+    longint unsigned rtt;
+    longint unsigned arrival;
+    longint unsigned length;
+    longint unsigned bytes;
+    rtt = 5 * 200 + target % 5;
+    rtt_table[llid] = rtt;
+    arrival = cycles_add((((cycles_sub(model_tail, rtt) + 4) / 5) % (64'd1 << 32)) * 5, rtt);
+    length = cycles_sub(target, arrival) / 5 - longint'(cfg.guard_tq);
+    bytes = longint'(cfg.laser_on_tq) + longint'(cfg.sync_tq) + longint'(cfg.laser_off_tq) + 1;
+    bytes = length > bytes ? ((length - bytes) * 65_536) / longint'(cfg.coding_mult) : 0;
+    bytes = bytes > REPORT_BYTES_ON_WIRE + 2 ? bytes - REPORT_BYTES_ON_WIRE - 2 : 0;
+    while (bytes < 64'hF_FFFF && burst_length(bytes_t'(bytes)) < length) bytes++;
+    if (burst_length(bytes_t'(bytes)) != length) fail("no grant ends at the target cycle");
+    offer_grant(llid, bytes_t'(bytes));
+  endtask
+
   // +case=NAME, or the define TIMELINE_CASE of a variant, runs one group:
   // basic, directed, calendar or calendar_windows, or one directed case alone:
-  // stop, bound, window, window_swap, gap, held, reset or trim
+  // stop, bound, window, window_swap, gap, held, reset, trim or phase0
   string only_case;
 
   function automatic bit case_on(string which);
@@ -2043,6 +2064,72 @@ module tb_timeline;
       if (late_before > release_late_max) release_late_max = late_before;
       refund_held = 1'b0;
       calendar_stop();
+    end
+
+    // Reservation at phase 0 of the walkers' first period, whose burst can
+    // arrive 2 cycles before the period's boundary. The tail stands ahead of
+    // now + release_lead_tq at the enable. In even rounds it is 20 periods
+    // or more ahead, so a grant offered with the enable reaches the
+    // placement stage during the start search and is placed against the
+    // walkers' first frontier. Its burst and guard would end exactly at the
+    // boundary. In odd rounds the tail stands 1 cycle before a boundary, so
+    // the walkers must start one period later.
+    phase_name = "reservation at phase 0 at the start";
+    for (int round = 0; round < (case_on("phase0") ? 4 : 0); round++) begin
+      longint unsigned exact;
+      longint unsigned boundary;
+      int unsigned passes_before;
+      int unsigned trims_before;
+      calendar_config(1'b0, 1'b0);
+      cfg.coding_mult = 18'h0_0D33;
+      cfg.min_grant_bytes = 16'(random_range(200, 600));
+      cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
+      cfg.cycle_period = 24'(random_range(4096 * 256, 5000 * 256));
+      run(8);
+      calendar_llids();
+      active = '1;
+      cal_banks[cal_active_bank] = '0;
+      for (int i = 0; i < 2; i++) begin
+        cal_banks[cal_active_bank][i].valid = 1'b1;
+        cal_banks[cal_active_bank][i].llid = llid_t'(random_word());
+        cal_banks[cal_active_bank][i].phase_tq = 23'(2000 * i);
+        cal_banks[cal_active_bank][i].length_bytes = 16'(random_range(64, 1500));
+      end
+      cal_counts[cal_active_bank] = cal_count_t'(2);
+      llid = random_range(MAX_LLIDS - 1);
+      for (int i = 0; i < (round % 2 == 0 ? 2 : 1); i++) begin
+        offer_grant(llid, round % 2 == 0 ? 20'hF_FFFF : 20'd200_000);
+        drain();
+      end
+      exact = tb_last_exact;
+      while (cycles_before(exact_cycle(exact), cycles_add(model_tail, 5 * 3000))) begin
+        exact = (exact + longint'(cfg.cycle_period)) % EXACT_MOD;
+      end
+      boundary = exact_cycle(exact);
+      grant_ending_at(llid, round % 2 == 0 ? cycles_sub(boundary, 5 * 1500) : cycles_sub(boundary, 1));
+      drain();
+      calendar_start();
+      if (period_start(0) != (round % 2 == 0 ? boundary :
+                              exact_cycle((exact + longint'(cfg.cycle_period)) % EXACT_MOD))) begin
+        fail("walkers' first period in the model not the one the case aims at");
+      end
+      passes_before = passes;
+      trims_before = trims;
+      count_before = releases;
+      if (round % 2 == 0) begin
+        grant_ending_at(llid, boundary);
+        drain();
+        if (passes == passes_before && trims == trims_before) begin
+          fail("grant ending at the first boundary neither trimmed nor passed");
+        end
+      end
+      run_until(cycles_add(release_cycle(period_start(1)), 5 * 2100));
+      drain();
+      if (releases < count_before + 2) fail("too few releases after a start behind the tail");
+      calendar_stop();
+    end
+    if (case_on("phase0")) begin
+      $display("timeline: reservation at phase 0 at the start, grants before it trimmed or passed, no overlap at the receiver");
     end
   endtask
 
