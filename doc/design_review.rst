@@ -482,3 +482,19 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``timeline_directed`` (case ``phase0``: a grant whose burst and guard
        end at the first boundary is trimmed or passed, and a tail 1 cycle
        before a boundary moves the start one period on), ``timeline_walkers``
+   * - RD-47
+     - Spacing across a bank swap. The swap checks looked at one bank at a
+       time, so the new bank's first reservation could lie closer to the
+       old bank's last one, one period earlier, than the spacing rule, and
+       their fixed bursts closer than the guard time
+       (``release_order_a`` of the walker proof failed at step 7).
+     - major
+     - The swap check takes the active bank's last reservation through
+       its length multiply ahead of the shadow bank's entries and refuses
+       the swap if the shadow bank's first reservation, one period later,
+       is closer to it than its burst length plus the guard time plus 1 TQ.
+       A refused swap is reported like any other. The walker proof assumes
+       the rule only at a swap, between the new active bank and the old.
+     - ``config_tables`` unit test (a first reservation at the spacing from
+       the active bank's last one and 1 TQ closer, in both builds),
+       ``timeline_walkers``

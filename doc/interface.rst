@@ -870,6 +870,14 @@ Software and the block
      - The walkers keep the old calendar to the end of their current
        periods. The old bank is refreshed only after the release walker
        has left it, and the swap stays pending until then.
+   * - swap of a calendar whose first reservation is closer to the active
+       calendar's last one, one period earlier, than the spacing rule
+       allows
+     - Refused like a swap that breaks any other check.
+       ``STATUS.SWAP_PENDING`` clears, the configuration error cause is
+       raised and both banks stay as they were, whether or not the
+       scheduler runs. Software can swap in an empty calendar first and
+       then the new one.
    * - swap command while the release walker still reads the old calendar
      - Merged with the pending swap like any other command while
        ``STATUS.SWAP_PENDING`` is set, so the old calendar never becomes

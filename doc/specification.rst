@@ -1125,6 +1125,21 @@ they are in.
 Without the last rule, a second swap could make the old calendar active
 again before the walkers had ever used the new one.
 
+The walkers go from their last period on the old bank straight to the first
+period on the new one, so the new bank's first reservation must keep the
+spacing rule to the old bank's last reservation one period earlier, as it
+must to its own last one. The swap check compares the shadow bank's first
+reservation with the active bank's last one and refuses the swap if they are
+closer than the last one's burst length plus the guard time plus 1 TQ (see
+the swap checks). Delaying the swap would not help, because the two are
+equally close at every boundary. For example, with a period of 4,096 TQ, a
+guard of 8 TQ and an active calendar whose last reservation of 120 TQ is at
+phase 4,000, a new calendar must not begin before phase 33. Software that
+needs such a change swaps in a calendar without those reservations first,
+for example an empty one, and then the new calendar. The rule holds whether
+or not the scheduler runs, because a swap checked while it is stopped can
+still be waiting for its boundary when it starts.
+
 While the scheduler is stopped the walkers do not run,
 ``cal_release_bank_o`` follows ``cal_active_bank_i``, and a swap completes
 at the next boundary followed by its refresh. On enable both walkers start
@@ -2952,6 +2967,9 @@ holds:
 * valid calendar entries out of phase order, a phase not below the period,
   or two reservations (within the period or across its end) closer than
   the first one's burst length plus the guard time plus 1 TQ
+* a first reservation closer than that to the last reservation of the
+  active calendar bank, one period earlier (see the calendar bank
+  hand-over)
 * a calendar in which no gap, the one across the period's end included,
   holds a minimum grant (by the rule of the fixed-grant calendar section)
 * more reservations within the release lead than the reservation list
@@ -2965,7 +2983,10 @@ multiply, one entry a cycle. In the OFDMA build a reservation occupies a
 whole frame (``ofdma_frame_symbols x ofdma_symbol_tq``), the minimum grant
 is a dynamic frame, one frame plus 1 TQ, and the entries of an equal-phase
 group are one reservation, so the spacing and gap rules apply between
-groups. The walk also marks the entries that begin a block of the
+groups. Ahead of the entries the swap check's walk takes the active bank's
+last reservation through the same multiply, for the spacing across the
+hand-over. The enable's check of the active bank has no such step. The
+walk also marks the entries that begin a block of the
 placement walker, which the tables keep with the bank (see the calendar
 bank hand-over).
 

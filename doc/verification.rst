@@ -236,7 +236,10 @@ Unit tests
        a restart by a swap), and on the check walk of the OFDMA build six
        frames at the smallest spacing with the one gap that takes a dynamic
        frame (2L + 2 guards + 3 TQ) across the period's end and in mid-period,
-       each accepted, and each refused when 1/256 TQ or 1 TQ short
+       each accepted, and each refused when 1/256 TQ or 1 TQ short. In both
+       builds a shadow bank whose first reservation is exactly at the
+       spacing from the active bank's last one is accepted, and refused
+       1 TQ closer
    * - ``statistics``
      - read-modify-write against a counter model, forwarding for
        back-to-back events of one LLID, consistent reads during updates,

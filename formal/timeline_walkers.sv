@@ -359,16 +359,15 @@ module mo_timeline_walkers
     end
   end
 
-  // Across a swap, the new bank's first reservation keeps the spacing rule
-  // to the old bank's last one, which the swap checks of one bank do not see
+  // At a swap, the new bank's first reservation keeps the spacing rule to
+  // the old bank's last one, as the swap check compares them
   always_comb begin
     cross_legal = 1'b1;
-    for (int bank = 0; bank < 2; bank++) begin
-      if (cal_counts_i[bank] != '0 && cal_counts_i[1-bank] != '0 &&
-          {8'h00, cal_entries_i[1-bank][0].phase_tq, 8'h00} + EXACT_W'(cfg.cycle_period) <
-          {last_space[bank], 8'h00}) begin
-        cross_legal = 1'b0;
-      end
+    if (!first_q && cal_active_bank_i != active_bank_q && cal_counts_i[cal_active_bank_i] != '0 &&
+        cal_counts_i[active_bank_q] != '0 &&
+        {8'h00, cal_entries_i[cal_active_bank_i][0].phase_tq, 8'h00} +
+        EXACT_W'(cfg.cycle_period) < {last_space[active_bank_q], 8'h00}) begin
+      cross_legal = 1'b0;
     end
   end
 

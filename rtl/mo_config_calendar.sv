@@ -158,6 +158,20 @@ module mo_config_calendar
 
   assign block_starts_o = block_starts_q;
 
+  // Last reservation of the active bank, which the swap check compares with
+  // the shadow bank's first across the hand-over
+  calendar_entry_t active_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_last_q <= '0;
+    end else if (count_q[active_i] == '0) begin
+      active_last_q <= '0;
+    end else begin
+      active_last_q <= bank_q[active_i][CAL_INDEX_W'(count_q[active_i]-1'b1)];
+    end
+  end
+
   // Check walks
   mo_config_calendar_check #(
     .VARIANT(VARIANT)
@@ -169,6 +183,7 @@ module mo_config_calendar
     .cfg_i         (cfg_i),
     .count_rule_i  (cfg_i.sched_enable),
     .bank_i        (bank_q[shadow]),
+    .prior_i       (active_last_q),
     .done_o        (swap_check_done_o),
     .pass_o        (swap_check_pass_o),
     .block_starts_o(swap_check_starts)
@@ -186,6 +201,7 @@ module mo_config_calendar
     .cfg_i         (cfg_i),
     .count_rule_i  (1'b0),
     .bank_i        (bank_q[active_i]),
+    .prior_i       ('0),
     .done_o        (active_check_done_o),
     .pass_o        (active_check_pass_o),
     .block_starts_o(active_check_starts)

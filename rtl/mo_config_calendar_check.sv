@@ -1,8 +1,10 @@
 // Swap checks over one calendar bank.
-// While run_i is held we push a minimum-grant step, the 32 entries and an end
-// marker through a pipeline that turns bytes into a burst length, and a step
-// stage compares each valid entry with the one before it. The end marker then
-// checks the gap across the period's end and the reservation count. Dropping
+// While run_i is held we push a minimum-grant step, the active bank's last
+// reservation, the 32 entries and an end marker through a pipeline that turns
+// bytes into a burst length, and a step stage compares each valid entry with
+// the one before it. The end marker then checks the spacing across the
+// period's end, from the bank's own last reservation and from the active
+// bank's, the gap across the end and the reservation count. Dropping
 // run_i, a restart or a change of any limit sends the walk back to the start.
 module mo_config_calendar_check
   import mo_pkg::*;
@@ -10,20 +12,22 @@ module mo_config_calendar_check
 #(
   parameter variant_e VARIANT = VARIANT_TDMA
 ) (
-  input  logic           clk_i,
-  input  logic           rst_ni,
-  input  logic           run_i,
-  input  logic           restart_i,
-  input  cfg_t           cfg_i,
+  input  logic            clk_i,
+  input  logic            rst_ni,
+  input  logic            run_i,
+  input  logic            restart_i,
+  input  cfg_t            cfg_i,
   // the reservation-count rule is only applied while the scheduler runs
-  input  logic           count_rule_i,
-  input  calendar_bank_t bank_i,
+  input  logic            count_rule_i,
+  input  calendar_bank_t  bank_i,
+  // last reservation of the active bank, invalid when it has none
+  input  calendar_entry_t prior_i,
   // result, valid while done_o is set
-  output logic           done_o,
-  output logic           pass_o,
+  output logic            done_o,
+  output logic            pass_o,
   // entries that begin a block of the placement walker, and every entry past
   // the last valid one
-  output cal_starts_t    block_starts_o
+  output cal_starts_t     block_starts_o
 );
 
   `include "mo_assert.svh"
@@ -48,9 +52,10 @@ module mo_config_calendar_check
   localparam int unsigned WRAP_W = POINT_W + PERIOD_FRAC_W;
   localparam int unsigned RESERVATION_W = 16;
   localparam int unsigned STEP_W = CAL_INDEX_W + 2;
-  localparam logic [STEP_W-1:0] FIRST_ENTRY_STEP = STEP_W'(1);
-  localparam logic [STEP_W-1:0] END_STEP = STEP_W'(CAL_ENTRIES + 1);
-  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(CAL_ENTRIES + 2);
+  localparam logic [STEP_W-1:0] PRIOR_STEP = STEP_W'(1);
+  localparam logic [STEP_W-1:0] FIRST_ENTRY_STEP = STEP_W'(2);
+  localparam logic [STEP_W-1:0] END_STEP = STEP_W'(CAL_ENTRIES + 2);
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(CAL_ENTRIES + 3);
   localparam int unsigned MAX_RESERVATIONS = EXP_DEPTH / 2;
   localparam int unsigned MAX_GROUP_BLOCKS = NUM_BLOCKS;
   localparam int unsigned FRAME_ROUNDING_TQ = (VARIANT == VARIANT_OFDMA) ? 1 : 0;
@@ -61,6 +66,7 @@ module mo_config_calendar_check
 
   typedef enum logic [1:0] {
     KIND_MIN_GRANT,
+    KIND_PRIOR,
     KIND_ENTRY,
     KIND_END
   } kind_e;
@@ -96,6 +102,7 @@ module mo_config_calendar_check
   logic            [         STEP_W-1:0] step_q;
   logic                                  issue;
   calendar_entry_t                       issue_entry;
+  kind_e                                 issue_kind;
 
   // Pipeline
   stage_t                                a_q;
@@ -134,6 +141,8 @@ module mo_config_calendar_check
   logic            [    CAL_PHASE_W-1:0] last_phase_q;
   logic            [        POINT_W-1:0] last_space_point_q;
   logic            [        POINT_W-1:0] last_gap_point_q;
+  logic                                  prior_valid_q;
+  logic            [        POINT_W-1:0] prior_space_point_q;
   logic            [ GROUP_BLOCKS_W-1:0] group_blocks_q;
   logic            [ GROUP_BLOCKS_W-1:0] group_blocks;
   logic                                  gap_found_q;
@@ -193,16 +202,24 @@ module mo_config_calendar_check
     end
   end
 
-  // Walk: the minimum grant first, then every entry, then the end marker
+  // Walk: the minimum grant, the active bank's last reservation, every entry,
+  // then the end marker
   assign issue = step_q != LAST_STEP;
 
   always_comb begin
     issue_entry = '0;
+    issue_kind  = KIND_ENTRY;
     if (step_q == '0) begin
       issue_entry.valid        = 1'b1;
       issue_entry.length_bytes = min_grant_q;
+      issue_kind               = KIND_MIN_GRANT;
+    end else if (step_q == PRIOR_STEP) begin
+      issue_entry = prior_i;
+      issue_kind  = KIND_PRIOR;
     end else if (step_q < END_STEP) begin
       issue_entry = bank_i[CAL_INDEX_W'(step_q-FIRST_ENTRY_STEP)];
+    end else if (step_q == END_STEP) begin
+      issue_kind = KIND_END;
     end
   end
 
@@ -233,7 +250,7 @@ module mo_config_calendar_check
         step_q <= step_q + 1'b1;
       end
       a_q.active     <= issue;
-      a_q.kind       <= step_q == '0 ? KIND_MIN_GRANT : step_q == END_STEP ? KIND_END : KIND_ENTRY;
+      a_q.kind       <= issue_kind;
       a_q.valid      <= issue_entry.valid;
       a_q.phase      <= issue_entry.phase_tq;
       b_q            <= a_q;
@@ -325,25 +342,28 @@ module mo_config_calendar_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_invalid_q     <= 1'b0;
-      seen_valid_q       <= 1'b0;
-      count_q            <= '0;
-      first_phase_q      <= '0;
-      last_phase_q       <= '0;
-      last_space_point_q <= '0;
-      last_gap_point_q   <= '0;
-      group_blocks_q     <= '0;
-      gap_found_q        <= 1'b0;
-      block_starts_q     <= '1;
-      refused_q          <= 1'b0;
-      wrap_valid_q       <= 1'b0;
-      wrap_point_q       <= '0;
-      reservations_q     <= '0;
-      finished_q         <= 1'b0;
+      seen_invalid_q      <= 1'b0;
+      seen_valid_q        <= 1'b0;
+      count_q             <= '0;
+      first_phase_q       <= '0;
+      last_phase_q        <= '0;
+      last_space_point_q  <= '0;
+      last_gap_point_q    <= '0;
+      prior_valid_q       <= 1'b0;
+      prior_space_point_q <= '0;
+      group_blocks_q      <= '0;
+      gap_found_q         <= 1'b0;
+      block_starts_q      <= '1;
+      refused_q           <= 1'b0;
+      wrap_valid_q        <= 1'b0;
+      wrap_point_q        <= '0;
+      reservations_q      <= '0;
+      finished_q          <= 1'b0;
     end else if (start) begin
       seen_invalid_q <= 1'b0;
       seen_valid_q   <= 1'b0;
       count_q        <= '0;
+      prior_valid_q  <= 1'b0;
       gap_found_q    <= 1'b0;
       block_starts_q <= '1;
       refused_q      <= 1'b0;
@@ -355,6 +375,10 @@ module mo_config_calendar_check
       end
       if (step_gap) begin
         gap_found_q <= 1'b1;
+      end
+      if (h_q.active && h_q.kind == KIND_PRIOR) begin
+        prior_valid_q       <= h_q.valid;
+        prior_space_point_q <= h_space_point_q;
       end
       if (h_q.active && h_q.kind == KIND_ENTRY) begin
         if (!h_q.valid) begin
@@ -388,6 +412,10 @@ module mo_config_calendar_check
           if (wrap_point_q < {last_space_point_q, PERIOD_FRAC_W'(0)}) begin
             refused_q <= 1'b1;
           end
+          // The first period on this bank follows one on the active bank
+          if (prior_valid_q && wrap_point_q < {prior_space_point_q, PERIOD_FRAC_W'(0)}) begin
+            refused_q <= 1'b1;
+          end
           if (!gap_found_q && wrap_point_q < {last_gap_point_q, PERIOD_FRAC_W'(0)}) begin
             refused_q <= 1'b1;
           end
@@ -415,5 +443,8 @@ module mo_config_calendar_check
   `MO_COVER(calendar_refused_c, done_o && !pass_o)
   `MO_COVER(calendar_passed_with_entries_c, done_o && pass_o && count_q != '0)
   `MO_COVER(wrap_gap_only_c, wrap_valid_q && !gap_found_q && count_q != '0 && pass_o)
+  `MO_COVER(
+    swap_spacing_refused_c,
+    wrap_valid_q && prior_valid_q && count_q != '0 && wrap_point_q < {prior_space_point_q, PERIOD_FRAC_W'(0)})
 
 endmodule

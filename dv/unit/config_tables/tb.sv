@@ -239,8 +239,34 @@ module tb_config_tables;
     return starts;
   endfunction
 
+  // The first period on a bank swapped in follows a period on the active
+  // bank, so its first reservation keeps the spacing rule to the active
+  // bank's last one, one period later
+  localparam string ACROSS_RULE = "reservations too close across the swap";
+
+  function automatic string across_violation(calendar_entry_t entries[CAL_ENTRIES],
+                                             calendar_entry_t active[CAL_ENTRIES]);
+    int last;
+    last = -1;
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      if (active[index].valid) begin
+        last = index;
+      end
+    end
+    if (last < 0 || !entries[0].valid) begin
+      return "";
+    end
+    if (256 * longint'(entries[0].phase_tq) + longint'(cfg.cycle_period) <
+        256 * (longint'(active[last].phase_tq) + burst_tq(active[last].length_bytes) +
+               longint'(cfg.guard_tq) + 1)) begin
+      return ACROSS_RULE;
+    end
+    return "";
+  endfunction
+
   function automatic bit calendar_passes(bit bank, bit running);
-    return calendar_violation(cal_bank[bank], running) == "";
+    return calendar_violation(cal_bank[bank], running) == "" &&
+        (bank == model_active || across_violation(cal_bank[bank], cal_bank[model_active]) == "");
   endfunction
 
   function automatic bit bank_passes(bit bank, bit running = 1'b0);
@@ -1025,8 +1051,17 @@ module tb_config_tables;
   // one the case is about
   task automatic calendar_case(string what, calendar_t entries, string rule);
     string violation;
+    // A calendar meant to pass follows an empty one when the active calendar
+    // would refuse it by the spacing across the swap
+    if (rule == "" && across_violation(entries, cal_bank[model_active]) != "") begin
+      write_calendar(empty_calendar());
+      swap_and_wait(1'b1);
+    end
     write_calendar(entries);
     violation = calendar_violation(entries, cfg.sched_enable);
+    if (violation == "") begin
+      violation = across_violation(entries, cal_bank[model_active]);
+    end
     if (violation != rule) begin
       fail($sformatf("case \"%s\" breaks \"%s\" in the model, not \"%s\"", what, violation,
                      rule));
@@ -1111,6 +1146,7 @@ module tb_config_tables;
 
     exact_gap_cases();
     wrap_gap_cases();
+    swap_spacing_cases();
     write_calendar(empty_calendar());
     swap_and_wait(1'b1);
   endtask
@@ -1194,6 +1230,37 @@ module tb_config_tables;
     cfg.cycle_period = period_before;
   endtask
 
+  // The active calendar's last reservation ends 10 TQ before the period's
+  // end less its burst and guard. A calendar whose first reservation keeps
+  // the spacing rule to it one period later is swapped in, and the same
+  // calendar with that reservation 1 TQ earlier is refused.
+  task automatic swap_spacing_cases();
+    calendar_t earlier;
+    calendar_t entries;
+    longint    period_tq;
+    longint    space;
+    longint    first;
+    period_tq = longint'(cfg.cycle_period) / 256;
+    earlier = empty_calendar();
+    earlier[0] = reservation(1, int'(period_tq / 2), 300);
+    earlier[1] = reservation(2, int'(period_tq - 10), 300);
+    calendar_case("last reservation 10 TQ before the period's end", earlier, "");
+    space = 256 * (period_tq - 10 + burst_tq(300) + longint'(cfg.guard_tq) + 1);
+    first = (space - longint'(cfg.cycle_period) + 255) / 256;
+    if (first < 1) begin
+      fail("spacing across the swap shorter than the period's end");
+    end
+    entries = empty_calendar();
+    entries[0] = reservation(3, int'(first), 300);
+    entries[1] = reservation(0, int'(period_tq / 2), 300);
+    calendar_case("first reservation at the spacing from the last one before the swap", entries,
+                  "");
+    calendar_case("last reservation 10 TQ before the period's end, again", earlier, "");
+    entries[0].phase_tq = entries[0].phase_tq - 1'b1;
+    calendar_case("first reservation 1 TQ closer to the last one before the swap", entries,
+                  ACROSS_RULE);
+  endtask
+
   // Reservation count, and the hand-over while the scheduler runs
   task automatic calendar_running();
     int unsigned start_done;
@@ -1256,6 +1323,7 @@ module tb_config_tables;
   // equal-phase group is one frame-long reservation and may use 64 blocks
   cfg_t           ofdma_cfg;
   calendar_bank_t ofdma_bank;
+  calendar_entry_t ofdma_prior = '0;
   logic           ofdma_run;
   logic           ofdma_done;
   logic           ofdma_pass;
@@ -1272,6 +1340,7 @@ module tb_config_tables;
     .cfg_i       (ofdma_cfg),
     .count_rule_i(1'b0),
     .bank_i      (ofdma_bank),
+    .prior_i     (ofdma_prior),
     .done_o        (ofdma_done),
     .pass_o        (ofdma_pass),
     .block_starts_o(ofdma_starts)
@@ -1348,6 +1417,12 @@ module tb_config_tables;
     int unsigned waited = 0;
     string violation;
     violation = ofdma_violation(entries);
+    if (violation == "" && ofdma_prior.valid && entries[0].valid &&
+        256 * longint'(entries[0].phase_tq) + longint'(ofdma_cfg.cycle_period) <
+        256 * (longint'(ofdma_prior.phase_tq) + longint'(ofdma_cfg.ofdma_frame_symbols) *
+               longint'(ofdma_cfg.ofdma_symbol_tq) + longint'(ofdma_cfg.guard_tq) + 1)) begin
+      violation = "groups too close across the swap";
+    end
     if (violation != rule) begin
       fail($sformatf("OFDMA case \"%s\" breaks \"%s\" in the model, not \"%s\"", what,
                      violation, rule));
@@ -1429,6 +1504,20 @@ module tb_config_tables;
     ofdma_cfg.cycle_period = ofdma_cfg.cycle_period - 24'd256;
     ofdma_case("smallest spacing, mid-period gap 1 TQ short", entries, "no gap holds a minimum grant");
     ofdma_cfg.cycle_period = CYCLE_PERIOD_RESET;
+
+    // A group at the spacing across a swap from the active bank's last
+    // group, which starts 10 TQ before the period's end, then 1 TQ closer
+    ofdma_prior = reservation(5, int'(ofdma_cfg.cycle_period >> 8) - 10, 10);
+    spacing = (256 * (int'(ofdma_cfg.cycle_period >> 8) - 10 + frame + int'(ofdma_cfg.guard_tq) + 1) -
+               int'(ofdma_cfg.cycle_period) + 255) / 256;
+    entries = '0;
+    entries[0] = reservation(1, spacing, 10);
+    entries[1] = reservation(2, spacing, 10);
+    ofdma_case("first group at the spacing across a swap", entries, "");
+    entries[0].phase_tq = entries[0].phase_tq - 1'b1;
+    entries[1].phase_tq = entries[1].phase_tq - 1'b1;
+    ofdma_case("first group 1 TQ closer across a swap", entries, "groups too close across the swap");
+    ofdma_prior = '0;
   endtask
 
   initial begin
@@ -1519,8 +1608,8 @@ module tb_config_tables;
       fail($sformatf("only %0d DBA and %0d registration counts were nonzero", dba_counts_nonzero,
                      lookup_counts_nonzero));
     end
-    if (ofdma_cases != 8) begin
-      fail($sformatf("%0d of 8 OFDMA calendar cases ran", ofdma_cases));
+    if (ofdma_cases != 10) begin
+      fail($sformatf("%0d of 10 OFDMA calendar cases ran", ofdma_cases));
     end
     if (hand_over_waits < 1000) begin
       fail($sformatf("the old calendar was held for only %0d cycles in all", hand_over_waits));

@@ -80,6 +80,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | Same, window placed right after each of 8 swaps to a full bank | within the same 38 cycles | 22 cycles (56 before the block starts came with the bank) | `timeline_directed` (unit test) |
 | Calendar whose only gap is at the swap check's minimum | a grant in the gap in every period | 36 of 36 periods (before the gap rule was shared, the first request was still not placed after the test's 5,000-cycle stall limit) | `timeline_directed` (unit test) |
 | Reservation at phase 0 of the walkers' first period, tail far ahead at the enable | a grant whose burst and guard would end at the first boundary is trimmed or passes the block, and a tail 1 cycle before a boundary moves the start one period on | both hold in 4 rounds, no overlap at the receiver (before the fix the grant was placed untrimmed against a frontier at the boundary, and the walkers started at the boundary just after the tail) | `timeline_directed` (unit test, case `phase0`) |
+| Swap whose first reservation is closer to the active bank's last one, one period earlier, than the spacing rule | refused, and taken at exactly the spacing | refused 1 TQ closer and taken at the spacing, TDMA and OFDMA check (both taken before the fix) | `config_tables` (unit test) |
 | Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline_directed` (unit test) |
 | Timeline unit test as four runs, on a machine with about 20 jobs in its run queue | each well inside the 600 s simulation limit | simulation CPU time 3.5 s, 22.5 s, 17.0 s and 28.1 s, build and run 84 s to 154 s of wall time each | `timeline_basic`, `timeline_directed`, `timeline_calendar`, `timeline_calendar_windows` (unit tests) |
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
@@ -119,9 +120,9 @@ placement part's a pass, a fixed burst and a trim at steps 12, 18 and 21,
 beyond its check's depth too. The bounded check
 of the whole running timeline to depth 14 stays, and the Verilator runs
 check the contract on the real walkers and the four properties with them.
-The walker proof found two calendar faults. A reservation at phase 0 at
-the walkers' start is now fixed (design review RD-46), and the spacing
-across a bank swap is listed below. The DBA's
+The walker proof found two calendar faults, a reservation at phase 0 at the
+walkers' start and the spacing across a bank swap, both now fixed (design
+review RD-46 and RD-47). The DBA's
 refill unit `mo_dba_refill` is proved by k-induction at depth 4 to give
 exactly min(depth, tokens + rate x elapsed + refund), with the product
 taken over its 16-bit halves. With nonzero refill rates, the context RAM
@@ -244,10 +245,6 @@ Features and figures not reached yet, so this version is not released:
   OFDMA model gives a REGISTER_REQ only an LLID that was never used.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
-- The swap checks look at one calendar bank at a time, so after a swap the
-  new bank's first reservation can lie closer to the old bank's last one
-  than the spacing rule, and their fixed bursts closer than the guard time
-  (found by the walker proof).
 - `discovery_after_swap` gives the same REPORT-to-GATE figures on the RTL
   before the block starts came with the bank, because in none of its eight
   swaps did a REPORT reach the timeline while the walker read the new
