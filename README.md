@@ -105,46 +105,30 @@ TDMA build unless the test name starts with `ofdma_`:
 | OFDMA corner cases | timestamp wrap, all-zero REPORT, jumbo move with its tag, deregistration with members out, reset in traffic, live swap, rogue burst | each passes with the model's checks | `ofdma_timestamp_wrap_frame`, `ofdma_report_all_bits_zero`, `ofdma_jumbo_move_tag`, `ofdma_deregistration_outstanding`, `ofdma_reset_mid_traffic`, `ofdma_live_reconfiguration`, `ofdma_rogue_burst` |
 | OFDMA enable checks | each bad OFDMA setting refused, a 65,535 TQ frame taken | 6 refused with nothing sent, the 65,535 TQ frame running 265 cycles after its enable | `ofdma_enable_refused` |
 
-`make formal` runs in CI at four LLIDs. Burst non-overlap in `mo_timeline`,
-every pair of bursts across the main and reservation streams, is proved by
-k-induction at depth 16 with the scheduler stopped. With the scheduler
-running it is checked in two parts cut at the walkers' outputs: the walkers
-against a contract on their block stream (`timeline_walkers`), and the
-placement, trim, release path and output stages against that contract as an
-assumption (`timeline_cut`). Both are bounded checks, to depth 8 and 10, and
-neither closes: a k-induction of the placement part at depth 10, with the
-invariants written so far, still fails from unreachable states. Cover tasks
-show that the walker part's environment reaches releases and swaps by
-step 6 and a presented block at step 10, beyond its check's depth, and the
-placement part's a pass, a fixed burst and a trim at steps 12, 18 and 21,
-beyond its check's depth too. The bounded check
-of the whole running timeline to depth 14 stays, and the Verilator runs
-check the contract on the real walkers and the four properties with them.
-The walker proof found two calendar faults, a reservation at phase 0 at the
-walkers' start and the spacing across a bank swap, both now fixed (design
-review RD-46 and RD-47). The DBA's
-refill unit `mo_dba_refill` is proved by k-induction at depth 4 to give
-exactly min(depth, tokens + rate x elapsed + refund), with the product
-taken over its 16-bit halves. With nonzero refill rates, the context RAM
-cut to the word of one watched LLID and the refill unit cut to that
-contract, k-induction at depth 4 proves that every grant of `mo_dba` is
-within its window, legal and empty if a poll, that an LLID never has a
-second grant taken while one is in service, and that within 2^21 TQ of an
-activation the refills credit no more time than has passed (widths and
-rates narrowed as `formal/README.rst` states). The token bound with refill
-(`within_tokens_a`) does not close and runs in Verilator only, and the
-bounded check of the whole unit to depth 25 with rates of zero stays in the
-run. The timeline's running check is also split at the walkers' block stream:
-the walkers against their contract and the placement against that contract
-are bounded checks (depth 8 and 10), with cover tasks that reach a fixed
-burst, a trim, a pass and a bank swap inside the cut proof's environment.
-In the `.ci/run` of the previous version the four proofs then in the run
-took 241 s, 108 s, 188 s and 2 s, running side by side.
-A further proof shows by k-induction at depth 4 that the table walk of the
-scheduler enable is never done before the derived values are, so the
-enable never waits for them (3 s on its own).
-`formal/README.rst` has the times of the DBA proofs with refill, the limits
-and what each run leaves out.
+`make formal` runs in CI at four LLIDs, and `formal/README.rst` has every
+task's limits and what it leaves out.
+
+| Property | Unit and cut | Result | Task |
+|---|---|---|---|
+| Burst non-overlap, guard and order, main and reservation streams | `mo_timeline`, scheduler stopped | proved, k-induction at depth 16 | `timeline_overlap` |
+| The same, scheduler running | whole `mo_timeline` with a small calendar | bounded, depth 14 | `timeline_overlap_calendar` |
+| The walkers' block stream meets its contract (blocks in order, every reservation covered by what placement saw, releases in order) | placement and release walkers alone | bounded, depth 8; covers reach a release and a swap by step 6 | `timeline_walkers` |
+| The four non-overlap properties and about 35 invariants, placement against the contract | `mo_timeline` with the walkers cut to free outputs under the contract | bounded, depth 10; covers reach a pass, a fixed burst and a trim at steps 12, 18 and 21; the induction does not close | `timeline_cut` |
+| Every grant within its window, legal, and empty if a poll | `mo_dba` with refill rates, context RAM cut to one watched LLID, refill unit cut to its contract | proved, k-induction at depth 4 | `dba_pipeline` |
+| One grant in service per LLID (`one_in_service_a`) | same | proved, k-induction at depth 4 | `dba_service` |
+| Refills credit no more time than has passed, within 2^21 TQ of an activation | same | proved, k-induction at depth 4 | `dba_refill_time` |
+| Refill exactly min(depth, tokens + rate x elapsed + refund) | `mo_dba_refill` | proved, k-induction at depth 4 | `dba_refill` |
+| No dynamic grant above its tokens (`within_tokens_a`), with the other DBA properties | whole `mo_dba`, refill rates of zero | bounded, depth 25 | `dba_grant` |
+| The enable's table walk never finishes before the derived values | `mo_config_check` and `mo_registers_derive` | proved, k-induction at depth 4 | `registers_derive` |
+
+The token bound with nonzero refill rates does not close (its induction
+with the cuts above did not finish in 20 minutes with three solvers) and
+runs in the Verilator runs of the same properties only. Every property is
+also concurrent SVA run in Verilator on two seeds. The walker proof found
+the two calendar faults that this version fixes (a phase-0 reservation at
+the walkers' start and the spacing across a bank swap). In the `.ci/run`
+of this version (before those two fixes) the whole target took 429 s, the
+slowest task `timeline_overlap` at 425 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -183,12 +167,14 @@ build, and `TOP=<unit>` for one unit):
 
 | Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| TDMA `mo_top`, current RTL | 255,500 | 1,161.7 ps | 1,959.7 ps |
-| OFDMA `mo_top`, current RTL | 286,936 | 1,214.5 ps | 1,973.7 ps |
+| TDMA `mo_top` | 254,185 | 1,241.1 ps | 1,947.7 ps |
+| OFDMA `mo_top` | 285,679 | 1,269.3 ps | 1,967.3 ps |
 
-The TDMA top grew from 223,334 cells because `mo_ram_sp` now keeps the
-small stores in flops and the timeline's walkers grew. The OFDMA top had
-246,192 cells at the start of this version, before those changes.
+Both rows are the RTL of this version before the two calendar fixes of the
+walkers' start and the swap spacing, which change the timeline's start
+search, its first frontier and the swap check by a few comparisons. The
+OFDMA top gained the allocator's 256-member reservation ring, and its
+netlist holds 23 macros where it held 19 before.
 
 `syn/README.rst` has every unit's row, with the RTL version each was
 measured on. `mo_ram_sp` now keeps stores of up to 4,096 bits in flops and
@@ -200,35 +186,47 @@ macro as one cell) and put the burst monitor's cancel words in flops.
 
 Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
 top is past 40,000 cells. On the current RTL `mo_time_base`, `mo_us_parser`,
-`mo_ranging` and `mo_registers` route every net with no router DRC violation and positive
-setup and hold slack at both corners. `syn/README.rst` has the figures.
-The other units have no routed row on the current RTL.
+`mo_ranging`, `mo_registers` and `mo_ds_mux` route every net with no router
+DRC violation and positive setup and hold slack at both corners.
+`mo_statistics` ends 0.6 ps short of hold at the fast corner, and the other
+units have no routed row on the current RTL (see the known issues).
+`syn/README.rst` has the figures.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
 the OFDMA build) Yosys builds the cells from their Liberty functions and
 flattens the netlist into one module, which Verilator builds with the
-harness of `dv/top`. On the netlists of the
-current RTL `one_onu_end_to_end` (TDMA, 550,417 cycles) and
-`ofdma_three_onu` (OFDMA, 1,588,885 cycles) pass with the checks of the RTL
-run, and every figure they print matches the RTL run of the same seed. The
-build takes 18 to 28 minutes and peaks at 3.7 GB. The run from X in Icarus
-(`make gate GATE_RUNS=x`) passes on both netlists: over 4,448 cycles after
-reset every control output is known from the first cycle, with
-`STATUS.INIT_DONE` read at cycle 259 and six downstream frames passed
-through. The upstream start, end and FCS-error outputs are unknown for 3 to
-4 cycles inside reset only. Both runs are without delays, on the netlist
-before placement, and one top-level test per build has run on it.
-`syn/README.rst` has the build and run figures.
+harness of `dv/top`. On the netlists of the RTL at the start of this
+version, `one_onu_end_to_end` (TDMA, 550,417 cycles) and `ofdma_three_onu`
+(OFDMA, 1,588,885 cycles) pass with the checks of the RTL run, and every
+figure they print matches the RTL run of the same seed. The build takes 18
+to 28 minutes and peaks at 3.7 GB. The run from X in Icarus (`make gate
+GATE_RUNS=x`) passes on both of those netlists, and again on the OFDMA
+netlist of the RTL with the reservation ring, the shared gap rule and the
+block starts: over 4,448 cycles after reset every control output is known
+from the first cycle, with `STATUS.INIT_DONE` read at cycle 259 and six
+downstream frames passed through. The upstream start, end and FCS-error
+outputs are unknown for 3 to 4 cycles inside reset only. No gate-level run
+has been made on the RTL with the two calendar fixes of the walkers' start
+and the swap spacing, which came last. Both runs are without delays, on
+the netlist before placement, and one top-level test per build has run on
+it. `syn/README.rst` has the build and run figures.
 
 ## Known issues
 
 Features and figures not reached yet, so this version is not released:
-- Layout: only the units named above were routed on this version. The
-  timeline (67,074 cells), the tables (48,416), registration, the DBA, the
-  GATE builder, the burst monitor, the statistics, the downstream mux and
-  the OFDMA allocator have no current routed row, and `mo_timeline` and `mo_config_tables` are past the 40,000
-  cells at which a unit is to run at a reduced size.
+- Layout: of the units of both builds, `mo_time_base`, `mo_us_parser`,
+  `mo_ranging`, `mo_registers` and `mo_ds_mux` have a clean routed row on
+  the current RTL. `mo_statistics` routed every net with no DRC violation
+  but ended 0.6 ps short of hold at the fast corner with hold repair aiming
+  20 ps past zero. The config now aims 40 ps past zero, and the unit was not
+  routed again. The routing of `mo_registration` (34,079 cells) was stopped
+  in its first optimization pass after 1 h 45 min at 12 GB, with 8,839
+  violations left, to free the machine for CI. The timeline (67,074 cells),
+  the tables (48,416), the DBA, the GATE builder, the burst monitor and the
+  OFDMA allocator have not been through layout on the current RTL, and
+  `mo_timeline` and `mo_config_tables` are past the 40,000 cells at which a
+  unit is to run at a reduced size.
 - Formal: non-overlap with the scheduler running is bounded: the whole
   timeline to depth 14, the walkers against their contract to depth 8 and
   the placement against that contract to depth 10, none of which reaches a
@@ -239,10 +237,13 @@ Features and figures not reached yet, so this version is not released:
   rests on a bounded check to depth 25 with rates of zero and on the
   Verilator run.
 - OFDMA: some TDMA top-level tests have no OFDMA twin (`restart_poll`, the
-  random mixes, the token tests and the calendar swap, trim, deregistration and
-  gap tests). The test plan gives each one's reason.
+  random mixes, the token tests and the calendar swap, trim, deregistration
+  and gap tests). The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again, because the
   OFDMA model gives a REGISTER_REQ only an LLID that was never used.
+- CI time on a smaller machine: `.ci/run` was timed on 8 cores only. It has
+  not been run pinned to two cores, so whether it finishes inside CI's
+  limit there is not known.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
 - `discovery_after_swap` gives the same REPORT-to-GATE figures on the RTL
@@ -261,7 +262,7 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   `timeline_ofdma`, the Verilator runs of the running overlap check and
   every top-level test of both builds), including a directed case that
   holds the GATE builder off across a period's end. It is argued in the
-  specification and not proved, and no coverage run has been made with it.
+  specification and not proved.
 - A calendar whose last reservation lies within the join distance of the
   next period's first gives two blocks, so a placement can pass both where
   one gap would have held it. On an empty calendar bank a grant whose burst
@@ -298,6 +299,20 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   deregistered gives no damaged-fixed pulse for it. The verdict's
   damaged-fixed pulse that waits a cycle behind such a pulse is reached by
   no test.
+- The swap check refuses a calendar whose first reservation lies closer to
+  the active calendar's last one than the spacing rule, so software must
+  change such a calendar through an intermediate swap (an empty calendar,
+  for example), and fixed LLIDs lose at least one period of reservations.
+  Across the hand-over only the spacing is checked, not the minimum-grant
+  gap (found by reading).
+- After a period skipped behind the tail, the walker's frontier is the
+  boundary itself rather than 2 cycles before it. The tail is past it then,
+  so by reading this is harmless, and no test targets it.
+- The DBA proofs assume that a refund never carries an epoch that is not
+  yet registered, and that an LLID sees fewer than 256 registration
+  changes while one of its grants waits in the output queue. An 8-bit
+  epoch that wraps would make such a stale grant look current (found by
+  reading, not tested).
 
 Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
 This version lists none.
