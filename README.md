@@ -138,28 +138,20 @@ error and every cover reached. `doc/protocol_models.rst` says what each
 configuration leaves out to fit five minutes.
 
 `make coverage` runs in CI on the data of the instrumented test run: 98.9%
-of the 2,202 line and branch points of `rtl/`, 96.7% for the TDMA build's
-files and 95.4% for the OFDMA build's, every cover point hit but the 10
-known misses of `dv/coverage/known_misses` and the exclusions of
-`dv/coverage/exclusions`, each with its reason, and all 71 of the test
-plan's cover points collected (51 as `MO_COVER` points in the RTL and 20
-as cover records of the unit testbenches). Since that run, six of its
-known misses are reached by directed cases in the unit tests of the burst
-monitor, the OFDMA allocator and the GATE builder. Two were shown
-unreachable and are now assertions: the DBA's pool as an operation reads it
-in a boundary cycle is always empty, and the derive of the scheduler enable
-always finishes before the table walk. The DBA point now counts the pool
-register itself at a boundary, which two `dba_cases` cases reach. The reservation ring of the OFDMA allocator came after that run, and
-`verdict_holds_retire_c` is now reached by the `burst_monitor_ofdma` unit
-test. No full coverage run has been made since.
+of the 2,227 line and branch points of `rtl/`, 96.7% for the TDMA build's
+files and 95.5% for the OFDMA build's, every cover point hit with no known
+miss, the exclusions of `dv/coverage/exclusions` each with its reason, and
+all 71 of the test plan's cover points collected. The eight points that no
+test reached in the previous version are now reached by directed unit
+cases (six) or shown unreachable and turned into assertions (two, one of
+them proved in `registers_derive`), and `step_held_c` became the assertion
+`placement_ahead_a`.
 
 `make mutants` runs the 51 deliberate faults of `dv/mutants/mutants.tsv`
 against their unit tests: 47 are killed, two (m003 and m058) are proved
 equivalent by SymbiYosys miters, and two (m026 and m031) survive, each
-waived with its reason in the table. Seven rows were drawn for this version
-from the calendar walkers and release path, the calendar and its check, the
-DBA's stages and the OFDMA sizer, members and arbiter, and m042 left the
-table because its line is gone.
+waived with its reason in the table. Rows that named the `timeline` unit
+test now name the run of the split test that kills them.
 
 Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
 without wire delay (`make synth`, `make synth LIST=ofdma` for the OFDMA
@@ -339,12 +331,14 @@ Every check runs from the repository root and writes to `build/`.
 `.ci/run` is what CI runs: it installs missing Debian packages, checks that
 Verilator, slang, Yosys and SymbiYosys are on the path, and runs lint, the
 tests once with coverage instrumentation, elab, formal, the coverage report
-and mutants, each as its own make, printing each part's time. On a clean
-clone of this version on 8 cores, with a layout and a synthesis run
-sharing the machine, it took 4,019 s, of which the tests took 3,005 s and
-the mutants 742 s. That run failed only in coverage, on three cover points
-that no test reaches. They are now listed as known misses, and `make
-coverage` on the same data passes.
+and mutants, each as its own make, printing each part's time. The
+top-level tests of both builds share one pool of processes, the longest
+first, and the summary ends with the twelve longest and their times. On a
+clean clone of this version before the two calendar fixes, on 8 cores
+shared with a layout, two gate-level runs and other simulations, it passed
+in 4,272 s: tests 2,975 s, formal 429 s, mutants 846 s. It used 240
+CPU-minutes in all, so on a machine with two cores it would need at least
+two hours, beyond CI's limit. It has not been run pinned to two cores.
 Tests expected to fail are listed in `dv/known_issues.txt` as `name: reason`;
 they still run and print `XFAIL`. Simulations use
 `--x-assign unique --x-initial unique` and a fixed seed (`SIM_SEED=1`).
