@@ -233,9 +233,11 @@ Features and figures not reached yet, so this version is not released:
   and gap tests). The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again, because the
   OFDMA model gives a REGISTER_REQ only an LLID that was never used.
-- CI time on a smaller machine: `.ci/run` was timed on 8 cores only. It has
-  not been run pinned to two cores, so whether it finishes inside CI's
-  limit there is not known.
+- CI time on a smaller machine: `.ci/run` used 240 CPU-minutes on 8 cores
+  (4,272 s of wall time), so on a machine with two cores it cannot finish
+  inside CI's 120 minutes. It has not been run pinned to two cores, and the
+  instrumented test builds and the mutant runs, which take most of that
+  time, have not been cut yet.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
 - `discovery_after_swap` gives the same REPORT-to-GATE figures on the RTL
