@@ -126,9 +126,9 @@ with the cuts above did not finish in 20 minutes with three solvers) and
 runs in the Verilator runs of the same properties only. Every property is
 also concurrent SVA run in Verilator on two seeds. The walker proof found
 the two calendar faults that this version fixes (a phase-0 reservation at
-the walkers' start and the spacing across a bank swap). In the `.ci/run`
-of this version (before those two fixes) the whole target took 429 s, the
-slowest task `timeline_overlap` at 425 s.
+the walkers' start and the spacing across a bank swap). In the last `.ci/run`
+of this version the whole target took 236 s, its tasks running side by
+side, the slowest `timeline_overlap` at 233 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -138,7 +138,7 @@ error and every cover reached. `doc/protocol_models.rst` says what each
 configuration leaves out to fit five minutes.
 
 `make coverage` runs in CI on the data of the instrumented test run: 98.9%
-of the 2,227 line and branch points of `rtl/`, 96.7% for the TDMA build's
+of the 2,233 line and branch points of `rtl/`, 96.7% for the TDMA build's
 files and 95.5% for the OFDMA build's, every cover point hit with no known
 miss, the exclusions of `dv/coverage/exclusions` each with its reason, and
 all 71 of the test plan's cover points collected. The eight points that no
