@@ -233,8 +233,8 @@ Features and figures not reached yet, so this version is not released:
   and gap tests). The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again, because the
   OFDMA model gives a REGISTER_REQ only an LLID that was never used.
-- CI time on a smaller machine: `.ci/run` used 240 CPU-minutes on 8 cores
-  (4,272 s of wall time), so on a machine with two cores it cannot finish
+- CI time on a smaller machine: `.ci/run` used 251 CPU-minutes on 8 cores
+  (2,901 s of wall time), so on a machine with two cores it cannot finish
   inside CI's 120 minutes. It has not been run pinned to two cores, and the
   instrumented test builds and the mutant runs, which take most of that
   time, have not been cut yet.
@@ -336,11 +336,11 @@ tests once with coverage instrumentation, elab, formal, the coverage report
 and mutants, each as its own make, printing each part's time. The
 top-level tests of both builds share one pool of processes, the longest
 first, and the summary ends with the twelve longest and their times. On a
-clean clone of this version before the two calendar fixes, on 8 cores
-shared with a layout, two gate-level runs and other simulations, it passed
-in 4,272 s: tests 2,975 s, formal 429 s, mutants 846 s. It used 240
-CPU-minutes in all, so on a machine with two cores it would need at least
-two hours, beyond CI's limit. It has not been run pinned to two cores.
+clean clone of this version, on 8 cores shared with a synthesis run and
+two other jobs, it passed in 2,901 s: tests 2,114 s (99 passed, 0 failed),
+formal 236 s, mutants 536 s. It used 251 CPU-minutes in all, so on a
+machine with two cores it would need at least two hours, beyond CI's
+limit. It has not been run pinned to two cores.
 Tests expected to fail are listed in `dv/known_issues.txt` as `name: reason`;
 they still run and print `XFAIL`. Simulations use
 `--x-assign unique --x-initial unique` and a fixed seed (`SIM_SEED=1`).
