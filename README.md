@@ -336,8 +336,8 @@ tests once with coverage instrumentation, elab, formal, the coverage report
 and mutants, each as its own make, printing each part's time. The
 top-level tests of both builds share one pool of processes, the longest
 first, and the summary ends with the twelve longest and their times. On a
-clean clone of this version, on 8 cores shared with a synthesis run and
-two other jobs, it passed in 2,901 s: tests 2,114 s (99 passed, 0 failed),
+clean clone of this version, on 8 cores shared with two synthesis runs
+of the whole top, it passed in 2,901 s: tests 2,114 s (99 passed, 0 failed),
 formal 236 s, mutants 536 s. It used 251 CPU-minutes in all, so on a
 machine with two cores it would need at least two hours, beyond CI's
 limit. It has not been run pinned to two cores.
