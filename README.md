@@ -159,14 +159,16 @@ build, and `TOP=<unit>` for one unit):
 
 | Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| TDMA `mo_top` | 254,185 | 1,241.1 ps | 1,947.7 ps |
-| OFDMA `mo_top` | 285,679 | 1,269.3 ps | 1,967.3 ps |
+| TDMA `mo_top` | 261,370 | 1,243.8 ps | 1,966.6 ps |
+| OFDMA `mo_top` | 291,062 | 1,163.9 ps | 1,973.7 ps |
 
-Both rows are the RTL of this version before the two calendar fixes of the
-walkers' start and the swap spacing, which change the timeline's start
-search, its first frontier and the swap check by a few comparisons. The
-OFDMA top gained the allocator's 256-member reservation ring, and its
-netlist holds 23 macros where it held 19 before.
+Both rows are the final RTL of this version. Before the two calendar fixes
+of the walkers' start and the swap spacing, which add the cross-bank
+spacing check to the swap check, the same runs gave 254,185 and 285,679
+cells. The OFDMA top gained the allocator's 256-member reservation ring,
+and its netlist holds 23 macros where it held 19 before. In both builds
+the worst path at the slow corner runs from the read data of a timed-queue
+macro of the GATE builder back into that queue.
 
 `syn/README.rst` has every unit's row, with the RTL version each was
 measured on. `mo_ram_sp` now keeps stores of up to 4,096 bits in flops and
