@@ -162,9 +162,8 @@ build, and `TOP=<unit>` for one unit):
 | TDMA `mo_top` | 261,370 | 1,243.8 ps | 1,966.6 ps |
 | OFDMA `mo_top` | 291,062 | 1,163.9 ps | 1,973.7 ps |
 
-Both rows are the final RTL of this version. Before the two calendar fixes
-of the walkers' start and the swap spacing, which add the cross-bank
-spacing check to the swap check, the same runs gave 254,185 and 285,679
+Both rows are the final RTL of this version. On the RTL before the two calendar fixes
+of the walkers' start and the swap spacing, the same runs gave 254,185 and 285,679
 cells. The OFDMA top gained the allocator's 256-member reservation ring,
 and its netlist holds 23 macros where it held 19 before. In both builds
 the worst path at the slow corner runs from the read data of a timed-queue
