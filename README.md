@@ -189,21 +189,18 @@ units have no routed row on the current RTL (see the known issues).
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
 the OFDMA build) Yosys builds the cells from their Liberty functions and
 flattens the netlist into one module, which Verilator builds with the
-harness of `dv/top`. On the netlists of the RTL at the start of this
-version, `one_onu_end_to_end` (TDMA, 550,417 cycles) and `ofdma_three_onu`
-(OFDMA, 1,588,885 cycles) pass with the checks of the RTL run, and every
-figure they print matches the RTL run of the same seed. The build takes 18
-to 28 minutes and peaks at 3.7 GB. The run from X in Icarus (`make gate
-GATE_RUNS=x`) passes on both of those netlists, and again on the OFDMA
-netlist of the RTL with the reservation ring, the shared gap rule and the
-block starts: over 4,448 cycles after reset every control output is known
-from the first cycle, with `STATUS.INIT_DONE` read at cycle 259 and six
-downstream frames passed through. The upstream start, end and FCS-error
-outputs are unknown for 3 to 4 cycles inside reset only. No gate-level run
-has been made on the RTL with the two calendar fixes of the walkers' start
-and the swap spacing, which came last. Both runs are without delays, on
-the netlist before placement, and one top-level test per build has run on
-it. `syn/README.rst` has the build and run figures.
+harness of `dv/top`. On the netlists of the final RTL, `one_onu_end_to_end`
+(TDMA, 550,417 cycles) and `ofdma_three_onu` (OFDMA, 1,588,885 cycles)
+pass with the checks of the RTL run, and every figure they print is the
+same as in the CI run of the RTL with the same seed. The builds took 720 s
+and 794 s and peaked at 3.8 GB. The run from X in Icarus (`make gate
+GATE_RUNS=x`) passes on both final netlists: over 4,448 cycles after reset
+every control output is known from the first cycle, with
+`STATUS.INIT_DONE` read at cycle 259 and six downstream frames passed
+through. The upstream start, end and FCS-error outputs are unknown for 3
+to 4 cycles inside reset only. Both runs are without delays,
+on the netlist before placement, and one top-level test per build has run
+on it. `syn/README.rst` has the build and run figures.
 
 ## Known issues
 
