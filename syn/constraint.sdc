@@ -28,9 +28,23 @@ set_output_delay -max 640 -clock clk_i -reference_pin $reference $outputs
 # Output min -20 ps: the capturing flop needs data held 20 ps, above its fast-corner hold time (about 9 ps).
 set_output_delay -min -20 -clock clk_i -reference_pin $reference $outputs
 
+# Port loads
+# Every port of a unit meets a route to a neighbouring unit. Outputs drive
+# 10 fF, about 50 um of the platform's signal wire (0.17 fF/um) plus the
+# receiving buffer, and inputs come from a BUFx2 driving the same route. A
+# port that drives nothing would hide the buffering its route needs.
+set port_load 10
+set_load $port_load $outputs
+set_load $port_load $inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+
 # Reset
-# rst_ni is asserted asynchronously and released through the two-flop reset
-# synchronizer in mo_top, so no path from the port has a clock relation.
-# Recovery and removal at the flops are timed from the synchronizer output
-# when mo_top is the top.
-set_false_path -from [get_ports rst_ni]
+# mo_top releases rst_ni through its two-flop reset synchronizer, so the pin
+# has no clock relation there and only the synchronizer sees it. Every unit
+# below mo_top gets its rst_ni from that synchronizer's output flop, which
+# is placed on the same clock tree, so in a unit run rst_ni keeps the input
+# budgets above and recovery and removal are timed at every asynchronous
+# pin and through every reset-to-output arc.
+if { [current_design] == "mo_top" } {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -79,6 +79,29 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Recovery and removal at the asynchronous pins, which the worst slacks
+# above include, on a line of their own
+set async_pins [all_registers -async_pins]
+if { [llength $async_pins] > 0 } {
+  foreach corner $::env(CORNERS) {
+    foreach {check path_delay} {recovery max removal min} {
+      set paths [find_timing_paths -to $async_pins -path_delay $path_delay -corner $corner \
+                   -group_path_count 1 -sort_by_slack]
+      if { [llength $paths] == 0 } {
+        puts $summary "$corner: no timed $check path"
+        set failed 1
+        continue
+      }
+      set slack [get_property [lindex $paths 0] slack]
+      puts $summary [format "%s: worst %s slack %.1f ps at %s" $corner $check $slack \
+        [get_full_name [get_property [lindex $paths 0] endpoint]]]
+      if { $slack < 0 } {
+        set failed 1
+      }
+    }
+  }
+}
+
 if { $failed } {
   puts $summary "routed: FAILED"
 } else {

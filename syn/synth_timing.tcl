@@ -19,7 +19,9 @@ set failed 0
 # Only data pins are timed here. The reset tree is not buffered until
 # placement, so a single cell drives thousands of reset pins, and every path
 # through a net that reaches an asynchronous set or reset pin is cut. The
-# routed checks in pnr time all of them.
+# routed checks of a unit time them from its rst_ni port. The whole top is
+# not placed, so its tree from the synchronizer to the units is timed in no
+# run and rests on the units' input budget.
 set reset_nets {}
 foreach pin [all_registers -async_pins] {
   dict set reset_nets [get_full_name [get_nets -of_objects $pin]] 1
