@@ -152,7 +152,10 @@ Register map
      - ``DISC_RTT_RANGE``
      - RW, locked
      - 0x000030D4
-     - RTT range a discovery window covers, 12,500 TQ (20 km)
+     - RTT range a discovery window covers, 12,500 TQ (20 km). It must
+       cover the RTT of every ONU. An ONU beyond it is not refused, and in
+       the OFDMA build its GATEs can be late, because the frame lead covers
+       only the range.
    * - 0x068
      - ``DISC_RANDOM``
      - RW
@@ -172,7 +175,11 @@ Register map
      - ``ACK_TIMEOUT``
      - RW
      - 0x0000F424
-     - REGISTER_ACK timeout, 62,500 TQ (1 ms)
+     - REGISTER_ACK timeout, 62,500 TQ (1 ms). It must be longer than the
+       longest discovery window (``DISC_RTT_RANGE`` + ``DISC_REQ_LENGTH`` +
+       the largest random range) plus ``RELEASE_LEAD``, because a REGISTER
+       sent early in a window gets its REGISTER_ACK grant only after the
+       window.
    * - 0x078
      - ``OLT_MAC_LOW``
      - RW
@@ -198,7 +205,9 @@ Register map
      - ``SWEEP_STEP``
      - RW, locked
      - 0x00000010
-     - cycles between two sweep visits, 16
+     - sweep step, 16 cycles. The sweep visits one LLID every step rounded
+       up to an even number, or every 8 cycles if that is longer, in the
+       DBA slots the other operations leave free.
    * - 0x0A0
      - ``OFDMA_SYMBOL``
      - RW, locked
@@ -386,7 +395,8 @@ of its ``cfg_t`` member (24 bits for ``CYCLE_PERIOD``, 18 for
    * -
      - ``SELECT``
      - 9:8
-     - 0 service-level table, 1 LLID table, 2 calendar
+     - 0 service-level table, 1 LLID table, 2 calendar, 3 reserved (the
+       access completes with no effect, and a read returns zero)
    * -
      - ``WRITE``
      - 12
@@ -595,7 +605,8 @@ wraps.
    * - 18
      - 0x188
      - ``COUNT_DAMAGED_FIXED``
-     - fixed bursts damaged in a discovery window
+     - fixed bursts not received as reserved: early, late or missing, or
+       damaged by a bad frame in a discovery window or an overlapping start
    * - 19
      - 0x18C
      - ``COUNT_STALE_MPCPDUS``
@@ -801,7 +812,9 @@ at or above ``NUM_LLIDS`` reads zero.
      - unicast GATEs sent
    * - 4
      - ``STAT_GRANT_BYTES``
-     - bytes granted
+     - bytes of the DBA's dynamic and poll grants when they are issued,
+       before any trim and whether or not their GATE is sent. Fixed and
+       REGISTER_ACK grants are not counted.
    * - 5
      - ``STAT_BURSTS_OK``
      - bursts on time, and in the OFDMA build frames on time for each live
