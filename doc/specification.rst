@@ -892,8 +892,11 @@ nothing while ``pending_valid`` is clear.
 Idle polling
 ------------
 
-The sweep visits one LLID every ``sweep_step_cycles`` (2 to 4,096) in the
-DBA slots the other operations leave free, and a pass covers every LLID.
+The sweep visits one LLID every ``sweep_step_cycles`` (2 to 4,096) rounded
+up to an even number, or every 8 cycles if that is longer, in the DBA slots
+the other operations leave free, and a pass covers every LLID. The sweep
+issues in even cycles only and keeps one operation in flight until its
+decision, so a step of 2 gives a pass of 2,048 cycles at 256 LLIDs.
 It issues a REPORT-only poll grant (``GRANT_POLL``, zero bytes,
 force-report 0xFF) to an active LLID that has nothing in service, nothing
 pending and no grant for its poll interval (``poll_interval`` x 64 TQ).
@@ -1662,6 +1665,52 @@ adds one frame and the bytes), a good MPCPDU to ``STAT_RX_MPCPDUS``, and a
 dropped MPCPDU or bad payload frame to ``STAT_ERRORS``. A per-LLID counter
 is only updated when the sideband LLID is below ``NUM_LLIDS``.
 
+The parser and the mux fold the FCS a beat at a time with ``crc32_step`` of
+``mo_crc32_pkg``. ``rtl/lib`` also holds ``mo_crc32``, the same step behind
+a register, which neither build instantiates and the ``crc32`` unit test
+checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock, asynchronous reset (active low)
+   * - ``start_i``
+     - in
+     - 1
+     - with a frame's first valid beat, restarts the CRC. Ignored while
+       ``valid_i`` is low.
+   * - ``valid_i``
+     - in
+     - 1
+     - a beat is taken
+   * - ``data_i``
+     - in
+     - 32
+     - beat, first byte in bits 7:0
+   * - ``keep_i``
+     - in
+     - 4
+     - byte enables. Only enabled bytes are taken, and they must be
+       contiguous from byte 0, as on a frame's last beat.
+   * - ``crc_o``
+     - out
+     - 32
+     - FCS of the bytes taken so far, first byte on the wire in bits 7:0.
+       Registered, held while ``valid_i`` is low, zero after reset.
+   * - ``residue_ok_o``
+     - out
+     - 1
+     - the bytes taken end with their own correct FCS. Registered, held
+       while ``valid_i`` is low, low after reset.
+
 Ranging
 =======
 
@@ -1869,7 +1918,8 @@ timeline places nothing of its own inside a window. A bad frame in the
 window, or a discovery burst with no good frame before its end, is a
 collision. A reserved burst in the window that carries a bad frame is a
 collision and a damaged fixed burst. At the window's close the monitor
-sends ``{collision, any_burst}`` to registration.
+sends ``{collision, any_burst}`` to registration. A burst that starts
+inside the window is judged at its end, so the close waits for it.
 
 Receiver reset strobe
 ---------------------
@@ -1966,7 +2016,8 @@ window has closed and every REGISTER of that window has gone out, so no
 REGISTER meets the next window's discovery GATE in the queue. The random range advertised in the discovery GATE is
 ``disc_random_base_tq << E``, saturated at 16 bits. The backoff exponent E
 rises by one after a window with a collision, up to ``disc_max_exponent``,
-and falls by one after a window without one, down to 0.
+and falls by one after a window without one, down to 0. A window whose
+discovery GATE was dropped late counts as one without a collision.
 
 Registration handshake
 ----------------------
@@ -2204,7 +2255,7 @@ frames, and so do the moves of the GATE builder. It takes one request every
   ``ofdma_block_bytes = floor((2^16 - 1) / ofdma_block_recip)`` as the
   enable computes it. That is never more than a block carries, and it is
   one byte short only when the reciprocal divides 2^16, which keeps the
-  value in 16 bits for every reciprocal. The bytes are kept from queue 0 upwards, so the
+  value in 16 bits for every reciprocal. A trimmed grant takes all 64 blocks. The bytes are kept from queue 0 upwards, so the
   lowest-priority queues lose first, and a queue cut to zero loses its
   bitmap bit. The trimmed bytes go back to the DBA as one refund with the
   LLID and epoch, sent with the grant's GATE descriptor.
@@ -3006,8 +3057,9 @@ amount. Counters wrap. Five units (parser, ranging, DBA, builder, burst
 monitor) send events, and in the OFDMA build the allocator sends its
 members' results as a sixth. Each source has a FIFO of depth 4, and one
 read-modify-write pipeline applies one event every 2 cycles, forwarding the
-result when two events for one LLID follow each other. The rates of the
-first five keep their FIFOs from filling. If one ever does, the event is
+result when two events for one LLID follow each other. With upstream frames
+at least 16 cycles apart, the rates of the first five keep their FIFOs
+from filling. If one ever does, the event is
 lost, the sticky overflow flag is set and an assertion fires. The
 allocator's completion walk can send one result a cycle, so that source
 waits for a ready that the statistics unit raises while its FIFO has room
@@ -3095,7 +3147,8 @@ updated only for an LLID below ``NUM_LLIDS``.
      - ``COUNT_COLLISIONS``
      - none
      - ``IRQ_COLLISION``
-   * - reserved burst damaged in a window
+   * - fixed burst not received as reserved: early, late or missing, or
+       damaged by a bad frame in a discovery window or an overlapping start
      - counted
      - ``COUNT_DAMAGED_FIXED``
      - none beyond the entry's own result
