@@ -387,12 +387,12 @@ Within a burst the PCS delivers each frame's beats in consecutive cycles,
 from the first beat to the last. A frame is cut short only by the end of
 its burst or by a new start of frame, and such a frame is truncated.
 After a frame's last beat the PCS leaves at least three idle cycles before
-the next start of frame, for the preamble and the shortest inter-frame gap
-at a 10 Gb/s receiver (IEEE 802.3, Clause 4.4.2), so whole frames of 64
-bytes or more start at least 19 cycles apart. The statistics unit keeps up
-with frames that start at least 16 cycles apart. Fragments that follow each
-other more closely are parsed as usual, but their counter events can fill
-the parser's statistics FIFO while the other units send events too.
+the next start of frame, for the preamble and the shortest inter-frame gap,
+so whole frames of 64 bytes or more start at least 19 cycles apart. The
+statistics unit keeps up with frames that start at least 16 cycles apart.
+Fragments that follow each other more closely are parsed as usual, but
+while the other units send events too the parser's statistics FIFO can
+fill, and a counter event that finds it full is lost.
 
 A burst is framed by ``us_burst_start_i`` and ``us_burst_end_i``. The start
 pulse comes 37 cycles after the burst reaches the OLT, which is the same
