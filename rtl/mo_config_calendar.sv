@@ -133,10 +133,11 @@ module mo_config_calendar
   assign counts_o     = count_q;
 
   // Block starts
-  // A bank is checked before every swap that makes it active and again at
-  // every enable, and software writes only the shadow bank, so the starts
-  // of the active bank always belong to its entries. The placement walker
-  // takes them when it takes the bank.
+  // A bank is checked before every swap that makes it active, with the limits
+  // of the swap's boundary cycle, and again at every enable. Software writes
+  // only the shadow bank and the limits are locked while the scheduler runs,
+  // so the starts of the active bank always belong to its entries and to the
+  // limits in force. The placement walker takes them when it takes the bank.
   cal_starts_t [NUM_BANKS-1:0] block_starts_q;
   cal_starts_t                 swap_check_starts;
   cal_starts_t                 active_check_starts;

@@ -5,7 +5,9 @@
 // free. A swap first walks the shadow banks through the swap checks, flips the
 // active bank at the next cycle boundary if they pass, and then copies the new
 // active banks into the new shadow banks before software may touch them again.
-// The calendar copy also waits until the release walker has left the old bank.
+// The checks stay on until that boundary, so a limit changed meanwhile checks
+// the banks again. The calendar copy also waits until the release walker has
+// left the old bank.
 module mo_config_tables
   import mo_pkg::*;
   import mo_reg_pkg::*;
@@ -77,10 +79,10 @@ module mo_config_tables
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [DATA_W-1:0] data_t;
 
+  // SWAP_CHECK covers the walk and the wait for the boundary after it
   typedef enum logic [1:0] {
     SWAP_IDLE,
     SWAP_CHECK,
-    SWAP_WAIT,
     SWAP_REFRESH
   } swap_state_e;
 
@@ -255,7 +257,8 @@ module mo_config_tables
 
   // Swap checks on the shadow banks
   // The walk waits for a software access accepted before the swap request, so
-  // it sees that access's entry.
+  // it sees that access's entry. A finished walk holds its result until the
+  // boundary, and a change of any limit it read sends it back to the start.
   assign swap_check_run = swap_state_q == SWAP_CHECK && init_done_q &&
       access_state_q == ACCESS_IDLE;
   assign swap_check_free = !dba_use[SLA][shadow] && !dba_use[LLID][shadow];
@@ -345,13 +348,16 @@ module mo_config_tables
   assign active_cal_count_o = cal_counts_o[active_q];
 
   // Swap
-  // A boundary that finds a software access in flight is let pass, so that
-  // access always completes in the bank it was accepted for. A command while
-  // a swap is pending, hand-over and refresh included, is merged with it and
-  // ignored. Software cannot have written the shadow banks since, and a
-  // second swap would bring back the old calendar.
-  assign swap_now = swap_state_q == SWAP_WAIT && cycle_boundary_i && init_done_q &&
-      access_state_q == ACCESS_IDLE;
+  // The flip needs a passed result in the boundary cycle itself, so a limit
+  // that changes in that cycle holds the swap for a new walk and a later
+  // boundary. The walk stops while a software access is in flight, so a
+  // boundary that finds one is let pass and that access always completes in
+  // the bank it was accepted for. A command while a swap is pending,
+  // hand-over and refresh included, is merged with it and ignored. Software
+  // cannot have written the shadow banks since, and a second swap would bring
+  // back the old calendar.
+  assign swap_now = swap_state_q == SWAP_CHECK && swap_check_done && swap_check_pass &&
+      cycle_boundary_i;
   assign refresh_done = &copy_done && cal_copied_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,13 +380,10 @@ module mo_config_tables
           end
         end
         SWAP_CHECK: begin
-          if (swap_check_done) begin
-            swap_state_q   <= swap_check_pass ? SWAP_WAIT : SWAP_IDLE;
-            swap_refused_q <= !swap_check_pass;
-          end
-        end
-        SWAP_WAIT: begin
-          if (swap_now) begin
+          if (swap_check_done && !swap_check_pass) begin
+            swap_state_q   <= SWAP_IDLE;
+            swap_refused_q <= 1'b1;
+          end else if (swap_now) begin
             swap_state_q <= SWAP_REFRESH;
             active_q     <= !active_q;
           end
@@ -550,6 +553,9 @@ module mo_config_tables
   `MO_ASSERT_KNOWN(dba_llid_known_a, dba_llid_i, dba_req_i)
   `MO_ASSERT_KNOWN(table_req_known_a, table_req_valid_i)
   `MO_ASSERT(swap_at_boundary_a, active_q != $past(active_q) |-> $past(cycle_boundary_i))
+  `MO_ASSERT(
+    swap_after_passed_checks_a,
+    swap_now |-> swap_check_done && swap_check_pass && init_done_q && access_state_q == ACCESS_IDLE)
   `MO_ASSERT(access_to_shadow_a, access_issue |-> access_bank_q == shadow)
   `MO_ASSERT(no_access_while_swapping_a, access_issue |-> swap_state_q != SWAP_REFRESH)
   `MO_ASSERT(copy_into_shadow_a, |copy_write |-> swap_state_q == SWAP_REFRESH)
@@ -570,7 +576,11 @@ module mo_config_tables
 
   `MO_COVER(swap_with_lookups_c, swap_now && dba_req_i && |lookup_valid_q)
   `MO_COVER(boundary_passed_for_access_c,
-            swap_state_q == SWAP_WAIT && cycle_boundary_i && access_state_q != ACCESS_IDLE)
+            swap_state_q == SWAP_CHECK && cycle_boundary_i && access_state_q != ACCESS_IDLE)
+  `MO_COVER(boundary_passed_for_check_c,
+            swap_state_q == SWAP_CHECK && cycle_boundary_i && !swap_check_done)
+  `MO_COVER(passed_check_walked_again_c, $past(swap_check_done && swap_check_pass)
+            && !swap_check_done && swap_state_q == SWAP_CHECK)
   `MO_COVER(copy_waits_for_dba_c, swap_state_q == SWAP_REFRESH && dba_use[SLA][active_q])
   `MO_COVER(swap_refused_c, swap_refused_q)
   `MO_COVER(active_check_restarted_c, active_check_run && swap_now)

@@ -604,9 +604,12 @@ module tb_config_tables;
 
   assign cal_release_bank = cfg.sched_enable ? release_q : cal_active_bank;
 
+  // Boundaries can be held off, as in a long period
+  bit boundaries_on = 1'b1;
+
   always @(posedge clk) begin
     boundary_count <= (boundary_count + 1 >= BOUNDARY_PERIOD) ? 0 : boundary_count + 1;
-    cycle_boundary <= boundary_count + 1 >= BOUNDARY_PERIOD;
+    cycle_boundary <= boundaries_on && boundary_count + 1 >= BOUNDARY_PERIOD;
   end
 
   task automatic wait_cycles(int unsigned cycles);
@@ -1319,6 +1322,131 @@ module tb_config_tables;
     cfg.sched_enable = 1'b0;
   endtask
 
+  // A swap that passed its checks and waits for its boundary is checked again
+  // when a limit changes. The boundaries are held off meanwhile, as in a long
+  // period.
+  task automatic recheck_cases();
+    calendar_t              entries;
+    cfg_t                   cfg_before;
+    longint                 minimum;
+    logic [CAL_ENTRIES-1:0] starts_before;
+    int unsigned            start_done;
+    int unsigned            start_refused;
+    int unsigned            waited;
+
+    cfg_before = cfg;
+    calendar_case("empty calendar ahead of the re-checks", empty_calendar(), "");
+
+    // Checked stopped, then the scheduler starts with fifteen release periods
+    entries = packed_calendar(17);
+    cfg.release_periods = 9'd15;
+    if (calendar_violation(entries, 1'b0) != "" ||
+        calendar_violation(entries, 1'b1) != "more reservations within the release lead than the list holds") begin
+      fail("re-check case on the reservation count built wrongly");
+    end
+    write_calendar(entries);
+    start_done    = swaps_done;
+    start_refused = swaps_refused;
+    boundaries_on = 1'b0;
+    request_swap();
+    wait_cycles(3000);
+    if (!swap_pending || swaps_refused != start_refused) begin
+      fail("swap checked while stopped no longer waits for its boundary");
+    end
+    cfg.sched_enable = 1'b1;
+    boundaries_on    = 1'b1;
+    wait_swap_idle();
+    if (swaps_refused != start_refused + 1 || swaps_done != start_done) begin
+      fail("swap checked while stopped not refused by the reservation count once running");
+    end
+    cfg.sched_enable    = 1'b0;
+    cfg.release_periods = cfg_before.release_periods;
+    $display("re-check, seventeen reservations once the scheduler runs: %0d refused, %0d swapped",
+             swaps_refused - start_refused, swaps_done - start_done);
+
+    // Two 32 TQ bursts at exactly the spacing, then laser on from 8 to 108 TQ
+    // while the swap waits, and the enable's check on the empty active bank
+    cfg.cycle_period = 24'(30_000 * 256);
+    cfg.laser_on_tq  = 8'd8;
+    cfg.laser_off_tq = 8'd8;
+    cfg.sync_tq      = 8'd8;
+    cfg.guard_tq     = 8'd8;
+    entries = empty_calendar();
+    entries[0] = reservation(0, 1000, 64);
+    entries[1] = reservation(1, 1041, 64);
+    if (burst_tq(64) != 32 || calendar_violation(entries, 1'b0) != "") begin
+      fail("re-check case on laser on built wrongly");
+    end
+    write_calendar(entries);
+    start_done    = swaps_done;
+    start_refused = swaps_refused;
+    boundaries_on = 1'b0;
+    request_swap();
+    wait_cycles(3000);
+    if (!swap_pending || swaps_refused != start_refused) begin
+      fail("swap no longer waits for its boundary");
+    end
+    cfg.laser_on_tq = 8'd108;
+    if (calendar_violation(entries, 1'b0) != "reservations too close") begin
+      fail("laser on of 108 TQ leaves the case's reservations far enough apart");
+    end
+    active_check(1'b1);
+    boundaries_on = 1'b1;
+    wait_swap_idle();
+    wait_cycles(BOUNDARY_PERIOD);
+    if (swaps_refused != start_refused + 1 || swaps_done != start_done) begin
+      fail("swap waiting for its boundary not refused after laser on rose to 108 TQ");
+    end
+    if (calendar_count(model_active) != 0) begin
+      fail("the refused calendar became active");
+    end
+    $display("re-check, laser on from 8 to 108 TQ while waiting: %0d refused, %0d swapped",
+             swaps_refused - start_refused, swaps_done - start_done);
+
+    // A re-check still running at a boundary: that boundary passes, the swap
+    // takes the next one and brings the block starts of the new limits
+    cfg.laser_on_tq = 8'd8;
+    minimum = burst_tq(cfg.min_grant_bytes) + 2 * longint'(cfg.guard_tq) + 2;
+    entries[1].phase_tq = CAL_PHASE_W'(1000 + burst_tq(64) + minimum);
+    starts_before = block_starts(entries);
+    write_calendar(entries);
+    start_done    = swaps_done;
+    boundaries_on = 1'b0;
+    request_swap();
+    wait_cycles(3000);
+    wait (boundary_count == BOUNDARY_PERIOD - 10);
+    cfg.laser_on_tq = 8'd9;
+    boundaries_on   = 1'b1;
+    if (calendar_violation(entries, 1'b0) != "" || block_starts(entries) == starts_before) begin
+      fail("re-check case at a boundary built wrongly");
+    end
+    waited = 0;
+    while (!cycle_boundary && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!cycle_boundary) begin
+      fail("no boundary during the re-check");
+    end
+    wait_cycles(2);
+    if (swaps_done != start_done) begin
+      fail("swap taken at a boundary while its re-check ran");
+    end
+    wait_swap_idle();
+    if (swaps_done != start_done + 1) begin
+      fail("swap not taken at the boundary after its re-check");
+    end
+    if (cal_block_starts[model_active] !== block_starts(entries)) begin
+      fail($sformatf("block starts %h after the re-check, expected %h",
+                     cal_block_starts[model_active], block_starts(entries)));
+    end
+    $display("re-check, laser on from 8 to 9 TQ just before a boundary: %0d swapped",
+             swaps_done - start_done);
+
+    cfg = cfg_before;
+    calendar_case("empty calendar after the re-checks", empty_calendar(), "");
+  endtask
+
   // OFDMA calendar rules, on the check walk of the OFDMA build alone: an
   // equal-phase group is one frame-long reservation and may use 64 blocks
   cfg_t           ofdma_cfg;
@@ -1520,6 +1648,170 @@ module tb_config_tables;
     ofdma_prior = '0;
   endtask
 
+  // OFDMA build of the tables, for the re-check of a waiting swap. It shares
+  // the boundaries and ofdma_cfg and sees no DBA look-ups.
+  logic                   ofdma_req_valid = 1'b0;
+  logic                   ofdma_req_ready;
+  logic           [  7:0] ofdma_req_index = '0;
+  logic           [127:0] ofdma_req_wdata = '0;
+  logic                   ofdma_rsp_valid;
+  logic           [127:0] ofdma_rdata;
+  logic                   ofdma_swap_request = 1'b0;
+  logic                   ofdma_swap_pending;
+  logic                   ofdma_swap_refused;
+  logic                   ofdma_active_request = 1'b0;
+  logic                   ofdma_active_done;
+  logic                   ofdma_active_pass;
+  sla_entry_t             ofdma_dba_sla;
+  llid_entry_t            ofdma_dba_llid;
+  cal_count_t             ofdma_dba_cal_count;
+  calendar_bank_t [  1:0] ofdma_cal_banks;
+  cal_count_t     [  1:0] ofdma_cal_counts;
+  cal_starts_t    [  1:0] ofdma_cal_block_starts;
+  logic                   ofdma_active_bank;
+  cal_count_t             ofdma_lookup_count;
+  cal_count_t             ofdma_active_cal_count;
+  logic                   ofdma_init_done;
+  int unsigned            ofdma_bank_flips = 0;
+  int unsigned            ofdma_refusals = 0;
+
+  mo_config_tables #(
+    .VARIANT(VARIANT_OFDMA)
+  ) u_ofdma_tables (
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .cfg_i                 (ofdma_cfg),
+    .cycle_boundary_i      (cycle_boundary),
+    .table_req_valid_i     (ofdma_req_valid),
+    .table_req_ready_o     (ofdma_req_ready),
+    .table_select_i        (TABLE_CALENDAR),
+    .table_index_i         (ofdma_req_index),
+    .table_write_i         (1'b1),
+    .table_wdata_i         (ofdma_req_wdata),
+    .table_rsp_valid_o     (ofdma_rsp_valid),
+    .table_rdata_o         (ofdma_rdata),
+    .swap_request_i        (ofdma_swap_request),
+    .swap_pending_o        (ofdma_swap_pending),
+    .swap_refused_o        (ofdma_swap_refused),
+    .active_check_request_i(ofdma_active_request),
+    .active_check_done_o   (ofdma_active_done),
+    .active_check_pass_o   (ofdma_active_pass),
+    .dba_req_i             (1'b0),
+    .dba_llid_i            ('0),
+    .dba_sla_o             (ofdma_dba_sla),
+    .dba_llid_o            (ofdma_dba_llid),
+    .dba_cal_count_o       (ofdma_dba_cal_count),
+    .cal_banks_o           (ofdma_cal_banks),
+    .cal_counts_o          (ofdma_cal_counts),
+    .cal_block_starts_o    (ofdma_cal_block_starts),
+    .cal_active_bank_o     (ofdma_active_bank),
+    .cal_release_bank_i    (ofdma_active_bank),
+    .cal_lookup_llid_i     ('0),
+    .cal_lookup_count_o    (ofdma_lookup_count),
+    .active_cal_count_o    (ofdma_active_cal_count),
+    .init_done_o           (ofdma_init_done)
+  );
+
+  logic ofdma_active_bank_before = 1'b0;
+
+  always @(posedge clk) begin
+    ofdma_active_bank_before <= ofdma_active_bank;
+    if (rst_n && ofdma_active_bank != ofdma_active_bank_before) begin
+      ofdma_bank_flips++;
+    end
+    if (ofdma_swap_refused) begin
+      ofdma_refusals++;
+    end
+  end
+
+  task automatic ofdma_calendar_write(int index, calendar_entry_t entry);
+    ofdma_req_valid <= 1'b1;
+    ofdma_req_index <= 8'(index);
+    ofdma_req_wdata <= 128'(entry);
+    @(posedge clk);
+    while (!ofdma_req_ready) begin
+      @(posedge clk);
+    end
+    ofdma_req_valid <= 1'b0;
+    wait_cycles(3);
+  endtask
+
+  // Two groups 649 TQ apart with frames of 64 symbols of 10 TQ, checked and
+  // waiting, then frames of 128 symbols
+  task automatic ofdma_recheck_case();
+    calendar_bank_t entries;
+    cfg_t           cfg_before;
+    int unsigned    start_flips;
+    int unsigned    start_refusals;
+    int unsigned    waited;
+
+    cfg_before = ofdma_cfg;
+    ofdma_cfg.cycle_period        = 24'(30_000 * 256);
+    ofdma_cfg.ofdma_symbol_tq     = 16'd10;
+    ofdma_cfg.ofdma_frame_symbols = 8'd64;
+    entries = '0;
+    entries[0] = reservation(0, 1000, 64);
+    entries[1] = reservation(1, 1649, 64);
+    if (ofdma_violation(entries) != "") begin
+      fail("OFDMA re-check case built wrongly");
+    end
+    while (!ofdma_init_done) begin
+      @(posedge clk);
+    end
+    for (int index = 0; index < CAL_ENTRIES; index++) begin
+      ofdma_calendar_write(index, entries[index]);
+    end
+    if (ofdma_cal_banks[!ofdma_active_bank] != entries || ofdma_active_cal_count != 0) begin
+      fail("OFDMA tables do not hold the case's calendars");
+    end
+
+    start_flips    = ofdma_bank_flips;
+    start_refusals = ofdma_refusals;
+    boundaries_on  = 1'b0;
+    ofdma_swap_request <= 1'b1;
+    @(posedge clk);
+    ofdma_swap_request <= 1'b0;
+    wait_cycles(3000);
+    if (!ofdma_swap_pending || ofdma_refusals != start_refusals) begin
+      fail("OFDMA swap no longer waits for its boundary");
+    end
+
+    ofdma_cfg.ofdma_frame_symbols = 8'd128;
+    if (ofdma_violation(entries) != "groups too close") begin
+      fail("frames of 128 symbols leave the case's groups far enough apart");
+    end
+    ofdma_active_request <= 1'b1;
+    waited = 0;
+    @(posedge clk);
+    while (!ofdma_active_done && waited < 4 * ACTIVE_CHECK_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ofdma_active_done || !ofdma_active_pass) begin
+      fail("OFDMA active check on the empty calendar did not pass");
+    end
+    ofdma_active_request <= 1'b0;
+
+    boundaries_on = 1'b1;
+    waited = 0;
+    while (ofdma_swap_pending && waited < SWAP_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(BOUNDARY_PERIOD);
+    if (ofdma_refusals != start_refusals + 1 || ofdma_bank_flips != start_flips ||
+        ofdma_active_cal_count != 0) begin
+      fail($sformatf("OFDMA swap waiting for its boundary: %0d refusals and %0d bank flips after frames of 128 symbols, expected one refusal",
+                     ofdma_refusals - start_refusals, ofdma_bank_flips - start_flips));
+    end
+    if (ofdma_swap_pending) begin
+      fail("OFDMA SWAP_PENDING never cleared");
+    end
+    $display("OFDMA re-check, frames from 64 to 128 symbols while waiting: %0d refused, %0d swapped",
+             ofdma_refusals - start_refusals, ofdma_bank_flips - start_flips);
+    ofdma_cfg = cfg_before;
+  endtask
+
   initial begin
     int seed_argument;
     rng_state = SEED;
@@ -1595,6 +1887,8 @@ module tb_config_tables;
     calendar_access();
     calendar_refusals();
     calendar_running();
+    recheck_cases();
+    ofdma_recheck_case();
 
     // Look-ups and both walks over a calendar with repeated LLIDs
     write_calendar(packed_calendar(20));
