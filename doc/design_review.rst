@@ -498,3 +498,25 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``config_tables`` unit test (a first reservation at the spacing from
        the active bank's last one and 1 TQ closer, in both builds),
        ``timeline_walkers``
+   * - RD-50
+     - A swap checked while the scheduler is stopped waits for its
+       boundary, and the burst overheads (or in the OFDMA build the frame
+       length) then grow. The swap was not checked again, and the enable's
+       check walks only the active banks, so an enable before the boundary
+       passed with an empty active calendar. Two reservations at phases
+       1,000 and 1,041 with bursts of 32 TQ became active with bursts of
+       132 TQ and overlapped at the receiver in every period, and the walker
+       took block starts found with the old settings.
+     - critical
+     - The swap checks stay on from the command to the boundary, so a
+       change of any limit they read, the reservation-count rule and
+       ``release_periods`` of an enable included, walks the shadow banks
+       again. The banks flip only at a boundary in which the walk has
+       passed with the limits of that cycle, so a boundary during a new walk
+       is let pass. A swap that fails the new walk is refused like any
+       other, with ``STATUS.SWAP_PENDING`` cleared and a configuration
+       error.
+     - ``config_tables`` unit test (laser on from 8 to 108 TQ while
+       waiting, frames from 64 to 128 symbols in the OFDMA build, the
+       reservation count at the enable, a boundary during the new walk and
+       the block starts it brings)

@@ -887,7 +887,21 @@ Software and the block
      - The checks and the derived values start again, and the decision
        comes a whole walk later with the new value.
    * - swap pending when the scheduler is stopped
-     - Completes at the next boundary, followed by its refresh.
+     - Completes at the first boundary at which its checks have passed with
+       the limits then in force, followed by its refresh.
+   * - write to a limit of the swap checks while a swap waits for its
+       boundary (burst overheads, cycle period, coding multiplier,
+       ``MIN_GRANT``, ``WATCHDOG_TIMEOUT``, OFDMA settings)
+     - The checks walk the shadow banks again with the new value, and a
+       boundary during that walk does not take the swap. If the walk fails,
+       the swap is refused like any other. ``STATUS.SWAP_PENDING`` clears,
+       the configuration error cause is raised and both banks stay as they
+       were.
+   * - enable that passes while a swap waits for its boundary
+     - The enable checks only the active banks. Once the scheduler runs,
+       the swap checks walk the shadow banks again with the
+       reservation-count rule and the new ``release_periods``, with the
+       same outcomes as for a limit written while the swap waits.
    * - ``TABLE_CTRL`` or ``STAT_CTRL`` written while GO reads 1
      - Ignored.
    * - data register written while a table access is busy

@@ -310,8 +310,8 @@ of its ``cfg_t`` member (24 bits for ``CYCLE_PERIOD``, 18 for
    * -
      - ``TABLE_SWAP``
      - 1
-     - swap the active and shadow table banks at the next service-cycle
-       boundary
+     - swap the active and shadow table banks at the first service-cycle
+       boundary at which the swap checks have passed
    * - ``STATUS``
      - ``INIT_DONE``
      - 0
@@ -638,6 +638,13 @@ refreshed from the new active banks in cycles the DBA leaves free. If they
 fail, ``SWAP_PENDING`` clears, ``IRQ_CAUSE.CONFIG_ERROR`` is set and both
 banks stay as they were, so software can read the shadow entries back,
 correct them and command the swap again. Note these cases:
+
+* A write to a register the checks read while the swap waits for its
+  boundary, or an enable that passes then, makes the checks walk the shadow
+  banks again. The swap takes the first boundary after that walk passes,
+  and is refused as above if it fails. For example, raising
+  ``BURST_OVERHEAD`` after the checks passed can refuse a calendar whose
+  reservations no longer keep the spacing with the longer bursts.
 
 * A swap command written while a table access is busy is held until that
   access is done, so the entry always lands in the bank the swap brings in.

@@ -2938,8 +2938,9 @@ zero.
    access accepted before the command has finished, the swap checks walk
    the shadow banks, one entry pair a cycle in cycles the DBA leaves
    free.
-2. At the first service-cycle boundary after the checks pass, the
-   service-level and LLID banks trade places between two DBA look-ups. The
+2. At the first service-cycle boundary at which the checks have passed
+   with the limits then in force, the service-level and LLID banks trade
+   places between two DBA look-ups. The
    bank select travels with each look-up, so every grant sized before the
    boundary uses the old entries and every grant after it the new ones. The
    calendar banks trade places at the same boundary and are handed over to
@@ -2992,9 +2993,31 @@ bank hand-over).
 
 The limits are taken from the registers while the walk runs (``MIN_GRANT``,
 ``WATCHDOG_TIMEOUT``, the cycle period, burst overheads, coding multiplier
-and the OFDMA settings) and from the held ``release_periods``, and a change
-of any of them starts the walk again. A swap that has passed its checks and
-waits for its boundary is not checked again.
+and the OFDMA settings), from the held ``release_periods`` and from whether
+the scheduler runs, which decides the reservation-count rule. A change of
+any of them starts the walk again, and that holds after the walk has passed
+too, because the checks stay on until the swap's boundary. A swap therefore
+only becomes active with banks that pass under the limits in force in the
+boundary cycle, and the calendar brings the block starts found under those
+limits. While the scheduler is stopped the limits can still change, and an
+enable that passes also changes the count rule and ``release_periods``, so
+both start the walk of a waiting swap again.
+
+A walk started again takes as long as the first one, about 260 cycles for
+the service-level and LLID tables and under 50 for the calendar. A boundary
+that comes while it runs does not take the swap, which waits for the first
+boundary after the walk passes. If the walk fails, the swap is refused like
+a swap that fails its first walk. ``STATUS.SWAP_PENDING`` clears, a
+configuration error is raised and both banks stay as they were, so software
+corrects the shadow banks or the setting and commands the swap again.
+
+For example, a swap of two 64-byte reservations at phases 1,000 and 1,041
+passes with laser on, laser off and sync of 8 TQ and a guard of 8 TQ,
+because the first burst is 32 TQ and the second starts 41 TQ after it. If
+laser on is then raised to 108 TQ while the swap waits, the first burst
+becomes 132 TQ, the walk starts again and refuses the swap. In the OFDMA
+build two groups 649 TQ apart pass with frames of 64 symbols of 10 TQ and
+are refused in the same way once ``OFDMA_FRAME`` gives 128 symbols.
 
 Statistics
 ----------

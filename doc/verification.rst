@@ -239,7 +239,12 @@ Unit tests
        each accepted, and each refused when 1/256 TQ or 1 TQ short. In both
        builds a shadow bank whose first reservation is exactly at the
        spacing from the active bank's last one is accepted, and refused
-       1 TQ closer
+       1 TQ closer. A swap that has passed and waits for its boundary is
+       refused when laser on rises from 8 to 108 TQ, in the OFDMA build
+       when the frame grows from 64 to 128 symbols, and when the scheduler
+       starts and the reservation count no longer fits. A re-check still
+       running at a boundary lets that boundary pass, and the swap takes
+       the next one with the block starts of the new limits
    * - ``statistics``
      - read-modify-write against a counter model, forwarding for
        back-to-back events of one LLID, consistent reads during updates,
