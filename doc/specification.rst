@@ -2940,11 +2940,11 @@ zero.
    free.
 2. At the first service-cycle boundary at which the checks have passed
    with the limits then in force, the service-level and LLID banks trade
-   places between two DBA look-ups. The
-   bank select travels with each look-up, so every grant sized before the
-   boundary uses the old entries and every grant after it the new ones. The
-   calendar banks trade places at the same boundary and are handed over to
-   the walkers as described above.
+   places between two DBA look-ups. The bank select travels with each
+   look-up, so every grant sized before the boundary uses the old entries
+   and every grant after it the new ones. The calendar banks trade places
+   at the same boundary and are handed over to the walkers as described
+   above.
 3. The new shadow banks are refreshed from the new active banks, in cycles
    the DBA leaves free. The calendar's refresh waits until the release
    walker has left the old bank.
