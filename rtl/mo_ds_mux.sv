@@ -1,7 +1,8 @@
 // Downstream mux: merges control frames from the GATE builder into the MAC data stream.
 // Both sources feed a two-entry output FIFO and switch only between frames, and a waiting
-// control frame blocks data. A control frame is taken in a phase 4 cycle with the FIFO empty,
-// so its first beat is at the head for phase 0, and that beat is shown in that one cycle only.
+// control frame blocks data, as does a moved GATE that the builder reports on its way back.
+// A control frame is taken in a phase 4 cycle with the FIFO empty, so its first beat is at
+// the head for phase 0, and that beat is shown in that one cycle only.
 // If the PCS refuses it, we discard the beat and hand the frame back to the builder, which
 // checks its deadline again. The timestamp, wait time and FCS are filled in as the later beats
 // enter the FIFO, and the later beats are taken only once the PCS has accepted the first.
@@ -28,6 +29,7 @@ module mo_ds_mux
   input  wire_llid_t        ctl_llid_i,
   input  logic              ctl_wait_fill_i,
   input  tq_t               ctl_wait_target_i,
+  input  logic              ctl_coming_i,
   output logic              ctl_started_o,
   output logic              ctl_refused_o,
   // to PCS
@@ -113,12 +115,12 @@ module mo_ds_mux
 
   // Source selection
   // Ready to the builder does not depend on its valid, and ready to the MAC depends only on
-  // the builder valid, so no path runs from ds_out_ready_i to either input.
+  // the builder's valid and coming flag, so no path runs from ds_out_ready_i to either input.
   assign ctl_start_slot = state_q == MUX_IDLE && now_i.phase == LAST_PHASE && out_count == '0;
   assign ctl_ready_o = push_ready &&
       (ctl_start_slot || (state_q == MUX_CONTROL && started_q && ctl_beat_q <= LAST_CTL_BEAT));
   assign ds_in_ready_o = push_ready &&
-      (state_q == MUX_DATA || (state_q == MUX_IDLE && !ctl_valid_i));
+      (state_q == MUX_DATA || (state_q == MUX_IDLE && !ctl_valid_i && !ctl_coming_i));
 
   assign data_take = ds_in_valid_i && ds_in_ready_o;
   assign data_push = data_take && (state_q == MUX_DATA || ds_in_sof_i);
@@ -301,6 +303,7 @@ module mo_ds_mux
   // Assertions
   `MO_ASSERT_KNOWN(ds_in_valid_known_a, ds_in_valid_i)
   `MO_ASSERT_KNOWN(ctl_valid_known_a, ctl_valid_i)
+  `MO_ASSERT_KNOWN(ctl_coming_known_a, ctl_coming_i)
   `MO_ASSERT_KNOWN(ds_out_ready_known_a, ds_out_ready_i)
   `MO_ASSERT_KNOWN(ds_in_beat_known_a, mac_beat, ds_in_valid_i)
   `MO_ASSERT_KNOWN(ctl_beat_known_a, {ctl_data_i, ctl_sof_i, ctl_eof_i, ctl_llid_i}, ctl_valid_i)
@@ -319,6 +322,7 @@ module mo_ds_mux
   `MO_ASSERT(one_source_a, !(data_push && (ctl_take || crc_take)))
   `MO_ASSERT(ds_in_outside_control_a, data_take |-> state_q inside {MUX_IDLE, MUX_DATA})
   `MO_ASSERT(control_blocks_data_a, state_q == MUX_IDLE && ctl_valid_i |-> !ds_in_ready_o)
+  `MO_ASSERT(coming_blocks_data_a, state_q == MUX_IDLE && ctl_coming_i |-> !ds_in_ready_o)
   `MO_ASSERT(control_starts_empty_a, ctl_first |-> out_count == '0 && now_i.phase == LAST_PHASE)
   `MO_ASSERT(control_sof_phase_a, ds_out_valid_o && head_first |-> now_i.phase == '0)
   `MO_ASSERT(control_keep_a, ds_out_valid_o && head.control |-> ds_out_keep_o == '1)
@@ -340,6 +344,8 @@ module mo_ds_mux
   `MO_ASSERT_ALWAYS(no_accept_in_reset_a, !rst_ni |-> !ds_in_ready_o && !ctl_ready_o)
 
   `MO_COVER(control_waits_for_phase_c, state_q == MUX_IDLE && ctl_valid_i && !ctl_start_slot)
+  `MO_COVER(data_waits_for_coming_c,
+            state_q == MUX_IDLE && ds_in_valid_i && ctl_coming_i && !ctl_valid_i)
   `MO_COVER(headless_beat_dropped_c, data_take && !data_push)
   `MO_COVER(control_first_beat_refused_c, control_sof_refused)
   `MO_COVER(control_refused_twice_c, control_sof_refused ##5 control_sof_refused)

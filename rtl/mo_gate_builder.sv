@@ -10,8 +10,10 @@
 // back past its deadline is moved or dropped instead of sent late. A move goes
 // to the timeline only once the burst monitor has taken its cancel, because a
 // refused cancel means the entry already has its result and the grant has
-// completed. In the OFDMA build the allocator sends the member GATEs, and it
-// takes their cancels and moves in place of the monitor and the timeline.
+// completed. While a moved GATE is on its way back we tell the mux to start
+// no data frame, so the GATE does not wait behind one. In the OFDMA build the
+// allocator sends the member GATEs, and it takes their cancels and moves in
+// place of the monitor and the timeline.
 // The flop queues hold only what selection and the checks read, and the rest
 // of each GATE waits in a payload RAM that is read after the first beat is
 // taken and after a move. Fixed GATEs wait whole in a RAM of their own.
@@ -65,6 +67,7 @@ module mo_gate_builder
   output wire_llid_t                     ctl_llid_o,
   output logic                           ctl_wait_fill_o,
   output tq_t                            ctl_wait_target_o,
+  output logic                           ctl_coming_o,
   input  logic                           ctl_started_i,
   input  logic                           ctl_refused_i,
   // status
@@ -82,6 +85,11 @@ module mo_gate_builder
   localparam int unsigned REGISTER_DEPTH = 2;
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
+
+  // Longest hold on data after a move, and moves counted on their way back
+  localparam int unsigned RETURN_CYCLES = 255;
+  localparam int unsigned RETURN_TIMER_W = $clog2(RETURN_CYCLES + 1);
+  localparam int unsigned RETURN_COUNT_W = 4;
 
   // Frame body, without the FCS beat that the mux appends
   localparam int unsigned BODY_BYTES = OFS_FCS;
@@ -219,10 +227,13 @@ module mo_gate_builder
   logic        [NUM_GATE_QUEUES-1:0] urgent;
   logic        [NUM_GATE_QUEUES-1:0] late;
   logic        [NUM_GATE_QUEUES-1:0] must_move;
+  logic        [NUM_GATE_QUEUES-1:0] other_blocked;
   logic        [NUM_GATE_QUEUES-1:0] move_allowed;
+  logic        [NUM_GATE_QUEUES-1:0] move_dropped;
   logic        [NUM_GATE_QUEUES-1:0] eligible;
   logic        [NUM_GATE_QUEUES-1:0] blocked;
   logic                              timeline_blocked;
+  logic                              move_stuck;
   move_state_e                       move_state_q;
 
   // The timeline or the allocator holds a GATE it cannot push because the
@@ -238,6 +249,9 @@ module mo_gate_builder
     end
   end
 
+  // The move in the register waits for an input that is not free
+  assign move_stuck = move_state_q == MOVE_OFFER && !move_ready_i;
+
   // The urgency threshold comes from the head alone, so only one compare
   // waits for now
   always_comb begin
@@ -246,14 +260,19 @@ module mo_gate_builder
       urgent[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq - URGENCY_MARGIN_TQ);
       late[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq);
       must_move[queue] = late[queue] && movable(head[queue].kind, head[queue].moved);
+      other_blocked[queue] = (blocked & ~(NUM_GATE_QUEUES'(1) << queue)) != '0;
       // A head that must move waits for the move register. It also waits while
       // the timeline is blocked on another queue, because the timeline takes
       // the move only after that push, and the head's own queue could then
       // fill up behind it for good.
-      move_allowed[queue] = move_state_q == MOVE_IDLE &&
-                            (blocked & ~(NUM_GATE_QUEUES'(1) << queue)) == '0;
+      move_allowed[queue] = move_state_q == MOVE_IDLE && !other_blocked[queue];
+      // A head whose own queue holds up the timeline is dropped instead when
+      // its move cannot go out, because the move in the register or the other
+      // blocked queue may be waiting for this very slot
+      move_dropped[queue] = must_move[queue] && blocked[queue] &&
+                            (move_stuck || other_blocked[queue]);
       eligible[queue] = head_valid[queue] && released[queue] &&
-                        (!must_move[queue] || move_allowed[queue]);
+                        (!must_move[queue] || move_allowed[queue] || move_dropped[queue]);
     end
   end
 
@@ -304,6 +323,7 @@ module mo_gate_builder
   gate_check_t                    selected_gate;
   slot_t                          selected_slot;
   logic                           selected_late;
+  logic                           selected_move_allowed;
   logic                           selected_stale;
   logic                           llid_known;
   logic        [LLID_INDEX_W-1:0] llid_index;
@@ -313,11 +333,13 @@ module mo_gate_builder
     selected_gate = head[QUEUE_IMMEDIATE];
     selected_slot = head_slot[QUEUE_IMMEDIATE];
     selected_late = late[QUEUE_IMMEDIATE];
+    selected_move_allowed = move_allowed[QUEUE_IMMEDIATE];
     for (int queue = 1; queue < NUM_GATE_QUEUES; queue++) begin
       if (selected == queue_e'(queue)) begin
         selected_gate = head[queue];
         selected_slot = head_slot[queue];
         selected_late = late[queue];
+        selected_move_allowed = move_allowed[queue];
       end
     end
   end
@@ -346,7 +368,8 @@ module mo_gate_builder
     end else if (selected_stale) begin
       action = ACTION_DROP;
     end else if (selected_late) begin
-      action = movable(selected_gate.kind, selected_gate.moved) ? ACTION_MOVE : ACTION_DROP;
+      action = movable(selected_gate.kind, selected_gate.moved) && selected_move_allowed ?
+        ACTION_MOVE : ACTION_DROP;
     end else begin
       action = ACTION_OFFER;
     end
@@ -640,6 +663,53 @@ module mo_gate_builder
 
   assign move_valid_o   = move_state_q == MOVE_OFFER;
   assign move_pending_o = move_state_q inside {MOVE_CANCEL, MOVE_ANSWER};
+
+  // Moved GATEs on their way back
+  // We count the moves the timeline or the allocator took and the moved GATEs
+  // pushed back. The count goes one cycle past the push, to the cycle the GATE
+  // is first chosen. The timer bounds the hold on data if a move never comes
+  // back, and clears the count when it runs out.
+  logic [RETURN_TIMER_W-1:0] return_timer_q;
+  logic [RETURN_COUNT_W-1:0] returns_q;
+  logic [RETURN_COUNT_W-1:0] returns_d;
+  logic                      returned_q;
+  logic                      moved_push;
+
+  assign moved_push = (gate_valid_i && gate_ready_o && gate_i.moved) ||
+                      (member_push && member_i.moved);
+
+  always_comb begin
+    returns_d = returns_q;
+    if (return_timer_q == RETURN_TIMER_W'(1) && !move) begin
+      returns_d = '0;
+    end
+    if (move_taken && returns_d != '1) begin
+      returns_d = returns_d + 1'b1;
+    end
+    if (moved_push && returns_d != '0) begin
+      returns_d = returns_d - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_timer_q <= '0;
+      returns_q      <= '0;
+      returned_q     <= 1'b0;
+    end else begin
+      if (move) begin
+        return_timer_q <= RETURN_TIMER_W'(RETURN_CYCLES);
+      end else if (return_timer_q != '0) begin
+        return_timer_q <= return_timer_q - 1'b1;
+      end
+      returns_q  <= returns_d;
+      returned_q <= moved_push;
+    end
+  end
+
+  assign ctl_coming_o = return_timer_q != '0 &&
+                        (move_state_q != MOVE_IDLE || returns_q != '0 || returned_q);
+
   always_comb begin
     move_o.kind             = move_check_q.kind;
     move_o.llid             = move_check_q.llid;
@@ -696,6 +766,24 @@ module mo_gate_builder
   logic  offer_in_time;
   logic  timed_head_released;
   logic  offered_head_valid;
+
+  // Cycles a late head has kept the timeline waiting on its queue
+  localparam int unsigned LATE_WAIT_LIMIT = 256;
+
+  logic        [NUM_GATE_QUEUES-1:0] late_blocked;
+  int unsigned                       late_wait_q;
+
+  assign late_blocked = blocked & head_valid & released & late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_wait_q <= 0;
+    end else if (late_blocked == '0 || (late_blocked & pop) != '0) begin
+      late_wait_q <= 0;
+    end else begin
+      late_wait_q <= late_wait_q + 1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     now_q <= now_i;
@@ -770,6 +858,16 @@ module mo_gate_builder
   `MO_ASSERT(cancel_matches_action_a,
              cancel_valid_q |-> cancel_o.drop != (move_state_q == MOVE_CANCEL))
   `MO_ASSERT(move_only_when_idle_a, move |-> move_state_q == MOVE_IDLE)
+
+  // A late head of a queue the timeline or the allocator waits for leaves it
+  // within a bounded time, so the move register and the timeline can never
+  // wait on each other for good
+  `MO_ASSERT(late_blocked_head_leaves_a, late_wait_q < LATE_WAIT_LIMIT)
+
+  // Only the allocator pushes moved GATEs in the OFDMA build, so the count
+  // drops by one at most
+  `MO_ASSERT(one_moved_push_a,
+             !(gate_valid_i && gate_ready_o && gate_i.moved && member_push && member_i.moved))
   `MO_ASSERT(fixed_never_moved_a, move |-> selected_gate.kind != GRANT_FIXED)
 
   // A move reaches the timeline only after the monitor took its cancel, and
@@ -804,6 +902,9 @@ module mo_gate_builder
   `MO_COVER(move_held_for_timeline_c,
             move_state_q == MOVE_IDLE && timeline_blocked && |(must_move & head_valid & ~eligible))
   `MO_COVER(refused_then_moved_c, ctl_refused_i && move)
+  `MO_COVER(late_head_dropped_for_timeline_c,
+            drop && selected != QUEUE_REGISTER && move_dropped[selected[1:0]])
+  `MO_COVER(data_held_for_return_c, ctl_coming_o && !ctl_valid_o && move_state_q == MOVE_IDLE)
   `MO_COVER(late_gate_drop_c, late_gate_drop_o)
   `MO_COVER(fixed_gate_drop_c, fixed_gate_drop_o)
   `MO_COVER(timed_queue_full_c, gate_valid_i && target == QUEUE_TIMED && !push_ready[QUEUE_TIMED])

@@ -223,6 +223,7 @@ module mo_top
   wire_llid_t                             ctl_llid;
   logic                                   ctl_wait_fill;
   tq_t                                    ctl_wait_target;
+  logic                                   ctl_coming;
   logic                                   ctl_started;
   logic                                   ctl_refused;
 
@@ -676,6 +677,7 @@ module mo_top
     .ctl_llid_o         (ctl_llid),
     .ctl_wait_fill_o    (ctl_wait_fill),
     .ctl_wait_target_o  (ctl_wait_target),
+    .ctl_coming_o       (ctl_coming),
     .ctl_started_i      (ctl_started),
     .ctl_refused_i      (ctl_refused),
     .stat_valid_o       (stat_valid[SOURCE_BUILDER]),
@@ -704,6 +706,7 @@ module mo_top
     .ctl_llid_i       (ctl_llid),
     .ctl_wait_fill_i  (ctl_wait_fill),
     .ctl_wait_target_i(ctl_wait_target),
+    .ctl_coming_i     (ctl_coming),
     .ctl_started_o    (ctl_started),
     .ctl_refused_o    (ctl_refused),
     .ds_out_valid_o   (ds_out_valid_o),

@@ -13,6 +13,9 @@ module tb_ds_mux;
   localparam int unsigned MIXED_REFUSED_FRAMES = 300;
   localparam longint MAX_CYCLES = 6_000_000;
   localparam longint STALL_LIMIT = 20_000;
+  localparam int unsigned MOVE_RETURN_CYCLES = 60;
+  localparam int unsigned MOVE_TRIGGER_BEATS = 45;
+  localparam int unsigned MOVED_FRAMES = 20;
 
   // Specification values, typed in rather than taken from the packages
   localparam int unsigned TX_LATENCY_TQ = 8;
@@ -38,12 +41,14 @@ module tb_ds_mux;
     tq_t                latest_tq;
     int unsigned        attempts;
     tq_t                first_attempt_tq;
+    bit                 moved;
   endclass
 
   typedef enum int {
     BUILDER_IDLE,
     BUILDER_OFFER,
-    BUILDER_SEND
+    BUILDER_SEND,
+    BUILDER_RETURN
   } builder_state_e;
 
   logic                  clk = 1'b0;
@@ -66,6 +71,7 @@ module tb_ds_mux;
   wire_llid_t            ctl_llid = '0;
   logic                  ctl_wait_fill = 1'b0;
   tq_t                   ctl_wait_target = '0;
+  logic                  ctl_coming = 1'b0;
   logic                  ctl_started;
   logic                  ctl_refused;
   logic                  ds_out_valid;
@@ -87,6 +93,10 @@ module tb_ds_mux;
   int unsigned           stall_start_percent = 0;
   int unsigned           refuse_percent = 0;
   int unsigned           deadline_percent = 0;
+  int unsigned           move_percent = 0;
+  int unsigned           return_min = 1;
+  int unsigned           return_max = 1;
+  bit                    jumbo_only = 1'b0;
 
   // Model state
   int                    next_id = 0;
@@ -98,6 +108,7 @@ module tb_ds_mux;
   int unsigned           stall_cycles;
   bit                    retry_prompt;
   longint                refused_cycle;
+  int unsigned           return_left;
 
   // Scoreboard state
   frame_c                order                     [                 $];
@@ -136,6 +147,14 @@ module tb_ds_mux;
   int unsigned           late_drops;
   int unsigned           deadline_frames_out;
   int unsigned           sent_after_refusal;
+  int unsigned           moves;
+  int unsigned           moved_frames_out;
+  int unsigned           data_held_for_move;
+  longint                move_cycle = -1;
+  int unsigned           data_starts_since_move;
+  longint                moved_start_delay = -1;
+  longint                moved_delay_max = 0;
+  int unsigned           data_before_moved = 0;
 
   always #1.6ns clk = ~clk;
 
@@ -158,6 +177,7 @@ module tb_ds_mux;
     .ctl_llid_i       (ctl_llid),
     .ctl_wait_fill_i  (ctl_wait_fill),
     .ctl_wait_target_i(ctl_wait_target),
+    .ctl_coming_i     (ctl_coming),
     .ctl_started_o    (ctl_started),
     .ctl_refused_o    (ctl_refused),
     .ds_out_valid_o   (ds_out_valid),
@@ -199,7 +219,8 @@ module tb_ds_mux;
     frame_object.control = 1'b0;
     frame_object.llid = wire_llid_t'(rand32());
     pick = rand_range(0, 99);
-    if (pick < 55) length = rand_range(1, 256);
+    if (jumbo_only) length = MAX_DATA_BYTES;
+    else if (pick < 55) length = rand_range(1, 256);
     else if (pick < 90) length = rand_range(257, 1518);
     else length = rand_range(1519, MAX_DATA_BYTES);
     for (int beat = 0; beat < (length + 3) / 4; beat++) begin
@@ -295,6 +316,12 @@ module tb_ds_mux;
     if (ctl_valid && !data_in_flight && ds_in_ready) begin
       fail($sformatf("cycle %0d: ds_in_ready_o high while a control frame waits", cycle));
     end
+    if (ctl_coming && !data_in_flight && ds_in_ready) begin
+      fail($sformatf("cycle %0d: ds_in_ready_o high while a moved control frame is coming", cycle));
+    end
+    if (ctl_coming && !ctl_valid && !data_in_flight && ds_in_valid && ds_in_sof) begin
+      data_held_for_move++;
+    end
     if (data_take && ds_in_sof && data_in_flight) begin
       fail($sformatf("cycle %0d: testbench data framing lost", cycle));
     end
@@ -344,6 +371,12 @@ module tb_ds_mux;
         if (!ds_out_sof) fail($sformatf("cycle %0d: beat outside a frame on ds_out", cycle));
         out_frame = order.pop_front();
         out_beat  = 0;
+        if (!out_frame.control) data_starts_since_move++;
+        if (out_frame.control && out_frame.moved) begin
+          moved_frames_out++;
+          moved_start_delay = cycle - move_cycle;
+          data_before_moved = data_starts_since_move;
+        end
         if (out_frame.control) begin
           expect_control(out_frame, now.tq);
           if (now.tq + TX_LATENCY_TQ < now.tq) stamp_wraps++;
@@ -479,10 +512,14 @@ module tb_ds_mux;
           builder_state = BUILDER_SEND;
           builder_beat  = 1;
         end else if (builder_late(builder_frame)) begin
-          late_drops++;
           last_progress = cycle;
           retry_prompt  = 1'b0;
-          builder_state = BUILDER_IDLE;
+          if (!builder_frame.moved && chance(move_percent)) begin
+            start_return();
+          end else begin
+            late_drops++;
+            builder_state = BUILDER_IDLE;
+          end
           ctl_valid <= 1'b0;
         end else if (chance(withdraw_percent)) begin
           withdrawals++;
@@ -512,9 +549,13 @@ module tb_ds_mux;
                    builder_frame.latest_tq
                    ));
             end
-            late_drops++;
             last_progress = cycle;
-            builder_state = BUILDER_IDLE;
+            if (!builder_frame.moved && chance(move_percent)) begin
+              start_return();
+            end else begin
+              late_drops++;
+              builder_state = BUILDER_IDLE;
+            end
             ctl_valid <= 1'b0;
           end else begin
             builder_state = BUILDER_OFFER;
@@ -526,6 +567,16 @@ module tb_ds_mux;
             builder_state = BUILDER_IDLE;
             ctl_valid <= 1'b0;
           end
+        end
+      end
+      // The moved frame comes back with a deadline of its own, far enough
+      // out to be met
+      BUILDER_RETURN: begin
+        if (return_left != 0) begin
+          return_left--;
+        end else begin
+          ctl_coming <= 1'b0;
+          builder_state = BUILDER_OFFER;
         end
       end
       default: begin
@@ -571,6 +622,19 @@ module tb_ds_mux;
     end
   endtask
 
+  // A late frame moves, and the builder reports it coming until it is offered again
+  function automatic void start_return();
+    moves++;
+    move_cycle = cycle;
+    data_starts_since_move = 0;
+    builder_frame.moved = 1'b1;
+    builder_frame.deadline = 1'b0;
+    builder_frame.attempts = 0;
+    return_left = rand_range(return_min, return_max);
+    builder_state = BUILDER_RETURN;
+    ctl_coming <= 1'b1;
+  endfunction
+
   // The MAC is not reset with the block, and every other time it goes on with its frame
   function automatic void reset_models();
     if (!keep_mac_frame) begin
@@ -589,6 +653,7 @@ module tb_ds_mux;
     expect_refused = 1'b0;
     retry_prompt = 1'b0;
     ctl_valid <= 1'b0;
+    ctl_coming <= 1'b0;
   endfunction
 
   always @(posedge clk) begin
@@ -623,6 +688,58 @@ module tb_ds_mux;
     while (!output_drained() || mac_frame != null || builder_state != BUILDER_IDLE) begin
       @(posedge clk);
     end
+  endtask
+
+  // A jumbo data frame is 45 beats from its end at the MAC side, with another
+  // behind it, when the builder offers a control frame that turns late before
+  // the end and moves. The moved frame comes back MOVE_RETURN_CYCLES later and
+  // must start before the second data frame, within the mux's own latency of
+  // its return.
+  task automatic move_behind_data();
+    longint limit;
+    longint waited;
+    data_enable = 1'b0;
+    control_start_percent = 0;
+    withdraw_percent = 0;
+    refuse_percent = 0;
+    ready_percent = 100;
+    stall_start_percent = 0;
+    data_gap_percent = 0;
+    wait_drained();
+    jumbo_only = 1'b1;
+    data_enable = 1'b1;
+    data_start_percent = 100;
+    deadline_percent = 100;
+    move_percent = 100;
+    return_min = MOVE_RETURN_CYCLES;
+    return_max = MOVE_RETURN_CYCLES;
+    moved_start_delay = -1;
+    while (!(mac_frame != null && data_in_flight &&
+             mac_frame.beats.size() - mac_beat == MOVE_TRIGGER_BEATS)) begin
+      @(posedge clk);
+    end
+    control_start_percent = 100;
+    @(posedge clk);
+    control_start_percent = 0;
+    waited = 0;
+    while (moved_start_delay < 0) begin
+      @(posedge clk);
+      if (++waited > 4 * MAX_DATA_BYTES) fail("moved control frame never started");
+    end
+    data_enable = 1'b0;
+    jumbo_only = 1'b0;
+    move_percent = 0;
+    deadline_percent = 0;
+    limit = MOVE_RETURN_CYCLES + CONTROL_LATENCY_MAX;
+    if (data_before_moved != 0 || moved_start_delay > limit) begin
+      fail($sformatf(
+           "moved control frame started %0d cycles after its move with %0d data frames started in between, limit %0d cycles and none",
+           moved_start_delay,
+           data_before_moved,
+           limit
+           ));
+    end
+    if (moved_start_delay > moved_delay_max) moved_delay_max = moved_start_delay;
   endtask
 
   task automatic reset_in_traffic();
@@ -721,8 +838,14 @@ module tb_ds_mux;
     stall_start_percent = 1;
     control_start_percent = 10;
     withdraw_percent = 5;
+    move_percent = 40;
+    return_min = 1;
+    return_max = 200;
     refused_before_mix = refused_starts;
     while (refused_starts < refused_before_mix + MIXED_REFUSED_FRAMES) @(posedge clk);
+
+    // Moves behind jumbo data frames
+    for (int frame = 0; frame < MOVED_FRAMES; frame++) move_behind_data();
 
     // Drain
     data_enable = 1'b0;
@@ -746,6 +869,9 @@ module tb_ds_mux;
         deadline_frames_out == 0) begin
       fail("late drop, prompt retry or start after a refusal missing in mixed traffic");
     end
+    if (moves < MOVED_FRAMES || moved_frames_out < MOVED_FRAMES || data_held_for_move == 0) begin
+      fail("moved control frame or data held for one missing");
+    end
 
     $display("%s: %0d data frames and %0d control frames out, %0d resets in traffic", NAME,
              data_frames_out, control_frames_out, resets_done);
@@ -757,6 +883,9 @@ module tb_ds_mux;
     $display(
       "%s: %0d refused starts, %0d prompt retries, %0d frames dropped late, %0d sent after a refusal",
       NAME, refused_starts, prompt_retries, late_drops, sent_after_refusal);
+    $display(
+      "%s: %0d moves, %0d moved frames out, behind a jumbo frame at most %0d cycles after the move",
+      NAME, moves, moved_frames_out, moved_delay_max);
     done = 1'b1;
     $display("PASS %s", NAME);
     $finish;

@@ -64,6 +64,7 @@ module tb_gate_builder;
   logic           [ VARIANTS-1:0] ctl_sof;
   logic           [ VARIANTS-1:0] ctl_eof;
   logic           [ VARIANTS-1:0] ctl_wait_fill;
+  logic           [ VARIANTS-1:0] ctl_coming;
   logic           [ VARIANTS-1:0] stat_valid;
   logic           [ VARIANTS-1:0] gate_move;
   logic           [ VARIANTS-1:0] fixed_gate_drop;
@@ -116,6 +117,7 @@ module tb_gate_builder;
         .ctl_llid_o         (ctl_llid[v]),
         .ctl_wait_fill_o    (ctl_wait_fill[v]),
         .ctl_wait_target_o  (ctl_wait_target[v]),
+        .ctl_coming_o       (ctl_coming[v]),
         .ctl_started_i      (ctl_started),
         .ctl_refused_i      (ctl_refused),
         .stat_valid_o       (stat_valid[v]),
@@ -188,6 +190,7 @@ module tb_gate_builder;
       .ctl_llid_o             (member_ctl_llid),
       .ctl_wait_fill_o        (),
       .ctl_wait_target_o      (),
+      .ctl_coming_o           (),
       .ctl_started_i          (member_ctl_started),
       .ctl_refused_i          (1'b0),
       .stat_valid_o           (),
@@ -408,9 +411,20 @@ module tb_gate_builder;
   } choice_t;
 
   // A head that must move waits for the move register, and while the timeline
-  // is blocked on another full queue
+  // is blocked on another full queue. When the timeline is blocked on the
+  // head's own queue and the move in the register is not taken in this cycle,
+  // the head is dropped instead.
   queue_e blocked_queue;
   bit     timeline_blocked;
+  bit     move_stuck;
+
+  function automatic bit move_allowed(queue_e queue, bit move_busy);
+    return !move_busy && !(timeline_blocked && blocked_queue != queue);
+  endfunction
+
+  function automatic bit move_dropped(queue_e queue);
+    return timeline_blocked && blocked_queue == queue && move_stuck;
+  endfunction
 
   function automatic bit eligible(queue_e queue, longint at, bit move_busy);
     item_t item;
@@ -422,7 +436,11 @@ module tb_gate_builder;
             item.desc, at
         ) && movable(
             item.desc
-        ) && (move_busy || (timeline_blocked && blocked_queue != queue))) begin
+        ) && !move_allowed(
+            queue, move_busy
+        ) && !move_dropped(
+            queue
+        )) begin
       return 1'b0;
     end
     return 1'b1;
@@ -468,7 +486,8 @@ module tb_gate_builder;
     if (is_stale(choice.item.desc)) begin
       choice.action = ACT_DROP;
     end else if (is_late(choice.item.desc, at)) begin
-      choice.action = movable(choice.item.desc) ? ACT_MOVE : ACT_DROP;
+      choice.action = movable(choice.item.desc) && move_allowed(choice.queue, move_busy) ?
+          ACT_MOVE : ACT_DROP;
     end else begin
       choice.action = ACT_OFFER;
     end
@@ -650,6 +669,17 @@ module tb_gate_builder;
 
   move_state_e        move_state;
   bit                 cancel_last;
+
+  // Moved GATEs on their way back, which hold data at the mux for at most
+  // RETURN_CYCLES after the last move
+  localparam int unsigned RETURN_CYCLES = 255;
+  localparam int unsigned RETURN_COUNT_MAX = 15;
+
+  int                 return_timer;
+  int                 returns;
+  bit                 returned;
+  bit                 gap_watch;
+  int                 gap_cycles;
   int unsigned        answer_refuse_percent;
   bit                 refuse_next_move;
   bit                 timeline_model;
@@ -701,7 +731,7 @@ module tb_gate_builder;
   function automatic void check_quiet(string when);
     for (int v = 0; v < VARIANTS; v++) begin
       if (ctl_valid[v] || move_valid[v] || move_pending[v] || cancel_seen[v] || stat_valid[v] ||
-          register_sent[v] ||
+          register_sent[v] || ctl_coming[v] ||
           gate_move[v] || fixed_gate_drop[v] || late_gate_drop[v]) begin
         fail($sformatf("variant %0d: output active %s", v, when));
       end
@@ -986,8 +1016,25 @@ module tb_gate_builder;
     bit eof_accept;
     bit in_flight;
     bit move_busy;
+    bit expect_coming;
+    bit moved_push;
 
     if (predicted) check_prediction();
+    expect_coming = return_timer != 0 && (move_state != MOVE_IDLE || returns != 0 || returned);
+    for (int v = 0; v < VARIANTS; v++) begin
+      if (ctl_coming[v] !== expect_coming) begin
+        fail($sformatf(
+             "cycle %0d variant %0d: ctl_coming %b, expected %b (timer %0d, %0d moves out)",
+             cycle,
+             v,
+             ctl_coming[v],
+             expect_coming,
+             return_timer,
+             returns
+             ));
+      end
+      if (gap_watch && !ctl_valid[v] && !ctl_coming[v]) gap_cycles++;
+    end
     if (predicted && expect_offer && expect_choice.item.id == latency_id && measured_latency < 0)
     begin
       measured_latency = int'(cycle - latency_push_cycle);
@@ -1029,6 +1076,7 @@ module tb_gate_builder;
     eof_accept = ctl_valid[0] && ctl_ready && ctl_eof[0];
     in_flight = ctl_valid[0] && !ctl_sof[0];
     move_busy = move_state != MOVE_IDLE;
+    move_stuck = move_state == MOVE_OFFER && !move_ready;
     timeline_blocked = gate_valid &&
         queue_size(queue_of(pending_gates[0])) >= queue_capacity(queue_of(pending_gates[0]));
     blocked_queue = gate_valid ? queue_of(pending_gates[0]) : Q_REGISTER;
@@ -1068,6 +1116,17 @@ module tb_gate_builder;
     if (move_valid[0] && move_ready && timeline_model && pending_gates.size() != 0) begin
       timeline_bubbles--;
     end
+
+    // Moves taken count up, moved GATEs pushed back count down, and the count
+    // clears when the timer from the last move runs out
+    moved_push = gate_push && pending_gates[0].desc.moved;
+    if (return_timer == 1 && expect_choice.action != ACT_MOVE) returns = 0;
+    if (move_state == MOVE_ANSWER && !cancel_refused && returns != RETURN_COUNT_MAX) returns++;
+    if (moved_push && returns != 0) returns--;
+    if (expect_choice.action == ACT_MOVE) return_timer = RETURN_CYCLES;
+    else if (return_timer != 0) return_timer--;
+    returned = moved_push;
+
     move_state  = expect_move_state;
     cancel_last = cancel_seen[0];
     frame_read  = sof_accept && !frame_item.is_register && frame_item.desc.kind != GRANT_FIXED;
@@ -1182,6 +1241,9 @@ module tb_gate_builder;
     refuse_next_move = 1'b0;
     timeline_bubbles = 0;
     bubble_at.delete();
+    return_timer = 0;
+    returns = 0;
+    returned = 1'b0;
     run(cycles);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1685,6 +1747,167 @@ module tb_gate_builder;
     wait_idle(1000);
   endtask
 
+  // The late dynamic head takes the move register while the timeline is not
+  // blocked yet, and the timeline's input stays busy. Then the timeline's
+  // output holds a poll for the full small queue, whose head turns late, as
+  // does the next dynamic head. The move waits for the timeline, and the
+  // timeline for the small queue, so the late poll is dropped and counted.
+  // The held poll then goes in and the move goes out.
+  task automatic test_move_register_loop();
+    item_t first_dynamic;
+    item_t second_dynamic;
+    item_t polls[$];
+    item_t held;
+    int late_drops;
+    int waited;
+
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    ctl_mode = READY_NEVER;
+    move_mode = READY_NEVER;
+    moved_items.delete();
+    late_drops = late_drops_seen;
+    for (int i = 0; i < 4; i++) polls.push_back(new_gate(GRANT_POLL, 40 + i));
+    first_dynamic = new_gate(GRANT_DYNAMIC, 8);
+    second_dynamic = new_gate(GRANT_DYNAMIC, 45);
+    held = new_gate(GRANT_POLL, 3000);
+    foreach (polls[i]) submit(polls[i]);
+    submit(first_dynamic);
+    submit(second_dynamic);
+
+    waited = 0;
+    while (move_state != MOVE_OFFER) begin
+      @(posedge clk);
+      if (++waited > 500) fail("move register loop: the late dynamic head did not move");
+    end
+    if (moved_ids[$] != first_dynamic.id || timeline_blocked) begin
+      fail("move register loop: the move did not take the register before the timeline blocked");
+    end
+    timeline_bubbles = 0;
+    bubble_at.delete();
+    timeline_model = 1'b1;
+    submit(held);
+
+    waited = 0;
+    while (pending_gates.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 2000) begin
+        fail("move register loop: the poll for the full small queue is never taken");
+      end
+    end
+    while (moved_items.size() == 0) begin
+      @(posedge clk);
+      if (++waited > 2100) fail("move register loop: the move in the register never went out");
+    end
+    if (moved_items[0].desc.expect_index != first_dynamic.desc.expect_index) begin
+      fail("move register loop: the move that went out is not the dynamic head's");
+    end
+    if (!contains(dropped_ids, polls[0].id) || late_drops_seen != late_drops + 1) begin
+      fail("move register loop: the late poll was not dropped and counted");
+    end
+    if (!contains(moved_ids, second_dynamic.id)) begin
+      while (!contains(moved_ids, second_dynamic.id)) begin
+        @(posedge clk);
+        if (++waited > 3000) fail("move register loop: the second dynamic head never moved");
+      end
+    end
+    timeline_model = 1'b0;
+    move_mode = READY_ALWAYS;
+    ctl_mode = READY_ALWAYS;
+    moved_items.delete();
+    wait_idle(1000);
+  endtask
+
+  // A GATE offered to a mux that a data frame keeps busy turns late and
+  // moves. From the move until the moved GATE is offered again the builder
+  // offers a frame or reports one coming in every cycle, so the mux starts
+  // no data frame in between. A move whose GATE never comes back holds data
+  // for RETURN_CYCLES, and a move whose cancel is refused only while the
+  // register holds it.
+  task automatic test_move_return();
+    item_t gate_item;
+    item_t back;
+    int moves;
+    int waited;
+    int held;
+
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    ctl_mode = READY_NEVER;
+    moved_items.delete();
+    gap_cycles = 0;
+
+    // The GATE comes back 30 cycles after the timeline took it
+    moves = moves_seen;
+    gate_item = new_gate(GRANT_DYNAMIC, 6);
+    submit(gate_item);
+    waited = 0;
+    while (moves_seen == moves) begin
+      @(posedge clk);
+      if (++waited > 400) fail("move return: the late GATE did not move");
+    end
+    gap_watch = 1'b1;
+    while (moved_items.size() == 0) @(posedge clk);
+    back = moved_items.pop_front();
+    back.desc.latest_egress_tq = now.tq + 200;
+    back.desc.expect_index = exp_index_t'(next_index++);
+    back.desc.start_tq = tq_t'(next_start++) * 32'h0001_0003;
+    live_llids[int'(back.desc.llid)] = 1;
+    run(30);
+    submit(back);
+    ctl_mode = READY_ALWAYS;
+    waited = 0;
+    while (!attempts.exists(back.id)) begin
+      @(posedge clk);
+      if (++waited > 400) fail("move return: the moved GATE was not offered again");
+    end
+    gap_watch = 1'b0;
+    if (gap_cycles != 0) begin
+      fail($sformatf(
+           "move return: %0d cycles without an offer or a GATE coming between the move and the moved GATE's offer",
+           gap_cycles));
+    end
+    wait_idle(400);
+
+    // The moved GATE never comes back
+    ctl_mode = READY_NEVER;
+    moves = moves_seen;
+    submit(new_gate(GRANT_DYNAMIC, 6));
+    while (moves_seen == moves) @(posedge clk);
+    held = 0;
+    do begin
+      @(posedge clk);
+      #2;
+      held++;
+      if (held > int'(RETURN_CYCLES) + 10) fail("move return: data held for good");
+    end while (ctl_coming[0]);
+    if (held != int'(RETURN_CYCLES)) begin
+      fail($sformatf("move return: data held %0d cycles for a lost move, expected %0d", held,
+                     RETURN_CYCLES));
+    end
+    moved_items.delete();
+
+    // The monitor refuses the cancel, so no GATE comes
+    moves = moves_seen;
+    refuse_next_move = 1'b1;
+    submit(new_gate(GRANT_POLL, 6));
+    while (moves_seen == moves) @(posedge clk);
+    held = 0;
+    do begin
+      @(posedge clk);
+      #2;
+      held++;
+      if (held > 10) fail("move return: data held after a refused cancel");
+    end while (ctl_coming[0]);
+    if (held != 2) begin
+      fail($sformatf("move return: data held %0d cycles after a refused cancel, expected 2", held));
+    end
+    ctl_mode = READY_ALWAYS;
+    wait_idle(400);
+  endtask
+
   task automatic test_epoch();
     item_t stale;
     item_t inactive;
@@ -1883,6 +2106,8 @@ module tb_gate_builder;
     test_refused();
     test_move_answer();
     test_stall_loop();
+    test_move_register_loop();
+    test_move_return();
     test_epoch();
     test_registers();
     test_random(RANDOM_CYCLES / 2);
@@ -1920,6 +2145,11 @@ module tb_gate_builder;
     store_busy = 1'b0;
     refuse_next_move = 1'b0;
     timeline_bubbles = 0;
+    return_timer = 0;
+    returns = 0;
+    returned = 1'b0;
+    gap_watch = 1'b0;
+    gap_cycles = 0;
     gate_valid = 1'b0;
     register_valid = 1'b0;
     predicted = 1'b0;
