@@ -498,3 +498,34 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``config_tables`` unit test (a first reservation at the spacing from
        the active bank's last one and 1 TQ closer, in both builds),
        ``timeline_walkers``
+   * - RD-48
+     - Move register against a blocked timeline. After a long PCS stall a
+       late dynamic head takes the move register while no queue is
+       blocked, and the timeline's output stage, with its input, multiply
+       and placement stages full, then holds a poll for the full small
+       queue. The small queue's late poll waits for the register, the move
+       for the timeline's input and the timeline for room in the small
+       queue, so no dynamic, poll, REGISTER_ACK or discovery GATE is sent
+       again, even after the scheduler is stopped and started.
+     - critical
+     - A late head that must move is dropped and counted in
+       ``late_gate_drop`` when its own queue is blocked and its move cannot
+       go out, that is when the register holds a move the mover does not
+       take in that cycle or another queue is blocked too. The
+       specification argues why every wait then ends, and
+       ``late_blocked_head_leaves_a`` bounds how long a late head of a
+       blocked queue stays in it.
+     - ``gate_builder`` unit test (the move register loop)
+   * - RD-49
+     - GATE moved behind a data frame. A GATE that turns late as a
+       9,600-byte frame ends is moved, and until the moved GATE is back in
+       a builder queue no control frame is offered, so the mux starts the
+       next data frame and the GATE waits for it too (2,754 cycles from
+       the REPORT in TDMA and 2,809 in OFDMA, against 648). A GATE found
+       late after a refused start fares the same.
+     - major
+     - The builder raises ``ctl_coming`` from the move until the cycle
+       after the moved GATE is pushed back, for 255 cycles after the last
+       move at most, and the mux starts no data frame while it is high.
+     - ``ds_mux`` unit test (moves behind a jumbo frame), ``gate_builder``
+       unit test (the return hold, a lost move and a refused cancel)

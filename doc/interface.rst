@@ -78,7 +78,9 @@ Downstream from the MAC
      - out
      - 1
      - Low in reset and possibly in the first cycle after it. Low at a
-       frame boundary while a control frame is waiting or going out.
+       frame boundary while a control frame is waiting or going out, and
+       while a moved GATE is on its way back, for at most 255 cycles after
+       the move.
    * - ``ds_in_data_i``
      - in
      - 32
@@ -373,10 +375,13 @@ The mux inserts control frames only between data frames. A control frame is
 a cycle whose cycle phase is 0 (the MPCP clock's TQ edge). If the PCS does
 not accept it in that cycle, valid drops and the first beat is offered again
 at the next phase 0, because the timestamp must name the TQ in which the
-frame starts. From the first beat on, the frame's beats follow with valid
-held until each is accepted. The PCS sends the first byte onto the fiber
-exactly ``PCS_TX_LATENCY_TQ`` (8 TQ) after it accepts the first beat, and
-the testbench's PCS model must keep that latency.
+frame starts. A GATE that has turned late or stale by then is moved or
+dropped as at selection instead. No data frame starts while a moved GATE is
+on its way back, but after a drop the next data frame may go first. From the
+first beat on, the frame's beats follow with valid held until each is
+accepted. The PCS sends the first byte onto the fiber exactly
+``PCS_TX_LATENCY_TQ`` (8 TQ) after it accepts the first beat, and the
+testbench's PCS model must keep that latency.
 
 After reset the mux discards MAC beats until a start of frame.
 
@@ -1181,9 +1186,14 @@ Frame streams
      - Outcome
    * - data frame from the MAC while a control frame waits
      - The data frame in flight finishes. No new data frame starts until
-       the control frame is out.
+       the control frame is out. A GATE that turns late meanwhile is moved
+       or dropped as at selection, and no new data frame starts while a
+       moved GATE is on its way back.
    * - PCS not ready at phase 0 for a control frame
-     - The first beat is withdrawn and offered again at the next phase 0.
+     - The first beat is withdrawn and offered again at the next phase 0,
+       unless the GATE has turned late or stale meanwhile. It is then moved
+       or dropped as at selection. A moved GATE still goes ahead of the next
+       data frame, and after a drop a data frame may go first.
    * - ``us_burst_end_i`` in the cycle of a frame's last beat
      - The frame is complete.
    * - ``us_burst_end_i`` or a new start of frame before a frame's last

@@ -603,7 +603,8 @@ wraps.
    * - 20
      - 0x190
      - ``COUNT_LATE_GATE_DROPS``
-     - GATEs dropped for being late after a move, and late discovery GATEs
+     - late discovery GATEs, and late GATEs that were moved before or
+       whose move could not go out
    * - 21
      - 0x194
      - ``COUNT_STALE_CANCELS``

@@ -377,7 +377,9 @@ nine of them at 21 cycles each (189 cycles).
 With the internal path at 86 cycles and nine frames ahead at 189 cycles, a
 REPORT-driven GATE reaches the PCS within 275 cycles. Under downstream load
 it also waits for the data frame in flight, at most 9,600 bytes
-(2,400 cycles), because the mux switches only at frame boundaries.
+(2,400 cycles), because the mux switches only at frame boundaries. A GATE
+that turns late behind that frame is moved, and no other data frame starts
+before it is back, so it still goes out right after the frame.
 
 Flow control and arbitration
 ============================
@@ -468,7 +470,9 @@ at a time, so at most nine frames are ever ahead of a REPORT-driven GATE.
        the beat). The builder keeps the descriptor until ``ctl_started``,
        and after ``ctl_refused`` it picks again with the stale and late
        checks below, so a GATE held off by the PCS is moved or dropped
-       exactly as one found late at selection.
+       exactly as one found late at selection. While a moved GATE is on
+       its way back, ``ctl_coming`` holds off data (see the downstream
+       mux).
    * - GATE builder to timeline
      - valid/ready
      - Moves, served first at the timeline. While a move waits for the
@@ -1559,7 +1563,8 @@ Every cycle the builder checks the head it is about to offer.
      - cancel the entry with ``drop`` clear and free the queue slot. If the
        monitor takes the cancel, issue the move and count ``gate_move``. If
        it refuses the cancel, the entry already has its result and the
-       grant is not moved.
+       grant is not moved. A head whose move cannot go out is dropped
+       instead (see below).
    * - dynamic, poll or REGISTER_ACK, already moved
      - drop, cancel with ``drop`` set, count ``late_gate_drop``
    * - fixed
@@ -1575,19 +1580,54 @@ counts it. A drop cancel that the monitor refuses needs no action in the
 builder, because its entry completes with its own result (on time, early,
 late or missing instead of dropped).
 
+Moves go to the timeline, or in the OFDMA build to the allocator, and we
+call the unit that takes them the mover below. The mover takes a move only
+when its input is free, and its input frees only as its pipeline pushes
+into the builder. A queue is blocked while the timeline or the allocator
+holds a GATE for it and it is full.
+
 A late head that must move waits while the move register is busy. It also
-waits while the timeline holds a GATE for a full queue other than its own.
-Without this rule the builder can stall for good. For example, the
-timeline's pipeline is full and its output holds a poll for the small
-queue, which is full. A late dynamic head takes the move register, and the
-timeline can take the move only after a push frees its input, which needs
-room in the small queue. The late poll at the head of the small queue then
-waits for the move register, and nothing can move. With the rule, a move
-takes the register only while the timeline is not blocked or is blocked on
-the mover's own queue, so a free stage always reaches the timeline input a
-few cycles later and the move takes it. With the default processing margin
-(1,024 TQ) a head waits only a few cycles on this rule, and the refused
-cancel covers the rare head that waits past its window.
+waits while a queue other than its own is blocked, because the mover takes
+the move only after that push, and the head's own queue could fill up
+behind it. A late head of a blocked queue may be what the move in the
+register waits for, so it waits only while the register frees itself. It
+is dropped instead, with a drop cancel and a count in ``late_gate_drop``,
+when its move cannot go out in that cycle:
+
+* the register holds a move (``MOVE_OFFER``) that the mover does not take
+  in that cycle, or
+* another queue is blocked too, which happens only in the OFDMA build, where
+  the timeline and the allocator can each hold a GATE for a different full
+  queue.
+
+Without the drop the builder can stall for good. For example, after a long
+PCS stall a late dynamic head takes the register while no queue is blocked.
+The timeline's input, multiply and placement stages are full, and its
+output stage then takes a poll for the small queue, which is full. The move
+waits for the timeline's input, the timeline waits for room in the small
+queue, and the small queue's head is a late poll. With the rule the poll is
+dropped, the held poll goes into its slot, the pipeline moves up and the
+timeline takes the move a few cycles later.
+
+The builder cannot stall for good, because every wait in the loop ends.
+
+* The register leaves ``MOVE_CANCEL`` and ``MOVE_ANSWER`` on its own, and
+  ``MOVE_OFFER`` as soon as the mover's input is free.
+* The mover's input waits only for its pipeline, and the pipeline only for
+  a push into a blocked queue, for the burst monitor, which never waits for
+  the builder, and for placement work that ends on its own.
+* A blocked queue's head leaves it. It is sent, or dropped as stale, or
+  once it is late it is dropped or moved within a few cycles, because a late
+  head of a blocked queue waits for the register only while the register
+  frees itself.
+* A head that is not late turns late at its latest egress TQ whatever the
+  PCS does, and a fixed head is released by its release time.
+
+The assertion ``late_blocked_head_leaves_a`` checks the third step. A late,
+released head of a blocked queue leaves within 256 cycles. A late head of a
+queue that is not blocked can still wait for the register while another
+queue holds the mover up, until that queue's head leaves. The refused
+cancel covers a head that waits past its window.
 
 Frame format and sending
 ------------------------
@@ -1608,6 +1648,22 @@ The mux switches only at frame boundaries and serves control frames before
 data. A control frame can start only when no data frame is in flight and
 ``now.phase`` is 0 with ``ds_out_ready_i`` high. While a control frame is
 waiting or going out, ``ds_in_ready_o`` is low, so no data frame starts.
+
+A moved GATE is placed again and comes back to the builder a few tens of
+cycles after the move, and meanwhile the builder offers no control frame
+for it. So that it does not wait behind a whole data frame, the builder
+raises ``ctl_coming`` from the move until the cycle after the moved GATE is
+pushed back into a queue, and the mux starts no data frame while it is
+high. The builder counts the moves that the mover took and the moved GATEs
+pushed back, and drops ``ctl_coming`` 255 cycles after the last move at the
+latest. A move held up while the timeline is stopped or blocked, or one
+that never comes back, therefore delays data by 255 cycles at most. A GATE
+that is dropped instead of moved raises no ``ctl_coming``, and the next
+data frame may then go first. For example, a GATE offered behind a
+9,600-byte frame turns late 10 cycles before the frame ends and moves. The
+frame ends, the mux holds the next one, and the moved GATE is back and
+starts at the PCS about 40 cycles after the move instead of 2,400 cycles
+later.
 Data frames pass unchanged with their own FCS. For a control frame the mux
 writes the timestamp into beat 4, in the OFDMA build writes
 ``wait target - timestamp`` into beat 6 when the descriptor asks for it,

@@ -131,7 +131,11 @@ Unit tests
      - control before data at frame boundaries, starts only at phase 0,
        withdrawal of an unaccepted first beat, timestamp and wait-time fill,
        FCS, ready low inside frames, discard after reset until a start of
-       frame
+       frame, no data frame started while a moved GATE is coming, and 20
+       GATEs that turn late and move 45 beats before the end of a
+       9,600-byte frame, each starting at the PCS before the next data
+       frame and within 68 cycles of its move (a return after 60 cycles
+       plus the mux's 8)
    * - ``time_base``
      - TQ and phase counting, time load only while stopped, boundaries
        within one cycle of k periods over a long run at 125 us, wrap of the
@@ -190,7 +194,12 @@ Unit tests
        lateness and the action for every kind, moves and cancels, a move
        held for the monitor's answer and dropped after a refusal, random
        traffic with refused cancels, the stall between a full queue and the
-       move register, every frame field of every message,
+       move register, a late poll of the blocked small queue dropped and
+       counted while the move register waits for the timeline,
+       ``ctl_coming_o`` every cycle against the testbench's count of moves
+       out (held from a move until the moved GATE is offered again, 255
+       cycles for a lost move, 2 for a refused cancel), every frame field
+       of every message,
        ``register_sent_o``, a near and a far ONU's fixed GATEs each leaving
        within the builder's latency of its release in arrival order, 32
        fixed GATEs held in the timed queue while the mux is busy and a 33rd
@@ -1231,10 +1240,11 @@ testbench, and the coverage target reports every one that is never hit.
    * - GATE builder
      - each queue offered, an urgent head jumping the order, each late
        action, a move refused by the monitor, a stale drop, every queue
-       full
+       full, a late head dropped because its move cannot go out
    * - mux
      - a control frame waiting for the data frame in flight, a first beat
-       withdrawn, ready low inside a control frame
+       withdrawn, ready low inside a control frame, a data frame waiting
+       for a moved GATE
    * - burst monitor
      - each result, a start in both heads' windows, a rogue burst, a stale
        burst, a refused cancel, a collision, a damaged fixed burst, a strobe
