@@ -132,10 +132,10 @@ Unit tests
        withdrawal of an unaccepted first beat, timestamp and wait-time fill,
        FCS, ready low inside frames, discard after reset until a start of
        frame, no data frame started while a moved GATE is coming, and 20
-       GATEs that turn late and move 45 beats before the end of a
-       9,600-byte frame, each starting at the PCS before the next data
-       frame and within 68 cycles of its move (a return after 60 cycles
-       plus the mux's 8)
+       control frames offered 45 beats before the end of a 9,600-byte
+       frame that turn late and move before it ends, each starting at the
+       PCS before the next data frame and within 68 cycles of its move (a
+       return after 60 cycles plus the mux's 8)
    * - ``time_base``
      - TQ and phase counting, time load only while stopped, boundaries
        within one cycle of k periods over a long run at 125 us, wrap of the
