@@ -1648,28 +1648,28 @@ The mux switches only at frame boundaries and serves control frames before
 data. A control frame can start only when no data frame is in flight and
 ``now.phase`` is 0 with ``ds_out_ready_i`` high. While a control frame is
 waiting or going out, ``ds_in_ready_o`` is low, so no data frame starts.
-
-A moved GATE is placed again and comes back to the builder 10 cycles after
-the move in the TDMA build and 20 in the OFDMA build when the mover is free,
-and meanwhile the builder offers no control frame for it. So that it does
-not wait behind a whole data frame, the builder
-raises ``ctl_coming`` from the move until the cycle after the moved GATE is
-pushed back into a queue, and the mux starts no data frame while it is
-high. The builder counts the moves that the mover took and the moved GATEs
-pushed back, and drops ``ctl_coming`` 255 cycles after the last move at the
-latest. A move held up while the timeline is stopped or blocked, or one
-that never comes back, therefore delays data by 255 cycles at most. A GATE
-that is dropped instead of moved raises no ``ctl_coming``, and the next
-data frame may then go first. For example, a GATE offered behind a
-9,600-byte frame turns late as the frame ends and moves. The mux holds the
-next data frame, and in the TDMA build the moved GATE is back in its queue
-10 cycles later and starts at the next phase 0 after that, instead of
-2,400 cycles later behind the next frame.
 Data frames pass unchanged with their own FCS. For a control frame the mux
 writes the timestamp into beat 4, in the OFDMA build writes
 ``wait target - timestamp`` into beat 6 when the descriptor asks for it,
 computes the CRC-32 over beats 0 to 14 as sent and appends it as beat 15.
 ``ds_out_ready_i`` may be low in any cycle, inside a frame too.
+
+A moved GATE is placed again and comes back to the builder 10 cycles after
+the move in the TDMA build and 20 in the OFDMA build when the mover is free,
+and meanwhile the builder offers no control frame for it. So that it does
+not wait behind a whole data frame, the builder raises ``ctl_coming`` from
+the move until the cycle after the moved GATE is pushed back into a queue,
+and the mux starts no data frame while it is high. The builder counts the
+moves that the mover took and the moved GATEs pushed back, and drops
+``ctl_coming`` 255 cycles after the last move at the latest. A move held up
+while the timeline is stopped or blocked, or one that never comes back,
+therefore delays data by 255 cycles at most. A GATE that is dropped instead
+of moved raises no ``ctl_coming``, and the next data frame may then go
+first. For example, a GATE offered behind a
+9,600-byte frame turns late as the frame ends and moves. The mux holds the
+next data frame, and in the TDMA build the moved GATE is back in its queue
+10 cycles later and starts at the next phase 0 after that, instead of
+2,400 cycles later behind the next frame.
 
 Upstream parser
 ===============
