@@ -292,6 +292,7 @@ module mo_timeline
   time_t                       head_start;
   time_t                       head_end;
   logic                        frontier_wait;
+  time_t                       frontier_need;
   logic  [PERIOD_NUMBER_W-1:0] place_period;
   logic                        switch_valid;
   logic  [PERIOD_NUMBER_W-1:0] switch_period;
@@ -321,6 +322,7 @@ module mo_timeline
     .tail_valid_i      (tail_valid),
     .horizon_i         (horizon_q),
     .frontier_wait_i   (frontier_wait),
+    .frontier_need_i   (frontier_need),
     .min_length_tq_i   (walker_min_length),
     .frame_length_tq_i (frame_length_q),
     .head_valid_o      (head_valid),
@@ -469,6 +471,7 @@ module mo_timeline
     .head_start_i   (head_start),
     .head_end_i     (head_end),
     .frontier_wait_o(frontier_wait),
+    .frontier_need_o(frontier_need),
     .tail_i         (tail),
     .tail_valid_i   (tail_valid),
     .clear_i        (place_clear),
@@ -573,7 +576,17 @@ module mo_timeline
 
   assign unused_inputs = ^{min_length_valid, min_length_tag};
 
+  // A request waiting on the frontier ends more than 1 TQ short of the
+  // placement walker's limit, so the walker can always read on to its end
+  tq_t need_limit;
+
+  assign need_limit = TQ_W'(AHEAD_LIMIT_TQ - 1);
+
   `MO_ASSERT_KNOWN(bank_known_a, cal_active_bank_i)
+  `MO_ASSERT(need_near_a, frontier_wait |-> time_before(
+                          frontier_need, '{tq: horizon_q.tq + need_limit, phase: horizon_q.phase}
+                          ) || (tail_valid && time_before(
+                          frontier_need, '{tq: tail.tq + need_limit, phase: tail.phase})))
   `MO_ASSERT(path_count_a, fixed_take |-> releases_in_path_q != '0)
   `MO_ASSERT(path_room_a, releases_in_path_q != '1)
 

@@ -32,6 +32,7 @@ module mo_timeline_place
   input  time_t      head_start_i,
   input  time_t      head_end_i,
   output logic       frontier_wait_o,
+  output time_t      frontier_need_o,
   // tail
   input  time_t      tail_i,
   input  logic       tail_valid_i,
@@ -179,8 +180,10 @@ module mo_timeline_place
     end
   end
 
-  // The walker steps on only when asked while no block is known
-  logic frontier_wait_q;
+  // Request waiting on the frontier, with the end it needs the frontier to
+  // reach, so that the walker can read on ahead of the tail and now
+  logic  frontier_wait_q;
+  time_t frontier_need_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,6 +192,10 @@ module mo_timeline_place
       frontier_wait_q <= place_valid_q && decision == DECIDE_WAIT && head_valid_i &&
           head_frontier_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    frontier_need_q <= chosen.tail;
   end
 
   // Placement offered to the output stage
@@ -205,6 +212,7 @@ module mo_timeline_place
   assign valid_o         = place_valid_q;
   assign decision_o      = decision;
   assign frontier_wait_o = frontier_wait_q;
+  assign frontier_need_o = frontier_need_q;
 
   logic unused_inputs;
 

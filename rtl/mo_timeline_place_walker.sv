@@ -5,12 +5,14 @@
 // walker has looked. Periods behind the tail are skipped one or four a cycle,
 // entries behind it are passed over in one jump, and a block is read from its
 // first entry straight to its last with the block ends the calendar check
-// found. The next period, which takes the active bank, is started only once
-// the later of the tail and now + release_lead_tq has reached the current
-// one. In the OFDMA build every reservation is a frame.
+// found. The next period, which takes the active bank, is started once the
+// later of the tail and now + release_lead_tq has reached the current one,
+// or earlier while a request waits for the frontier to reach its end. In
+// the OFDMA build every reservation is a frame.
 module mo_timeline_place_walker
   import mo_pkg::*;
   import mo_reg_pkg::*;
+  import mo_timeline_pkg::*;
 #(
   parameter int unsigned PERIOD_NUMBER_W = 16,
   parameter int unsigned EXACT_W         = TQ_W + BOUNDARY_FRACTION_W,
@@ -34,6 +36,7 @@ module mo_timeline_place_walker
   input  logic                                 tail_valid_i,
   input  time_t                                horizon_i,
   input  logic                                 frontier_wait_i,
+  input  time_t                                frontier_need_i,
   input  logic           [       DUR_TQ_W-1:0] min_length_tq_i,
   input  logic           [       DUR_TQ_W-1:0] frame_length_tq_i,
   // next block
@@ -150,18 +153,49 @@ module mo_timeline_place_walker
   ));
   assign period_done = 32'(index_q) >= 32'(count);
 
+  // Run ahead for a waiting request
+  // A request placed from now + RTT + lead moves on with now, and so does
+  // the reach, so a request whose burst and guard are longer than the
+  // distance between them would never fit before the frontier. While such
+  // a request waits, the next period is started early, as long as the
+  // frontier after it, 2 cycles before its end, lies before the request's
+  // end. The flag is registered. It is read only with ended_q set, which a
+  // step clears and only a later cycle sets again, so it is never older than
+  // the period it was computed for. The request's end only grows while it
+  // waits, so a stale end starts no period it does not need.
+  logic  ahead_q;
+  time_t next_frontier;
+  logic  ahead_room;
+
+  assign next_frontier = time_sub(next_cycle_q, TWO_CYCLES);
+  assign ahead_room = time_before(
+    next_cycle_q, plus_tq(horizon_i, TQ_W'(AHEAD_LIMIT_TQ))
+  ) || (tail_valid_i && time_before(
+    next_cycle_q, plus_tq(tail_i, TQ_W'(AHEAD_LIMIT_TQ))
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= 1'b0;
+    end else begin
+      ahead_q <= run_i && frontier_wait_i && ahead_room &&
+        time_before(next_frontier, frontier_need_i);
+    end
+  end
+
   // Reading a period and starting the next are separate steps. The entries
   // and the end marker go out as credit allows, but the next period, whose
   // bank a swap may still change, is started only once the tail or
-  // now + release_lead_tq has reached the current one. A request waiting on
-  // the frontier never moves the walker on, so it stays within one period.
+  // now + release_lead_tq has reached the current one, or a request waiting
+  // on the frontier needs it.
   assign step_skip = run_i && started_q && credit && behind(
     next_first, tail_i, tail_valid_i, now_i
   );
   assign skip_far = step_skip && behind(far_first, tail_i, tail_valid_i, now_i);
   assign emit_entry = run_i && started_q && !period_done && credit && !step_skip && !jump;
   assign emit_end = run_i && started_q && period_done && !ended_q && credit && !step_skip;
-  assign step_next = run_i && started_q && period_done && ended_q && reached_current && !step_skip;
+  assign step_next = run_i && started_q && period_done && ended_q &&
+                     (reached_current || ahead_q) && !step_skip;
   assign step = step_skip || step_next;
   assign emit = step_skip || emit_entry || emit_end;
 
@@ -527,14 +561,16 @@ module mo_timeline_place_walker
   assign unused_entries = ^{entry.valid, entry.llid, first.valid, first.llid, first.length_bytes};
 
   // Period bound
-  // A period is started only once the later of the tail and
-  // now + release_lead_tq has reached the one before it.
+  // Every period is started less than AHEAD_LIMIT_TQ beyond the later of the
+  // tail and now + release_lead_tq.
   time_t reach;
+  time_t entered;
 
-  assign reach = tail_valid_i && time_before(horizon_i, tail_i) ? tail_i : horizon_i;
+  assign reach   = tail_valid_i && time_before(horizon_i, tail_i) ? tail_i : horizon_i;
+  assign entered = skip_far ? far_cycle_q : next_cycle_q;
 
   `MO_ASSERT_KNOWN(run_known_a, {run_i, start_i})
-  `MO_ASSERT(period_bound_a, step |-> !time_before(reach, period_cycle_q))
+  `MO_ASSERT(period_bound_a, step |-> time_before(entered, plus_tq(reach, TQ_W'(AHEAD_LIMIT_TQ))))
   `MO_ASSERT(jump_forward_a, jump |-> 32'(jump_index_q) < 32'(count))
   `MO_ASSERT(learned_range_a, emit_entry && learned_skip |-> 32'(learned_last) < 32'(count))
   `MO_ASSERT(forced_joins_a, item_valid_q && item_forced_q |-> joins)
@@ -549,6 +585,7 @@ module mo_timeline_place_walker
   `MO_COVER(far_skip_c, skip_far)
   `MO_COVER(learned_skip_c, emit_entry && learned_skip)
   `MO_COVER(frontier_wait_c, frontier_wait_i)
+  `MO_COVER(run_ahead_c, step_next && !reached_current)
   `MO_COVER(merge_c, joins)
   `MO_COVER(bank_switch_c, bank_changes)
 

@@ -1753,7 +1753,7 @@ module tb_timeline;
 
   // +case=NAME, or the define TIMELINE_CASE of a variant, runs one group:
   // basic, directed, calendar or calendar_windows, or one directed case alone:
-  // stop, bound, window, window_swap, gap, held, reset, trim or phase0
+  // stop, bound, window, window_swap, gap, held, reset, trim, phase0 or long
   string only_case;
 
   function automatic bit case_on(string which);
@@ -2130,6 +2130,82 @@ module tb_timeline;
     end
     if (case_on("phase0")) begin
       $display("timeline: reservation at phase 0 at the start, grants before it trimmed or passed, no overlap at the receiver");
+    end
+
+    // Grant whose burst and guard are longer than two periods plus the
+    // release lead, over an empty calendar, with ordinary grants behind it.
+    // From now its earliest arrival moves on with now + release_lead_tq, so
+    // it fits only once the placement walker reads on ahead for it. Round 0
+    // is 21,280 bytes at 1 TQ a byte with a period of 4,096 TQ, round 1 a
+    // saturated burst with the 125 us period, round 2 a grant placed at a
+    // tail ahead of now, and in round 3 the banks swap while it waits, to a
+    // bank with one reservation, and the hand-over bound is checked.
+    phase_name = "request longer than two periods";
+    for (int round = 0; round < (case_on("long") ? 4 : 0); round++) begin
+      longint unsigned period_tq;
+      longint unsigned long_bytes;
+      int unsigned pushes_before;
+      calendar_config(1'b0, 1'b0);
+      cfg.coding_mult = 18'h1_0000;
+      cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
+      cfg.cycle_period = round == 1 ? 24'h1E_8480 : 24'(4096 * 256);
+      run(8);
+      calendar_llids();
+      active = '1;
+      cal_banks[cal_active_bank] = '0;
+      cal_counts[cal_active_bank] = '0;
+      calendar_start();
+      run(random_range(100, 5_000));
+      period_tq = (longint'(cfg.cycle_period) + 255) / 256;
+      long_bytes = round == 0 ? 21_280 : round == 1 ? 65_535 : 40_000;
+      if (burst_length(bytes_t'(long_bytes)) + longint'(cfg.guard_tq) <=
+          2 * period_tq + longint'(cfg.release_lead_tq)) begin
+        fail("long grant not longer than two periods and the release lead");
+      end
+      pushes_before = pushes;
+      if (round == 2) begin
+        for (int i = 0; i < 2; i++) begin
+          offer_grant(random_range(MAX_LLIDS - 1), 6_000);
+          while (grant_valid) run(1);
+        end
+      end
+      if (round == 3) begin
+        make_calendar(!cal_active_bank, 1, 1'b0);
+        run_until(cycles_sub(exact_cycle((tb_last_exact + longint'(cfg.cycle_period)) % EXACT_MOD), 30));
+      end
+      llid = random_range(MAX_LLIDS - 1);
+      offer_grant(llid, bytes_t'(long_bytes));
+      if (round == 3) begin
+        @(posedge clk);
+        while (cycle_boundary !== 1'b1) @(posedge clk);
+        #1;
+        cal_active_bank = !cal_active_bank;
+        flip_now = now;
+        record_swap();
+        run(1);
+      end
+      while (grant_valid) run(1);
+      for (int i = 0; i < 6; i++) begin
+        offer_grant(random_range(MAX_LLIDS - 1), bytes_t'(random_range(64, 2_000)));
+        while (grant_valid) run(1);
+      end
+      if (round == 3) begin
+        longint unsigned max_before;
+        longint unsigned limit_before;
+        max_before = handover_max;
+        limit_before = handover_limit;
+        handover_max = 0;
+        wait_handover(1'b0);
+        $display("timeline: request longer than two periods at a swap, hand-over %0d cycles (limit %0d)",
+                 handover_max, handover_limit);
+        handover_max = max_before;
+        handover_limit = limit_before;
+      end
+      drain();
+      if (pushes != pushes_before + (round == 2 ? 9 : 7)) fail("grants behind the long grant not placed");
+      $display("timeline: grant of %0d bytes (%0d TQ) with a period of %0d TQ placed with the grants behind it",
+               long_bytes, burst_length(bytes_t'(long_bytes)), period_tq);
+      calendar_stop();
     end
   endtask
 

@@ -148,6 +148,7 @@ module tb_timeline_ofdma;
   int unsigned ready_rate;
   int unsigned next_frame;
   int unsigned longest;
+  int unsigned long_frame;
   int unsigned round_limit;
   int unsigned frame_permille;
 
@@ -171,6 +172,7 @@ module tb_timeline_ofdma;
         frame_valid         <= 1'b1;
         frame_req.frame     <= frame_index_t'(next_frame);
         frame_req.length_tq <= 16'(random_range(1, longest));
+        if (next_frame == long_frame) frame_req.length_tq <= 16'(frame_tq());
         frame_req.moved     <= longest > 8 && random_range(4) == 0;
         next_frame          <= next_frame + 1;
       end
@@ -599,6 +601,60 @@ module tb_timeline_ofdma;
     end
   endtask
 
+  // A frame of 255 symbols of 64 TQ (16,320 TQ) over an empty calendar,
+  // with short frames behind it, for a period of 4,096 TQ and the 125 us
+  // period. Its burst and guard are longer than two periods plus the
+  // release lead less its own lead, the distance by which its earliest
+  // arrival from now trails the reach. That arrival moves on with now, so
+  // the frame fits only once the placement walker reads on ahead for it.
+  task automatic long_frame_phase();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned placed_before;
+      int unsigned waited;
+      longint      period_tq;
+      cfg.sched_enable = 1'b0;
+      rst_n = 1'b0;
+      run(3);
+      #1 rst_n = 1'b1;
+      tail_known = 1'b0;
+      reserving = 1'b0;
+      synced = 1'b0;
+      cal_banks = '0;
+      cal_counts = '0;
+      cfg.ofdma_symbol_tq = 16'd64;
+      cfg.ofdma_frame_symbols = 8'd255;
+      cfg.cycle_period = round == 0 ? 24'(4096 * 256) : 24'h1E_8480;
+      tb_origin_exact = longint'(now.tq) * 256;
+      tb_last_exact = tb_origin_exact;
+      longest = 640;
+      ready_rate = 100;
+      run(10);
+      period_tq = (longint'(cfg.cycle_period) + 255) / 256;
+      if (frame_tq() + longint'(cfg.guard_tq) + 1 <=
+          2 * period_tq + longint'(cfg.release_lead_tq) - frame_lead(1'b0)) begin
+        fail("long frame fits the distance the walker keeps");
+      end
+      cfg.sched_enable = 1'b1;
+      run(random_range(100, 3000));
+      placed_before = frames_placed;
+      long_frame = next_frame;
+      round_limit = next_frame + 7;
+      frame_rate = 100;
+      waited = 0;
+      while (frames_placed != placed_before + 7) begin
+        run(1);
+        if (++waited > 50_000) fail("frames behind a long frame not placed");
+      end
+      frame_rate = 0;
+      run(30);
+      if (sent.size() != 0) fail("requests left over after the long frame");
+      $display("timeline_ofdma: frame of %0d TQ with a period of %0d TQ placed with 6 frames behind it in %0d cycles",
+               frame_tq(), period_tq, waited);
+    end
+    cfg.sched_enable = 1'b0;
+    run(100);
+  endtask
+
   task automatic random_config(bit sparse);
     longest               = sparse ? 8 : 1500;
     cfg.guard_tq          = 8'(random_range(1, sparse ? 4 : 255));
@@ -651,6 +707,7 @@ module tb_timeline_ofdma;
     expect_ready = 1'b1;
     gate_ready   = 1'b1;
     next_frame   = 0;
+    long_frame   = '1;
     round_limit  = 0;
     tail_known   = 1'b0;
     frame_rate   = 0;
@@ -682,6 +739,7 @@ module tb_timeline_ofdma;
     end
 
     reservation_phase();
+    long_frame_phase();
     $display("PASS %s", name);
     $finish;
   end
