@@ -958,26 +958,39 @@ Placement walker
    reads one reservation a cycle, computes its burst length and merges it
    into blocks, and keeps up to two closed blocks ready ahead of the tail.
    It reads every reservation of the period it is in and closes the
-   period's last block at the period's end, but it starts the next period
-   only once the later of the tail and ``now + release_lead_tq`` has
-   reached the start of the current one. It therefore never starts a
-   period more than one period beyond the later of the two, and a request
-   waiting for it does not move it on. While no block is ready it presents
-   its frontier, the time before which it has read every reservation, and
-   a placement that does not fit before the frontier waits for the walker.
-   At the walkers' start and at the end of a period the frontier lies
-   2 cycles before the boundary of the next period to be read, because a
-   reservation at phase 0 occupies the receiver from that cycle. After a
-   skip it is the boundary itself, which is then behind the tail.
-   An empty bank is read the same way, with the period's end as the
-   frontier, so there a request whose burst and guard are longer than one
-   period can wait until ``now + release_lead_tq`` has moved on, while a
-   shorter one always fits before the frontier. Periods that lie wholly
-   behind the tail are skipped, four in a cycle while the period four ahead
-   is still behind the tail and otherwise one. In the period under the tail
-   the walker jumps over the reservations behind it, and it reads every
-   block from its first reservation straight to its last, with the block
-   ends the calendar check found for the bank (see discovery windows).
+   period's last block at the period's end. While no block is ready it
+   presents its frontier, the time before which it has read every
+   reservation, and a placement that does not fit before the frontier
+   waits for the walker. At the walkers' start and at the end of a period
+   the frontier lies 2 cycles before the boundary of the next period to be
+   read, because a reservation at phase 0 occupies the receiver from that
+   cycle. After a skip it is the boundary itself, which is then behind the
+   tail. The walker starts the next period once the later of the tail and
+   ``now + release_lead_tq`` has reached the start of the current one, or
+   earlier while a request waits on the frontier and the frontier after
+   that period, 2 cycles before its end, still lies before the request's
+   end (``tail'``, its burst and guard placed from its earliest time). It
+   never starts a period 2^19 TQ or more beyond the later of the tail and
+   ``now + release_lead_tq`` (``AHEAD_LIMIT_TQ``), which a request never
+   needs, because its lead is at most about 2^18 TQ and its burst and guard
+   at most 65,791 TQ. Periods that lie wholly behind the tail are skipped,
+   four in a cycle while the period four ahead is still behind the tail
+   and otherwise one. In the period under the tail the walker jumps over
+   the reservations behind it, and it reads every block from its first
+   reservation straight to its last, with the block ends the calendar
+   check found for the bank (see discovery windows).
+
+   A request placed from ``now + RTT + lead`` needs the early start. Its
+   earliest arrival moves on with ``now``, and without it the frontier
+   would stay within about two periods of ``now + release_lead_tq``, so a
+   request whose burst and guard are longer than about ``2 x period +
+   release_lead_tq - RTT - proc_margin_tq - gate_lead_tq`` would never fit,
+   and nothing behind it would be placed. For example, at 1 TQ a byte with
+   a period of 4,096 TQ and an empty calendar, a grant of 21,280 bytes has
+   a burst of 21,388 TQ. While it waits, the walker starts a period every
+   2 cycles until the frontier lies at or after the grant's end, and the
+   grant is placed within about 30 cycles of its offer. The grants behind
+   it are placed at the tail it leaves.
 
 Release walker
    releases each reservation when ``now + release_lead_tq`` reaches its
@@ -991,9 +1004,10 @@ Release walker
    that. A reservation whose LLID is not active when it reaches the end of
    its path keeps its slot (the tail moves past it) but sends nothing. The
    release walker starts a period only after the placement walker has
-   started it. The placement walker starts period n + 1 once the later of
-   the tail and ``now + release_lead_tq`` has reached the start of period
-   n, so it is there before the release walker is done with n, and an
+   started it. The placement walker starts period n + 1 at the latest once
+   the later of the tail and ``now + release_lead_tq`` has reached the
+   start of period n, so it is there before the release walker is done
+   with n, and an
    assertion in the release walker checks this in every test. The wait is
    kept all the same, because the bank hand-over rests on it. In the OFDMA
    build each release is handled as a member of its reservation frame
@@ -1170,21 +1184,29 @@ walker starts its first period on the new bank two boundaries after the
 swap, the old calendar stays readable by the walkers for those two service
 cycles and software table accesses wait for them.
 
-The placement walker never starts a period more than one period beyond the
-later of the tail and ``now + release_lead_tq`` (an assertion in the walker
-checks this at every step). The period the new bank applies from therefore
-begins at most two periods after the later of the two at the swap, and the
-release walker starts it when ``now + release_lead_tq`` reaches it. The
-hand-over bound, counted from the boundary of the swap to the cycle in
+The placement walker starts a period more than one period beyond the later
+of the tail and ``now + release_lead_tq`` only for a request waiting on the
+frontier, and then only a period whose start is less than 2 cycles after
+the request's end. Once that request is placed, trimmed or passed, the
+tail is no earlier than 2 cycles before the start of the last period
+started for it. The period the new bank applies from therefore begins at
+most two periods after the later of ``now + release_lead_tq`` and the tail,
+and the release walker starts it when ``now + release_lead_tq`` reaches it.
+The hand-over bound, counted from the boundary of the swap to the cycle in
 which the release walker starts its first period on the new bank, is::
 
    T_handover <= 2 x period + max(0, tail - (now + release_lead_tq))
 
-with the tail and ``now`` taken at the swap, plus the cycles in which the
-release walker waits for its last release of the old bank to be taken.
+with ``now`` taken at the swap and the tail once every request that was in
+the timeline at the swap has been placed, plus the cycles in which the
+release walker waits for its last release of the old bank to be taken. An
+assertion in the walker checks at every step that no period starts
+``AHEAD_LIMIT_TQ`` or more beyond the later of the tail and
+``now + release_lead_tq``.
 ``STATUS.SWAP_PENDING`` clears two cycles after the copy that follows, or
-after the last RAM refresh if that is later. So when the tail is no later
-than ``now + release_lead_tq`` at the swap, the hand-over ends within two
+after the last RAM refresh if that is later. So when the tail, with those
+requests placed, is no later than ``now + release_lead_tq`` at the swap,
+the hand-over ends within two
 service cycles of the boundary, and ``STATUS.SWAP_PENDING`` clears within
 three. The ``timeline`` unit test checks the bound with 20 cycles for the
 release walker's step, and under backpressure with the release lateness of

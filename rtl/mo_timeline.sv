@@ -580,7 +580,7 @@ module mo_timeline
   // placement walker's limit, so the walker can always read on to its end
   tq_t need_limit;
 
-  assign need_limit = TQ_W'(AHEAD_LIMIT_TQ - 1);
+  assign need_limit = AHEAD_LIMIT_TQ - 1;
 
   `MO_ASSERT_KNOWN(bank_known_a, cal_active_bank_i)
   `MO_ASSERT(need_near_a, frontier_wait |-> time_before(

@@ -169,9 +169,9 @@ module mo_timeline_place_walker
 
   assign next_frontier = time_sub(next_cycle_q, TWO_CYCLES);
   assign ahead_room = time_before(
-    next_cycle_q, plus_tq(horizon_i, TQ_W'(AHEAD_LIMIT_TQ))
+    next_cycle_q, plus_tq(horizon_i, AHEAD_LIMIT_TQ)
   ) || (tail_valid_i && time_before(
-    next_cycle_q, plus_tq(tail_i, TQ_W'(AHEAD_LIMIT_TQ))
+    next_cycle_q, plus_tq(tail_i, AHEAD_LIMIT_TQ)
   ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -570,7 +570,7 @@ module mo_timeline_place_walker
   assign entered = skip_far ? far_cycle_q : next_cycle_q;
 
   `MO_ASSERT_KNOWN(run_known_a, {run_i, start_i})
-  `MO_ASSERT(period_bound_a, step |-> time_before(entered, plus_tq(reach, TQ_W'(AHEAD_LIMIT_TQ))))
+  `MO_ASSERT(period_bound_a, step |-> time_before(entered, plus_tq(reach, AHEAD_LIMIT_TQ)))
   `MO_ASSERT(jump_forward_a, jump |-> 32'(jump_index_q) < 32'(count))
   `MO_ASSERT(learned_range_a, emit_entry && learned_skip |-> 32'(learned_last) < 32'(count))
   `MO_ASSERT(forced_joins_a, item_valid_q && item_forced_q |-> joins)

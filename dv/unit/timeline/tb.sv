@@ -2145,6 +2145,7 @@ module tb_timeline;
       longint unsigned period_tq;
       longint unsigned long_bytes;
       int unsigned pushes_before;
+      longint unsigned long_wait;
       calendar_config(1'b0, 1'b0);
       cfg.coding_mult = 18'h1_0000;
       cfg.trim_bytes_per_tq = 32'(bytes_per_tq());
@@ -2185,6 +2186,8 @@ module tb_timeline;
         run(1);
       end
       while (grant_valid) run(1);
+      while (pushes == pushes_before + (round == 2 ? 2 : 0)) run(1);
+      long_wait = last_latency;
       for (int i = 0; i < 6; i++) begin
         offer_grant(random_range(MAX_LLIDS - 1), bytes_t'(random_range(64, 2_000)));
         while (grant_valid) run(1);
@@ -2203,8 +2206,8 @@ module tb_timeline;
       end
       drain();
       if (pushes != pushes_before + (round == 2 ? 9 : 7)) fail("grants behind the long grant not placed");
-      $display("timeline: grant of %0d bytes (%0d TQ) with a period of %0d TQ placed with the grants behind it",
-               long_bytes, burst_length(bytes_t'(long_bytes)), period_tq);
+      $display("timeline: grant of %0d bytes (%0d TQ) with a period of %0d TQ and a release lead of %0d TQ placed %0d cycles after its offer, with the grants behind it",
+               long_bytes, burst_length(bytes_t'(long_bytes)), period_tq, cfg.release_lead_tq, long_wait);
       calendar_stop();
     end
   endtask
