@@ -34,9 +34,10 @@ written yet. Which tests run and pass is stated in the README's results.
        release walker takes the new bank at that period, and the release
        walker never starts a period before the placement walker. The
        placement walker stays within one period of the later of the tail
-       and ``now + release_lead_tq``, so the hand-over ends within two
-       service cycles of the boundary plus the tail's distance beyond
-       ``now + release_lead_tq``.
+       and ``now + release_lead_tq``, or of the end of a request waiting
+       on its frontier (RD-51), so the hand-over ends within two service
+       cycles of the boundary plus the tail's distance beyond
+       ``now + release_lead_tq``, counted with that request placed.
      - ``config_tables`` unit test for the tables side (old bank held and
        unrefreshed while the release walker reads it), ``timeline`` unit
        test (bank changes at boundaries while the walkers run, each checked
@@ -267,9 +268,11 @@ written yet. Which tests run and pass is stated in the README's results.
      - major
      - The walker reads a whole period and closes its last block at the
        period's end, but starts the next period only once the later of the
-       tail and ``now + release_lead_tq`` has reached the current one,
-       asserted in the walker. The hand-over bound is stated in the
-       specification, and the unit test no longer allows a third period.
+       tail and ``now + release_lead_tq`` has reached the current one, or
+       as far as a request waiting on the frontier needs (RD-51). The
+       hand-over bound is stated in the specification, and the unit test
+       no longer allows a third period beyond the tail the waiting requests
+       leave.
      - ``timeline`` unit test (walker bound at a swap, and the hand-over
        checks of the bank-change runs)
    * - RD-7
@@ -498,3 +501,28 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``config_tables`` unit test (a first reservation at the spacing from
        the active bank's last one and 1 TQ closer, in both builds),
        ``timeline_walkers``
+   * - RD-51
+     - A request placed from ``now + RTT + lead`` whose burst and guard are
+       longer than about ``2 x period + release_lead_tq - RTT -
+       proc_margin_tq - gate_lead_tq`` is never placed, and nothing behind
+       it is. The placement walker started a period only once the tail or
+       ``now + release_lead_tq`` had reached the one before, so its
+       frontier moved on with ``now`` as the request's earliest arrival
+       did. At 1 TQ a byte with a period of 4,096 TQ and an empty calendar
+       a grant of 21,280 bytes (21,388 TQ) got no GATE, and in the OFDMA
+       build a frame of 255 symbols of 64 TQ was never placed with a
+       period of 4,096 TQ or 7,812.5 TQ.
+     - critical
+     - The placement stage gives the walker the end the waiting request
+       needs, and the walker starts the next period early while the
+       frontier after it lies before that end, one period every 2 cycles.
+       No period starts 2^19 TQ or more beyond the later of the tail and
+       ``now + release_lead_tq`` (``period_bound_a``), a limit no request
+       reaches (``need_near_a``). The hand-over bound counts the tail with
+       the waiting request placed, and the walker proof takes the
+       request's end as a free input.
+     - ``timeline_directed`` (case ``long``: 21,280 bytes with a period of
+       4,096 TQ, a saturated burst with the 125 us period, a grant at a
+       tail ahead of now and a swap while it waits, each with six grants
+       behind it), ``timeline_ofdma`` (a frame of 16,320 TQ with periods of
+       4,096 TQ and 7,812.5 TQ, six frames behind it), ``timeline_walkers``

@@ -653,8 +653,11 @@ correct them and command the swap again. Note these cases:
 * While the scheduler runs, the timeline's walkers keep reading the old
   calendar to the end of the period they are in. ``SWAP_PENDING`` stays set,
   and table accesses wait, until the release walker runs on the new
-  calendar bank and the old one has been refreshed. That can take up to two
-  service cycles.
+  calendar bank and the old one has been refreshed. That takes up to two
+  service cycles, and longer by as much as the timeline's tail, once the
+  requests in the timeline at the swap are placed, lies beyond
+  ``now + release_lead_tq`` (see the calendar bank hand-over in the
+  specification).
 
 An entry is a packed struct of ``mo_pkg``, with bit 0 of the struct in bit 0
 of ``TABLE_DATA0``. Bits beyond the struct are ignored on writes and read

@@ -160,10 +160,13 @@ Unit tests
        cycles from offer to push), a calendar whose only gap is at the swap
        check's minimum (a grant in it in every period), the release walker
        held at a period's end while the placement walker cannot close its
-       last block, an enable high after reset, a release behind a trim and
-       a reservation at phase 0 of the walkers' first period (a grant whose
+       last block, an enable high after reset, a release behind a trim, a
+       reservation at phase 0 of the walkers' first period (a grant whose
        burst and guard would end at that boundary, and a tail 1 cycle before
-       a boundary). The test runs as four tests of its own, ``timeline_basic`` (no
+       a boundary) and a grant longer than two periods and the release lead
+       over an empty calendar with six grants behind it (from now, at a
+       tail ahead of now, saturated with the 125 us period, and across a
+       swap with the hand-over bound). The test runs as four tests of its own, ``timeline_basic`` (no
        calendar), ``timeline_directed``, ``timeline_calendar`` (random
        calendars) and ``timeline_calendar_windows`` (tail far ahead,
        discovery windows, bank changes, hand-over, light load, reset while
@@ -325,7 +328,9 @@ Unit tests
        from its first active member, nothing for inactive members, every
        dynamic frame clear of every reservation's extent, RTT look-ups only
        for releases with the port busy at random, and the release-to-push
-       wait is measured
+       wait is measured. Last, over an empty calendar with the scheduler
+       running, a frame of 255 symbols of 64 TQ and six short frames behind
+       it are placed, with a period of 4,096 TQ and with the 125 us period
    * - ``ofdma_rtt_arbiter``
      - the RTT look-up arbiter of the OFDMA build: 200,000 cycles of
        look-ups from the allocator (at most every other cycle) and the

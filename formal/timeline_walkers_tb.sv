@@ -24,6 +24,7 @@ module mo_timeline_walkers_tb;
   time_t                                         tail;
   logic                                          tail_valid;
   logic                                          frontier_wait;
+  time_t                                         frontier_need;
   logic                                          release_ready;
   time_t                                         watch_arrival;
   logic            [            QLEN_W-1:0]       watch_bytes;
@@ -47,6 +48,7 @@ module mo_timeline_walkers_tb;
     .tail_i           (tail),
     .tail_valid_i     (tail_valid),
     .frontier_wait_i  (frontier_wait),
+    .frontier_need_i  (frontier_need),
     .release_ready_i  (release_ready),
     .watch_arrival_i  (watch_arrival),
     .watch_bytes_i    (watch_bytes),
@@ -204,7 +206,13 @@ module mo_timeline_walkers_tb;
         tail = reach;
         tail_valid = 1'b1;
       end
+      // A waiting request's end lies mostly within a few periods of the
+      // reach, and now and then past the walker's limit
       frontier_wait = chance(20);
+      frontier_need = time_add(tail_valid && time_before(u_walkers.horizon_q, tail) ? tail :
+                               u_walkers.horizon_q,
+                               tq_to_time(chance(2) ? $urandom_range(1 << 20) :
+                                                      $urandom_range(1 << 14)));
       release_ready = chance(70);
       if (u_walkers.boundary && u_walkers.release_bank_q == u_walkers.active_bank_q &&
           cal_active_bank == u_walkers.active_bank_q && chance(50)) begin
