@@ -143,7 +143,8 @@ module mo_timeline_contract
   // Blocks
 
   // A block ends ahead of the tail, and within 2^21 TQ of the later of the
-  // tail and now, since the walkers read no further than one period past them
+  // tail and now, since the placement walker starts no period 2^19 TQ or
+  // more beyond the later of the tail and now + release_lead_tq
   time_t reach;
   logic  block_ahead;
 

@@ -75,10 +75,10 @@ module mo_timeline_release_walker
   assign slot_free = !held_q || (release_valid_o && release_ready_i);
   assign period_done = 32'(index_q) >= 32'(count);
   assign want_step = run_i && started_q && period_done && !time_before(horizon_i, next_cycle_q);
-  // The placement walker starts period n + 1 once the later of the tail and
-  // now + release_lead_tq has reached the start of n, so it is always there
-  // before we want to step (placement_ahead_a). The wait stays, because the
-  // hand-over rests on it.
+  // The placement walker starts period n + 1 at the latest once the later of
+  // the tail and now + release_lead_tq has reached the start of n, so it is
+  // always there before we want to step (placement_ahead_a). The wait stays,
+  // because the hand-over rests on it.
   assign step = want_step && place_period_i != number_q;
   assign due = !time_before(horizon_i, arrival);
   assign load = run_i && started_q && !period_done && due && slot_free;
