@@ -166,7 +166,7 @@ Unit tests
        a boundary) and a grant longer than two periods and the release lead
        over an empty calendar with six grants behind it (from now, at a
        tail ahead of now, saturated with the 125 us period, and across a
-       swap with the hand-over bound). The test runs as four tests of its own, ``timeline_basic`` (no
+       swap to an empty bank with the hand-over bound). The test runs as four tests of its own, ``timeline_basic`` (no
        calendar), ``timeline_directed``, ``timeline_calendar`` (random
        calendars) and ``timeline_calendar_windows`` (tail far ahead,
        discovery windows, bank changes, hand-over, light load, reset while

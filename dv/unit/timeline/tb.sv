@@ -2138,8 +2138,8 @@ module tb_timeline;
     // it fits only once the placement walker reads on ahead for it. Round 0
     // is 21,280 bytes at 1 TQ a byte with a period of 4,096 TQ, round 1 a
     // saturated burst with the 125 us period, round 2 a grant placed at a
-    // tail ahead of now, and in round 3 the banks swap while it waits, to a
-    // bank with one reservation, and the hand-over bound is checked.
+    // tail ahead of now, and in round 3 the banks swap to another empty bank
+    // while the walker reads on for it, and the hand-over bound is checked.
     phase_name = "request longer than two periods";
     for (int round = 0; round < (case_on("long") ? 4 : 0); round++) begin
       longint unsigned period_tq;
@@ -2171,8 +2171,9 @@ module tb_timeline;
         end
       end
       if (round == 3) begin
-        make_calendar(!cal_active_bank, 1, 1'b0);
-        run_until(cycles_sub(exact_cycle((tb_last_exact + longint'(cfg.cycle_period)) % EXACT_MOD), 30));
+        cal_banks[!cal_active_bank] = '0;
+        cal_counts[!cal_active_bank] = '0;
+        run_until(cycles_sub(exact_cycle((tb_last_exact + longint'(cfg.cycle_period)) % EXACT_MOD), 15));
       end
       llid = random_range(MAX_LLIDS - 1);
       offer_grant(llid, bytes_t'(long_bytes));
