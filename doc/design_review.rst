@@ -524,6 +524,5 @@ written yet. Which tests run and pass is stated in the README's results.
      - ``timeline_directed`` (case ``long``: 21,280 bytes with a period of
        4,096 TQ, a saturated burst with the 125 us period, a grant at a
        tail ahead of now and a swap to an empty bank while it waits, each
-       with six grants
-       behind it), ``timeline_ofdma`` (a frame of 16,320 TQ with periods of
+       with six grants behind it), ``timeline_ofdma`` (a frame of 16,320 TQ with periods of
        4,096 TQ and 7,812.5 TQ, six frames behind it), ``timeline_walkers``
