@@ -145,6 +145,21 @@ void CalendarModel::swap(const CalendarBank& bank, Cycle commanded) {
   eras_.push_back({bank, low, NO_PERIOD, next, true});
 }
 
+void CalendarModel::refuse_swap() {
+  int era = static_cast<int>(eras_.size()) - 1;
+  for (const auto& item : matched_)
+    if (std::get<1>(item.first) == era) {
+      fail(format("a fixed GATE for period %lld came from the calendar of a swap that was refused",
+                  (long long)std::get<0>(item.first)));
+      return;
+    }
+  if (era < 1) {
+    fail("test error: no swap to refuse");
+    return;
+  }
+  eras_.pop_back();
+}
+
 void CalendarModel::stop(Cycle effective) { pauses_.push_back({olt(effective), NO_PERIOD, NO_PERIOD, false}); }
 
 // The walkers start again at the first period that begins after now + release lead and at least 2 cycles after the

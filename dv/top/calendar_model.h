@@ -44,6 +44,8 @@ class CalendarModel {
   void start(const CalendarBank& bank, Cycle loaded, Cycle enable_from, Cycle enable_to);
   // A swap commanded at this cycle, at least 2,000 cycles before the next boundary
   void swap(const CalendarBank& bank, Cycle commanded);
+  // The last swap was refused, so its bank never applies
+  void refuse_swap();
 
   // The scheduler stopped, with cfg.sched_enable low from this cycle, and started again by an enable written between
   // the two cycles given. Reservations released well after the stop and before the walkers start again owe nothing

@@ -125,6 +125,28 @@ void OfdmaCalendar::stop(Cycle commanded) {
   stop_high_ = period_of(std::max(next + lead, env_.model.tail())) + 8;
 }
 
+// The placement walker takes the new bank at the first period it starts after the boundary, and it starts no period
+// more than one beyond the later of the tail and now + release lead
+void OfdmaCalendar::swap(const CalendarBank& bank, Cycle commanded) {
+  int64_t at = olt(commanded);
+  int64_t next = boundary(period_of(at) + 1);
+  int64_t lead = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.release_lead_tq);
+  bank_ = bank;
+  groups_ = groups(env_.config, bank);
+  filled_at_ = next;
+  first_low_ = period_of(next + lead) + 1;
+  first_high_ = period_of(std::max(next + lead, env_.model.tail())) + 3;
+  checked_period_ = first_low_ - 1;
+}
+
+void OfdmaCalendar::cancel_swap() {
+  if (!matched_.empty())
+    fail(format("%zu reservation GATEs came from the calendar of a swap that never ran", matched_.size()));
+  bank_.clear();
+  groups_.clear();
+  first_low_ = first_high_ = checked_period_ = INT64_MAX;
+}
+
 bool OfdmaCalendar::clear_of_reservations(int64_t from, int64_t length) const {
   int64_t guard = CYCLES_PER_TQ * static_cast<int64_t>(env_.config.guard_tq);
   int64_t period = period_of(from);
@@ -191,8 +213,10 @@ bool OfdmaCalendar::on_gate(int llid, const DownstreamFrame& frame, const Downst
   bool listed = false;
   for (const CalendarEntry& entry : bank_) listed = listed || entry.llid == llid;
   if (!listed) return false;
-  // The DBA may poll the LLID once the empty bank is active, a few cycles before the GATE leaves
-  if (message.bitmap == 0 && olt(frame.sof_cycle) - 10 >= emptied_at_) return false;
+  // The DBA may poll the LLID while an empty bank is active, from a few cycles before the GATE leaves, and a poll
+  // may wait in the builder
+  if (message.bitmap == 0 && (olt(frame.sof_cycle) - 10 >= emptied_at_ || olt(frame.sof_cycle) - 3000 < filled_at_))
+    return false;
   if (message.bitmap != 0x01) {
     fail(format("GATE for LLID %d at cycle %lld with bitmap %02x, %u TQ: the LLID has calendar entries and is never "
                 "polled or sized",

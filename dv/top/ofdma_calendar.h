@@ -34,6 +34,10 @@ class OfdmaCalendar {
   void start(const CalendarBank& bank, Cycle enable_from, Cycle enable_to);
   // A swap to an empty bank commanded at this cycle: later periods owe nothing
   void stop(Cycle commanded);
+  // A swap from the empty bank to this one, commanded at this cycle, with the scheduler running at the boundary
+  void swap(const CalendarBank& bank, Cycle commanded);
+  // The walkers never run the bank of that swap, because the swap or the enable was refused
+  void cancel_swap();
 
   // OLT time in cycles
   int64_t olt(Cycle cycle) const;
@@ -94,6 +98,7 @@ class OfdmaCalendar {
   int64_t stop_low_ = INT64_MAX, stop_high_ = INT64_MAX;    // first period they may and must leave out
   int64_t checked_period_ = INT64_MAX;
   int64_t emptied_at_ = INT64_MAX;  // boundary at which the empty bank became active
+  int64_t filled_at_ = INT64_MIN;   // boundary at which the bank replaced an empty one
   std::map<Key, Cycle> matched_;
   std::map<int64_t, int64_t> frame_arrivals_;  // A, and A* of the group
   std::vector<int64_t> active_since_;

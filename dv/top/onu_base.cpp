@@ -21,6 +21,13 @@ void OnuBase::flush_queues() {
   }
 }
 
+void OnuBase::add_frames(int queue, int length, int count) {
+  for (int frame = 0; frame < count && queue_bytes_[queue] + length + FRAME_GAP_BYTES <= queue_limit_bytes_; frame++) {
+    queues_[queue].push_back(length);
+    queue_bytes_[queue] += length + FRAME_GAP_BYTES;
+  }
+}
+
 void OnuBase::clear_registration() {
   state_ = State::UNREGISTERED;
   clock_valid_ = false;

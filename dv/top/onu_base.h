@@ -29,6 +29,8 @@ class OnuBase {
 
   void tick(Cycle now);
   void flush_queues();
+  // Frames of one length put in a queue at once, up to the queue limit, so that the next REPORT carries them
+  void add_frames(int queue, int length, int count);
   void set_discovery(bool enable) { discovery_enabled_ = enable; }
   // A step in the upstream fiber delay, which the next RTT measurement shows
   void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }

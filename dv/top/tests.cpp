@@ -2678,6 +2678,7 @@ const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> all = [] {
     std::vector<TestCase> list = cases;
     list.insert(list.end(), calendar_test_cases().begin(), calendar_test_cases().end());
+    list.insert(list.end(), release_calendar_test_cases().begin(), release_calendar_test_cases().end());
     return list;
   }();
   return all;

@@ -16,5 +16,7 @@ struct TestCase {
 
 const std::vector<TestCase>& test_cases();
 const std::vector<TestCase>& calendar_test_cases();
+// Settings that meet the calendar swap, and requests longer than the service cycle
+const std::vector<TestCase>& release_calendar_test_cases();
 
 }  // namespace tb

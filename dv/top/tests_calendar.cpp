@@ -4,20 +4,20 @@
 #include <limits>
 #include <numeric>
 
-#include "calendar_model.h"
-#include "tests.h"
+#include "tests_calendar.h"
 
 namespace tb {
 
 namespace {
 
 constexpr Cycle MICROSECOND = 312;
-constexpr uint8_t FIXED_SLA = 3;
 constexpr uint8_t BUDGET_SLA = 2;
 
 void require(bool condition, const std::string& message) {
   if (!condition) fail(message);
 }
+
+}  // namespace
 
 // LLIDs below fixed_llids are of class fixed, the others assured or best effort in turn
 void calendar_tables(OltConfig& config, int llids, int fixed_llids) {
@@ -127,18 +127,6 @@ void calendar_figures(Env& env, CalendarModel& calendar) {
                            (long long)*std::max_element(samples.begin(), samples.end()), samples.size()));
 }
 
-// A hand-over as software sees it, in OLT cycles, with the tail's distance beyond now + release lead at the boundary.
-// Cleared is the cycle in which the first STATUS read that found SWAP_PENDING clear was taken.
-struct SwapTiming {
-  int64_t commanded = -1;
-  int64_t boundary = -1;
-  int64_t cleared = -1;
-  int64_t tail_beyond = 0;
-};
-
-bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next, bool second_command,
-                    const std::string& label, SwapTiming* timing = nullptr);
-
 // An empty calendar ends the fixed grants, so that the OLT can go quiet for the counter checks
 void calendar_finish(Env& env, CalendarModel& calendar) {
   if (env.stopped() || !swap_and_check(env, calendar, CalendarBank(), false, "the swap to an empty calendar")) return;
@@ -148,7 +136,7 @@ void calendar_finish(Env& env, CalendarModel& calendar) {
 }
 
 // Polls STATUS.SWAP_PENDING until it clears, giving the OLT time of the first read that found it clear
-int64_t wait_swap(Env& env, CalendarModel& calendar, Cycle timeout, Cycle poll = 100) {
+int64_t wait_swap(Env& env, CalendarModel& calendar, Cycle timeout, Cycle poll) {
   Cycle end = env.now() + timeout;
   while (!env.stopped() && env.now() < end) {
     uint32_t state = env.read(MO_REG_STATUS);
@@ -171,6 +159,108 @@ void run_to_mid_period(Env& env, CalendarModel& calendar) {
   if (middle < now + 200) middle = (calendar.boundary(period + 1) + calendar.boundary(period + 2)) / 2;
   env.run(middle - now);
 }
+
+// One swap and its hand-over: SWAP_PENDING until the release walker runs on the new bank, then the refreshed shadow
+bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next, bool second_command,
+                    const std::string& label, SwapTiming* timing) {
+  calendar.write_shadow(next);
+  run_to_mid_period(env, calendar);
+  if (timing) timing->commanded = calendar.olt(env.now());
+  env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+  calendar.swap(next, env.now());
+  int era = calendar.eras() - 1;
+  if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, env.read(MO_REG_STATUS))) {
+    fail(label + ": STATUS.SWAP_PENDING not set after the swap command");
+    return false;
+  }
+
+  // A second command while the first is pending is merged with it, and a table read waits for the refresh
+  uint32_t first[MO_TABLE_DATA_WORDS] = {};
+  int64_t read_done = -1;
+  if (second_command) {
+    env.run(calendar.switch_boundary(era) - calendar.olt(env.now()) + 500);
+    env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
+    if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, env.read(MO_REG_STATUS))) {
+      fail(label + ": STATUS.SWAP_PENDING clear just after the boundary");
+      return false;
+    }
+    env.table_read(MO_TABLE_CALENDAR, 0, first, 2);
+    read_done = calendar.olt(env.now());
+  }
+  // The hand-over bound grows with the tail's distance beyond now + release lead at the swap. The tail is the
+  // model's in the boundary cycle, from the GATEs sent by then. A grant placed just before the boundary whose GATE
+  // leaves after it is left out, which can only tighten the bound.
+  int64_t cleared = -1;
+  if (timing) {
+    timing->boundary = calendar.switch_boundary(era);
+    env.run(std::max<int64_t>(0, timing->boundary - calendar.olt(env.now())));
+    int64_t horizon = calendar.olt(env.now()) + CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
+    timing->tail_beyond = std::max<int64_t>(0, env.model.tail() - horizon);
+
+    // STATUS back to back, each read dated by the cycle its address was taken
+    Cycle end = env.now() + 30 * 125 * MICROSECOND;
+    while (!env.stopped() && env.now() < end) {
+      auto transfer = env.axi.read(MO_REG_STATUS, env.now());
+      env.run_until([&] { return transfer->done; }, 2000, "a STATUS read during the hand-over");
+      if (env.stopped()) break;
+      if (transfer->response != AXI_OKAY) {
+        fail(format("STATUS read during the hand-over answered %d", transfer->response));
+        break;
+      }
+      if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, transfer->read_data)) {
+        fail("the calendar swap was refused with a configuration error");
+        break;
+      }
+      if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, transfer->read_data)) {
+        cleared = calendar.olt(transfer->address_cycle);
+        break;
+      }
+    }
+    if (cleared < 0 && !env.stopped()) fail(label + ": STATUS.SWAP_PENDING still set 30 service cycles after the swap");
+    timing->cleared = cleared;
+  } else {
+    cleared = wait_swap(env, calendar, std::max<Cycle>(8 * 125 * MICROSECOND, env.swap_limit()));
+  }
+  if (cleared < 0) return false;
+  if (!calendar.shadow_reads(next, "in the refreshed shadow bank after " + label)) return false;
+  if (next.empty()) return true;
+
+  // Run until the GATEs have shown the first period on the new bank
+  env.run_until([&] { return calendar.first_period(era) >= 0; }, 16 * 125 * MICROSECOND,
+                format("the first period on the calendar of %s", label.c_str()));
+  if (env.stopped()) return false;
+  // The release walker reaches the new bank's first period once it has released the old bank's last reservation
+  // before it, and must have reached it by the release of that period's first reservation
+  int64_t period = calendar.first_period(era);
+  int64_t earliest = calendar.release(period - 1, calendar.bank(era - 1).back());
+  int64_t latest = calendar.release(period, calendar.bank(era).front());
+  status().figure(format("%s: swap at boundary %lld, new calendar from period %lld (earliest %lld), "
+                         "SWAP_PENDING seen clear %lld cycles after the last old release and %lld before the first "
+                         "new one",
+                         label.c_str(), (long long)calendar.period_of(calendar.switch_boundary(era)),
+                         (long long)period, (long long)calendar.lowest_first_period(era),
+                         (long long)(cleared - earliest), (long long)(latest - cleared)));
+  if (cleared < earliest)
+    fail(format("%s: STATUS.SWAP_PENDING cleared %lld cycles before the release walker could leave the old bank",
+                label.c_str(), (long long)(earliest - cleared)));
+  if (cleared > latest + 2000)
+    fail(format("%s: STATUS.SWAP_PENDING still set %lld cycles after the release of period %lld's first reservation "
+                "on the new bank",
+                label.c_str(), (long long)(cleared - latest), (long long)period));
+  if (second_command) {
+    uint32_t expected[MO_TABLE_DATA_WORDS];
+    pack_calendar(next.empty() ? nullptr : &next[0], expected);
+    if (first[0] != expected[0] || (first[1] & 0xFFFF) != expected[1])
+      fail(format("%s: calendar read during the swap returned %04x_%08x, expected the new shadow %04x_%08x",
+                  label.c_str(), first[1] & 0xFFFF, first[0], expected[1], expected[0]));
+    if (read_done < earliest)
+      fail(format("%s: a calendar read during the swap ended %lld cycles before the old bank was free",
+                  label.c_str(), (long long)(earliest - read_done)));
+  }
+  return !env.stopped();
+}
+
+namespace {
 
 // Tests
 
@@ -335,106 +425,6 @@ void jumbo_fixed_release(Env& env) {
   if (calendar.gates() - gates_before < 40) fail("fewer than 40 fixed GATEs in 3 ms");
   calendar_finish(env, calendar);
   calendar_figures(env, calendar);
-}
-
-// One swap and its hand-over: SWAP_PENDING until the release walker runs on the new bank, then the refreshed shadow
-bool swap_and_check(Env& env, CalendarModel& calendar, const CalendarBank& next, bool second_command,
-                    const std::string& label, SwapTiming* timing) {
-  calendar.write_shadow(next);
-  run_to_mid_period(env, calendar);
-  if (timing) timing->commanded = calendar.olt(env.now());
-  env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
-  calendar.swap(next, env.now());
-  int era = calendar.eras() - 1;
-  if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, env.read(MO_REG_STATUS))) {
-    fail(label + ": STATUS.SWAP_PENDING not set after the swap command");
-    return false;
-  }
-
-  // A second command while the first is pending is merged with it, and a table read waits for the refresh
-  uint32_t first[MO_TABLE_DATA_WORDS] = {};
-  int64_t read_done = -1;
-  if (second_command) {
-    env.run(calendar.switch_boundary(era) - calendar.olt(env.now()) + 500);
-    env.write(MO_REG_COMMAND, MO_FIELD_SET(MO_COMMAND_TABLE_SWAP, 1));
-    if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, env.read(MO_REG_STATUS))) {
-      fail(label + ": STATUS.SWAP_PENDING clear just after the boundary");
-      return false;
-    }
-    env.table_read(MO_TABLE_CALENDAR, 0, first, 2);
-    read_done = calendar.olt(env.now());
-  }
-  // The hand-over bound grows with the tail's distance beyond now + release lead at the swap. The tail is the
-  // model's in the boundary cycle, from the GATEs sent by then. A grant placed just before the boundary whose GATE
-  // leaves after it is left out, which can only tighten the bound.
-  int64_t cleared = -1;
-  if (timing) {
-    timing->boundary = calendar.switch_boundary(era);
-    env.run(std::max<int64_t>(0, timing->boundary - calendar.olt(env.now())));
-    int64_t horizon = calendar.olt(env.now()) + CYCLES_PER_TQ * static_cast<int64_t>(env.config.release_lead_tq);
-    timing->tail_beyond = std::max<int64_t>(0, env.model.tail() - horizon);
-
-    // STATUS back to back, each read dated by the cycle its address was taken
-    Cycle end = env.now() + 30 * 125 * MICROSECOND;
-    while (!env.stopped() && env.now() < end) {
-      auto transfer = env.axi.read(MO_REG_STATUS, env.now());
-      env.run_until([&] { return transfer->done; }, 2000, "a STATUS read during the hand-over");
-      if (env.stopped()) break;
-      if (transfer->response != AXI_OKAY) {
-        fail(format("STATUS read during the hand-over answered %d", transfer->response));
-        break;
-      }
-      if (MO_FIELD_GET(MO_STATUS_CONFIG_ERROR, transfer->read_data)) {
-        fail("the calendar swap was refused with a configuration error");
-        break;
-      }
-      if (!MO_FIELD_GET(MO_STATUS_SWAP_PENDING, transfer->read_data)) {
-        cleared = calendar.olt(transfer->address_cycle);
-        break;
-      }
-    }
-    if (cleared < 0 && !env.stopped()) fail(label + ": STATUS.SWAP_PENDING still set 30 service cycles after the swap");
-    timing->cleared = cleared;
-  } else {
-    cleared = wait_swap(env, calendar, std::max<Cycle>(8 * 125 * MICROSECOND, env.swap_limit()));
-  }
-  if (cleared < 0) return false;
-  if (!calendar.shadow_reads(next, "in the refreshed shadow bank after " + label)) return false;
-  if (next.empty()) return true;
-
-  // Run until the GATEs have shown the first period on the new bank
-  env.run_until([&] { return calendar.first_period(era) >= 0; }, 16 * 125 * MICROSECOND,
-                format("the first period on the calendar of %s", label.c_str()));
-  if (env.stopped()) return false;
-  // The release walker reaches the new bank's first period once it has released the old bank's last reservation
-  // before it, and must have reached it by the release of that period's first reservation
-  int64_t period = calendar.first_period(era);
-  int64_t earliest = calendar.release(period - 1, calendar.bank(era - 1).back());
-  int64_t latest = calendar.release(period, calendar.bank(era).front());
-  status().figure(format("%s: swap at boundary %lld, new calendar from period %lld (earliest %lld), "
-                         "SWAP_PENDING seen clear %lld cycles after the last old release and %lld before the first "
-                         "new one",
-                         label.c_str(), (long long)calendar.period_of(calendar.switch_boundary(era)),
-                         (long long)period, (long long)calendar.lowest_first_period(era),
-                         (long long)(cleared - earliest), (long long)(latest - cleared)));
-  if (cleared < earliest)
-    fail(format("%s: STATUS.SWAP_PENDING cleared %lld cycles before the release walker could leave the old bank",
-                label.c_str(), (long long)(earliest - cleared)));
-  if (cleared > latest + 2000)
-    fail(format("%s: STATUS.SWAP_PENDING still set %lld cycles after the release of period %lld's first reservation "
-                "on the new bank",
-                label.c_str(), (long long)(cleared - latest), (long long)period));
-  if (second_command) {
-    uint32_t expected[MO_TABLE_DATA_WORDS];
-    pack_calendar(next.empty() ? nullptr : &next[0], expected);
-    if (first[0] != expected[0] || (first[1] & 0xFFFF) != expected[1])
-      fail(format("%s: calendar read during the swap returned %04x_%08x, expected the new shadow %04x_%08x",
-                  label.c_str(), first[1] & 0xFFFF, first[0], expected[1], expected[0]));
-    if (read_done < earliest)
-      fail(format("%s: a calendar read during the swap ended %lld cycles before the old bank was free",
-                  label.c_str(), (long long)(earliest - read_done)));
-  }
-  return !env.stopped();
 }
 
 void calendar_swap_mid_period(Env& env) {

@@ -4,7 +4,7 @@
 #include <functional>
 #include <numeric>
 
-#include "ofdma_calendar.h"
+#include "tests_ofdma_steps.h"
 
 namespace tb {
 
@@ -15,6 +15,8 @@ constexpr Cycle MICROSECOND = 312;  // 312.5 cycles
 void require(bool condition, const std::string& message) {
   if (!condition) fail(message);
 }
+
+}  // namespace
 
 // Enabled entries on two assured service levels whose buckets never limit a grant
 void ofdma_tables(OfdmaConfig& config, int llids) {
@@ -32,15 +34,7 @@ void ofdma_tables(OfdmaConfig& config, int llids) {
   }
 }
 
-// The reference method's settings: 35 us processing margin, 10 us equalization, 20 km of RTT range
-void reference_settings(OfdmaConfig& config) {
-  config.proc_margin_tq = 2188;
-  config.eq_margin_tq = 625;
-  config.gate_lead_tq = 64;
-  config.disc_rtt_range_tq = 12500;
-}
-
-OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_depth = 4) {
+OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_depth) {
   OfdmaOnuSettings settings;
   settings.rtt_cycles = rtt_cycles;
   settings.load_bytes_per_cycle = load;
@@ -48,33 +42,6 @@ OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_dept
   settings.processing_tq = env.config.proc_margin_tq;
   settings.jitter_tq = env.config.eq_margin_tq;
   return env.onus.add(settings);
-}
-
-bool start(OfdmaEnv& env, Cycle registration_timeout = 3000000) {
-  env.reset(16);
-  if (!env.bring_up(true)) return false;
-  if (!env.register_onus(registration_timeout)) return false;
-  env.enable(false);
-  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
-  return !env.stopped();
-}
-
-// The allocator keeps a frame open only while the tail is ahead of now + frame lead, so ONUs whose REPORTs come a
-// few blocks apart share frames only on a busy upstream. Backlogged ONUs on service level 2 keep it busy, and they
-// register after the ONUs a test watches, so those get the lowest LLIDs. Their grants are trimmed to 64 blocks and
-// fill every frame they open, so the watched ONUs meet mostly behind discovery windows, which the tests keep running
-// with no ONU answering them.
-constexpr int BACKGROUND_ONUS = 29;
-
-void add_background(OfdmaEnv& env, int watched) {
-  env.config.sla[2] = SlaEntry();
-  env.config.sla[2].max_window = 16000;
-  ofdma_tables(env.config, watched + BACKGROUND_ONUS);
-  for (int index = watched; index < watched + BACKGROUND_ONUS; index++) {
-    env.config.llid[index].sla_index = 2;
-    env.config.llid[index].poll_interval = 16;
-    add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.0, 3);
-  }
 }
 
 bool register_watched_first(OfdmaEnv& env, int watched) {
@@ -87,16 +54,6 @@ bool register_watched_first(OfdmaEnv& env, int watched) {
   for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
   for (size_t index = watched; index < env.onus.size(); index++) env.onus[index].set_load(1.0, env.now());
   return !env.stopped();
-}
-
-bool start_watched_first(OfdmaEnv& env, int watched) {
-  env.reset(16);
-  if (!env.bring_up(true)) return false;
-  return register_watched_first(env, watched);
-}
-
-void start_load(OfdmaEnv& env, double load) {
-  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(load, env.now());
 }
 
 void latency_figures(OfdmaEnv& env) {
@@ -128,6 +85,137 @@ void frame_figures(OfdmaEnv& env) {
   status().figure(format("grants %d from REPORTs and %d from pending, polls %d, trims %d refunding %lld bytes",
                          figures.grants_from_reports, figures.grants_from_pending, figures.polls, figures.trims,
                          (long long)figures.refunded));
+}
+
+void fixed_class(OfdmaConfig& config, int fixed) {
+  config.sla[FIXED_SLA] = SlaEntry();
+  config.sla[FIXED_SLA].sla_class = MO_CLASS_FIXED;
+  for (int index = 0; index < fixed; index++) config.llid[index].sla_index = FIXED_SLA;
+}
+
+bool calendar_bring_up(OfdmaEnv& env, OfdmaCalendar& calendar, const CalendarBank& bank) {
+  std::string violation = OfdmaCalendar::violation(env.config, bank);
+  if (!violation.empty()) {
+    fail("the test calendar would be refused at swap: " + violation);
+    return false;
+  }
+  // REGISTER_REQs keep off the reservation frames that discovery windows span
+  for (size_t index = 0; index < env.onus.size(); index++)
+    env.onus[index].set_request_filter([&calendar](Cycle arrival, Cycle length) {
+      return calendar.clear_of_reservations(calendar.olt(arrival), length);
+    });
+  env.reset(16);
+  if (!env.bring_up(true, [&] { calendar.write_shadow(bank); })) return false;
+  calendar.start(bank, env.loaded_at(), env.now());
+  return !env.stopped();
+}
+
+// The fixed ONUs register one at a time, so that ONU n gets the LLID n the calendar names
+bool register_in_order(OfdmaEnv& env, int fixed) {
+  for (int index = 0; index < fixed; index++) {
+    env.onus[index].set_discovery(true);
+    env.run_until([&] { return env.model.active_llids() == index + 1; }, 3000000,
+                  format("fixed ONU %d to register", index));
+    if (env.stopped()) return false;
+    if (env.onus[index].llid() != index) {
+      fail(format("test error: fixed ONU %d registered as LLID %d", index, env.onus[index].llid()));
+      return false;
+    }
+  }
+  return register_watched_first(env, fixed);
+}
+
+// Runs to the middle of a service cycle, so that a swap commanded then takes the boundary after it
+void run_to_mid_period(OfdmaEnv& env, OfdmaCalendar& calendar) {
+  int64_t now = calendar.olt(env.now());
+  int64_t period = calendar.period_of(now);
+  int64_t middle = (calendar.boundary(period) + calendar.boundary(period + 1)) / 2;
+  if (middle < now + 200) middle = (calendar.boundary(period + 1) + calendar.boundary(period + 2)) / 2;
+  env.run(middle - now);
+}
+
+// An empty calendar ends the reservations, so that the OLT can go quiet for the counter checks
+void calendar_finish(OfdmaEnv& env, OfdmaCalendar& calendar) {
+  if (env.stopped()) return;
+  calendar.write_shadow(CalendarBank());
+  run_to_mid_period(env, calendar);
+  calendar.stop(env.now());
+  if (!env.swap_tables()) return;
+  env.run(CYCLES_PER_TQ * static_cast<Cycle>(env.config.release_lead_tq) + 4 * MAX_FRAME_CYCLES);
+  env.finish();
+}
+
+void calendar_figures(OfdmaCalendar& calendar) {
+  status().figure(format("reservation GATEs %d in %d frames, %d frames received, reservations owed %d, not sent for an "
+                         "inactive LLID %d",
+                         calendar.gates(), calendar.frames(), calendar.frames_checked(), calendar.required(),
+                         calendar.unsent()));
+  if (calendar.deviation_low() <= calendar.deviation_high())
+    status().figure(format("member arrival minus A from %lld to %lld cycles (limit 2), minus A* from %lld to %lld "
+                           "cycles, largest offset from A* %lld cycles and from the exact schedule %.2f cycles",
+                           (long long)calendar.deviation_low(), (long long)calendar.deviation_high(),
+                           (long long)calendar.offset_low(), (long long)calendar.offset_high(),
+                           (long long)std::max(-calendar.offset_low(), calendar.offset_high()),
+                           calendar.exact_error_x256() / 256.0));
+  else
+    fail("no symbols of a reservation frame arrived");
+  if (calendar.frame_gaps())
+    status().figure(format("smallest gap between neighbouring reservation frames at the receiver %lld cycles over %d "
+                           "gaps (guard %d cycles)",
+                           (long long)calendar.frame_gap_low(), calendar.frame_gaps(),
+                           CYCLES_PER_TQ * calendar.guard_tq()));
+  if (!calendar.target_mismatch().empty()) fail(calendar.target_mismatch());
+  if (calendar.wait_low() <= calendar.wait_high())
+    status().figure(format("reservation wait times %lld to %lld TQ, longest release to GATE %lld cycles",
+                           (long long)calendar.wait_low(), (long long)calendar.wait_high(),
+                           (long long)calendar.longest_release_to_gate()));
+}
+
+namespace {
+
+// The reference method's settings: 35 us processing margin, 10 us equalization, 20 km of RTT range
+void reference_settings(OfdmaConfig& config) {
+  config.proc_margin_tq = 2188;
+  config.eq_margin_tq = 625;
+  config.gate_lead_tq = 64;
+  config.disc_rtt_range_tq = 12500;
+}
+
+bool start(OfdmaEnv& env, Cycle registration_timeout = 3000000) {
+  env.reset(16);
+  if (!env.bring_up(true)) return false;
+  if (!env.register_onus(registration_timeout)) return false;
+  env.enable(false);
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
+  return !env.stopped();
+}
+
+// The allocator keeps a frame open only while the tail is ahead of now + frame lead, so ONUs whose REPORTs come a
+// few blocks apart share frames only on a busy upstream. Backlogged ONUs on service level 2 keep it busy, and they
+// register after the ONUs a test watches, so those get the lowest LLIDs. Their grants are trimmed to 64 blocks and
+// fill every frame they open, so the watched ONUs meet mostly behind discovery windows, which the tests keep running
+// with no ONU answering them.
+constexpr int BACKGROUND_ONUS = 29;
+
+void add_background(OfdmaEnv& env, int watched) {
+  env.config.sla[2] = SlaEntry();
+  env.config.sla[2].max_window = 16000;
+  ofdma_tables(env.config, watched + BACKGROUND_ONUS);
+  for (int index = watched; index < watched + BACKGROUND_ONUS; index++) {
+    env.config.llid[index].sla_index = 2;
+    env.config.llid[index].poll_interval = 16;
+    add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.0, 3);
+  }
+}
+
+bool start_watched_first(OfdmaEnv& env, int watched) {
+  env.reset(16);
+  if (!env.bring_up(true)) return false;
+  return register_watched_first(env, watched);
+}
+
+void start_load(OfdmaEnv& env, double load) {
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(load, env.now());
 }
 
 void onu_figures(OfdmaEnv& env) {
@@ -655,92 +743,6 @@ void ofdma_ds_backpressure(OfdmaEnv& env) {
 }
 
 // Reservation frames
-
-constexpr uint8_t FIXED_SLA = 3;
-
-void fixed_class(OfdmaConfig& config, int fixed) {
-  config.sla[FIXED_SLA] = SlaEntry();
-  config.sla[FIXED_SLA].sla_class = MO_CLASS_FIXED;
-  for (int index = 0; index < fixed; index++) config.llid[index].sla_index = FIXED_SLA;
-}
-
-bool calendar_bring_up(OfdmaEnv& env, OfdmaCalendar& calendar, const CalendarBank& bank) {
-  std::string violation = OfdmaCalendar::violation(env.config, bank);
-  if (!violation.empty()) {
-    fail("the test calendar would be refused at swap: " + violation);
-    return false;
-  }
-  // REGISTER_REQs keep off the reservation frames that discovery windows span
-  for (size_t index = 0; index < env.onus.size(); index++)
-    env.onus[index].set_request_filter([&calendar](Cycle arrival, Cycle length) {
-      return calendar.clear_of_reservations(calendar.olt(arrival), length);
-    });
-  env.reset(16);
-  if (!env.bring_up(true, [&] { calendar.write_shadow(bank); })) return false;
-  calendar.start(bank, env.loaded_at(), env.now());
-  return !env.stopped();
-}
-
-// The fixed ONUs register one at a time, so that ONU n gets the LLID n the calendar names
-bool register_in_order(OfdmaEnv& env, int fixed) {
-  for (int index = 0; index < fixed; index++) {
-    env.onus[index].set_discovery(true);
-    env.run_until([&] { return env.model.active_llids() == index + 1; }, 3000000,
-                  format("fixed ONU %d to register", index));
-    if (env.stopped()) return false;
-    if (env.onus[index].llid() != index) {
-      fail(format("test error: fixed ONU %d registered as LLID %d", index, env.onus[index].llid()));
-      return false;
-    }
-  }
-  return register_watched_first(env, fixed);
-}
-
-// Runs to the middle of a service cycle, so that a swap commanded then takes the boundary after it
-void run_to_mid_period(OfdmaEnv& env, OfdmaCalendar& calendar) {
-  int64_t now = calendar.olt(env.now());
-  int64_t period = calendar.period_of(now);
-  int64_t middle = (calendar.boundary(period) + calendar.boundary(period + 1)) / 2;
-  if (middle < now + 200) middle = (calendar.boundary(period + 1) + calendar.boundary(period + 2)) / 2;
-  env.run(middle - now);
-}
-
-// An empty calendar ends the reservations, so that the OLT can go quiet for the counter checks
-void calendar_finish(OfdmaEnv& env, OfdmaCalendar& calendar) {
-  if (env.stopped()) return;
-  calendar.write_shadow(CalendarBank());
-  run_to_mid_period(env, calendar);
-  calendar.stop(env.now());
-  if (!env.swap_tables()) return;
-  env.run(CYCLES_PER_TQ * static_cast<Cycle>(env.config.release_lead_tq) + 4 * MAX_FRAME_CYCLES);
-  env.finish();
-}
-
-void calendar_figures(OfdmaCalendar& calendar) {
-  status().figure(format("reservation GATEs %d in %d frames, %d frames received, reservations owed %d, not sent for an "
-                         "inactive LLID %d",
-                         calendar.gates(), calendar.frames(), calendar.frames_checked(), calendar.required(),
-                         calendar.unsent()));
-  if (calendar.deviation_low() <= calendar.deviation_high())
-    status().figure(format("member arrival minus A from %lld to %lld cycles (limit 2), minus A* from %lld to %lld "
-                           "cycles, largest offset from A* %lld cycles and from the exact schedule %.2f cycles",
-                           (long long)calendar.deviation_low(), (long long)calendar.deviation_high(),
-                           (long long)calendar.offset_low(), (long long)calendar.offset_high(),
-                           (long long)std::max(-calendar.offset_low(), calendar.offset_high()),
-                           calendar.exact_error_x256() / 256.0));
-  else
-    fail("no symbols of a reservation frame arrived");
-  if (calendar.frame_gaps())
-    status().figure(format("smallest gap between neighbouring reservation frames at the receiver %lld cycles over %d "
-                           "gaps (guard %d cycles)",
-                           (long long)calendar.frame_gap_low(), calendar.frame_gaps(),
-                           CYCLES_PER_TQ * calendar.guard_tq()));
-  if (!calendar.target_mismatch().empty()) fail(calendar.target_mismatch());
-  if (calendar.wait_low() <= calendar.wait_high())
-    status().figure(format("reservation wait times %lld to %lld TQ, longest release to GATE %lld cycles",
-                           (long long)calendar.wait_low(), (long long)calendar.wait_high(),
-                           (long long)calendar.longest_release_to_gate()));
-}
 
 void ofdma_fixed_frames(OfdmaEnv& env) {
   OfdmaConfig& config = env.config;

@@ -17,6 +17,8 @@ struct OfdmaTestCase {
 const OfdmaTestCase* find_ofdma_test(const std::string& name);
 // The OFDMA counterparts of TDMA tests, kept in a file of their own
 const OfdmaTestCase* find_ofdma_twin_test(const std::string& name);
+// Settings that meet the calendar swap, and frames longer than the service cycle
+const OfdmaTestCase* find_ofdma_calendar_release_test(const std::string& name);
 void run_ofdma_test(const OfdmaTestCase& test, VerilatedContext* context, uint64_t seed);
 
 }  // namespace tb
