@@ -48,11 +48,8 @@ void ofdma_swap_settings_change(OfdmaEnv& env) {
   OfdmaConfig& config = env.config;
   ofdma_tables(config, 2);
   fixed_class(config, 2);
-  // Polls every 16,000 cycles, so that the stop always outlasts the poll interval and the restart polls are due
-  for (int llid = 0; llid < 2; llid++) {
-    config.llid[llid].poll_interval = 50;
-    config.llid[llid].service_interval = 100;
-  }
+  // Polls every 16,000 cycles, so that the stop can outlast the poll interval and the restart polls are due
+  for (int llid = 0; llid < 2; llid++) config.llid[llid].poll_interval = 50;
   config.cycle_period = 30000u << 8;
   config.symbol_tq = 10;
   config.frame_symbols = 64;
@@ -295,6 +292,8 @@ void long_frame_phase(OfdmaEnv& env, uint32_t cycle_period) {
 // Frames of 16,320 TQ, beside the smallest period the enable takes and beside the period's reset value
 void ofdma_long_frame(OfdmaEnv& env) {
   ofdma_tables(env.config, 2);
+  // The model does not follow the ACK timeout, so it is set beyond the registration bound
+  env.config.ack_timeout_tq = 300000;
   add_onu(env, rtt_of_km(3.0, 2), 0.0);
   add_onu(env, rtt_of_km(11.0, 4), 0.0);
   env.model.set_latency_limit(300, false);
