@@ -1079,6 +1079,50 @@ the requirements, and DR and R2 are the findings of the design review.
        ONU's members. Every drop reason is counted, and the global and
        per-LLID counters equal the model's.
      - parser errors, OFDMA
+   * - ``swap_settings_change``
+     - Two fixed LLIDs registered under an empty calendar, then the
+       scheduler stopped. A calendar of LLID 0 at phase 1,000 and LLID 1 at
+       phase 1,041, 64 bytes each, is swapped in 10 cycles after a boundary
+       of a 30,000 TQ period. With laser on, laser off, sync and guard of
+       8 TQ each the bursts are 32 TQ, so the entries are exactly the
+       spacing rule apart. 3,000 cycles later the checks have passed and
+       ``SWAP_PENDING`` is still set, and the laser on time is raised to
+       108 TQ (bursts of 132 TQ) and the scheduler enabled, both before the
+       boundary. The documents do not yet say which outcome the design
+       gives, so the test accepts the swap refused, the enable refused or
+       the overhead write refused, each with the error bits of the register
+       document. It fails when two bursts overlap at the receiver, when two
+       fixed bursts arrive closer than the spacing rule of the overheads in
+       force, or when the swap neither becomes active nor is refused. The
+       test prints what happened.
+     - fixed-grant calendar, swap checks, locked registers
+   * - ``long_request``
+     - A coding multiplier of 0x10000 (1 TQ a byte), a period of 4,096 TQ
+       and an empty calendar. An ONU at 15 km reports 21,280 bytes with a
+       30,000-byte window, a burst of 21,388 TQ, while another reports
+       small amounts. The enable may refuse the settings as a
+       configuration error. Otherwise the long grant's GATE must carry the
+       model's size and leave, and every LLID must be granted again within
+       the long burst plus its service interval (170,940 cycles). A long
+       request with no GATE and no refusal within that bound fails.
+     - UC4, bytes-to-TQ, placement
+   * - ``ofdma_swap_settings_change``
+     - ``swap_settings_change`` on the OFDMA build, with two groups 649 TQ
+       apart in frames of 64 symbols of 10 TQ, and ``OFDMA_FRAME`` raised
+       from 64 to 128 symbols after the checks. Reservation frames must
+       never arrive closer than a frame, the guard and 1 TQ of the frame
+       length in force.
+     - fixed-grant calendar, swap checks, OFDMA
+   * - ``ofdma_long_frame``
+     - Frames of 255 symbols of 64 TQ (16,320 TQ), first with a period of
+       4,096 TQ and then with the reset value of 7,812.5 TQ. The enable may
+       refuse the settings as a configuration error. Otherwise both ONUs
+       must register within 1,000,000 cycles, each through a REGISTER_ACK
+       frame of that length, the first GATE after a REGISTER_ACK (the poll
+       at activation) must leave within 3,000 cycles, and both LLIDs must be
+       granted at least twice in two frames and service intervals of light
+       load.
+     - UC4, OFDMA allocator, placement
 
 Each counterexample of the protocol models is a directed case in the
 ``registration`` or ``dba_cases`` unit test, listed with the models in the
@@ -1174,7 +1218,8 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
      - ``ofdma_jumbo_fixed_release``, for 2 ms instead of 3.
    * - ``calendar_swap_mid_period``, ``second_swap_calendar``
      - Not run. The calendar hand-over is the same RTL in both builds, and
-       the OFDMA calendar model follows only a swap to an empty bank.
+       the OFDMA calendar model follows only a swap to or from an empty
+       bank.
    * - ``trim_and_refund``
      - Not run. The OFDMA timeline trims nothing. The allocator's trim to
        64 blocks and its refund are checked in ``ofdma_saturated``.
@@ -1187,8 +1232,14 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
        starts of the OFDMA check walk.
    * - ``discovery_after_swap``
      - Not run. The walker's block ends come from the same RTL in both
-       builds, and the OFDMA calendar model follows only a swap to an empty
-       bank.
+       builds, and the OFDMA calendar model follows only a swap to or from
+       an empty bank.
+   * - ``swap_settings_change``
+     - ``ofdma_swap_settings_change``, with the frame length changed
+       instead of the laser on time.
+   * - ``long_request``
+     - ``ofdma_long_frame``, where a frame longer than the period is the
+       long request.
 
 Cover points
 ============

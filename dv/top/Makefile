@@ -52,7 +52,9 @@ TESTS := \
   deregistration_fixed_rogue:139 \
   watchdog_under_load:140 \
   calendar_gap_at_minimum:141 \
-  discovery_after_swap:142
+  discovery_after_swap:142 \
+  swap_settings_change:143 \
+  long_request:144
 
 OFDMA_TESTS := \
   ofdma_three_onu:201 \
@@ -82,7 +84,9 @@ OFDMA_TESTS := \
   ofdma_mpcpdu_flood_ds_stall:233 \
   ofdma_two_reports_one_burst:234 \
   ofdma_malformed_mpcpdus:235 \
-  ofdma_reservation_group_deregistered:223
+  ofdma_reservation_group_deregistered:223 \
+  ofdma_swap_settings_change:236 \
+  ofdma_long_frame:237
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

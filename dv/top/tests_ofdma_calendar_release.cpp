@@ -243,8 +243,25 @@ void long_frame_phase(OfdmaEnv& env, uint32_t cycle_period) {
     return;
   }
 
-  // Registration, with a REGISTER_ACK frame of 16,320 TQ for each ONU
+  // Registration, with a REGISTER_ACK frame of 16,320 TQ for each ONU. An activation polls at once, so the poll's
+  // GATE must leave within the 3,000 cycles the model allows any grant.
   const Cycle registration = 1000000;
+  const Cycle activation_poll = 3000;
+  std::map<int, Cycle> acked;
+  Cycle slowest_poll = 0;
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (frame.type.opcode == OPCODE_REGISTER_ACK && frame.llid < NUM_LLIDS) acked[frame.llid] = frame.end_cycle;
+  };
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || !acked.count(frame.llid)) return;
+    Cycle delay = frame.sof_cycle - acked[frame.llid];
+    acked.erase(frame.llid);
+    slowest_poll = std::max(slowest_poll, delay);
+    if (delay > activation_poll)
+      fail(format("%s: the first GATE for LLID %d left %lld cycles after its REGISTER_ACK, beyond the %lld cycles of "
+                  "a poll at activation",
+                  label.c_str(), frame.llid, (long long)delay, (long long)activation_poll));
+  };
   Cycle enabled = env.now();
   env.model.set_gate_timeout(static_cast<int>(registration));
   for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(true);
@@ -261,9 +278,16 @@ void long_frame_phase(OfdmaEnv& env, uint32_t cycle_period) {
                 status_bits(env.read(MO_REG_STATUS)).c_str()));
     return;
   }
-  status().figure(format("%s, frames of %d TQ (%lld cycles): %zu ONUs registered %lld cycles after the enable",
+  env.run(activation_poll);
+  if (env.stopped()) return;
+  env.upstream_hook = nullptr;
+  env.downstream_hook = nullptr;
+  require(acked.empty(), format("%s: no GATE for an LLID within %lld cycles of its REGISTER_ACK", label.c_str(),
+                                (long long)activation_poll));
+  status().figure(format("%s, frames of %d TQ (%lld cycles): %zu ONUs registered %lld cycles after the enable, first "
+                         "GATE at most %lld cycles after a REGISTER_ACK",
                          label.c_str(), config.frame_tq(), (long long)frame_cycles, env.onus.size(),
-                         (long long)(env.now() - enabled)));
+                         (long long)(env.now() - enabled), (long long)slowest_poll));
   env.enable(false);
   for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
   env.model.set_gate_timeout(3000);

@@ -297,12 +297,14 @@ void long_request(Env& env) {
   };
   Cycle report_end = -1;
   env.upstream_hook = [&](const UpstreamFrame& frame) {
-    if (frame.type.opcode == OPCODE_REPORT && frame.llid == reporter.llid() && report_end < 0)
+    if (frame.type.opcode == OPCODE_REPORT && frame.llid == reporter.llid() && report_end < 0 &&
+        get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH) >= reported)
       report_end = frame.end_cycle;
   };
   Cycle watched_from = env.now();
   reporter.add_frames(0, frame_bytes, frames);
-  env.run_until([&] { return report_end >= 0; }, service, "the REPORT of the long request");
+  // A burst on its way up still carries the REPORT from before, so the fiber delay is added
+  env.run_until([&] { return report_end >= 0; }, service + reporter.rtt_cycles(), "the REPORT of the long request");
   if (env.stopped()) return;
   while (long_gate < 0 && env.now() < report_end + bound && !env.stopped()) env.step();
   if (env.stopped()) return;
@@ -317,7 +319,7 @@ void long_request(Env& env) {
                 other_gates(report_end)));
     return;
   }
-  status().figure(format("long GATE %lld cycles after its REPORT: %d bytes, %d TQ (expected %d bytes, %d TQ)",
+  status().figure(format("long GATE %lld cycles after the first REPORT of it: %d bytes, %d TQ (expected %d bytes, %d TQ)",
                          (long long)(long_gate - report_end), long_total, long_length, reported, long_tq));
   require(long_total == reported && long_length == long_tq,
           format("the long GATE grants %d bytes in %d TQ, expected %d bytes in %d TQ", long_total, long_length,
