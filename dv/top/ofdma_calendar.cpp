@@ -125,8 +125,8 @@ void OfdmaCalendar::stop(Cycle commanded) {
   stop_high_ = period_of(std::max(next + lead, env_.model.tail())) + 8;
 }
 
-// The placement walker takes the new bank at the first period it starts after the boundary, and it starts no period
-// more than one beyond the later of the tail and now + release lead
+// The placement walker takes the new bank at the first period it starts after the boundary, which begins at most two
+// periods after the later of the tail and now + release lead. One period more covers the boundary's rounding.
 void OfdmaCalendar::swap(const CalendarBank& bank, Cycle commanded) {
   int64_t at = olt(commanded);
   int64_t next = boundary(period_of(at) + 1);
