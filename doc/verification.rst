@@ -423,6 +423,18 @@ the requirements, and DR and R2 are the findings of the design review.
      - A jumbo frame makes a GATE late. The grant moves once and completes
        once.
      - corner case 3, DR-2
+   * - ``moved_gate_one_frame``
+     - One ONU at an RTT of 3,954 cycles, a processing margin of 600 TQ
+       and an idle PCS. For each REPORT two 9,600-byte frames are queued
+       back to back, the first ending at a swept offset from -30 to +90
+       cycles (step 3) around the latest egress of the REPORT's GATE, run
+       with a GATE lead of 64 TQ and again at the reset value (128 TQ).
+       Every REPORT-to-GATE latency is at most 300 cycles plus what was
+       left of the data frame on ``ds_out`` at the REPORT's last beat, so
+       a GATE moved as the frame ends must leave before the frame queued
+       behind it. At least one GATE must move at each lead. It prints the
+       largest latency, its bound and the moves.
+     - UC1, corner case 3
    * - ``report_all_bits_zero``
      - A REPORT with all eight bitmap bits set and zero lengths marks the
        LLID idle and it is polled later.
@@ -441,6 +453,24 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``ds_backpressure``
      - PCS ready low at random, inside frames and at phase 0.
      - mux
+   * - ``ds_stall_long``
+     - 20 ONUs within an RTT range of 800 TQ, assured LLIDs with a
+       3,000-byte window polled every 256 TQ and a light load, a
+       processing margin of 2,000 TQ, a GATE lead of 64 TQ and the release
+       lead 64 TQ above its minimum. The PCS holds ready low twelve times
+       for 20,000 to 40,000 cycles, with 3,000 to 10,000 ready cycles
+       between. No GATE leaves after its latest egress and no bursts
+       overlap. Within the drain bound after the last stall (the RTT
+       range, the lead, the 480 TQ move lead and one longest burst of
+       every LLID on the tail, then one poll interval and the GATE lead,
+       plus 300 cycles) every LLID gets a GATE, and REPORT-driven GATEs
+       then leave within 300 cycles. Moves and late drops are counted:
+       ``COUNT_GATE_MOVES`` is nonzero and at least
+       ``COUNT_LATE_GATE_DROPS``, ``IRQ_CAUSE.GATE_LATE`` is set, and the
+       ``STAT_BURSTS_BAD`` counts above the model add up to the late drops
+       plus any extra missing bursts. The model retires a grant whose GATE
+       never comes as dropped.
+     - mux, GATE builder
    * - ``two_reports_one_burst``
      - An ONU sends two REPORTs in one burst, and exactly one new grant
        follows.
@@ -863,6 +893,12 @@ the requirements, and DR and R2 are the findings of the design review.
        moved member's completion to carry the grant's own tag. The move and
        the missing frame are counted.
      - corner case 3, R2-4
+   * - ``ofdma_moved_gate_one_frame``
+     - As ``moved_gate_one_frame`` on the OFDMA build, with the RTT range
+       at 800 TQ so that a member GATE has about the GATE lead before its
+       latest egress. The latency bound and the required move are the
+       same.
+     - UC1, UC5, corner case 3
    * - ``ofdma_deregistration_outstanding``
      - Six loaded ONUs. Software deregisters one LLID whose member GATE is
        out and whose ONU sends in it before hearing the deregistering
@@ -1121,6 +1157,11 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
        ``+verilator+rand+reset+2``) with assertions on.
    * - ``ds_backpressure``
      - ``ofdma_ds_backpressure``.
+   * - ``moved_gate_one_frame``
+     - ``ofdma_moved_gate_one_frame``.
+   * - ``ds_stall_long``
+     - Not run, no OFDMA twin is written. The mux is the same RTL in both
+       builds, but long PCS stalls are not run on the OFDMA GATE builder.
    * - ``two_reports_one_burst``
      - ``ofdma_two_reports_one_burst``.
    * - ``fast_grant_256``

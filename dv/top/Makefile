@@ -52,7 +52,9 @@ TESTS := \
   deregistration_fixed_rogue:139 \
   watchdog_under_load:140 \
   calendar_gap_at_minimum:141 \
-  discovery_after_swap:142
+  discovery_after_swap:142 \
+  ds_stall_long:143 \
+  moved_gate_one_frame:144
 
 OFDMA_TESTS := \
   ofdma_three_onu:201 \
@@ -82,7 +84,8 @@ OFDMA_TESTS := \
   ofdma_mpcpdu_flood_ds_stall:233 \
   ofdma_two_reports_one_burst:234 \
   ofdma_malformed_mpcpdus:235 \
-  ofdma_reservation_group_deregistered:223
+  ofdma_reservation_group_deregistered:223 \
+  ofdma_moved_gate_one_frame:236
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

@@ -159,15 +159,22 @@ void Env::check_counters() {
   const ModelCounts& counts = model.counts();
   std::string mismatches;
   int wrong = 0;
+  auto free_global = [&](int counter) {
+    return std::find(free_globals_.begin(), free_globals_.end(), counter) != free_globals_.end();
+  };
+  auto free_llid = [&](int counter) {
+    return std::find(free_llid_counters_.begin(), free_llid_counters_.end(), counter) != free_llid_counters_.end();
+  };
   for (uint32_t index = 0; index < MO_NUM_GLOBAL_COUNTERS && !stopped(); index++) {
     uint32_t value = read(MO_REG_COUNT(index));
     uint32_t expected = static_cast<uint32_t>(counts.global[index]);
-    if (value != expected) {
+    if (value != expected && !free_global(static_cast<int>(index))) {
       if (wrong++ < 4) mismatches += format(" %s=%u (model %u)", global_names[index], value, expected);
     }
   }
   for (int llid = 0; llid < config.configured_llids && !stopped(); llid++) {
     for (uint32_t counter = 0; counter < 8; counter++) {
+      if (free_llid(static_cast<int>(counter))) continue;
       uint32_t value = counter_read(static_cast<uint32_t>(llid), counter);
       uint32_t expected = static_cast<uint32_t>(counts.llid[llid][counter]);
       uint32_t optional = static_cast<uint32_t>(counts.llid_optional[llid][counter]);

@@ -30,6 +30,10 @@ class Env : public EnvBase {
   // events up to base, whose order against the clear is not known
   void settle_cause(uint32_t bit, uint64_t base, bool either);
   void finish();
+  // Counters the design may count where the model cannot tell, such as late drops in a test that provokes them. A
+  // test that frees a counter checks it by other means.
+  void free_global_counter(int counter) { free_globals_.push_back(counter); }
+  void free_llid_counter(int counter) { free_llid_counters_.push_back(counter); }
 
   OltConfig config;
   OnuPopulation onus;
@@ -42,6 +46,8 @@ class Env : public EnvBase {
   void on_anchor(int64_t offset) override { model.set_time_offset(offset); }
 
  private:
+  std::vector<int> free_globals_;
+  std::vector<int> free_llid_counters_;
   uint64_t cause_base_[MO_NUM_IRQ_CAUSES] = {};
   bool cause_either_[MO_NUM_IRQ_CAUSES] = {};
 };

@@ -63,6 +63,8 @@ class EnvBase {
   // number of separate runs they form
   Cycle downstream_held(Cycle from, Cycle to, int* runs) const;
   int data_frames() const { return data_frames_; }
+  // The last data frames the PCS took, as the cycles of their first and last beats
+  const std::deque<std::pair<Cycle, Cycle>>& data_spans() const { return data_spans_; }
 
   Rng rng;
   std::unique_ptr<Vmo_top> top;

@@ -29,6 +29,8 @@ class PcsDownstreamSink {
     after_frame_max_ = after_frame_max;
   }
   void on_frame(std::function<void(const DownstreamFrame&)> callback) { callback_ = std::move(callback); }
+  // Ready low from the next cycle on, for this many cycles
+  void hold(int cycles) { gap_left_ = cycles; }
 
   void drive(Vmo_top* top);
   void sample(Vmo_top* top, Cycle now);

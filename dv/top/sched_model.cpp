@@ -332,6 +332,10 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     llid.expected.reset();
     llid.alternative.reset();
   }
+  if (drops_allowed_ && llid.state == Llid::State::ACTIVE && llid.expected && !fits_expected(*llid.expected, message)) {
+    retire_dropped(index, now);
+    if (llid.expected && !fits_expected(*llid.expected, message)) retire_dropped(index, now);
+  }
   if (llid.state == Llid::State::REGISTERING) {
     kind = Kind::REG_ACK;
     if (llid.ack_grant_seen)
@@ -511,6 +515,34 @@ void SchedulerModel::judge_move(int index, Cycle sized_from, Cycle sized_until, 
                 index, (long long)gate_cycle, (long long)(moved - arrival)));
   counts_.global[MO_COUNT_GATE_MOVES]++;
   moves_++;
+}
+
+// With buckets that never limit a grant, a GATE for the expected grant carries exactly its window part
+bool SchedulerModel::fits_expected(const Expected& expected, const DownstreamMpcp& message) const {
+  int64_t total = 0;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
+  if (total != expected.total || message.force_report != expected.force_report) return false;
+  GrantSplit split = split_grant(expected.report, total);
+  bool same = message.bitmap == split.bitmap;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == split.lengths[queue];
+  return same;
+}
+
+// The grant's GATE was dropped late, and its completion served the pending request. The design counted the grant's
+// bytes when it sized it, so they stay counted.
+void SchedulerModel::retire_dropped(int index, Cycle now) {
+  Llid& llid = llids_[index];
+  tokens_.cancel(llid.expected->pool_handle);
+  llid.expected.reset();
+  llid.alternative.reset();
+  llid.in_service = false;
+  llid.completed = now;
+  dropped_grants_seen_++;
+  if (llid.has_pending && !stopped_) {
+    llid.has_pending = false;
+    report_counts_.served++;
+    issue(index, llid.pending, now, false, 0, now);
+  }
 }
 
 void SchedulerModel::add_slot(const Slot& input) {
@@ -1089,6 +1121,8 @@ void SchedulerModel::tick(Cycle now) {
       llid.expected.reset();
       llid.alternative.reset();
       stop_discards_++;
+    } else if (overdue && drops_allowed_) {
+      retire_dropped(index, now);
     } else if (overdue) {
       fail(format("no GATE for LLID %d within %d cycles of its grant (sized at cycle %lld)", index, gate_timeout_,
                   (long long)llid.expected->issued));

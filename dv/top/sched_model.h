@@ -68,6 +68,10 @@ class SchedulerModel {
   void set_completion_latency(bool enable) { completion_latency_ = enable; }
   void set_service_check(bool enable) { service_check_ = enable; }
   void set_expected_moves(int moves) { expected_moves_ = moves; }
+  // Late GATEs may be dropped after their move, so a grant whose GATE never comes, or is overtaken by a poll or by a
+  // GATE of another size, was dropped and has completed. Only for service levels whose buckets never limit a grant.
+  void allow_drops(bool allow) { drops_allowed_ = allow; }
+  int dropped_grants() const { return dropped_grants_seen_; }
   // REPORTs that reach the DBA while the scheduler is stopped are discarded, and a restart makes every LLID due. A
   // grant sized in the last cycles before the stop may have been discarded with its request, and if its GATE never
   // comes the LLID is taken as idle.
@@ -279,6 +283,8 @@ class SchedulerModel {
   bool ranging(int llid, const UpstreamFrame& frame, Cycle now);
   void complete(int llid, Cycle now, Result result);
   void judge_move(int llid, Cycle sized_from, Cycle sized_until, int64_t arrival, Cycle gate_cycle);
+  bool fits_expected(const Expected& expected, const DownstreamMpcp& message) const;
+  void retire_dropped(int llid, Cycle now);
   void expire(int llid, Cycle now, int64_t before);
   void add_slot(const Slot& slot);
   void add_outstanding(Llid& llid, const Outstanding& entry);
@@ -314,6 +320,8 @@ class SchedulerModel {
   bool service_check_ = true;
   int expected_moves_ = 0;
   int moves_ = 0;
+  bool drops_allowed_ = false;
+  int dropped_grants_seen_ = 0;
   std::vector<Cycle> latencies_;
   std::vector<Cycle> completion_latencies_;
   bool completion_latency_ = false;

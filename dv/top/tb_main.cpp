@@ -33,6 +33,7 @@ int main(int argc, char** argv) {
     if (candidate.name == name) test = &candidate;
   const tb::OfdmaTestCase* ofdma_test = test ? nullptr : tb::find_ofdma_test(name);
   if (!test && !ofdma_test) ofdma_test = tb::find_ofdma_twin_test(name);
+  if (!test && !ofdma_test) ofdma_test = tb::find_ofdma_release_test(name);
   if (!test && !ofdma_test) {
     printf("FAIL %s: no such test\n", name.c_str());
     return 1;

@@ -6,15 +6,11 @@
 #include <numeric>
 
 #include "crc32.h"
+#include "test_steps.h"
 #include "tests_tokens.h"
 
 namespace tb {
 
-namespace {
-
-constexpr Cycle MICROSECOND = 312;  // 312.5 cycles
-
-// Every LLID a test can register gets an enabled entry, on service levels 0 and 1 in turn
 void default_tables(OltConfig& config, int llids) {
   config.configured_llids = llids;
   config.sla[0] = SlaEntry();
@@ -31,7 +27,7 @@ void default_tables(OltConfig& config, int llids) {
   }
 }
 
-void add_onus(Env& env, int count, double load, double max_km = 20.0) {
+void add_onus(Env& env, int count, double load, double max_km) {
   for (int index = 0; index < count; index++) {
     OnuSettings settings;
     settings.distance_km = env.rng.uniform() * max_km;
@@ -41,8 +37,7 @@ void add_onus(Env& env, int count, double load, double max_km = 20.0) {
   }
 }
 
-// Reset, software bring-up and registration of every ONU, then discovery off
-bool start(Env& env, Cycle registration_timeout = 1500000) {
+bool start(Env& env, Cycle registration_timeout) {
   env.reset(16);
   if (!env.bring_up(true)) return false;
   if (!env.register_onus(registration_timeout)) return false;
@@ -82,6 +77,10 @@ void traffic_figures(Env& env) {
                          (unsigned long long)env.model.counts().global[MO_COUNT_COLLISIONS],
                          env.us_source.strobes_seen(), env.irq.rises()));
 }
+
+namespace {
+
+constexpr Cycle MICROSECOND = 312;  // 312.5 cycles
 
 void require(bool condition, const std::string& message) {
   if (!condition) fail(message);
@@ -2678,6 +2677,7 @@ const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> all = [] {
     std::vector<TestCase> list = cases;
     list.insert(list.end(), calendar_test_cases().begin(), calendar_test_cases().end());
+    list.insert(list.end(), release_test_cases().begin(), release_test_cases().end());
     return list;
   }();
   return all;

@@ -16,5 +16,6 @@ struct TestCase {
 
 const std::vector<TestCase>& test_cases();
 const std::vector<TestCase>& calendar_test_cases();
+const std::vector<TestCase>& release_test_cases();
 
 }  // namespace tb

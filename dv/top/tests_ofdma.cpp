@@ -5,18 +5,10 @@
 #include <numeric>
 
 #include "ofdma_calendar.h"
+#include "ofdma_test_steps.h"
 
 namespace tb {
 
-namespace {
-
-constexpr Cycle MICROSECOND = 312;  // 312.5 cycles
-
-void require(bool condition, const std::string& message) {
-  if (!condition) fail(message);
-}
-
-// Enabled entries on two assured service levels whose buckets never limit a grant
 void ofdma_tables(OfdmaConfig& config, int llids) {
   config.configured_llids = llids;
   config.sla[0] = SlaEntry();
@@ -32,15 +24,7 @@ void ofdma_tables(OfdmaConfig& config, int llids) {
   }
 }
 
-// The reference method's settings: 35 us processing margin, 10 us equalization, 20 km of RTT range
-void reference_settings(OfdmaConfig& config) {
-  config.proc_margin_tq = 2188;
-  config.eq_margin_tq = 625;
-  config.gate_lead_tq = 64;
-  config.disc_rtt_range_tq = 12500;
-}
-
-OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_depth = 4) {
+OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_depth) {
   OfdmaOnuSettings settings;
   settings.rtt_cycles = rtt_cycles;
   settings.load_bytes_per_cycle = load;
@@ -50,53 +34,13 @@ OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_dept
   return env.onus.add(settings);
 }
 
-bool start(OfdmaEnv& env, Cycle registration_timeout = 3000000) {
+bool start(OfdmaEnv& env, Cycle registration_timeout) {
   env.reset(16);
   if (!env.bring_up(true)) return false;
   if (!env.register_onus(registration_timeout)) return false;
   env.enable(false);
   for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
   return !env.stopped();
-}
-
-// The allocator keeps a frame open only while the tail is ahead of now + frame lead, so ONUs whose REPORTs come a
-// few blocks apart share frames only on a busy upstream. Backlogged ONUs on service level 2 keep it busy, and they
-// register after the ONUs a test watches, so those get the lowest LLIDs. Their grants are trimmed to 64 blocks and
-// fill every frame they open, so the watched ONUs meet mostly behind discovery windows, which the tests keep running
-// with no ONU answering them.
-constexpr int BACKGROUND_ONUS = 29;
-
-void add_background(OfdmaEnv& env, int watched) {
-  env.config.sla[2] = SlaEntry();
-  env.config.sla[2].max_window = 16000;
-  ofdma_tables(env.config, watched + BACKGROUND_ONUS);
-  for (int index = watched; index < watched + BACKGROUND_ONUS; index++) {
-    env.config.llid[index].sla_index = 2;
-    env.config.llid[index].poll_interval = 16;
-    add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.0, 3);
-  }
-}
-
-bool register_watched_first(OfdmaEnv& env, int watched) {
-  for (int index = 0; index < watched; index++) env.onus[index].set_discovery(true);
-  env.run_until([&] { return env.model.active_llids() == watched; }, 3000000, "the watched ONUs to register");
-  for (int index = 0; index < watched; index++)
-    if (env.onus[index].llid() >= watched) fail(format("watched ONU %d registered as LLID %d", index, env.onus[index].llid()));
-  if (!env.register_onus(4000000)) return false;
-  env.enable(false);
-  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
-  for (size_t index = watched; index < env.onus.size(); index++) env.onus[index].set_load(1.0, env.now());
-  return !env.stopped();
-}
-
-bool start_watched_first(OfdmaEnv& env, int watched) {
-  env.reset(16);
-  if (!env.bring_up(true)) return false;
-  return register_watched_first(env, watched);
-}
-
-void start_load(OfdmaEnv& env, double load) {
-  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(load, env.now());
 }
 
 void latency_figures(OfdmaEnv& env) {
@@ -148,6 +92,62 @@ void onu_figures(OfdmaEnv& env) {
                          "brx_reset_o strobes checked %d",
                          env.us_sink.payload_checked(), env.data_frames(), env.control_frames(),
                          env.us_source.strobes_seen()));
+}
+
+namespace {
+
+constexpr Cycle MICROSECOND = 312;  // 312.5 cycles
+
+void require(bool condition, const std::string& message) {
+  if (!condition) fail(message);
+}
+
+// The reference method's settings: 35 us processing margin, 10 us equalization, 20 km of RTT range
+void reference_settings(OfdmaConfig& config) {
+  config.proc_margin_tq = 2188;
+  config.eq_margin_tq = 625;
+  config.gate_lead_tq = 64;
+  config.disc_rtt_range_tq = 12500;
+}
+
+// The allocator keeps a frame open only while the tail is ahead of now + frame lead, so ONUs whose REPORTs come a
+// few blocks apart share frames only on a busy upstream. Backlogged ONUs on service level 2 keep it busy, and they
+// register after the ONUs a test watches, so those get the lowest LLIDs. Their grants are trimmed to 64 blocks and
+// fill every frame they open, so the watched ONUs meet mostly behind discovery windows, which the tests keep running
+// with no ONU answering them.
+constexpr int BACKGROUND_ONUS = 29;
+
+void add_background(OfdmaEnv& env, int watched) {
+  env.config.sla[2] = SlaEntry();
+  env.config.sla[2].max_window = 16000;
+  ofdma_tables(env.config, watched + BACKGROUND_ONUS);
+  for (int index = watched; index < watched + BACKGROUND_ONUS; index++) {
+    env.config.llid[index].sla_index = 2;
+    env.config.llid[index].poll_interval = 16;
+    add_onu(env, env.rng.range(0, 12500 * CYCLES_PER_TQ), 0.0, 3);
+  }
+}
+
+bool register_watched_first(OfdmaEnv& env, int watched) {
+  for (int index = 0; index < watched; index++) env.onus[index].set_discovery(true);
+  env.run_until([&] { return env.model.active_llids() == watched; }, 3000000, "the watched ONUs to register");
+  for (int index = 0; index < watched; index++)
+    if (env.onus[index].llid() >= watched) fail(format("watched ONU %d registered as LLID %d", index, env.onus[index].llid()));
+  if (!env.register_onus(4000000)) return false;
+  env.enable(false);
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
+  for (size_t index = watched; index < env.onus.size(); index++) env.onus[index].set_load(1.0, env.now());
+  return !env.stopped();
+}
+
+bool start_watched_first(OfdmaEnv& env, int watched) {
+  env.reset(16);
+  if (!env.bring_up(true)) return false;
+  return register_watched_first(env, watched);
+}
+
+void start_load(OfdmaEnv& env, double load) {
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(load, env.now());
 }
 
 void wait_figures(OfdmaEnv& env) {

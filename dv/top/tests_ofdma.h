@@ -17,6 +17,7 @@ struct OfdmaTestCase {
 const OfdmaTestCase* find_ofdma_test(const std::string& name);
 // The OFDMA counterparts of TDMA tests, kept in a file of their own
 const OfdmaTestCase* find_ofdma_twin_test(const std::string& name);
+const OfdmaTestCase* find_ofdma_release_test(const std::string& name);
 void run_ofdma_test(const OfdmaTestCase& test, VerilatedContext* context, uint64_t seed);
 
 }  // namespace tb
