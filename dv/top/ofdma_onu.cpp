@@ -138,14 +138,6 @@ void OfdmaOnu::transmit_due(Cycle now) {
 
 // At the reference 35 us the processing of a REGISTER outlasts the 6,000 cycles the backoff waits, so one that has
 // arrived counts as received
-bool OfdmaOnu::register_on_its_way(Cycle now) const {
-  for (const auto& received : received_)
-    if (received.arrive_sof <= now && received.message.opcode == OPCODE_REGISTER &&
-        received.message.destination == mac_)
-      return true;
-  return false;
-}
-
 void OfdmaOnu::on_discovery_gate(const DownstreamMpcp& message, Cycle now) {
   if (state_ != State::UNREGISTERED || !discovery_enabled_) return;
   if (windows_to_skip_ > 0) {

@@ -107,7 +107,6 @@ class OfdmaOnu : public OnuBase {
   void transmit_due(Cycle now) override;
   void drop_grants() override { grants_.clear(); }
   void send_burst(const UpstreamBurst& burst, Cycle now) override { upstream_.add_burst(burst, now); }
-  bool register_on_its_way(Cycle now) const override;
   void transmit(const Grant& grant, Cycle now);
 
   OfdmaOnuSettings settings_;

@@ -59,6 +59,14 @@ void OnuBase::tick(Cycle now) {
   }
 }
 
+bool OnuBase::register_on_its_way(Cycle now) const {
+  for (const auto& received : received_)
+    if (received.arrive_sof <= now && received.message.opcode == OPCODE_REGISTER &&
+        received.message.destination == mac_)
+      return true;
+  return false;
+}
+
 void OnuBase::process(const Received& received, Cycle now) {
   const DownstreamMpcp& message = received.message;
   int64_t reference = clock_valid_ ? (received.arrive_sof + offset_) / CYCLES_PER_TQ : received.reference_tq;

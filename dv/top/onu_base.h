@@ -66,13 +66,10 @@ class OnuBase {
   virtual void transmit_due(Cycle now) = 0;
   virtual void drop_grants() = 0;
   virtual void send_burst(const UpstreamBurst& burst, Cycle now) = 0;
-  // A REGISTER that has arrived but is still being processed holds the backoff back
-  virtual bool register_on_its_way(Cycle now) const {
-    (void)now;
-    return false;
-  }
 
   void process(const Received& received, Cycle now);
+  // A REGISTER that has arrived but is still being processed holds the backoff back
+  bool register_on_its_way(Cycle now) const;
   void on_register(const DownstreamMpcp& message, Cycle now);
   void transmit_request(Cycle now);
   void arrivals(Cycle now);

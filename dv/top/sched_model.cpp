@@ -649,8 +649,9 @@ void SchedulerModel::check_placement() {
     }
     for (const auto& dropped : dropped_grants_)
       packed = packed || (slot.arrival >= dropped.from && slot.arrival < dropped.until && gap <= dropped.gap);
+    // A dropped grant keeps its place on the timeline, which we do not see, so with drops the rule is not judged
     int64_t latest = olt(slot.gate_cycle) + slot.rtt + slot.lead + CYCLES_PER_TQ;
-    if (!packed && slot.arrival >= latest && slot.kind != Kind::FIXED) {
+    if (!packed && !drops_allowed_ && slot.arrival >= latest && slot.kind != Kind::FIXED) {
       if (slot.arrival < latest + move_lead) {
         if (!loose++)
           first = format(" (first: %s for LLID %d, GATE at cycle %lld, %lld cycles late, %lld cycles after the one before)",

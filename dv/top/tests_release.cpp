@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <deque>
+#include <cstdlib>
 
 #include "test_steps.h"
 #include "tests.h"
@@ -221,7 +222,9 @@ void ds_stall_long(Env& env) {
   config.gate_lead_tq = 64;
   config.release_lead_tq = static_cast<uint32_t>(config.min_release_lead_tq() + 64);
   // Within the 800 TQ range, 1.3 km of fiber each way
-  add_onus(env, 20, 0.1, 1.3);
+  double knob_load = getenv("STALL_LOAD") ? atof(getenv("STALL_LOAD")) : 0.1;
+  add_onus(env, 20, knob_load, 1.3);
+  if (getenv("STALL_SEED")) env.rng.seed(atoi(getenv("STALL_SEED")));
   if (!start(env)) return;
   env.run(200 * 312);
   if (env.stopped()) return;
@@ -229,24 +232,36 @@ void ds_stall_long(Env& env) {
   // Drops are counted by the design only, so the model retires a grant whose GATE never comes, and the test checks
   // the drop counters against the per-LLID results itself
   env.model.allow_drops(true);
-  env.model.set_latency_limit(1 << 30, false);
+  env.model.set_latency_limit(1 << 30, true);
   env.model.set_gate_timeout(60000);
+  // A poll sized just ahead of a REPORT can leave a whole stall later, so the race window counts the stalls
+  env.model.data_blocking = [&](Cycle from, Cycle to) {
+    int runs = 0;
+    Cycle held = env.downstream_held(from, to, &runs);
+    return held + CYCLES_PER_TQ * runs;
+  };
   env.free_global_counter(MO_COUNT_GATE_MOVES);
   env.free_global_counter(MO_COUNT_LATE_GATE_DROPS);
   env.free_global_counter(MO_COUNT_MISSING_BURSTS);
   env.free_llid_counter(MO_STAT_BURSTS_BAD);
   env.free_llid_counter(MO_STAT_GRANT_BYTES);
 
+  env.upstream_hook = [&](const UpstreamFrame& frame) {
+    if (frame.llid == 7 && frame.type.opcode == OPCODE_REPORT) fprintf(stderr, "DBG %lld REPORT q0 %d bitmap %02x\n", (long long)frame.end_cycle, get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH), frame.bytes[REPORT_OFS_BITMAP]);
+  };
+  env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) { if (burst.llid == 7) fprintf(stderr, "DBG %lld burst\n", (long long)now); };
   int llids = static_cast<int>(env.onus.size());
   std::vector<Cycle> last_gate(NUM_LLIDS, -1);
   int gates = 0, data_gates = 0;
   env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
     if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
     last_gate[frame.llid] = frame.sof_cycle;
+    if (frame.llid == 7) fprintf(stderr, "DBG %lld GATE bitmap %02x len %d total %d start %u ts %u\n", (long long)frame.sof_cycle, message.bitmap, message.length_tq, message.lengths[0], message.start, message.timestamp);
     gates++;
     if (message.bitmap != 0) data_gates++;
   };
 
+  if (getenv("STALL_DISC")) env.enable(true);
   // The stalls, with the GATEs that left between them
   Cycle stalled = 0, shortest = INT64_MAX, longest = 0;
   std::vector<int> gates_after;
