@@ -459,17 +459,21 @@ the requirements, and DR and R2 are the findings of the design review.
        processing margin of 2,000 TQ, a GATE lead of 64 TQ and the release
        lead 64 TQ above its minimum. The PCS holds ready low twelve times
        for 20,000 to 40,000 cycles, with 3,000 to 10,000 ready cycles
-       between. No GATE leaves after its latest egress and no bursts
+       between, and each stall starts inside the first control frame after
+       the ready time. No GATE leaves after its latest egress and no bursts
        overlap. Within the drain bound after the last stall (the RTT
-       range, the lead, the 480 TQ move lead and one longest burst of
+       range, the lead, the 480 TQ move lead and two longest bursts of
        every LLID on the tail, then one poll interval and the GATE lead,
-       plus 300 cycles) every LLID gets a GATE, and REPORT-driven GATEs
-       then leave within 300 cycles. Moves and late drops are counted:
-       ``COUNT_GATE_MOVES`` is nonzero and at least
+       plus 300 cycles, 55,460 cycles here) every LLID gets a GATE, and
+       REPORT-driven GATEs then leave within 300 cycles. Moves and late
+       drops are counted: ``COUNT_GATE_MOVES`` is nonzero and at least
        ``COUNT_LATE_GATE_DROPS``, ``IRQ_CAUSE.GATE_LATE`` is set, and the
        ``STAT_BURSTS_BAD`` counts above the model add up to the late drops
-       plus any extra missing bursts. The model retires a grant whose GATE
-       never comes as dropped.
+       plus the missing bursts the model did not expect. The model retires
+       a grant whose GATE never comes as dropped and does not judge how
+       late a burst is placed, because a dropped grant keeps its place on
+       the timeline. A GATE held inside its frame past its start time is
+       ignored by its ONU, and its burst may go missing.
      - mux, GATE builder
    * - ``two_reports_one_burst``
      - An ONU sends two REPORTs in one burst, and exactly one new grant

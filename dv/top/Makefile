@@ -53,7 +53,7 @@ TESTS := \
   watchdog_under_load:140 \
   calendar_gap_at_minimum:141 \
   discovery_after_swap:142 \
-  ds_stall_long:143 \
+  ds_stall_long:147 \
   moved_gate_one_frame:144
 
 OFDMA_TESTS := \

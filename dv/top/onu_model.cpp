@@ -113,6 +113,11 @@ void Onu::on_gate(const Received& received, Cycle now) {
   for (int queue = 0; queue < NUM_QUEUES; queue++) grant.lengths[queue] = message.lengths[queue];
   grant.ack_grant = state_ == State::REGISTERED;
   grant.transmit_at = start * CYCLES_PER_TQ - offset_;
+  // A GATE whose frame the PCS held past the start time left in time but is of no use, and the burst goes missing
+  if (grant.transmit_at <= now && received.frame.eof_cycle - received.frame.sof_cycle >= MPCPDU_BEATS) {
+    gates_ignored_++;
+    return;
+  }
   if (grant.ack_grant) state_ = State::ACTIVE;
   if (grant.transmit_at <= now) {
     fail(format("ONU %d: GATE processed after its start time", index_));

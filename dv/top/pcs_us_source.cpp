@@ -137,6 +137,7 @@ void PcsUpstreamSource::drive(Vmo_top* top, Cycle now) {
 }
 
 void PcsUpstreamSource::sample(Vmo_top* top, Cycle now) {
+  sampled_ = now;
   if (top->brx_reset_o) {
     auto match = strobes_.find(now);
     if (match == strobes_.end() && strays_allowed_) {

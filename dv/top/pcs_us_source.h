@@ -38,8 +38,11 @@ class PcsUpstreamSource {
   explicit PcsUpstreamSource(Rng& rng) : rng_(rng) {}
 
   void add_burst(const UpstreamBurst& burst, Cycle now);
-  // Two entries due in one cycle, such as a reservation at a discovery window's open, share one pulse
+  // Two entries due in one cycle, such as a reservation at a discovery window's open, share one pulse. A strobe
+  // already past when it is expected was taken as a stray, when those are allowed, because a GATE that the PCS held
+  // inside its frame is decoded only after its burst's strobe.
   void expect_strobe(Cycle cycle) {
+    if (strays_allowed_ && cycle < sampled_) return;
     if (!strobes_.count(cycle)) strobes_.insert(cycle);
   }
   // Count strobes for bursts the testbench cannot predict instead of failing on them
@@ -73,6 +76,7 @@ class PcsUpstreamSource {
   size_t owner_frame_ = 0;
   int strobes_seen_ = 0;
   bool strays_allowed_ = false;
+  Cycle sampled_ = 0;
   int strays_ = 0;
 };
 

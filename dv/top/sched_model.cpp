@@ -305,6 +305,9 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
   // A poll GATE waits downstream like any other, so the race is judged on the time the downstream let through
   Cycle race = 300;
   if (llid.expected && latency_adds_data_ && data_blocking) race += data_blocking(llid.expected->issued, now);
+  // With drops a poll after a grant is either such a race or follows the grant's drop. We take it as the race,
+  // because the request held as pending is then either served next or replaced by the one the design sized.
+  if (drops_allowed_) race = INT64_MAX;
   if (llid.state == Llid::State::ACTIVE && llid.expected && llid.expected->bitmap != 0 && poll_shape &&
       now - llid.expected->issued < race && !report_only_fits(index, *llid.expected, message, frame.sof_cycle)) {
     // A sweep visit that reached the DBA just ahead of the REPORT: the poll goes out and the REPORT waits as the

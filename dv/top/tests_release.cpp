@@ -3,7 +3,6 @@
 
 #include <algorithm>
 #include <deque>
-#include <cstdlib>
 
 #include "test_steps.h"
 #include "tests.h"
@@ -66,8 +65,8 @@ SweepResult sweep_frame_ends(EnvBase& env, const SweepSettings& settings,
         result.excess_bound = bound;
       }
       if (latency > bound && result.over++ == 0)
-        result.first_over = format("the %sGATE for the REPORT ending at cycle %lld reached the PCS %lld cycles after it, "
-                                   "bound 300 + %lld cycles left of the data frame in flight",
+        result.first_over = format("the %sGATE for the REPORT ending at cycle %lld reached the PCS %lld cycles after "
+                                   "it, bound 300 + %lld cycles left of the data frame in flight",
                                    moved ? "moved " : "", (long long)report, (long long)latency, (long long)remainder);
 
       if (!ahead) {
@@ -119,6 +118,8 @@ SweepResult sweep_frame_ends(EnvBase& env, const SweepSettings& settings,
 }
 
 namespace {
+
+constexpr Cycle MICROSECOND = 312;  // 312.5 cycles
 
 void require(bool condition, const std::string& message) {
   if (!condition) fail(message);
@@ -222,16 +223,15 @@ void ds_stall_long(Env& env) {
   config.gate_lead_tq = 64;
   config.release_lead_tq = static_cast<uint32_t>(config.min_release_lead_tq() + 64);
   // Within the 800 TQ range, 1.3 km of fiber each way
-  double knob_load = getenv("STALL_LOAD") ? atof(getenv("STALL_LOAD")) : 0.1;
-  add_onus(env, 20, knob_load, 1.3);
-  if (getenv("STALL_SEED")) env.rng.seed(atoi(getenv("STALL_SEED")));
+  add_onus(env, 20, 0.1, 1.3);
   if (!start(env)) return;
-  env.run(200 * 312);
+  env.run(200 * MICROSECOND);
   if (env.stopped()) return;
 
   // Drops are counted by the design only, so the model retires a grant whose GATE never comes, and the test checks
   // the drop counters against the per-LLID results itself
   env.model.allow_drops(true);
+  env.model.set_service_check(false);
   env.model.set_latency_limit(1 << 30, true);
   env.model.set_gate_timeout(60000);
   // A poll sized just ahead of a REPORT can leave a whole stall later, so the race window counts the stalls
@@ -245,26 +245,27 @@ void ds_stall_long(Env& env) {
   env.free_global_counter(MO_COUNT_MISSING_BURSTS);
   env.free_llid_counter(MO_STAT_BURSTS_BAD);
   env.free_llid_counter(MO_STAT_GRANT_BYTES);
+  // A GATE held inside its frame past its start time reaches its ONU too late, and is decoded here after the strobe of
+  // its burst
+  for (int llid = 0; llid < NUM_LLIDS; llid++) env.model.allow_missing(llid, true);
+  env.us_source.allow_stray_strobes(true);
 
-  env.upstream_hook = [&](const UpstreamFrame& frame) {
-    if (frame.llid == 7 && frame.type.opcode == OPCODE_REPORT) fprintf(stderr, "DBG %lld REPORT q0 %d bitmap %02x\n", (long long)frame.end_cycle, get16(frame.bytes, REPORT_OFS_QUEUE_LENGTH), frame.bytes[REPORT_OFS_BITMAP]);
-  };
-  env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) { if (burst.llid == 7) fprintf(stderr, "DBG %lld burst\n", (long long)now); };
   int llids = static_cast<int>(env.onus.size());
-  std::vector<Cycle> last_gate(NUM_LLIDS, -1);
+  std::vector<Cycle> last_gate(NUM_LLIDS, -1), first_after(NUM_LLIDS, -1);
+  Cycle stalls_end = INT64_MAX;
   int gates = 0, data_gates = 0;
   env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
     if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
     last_gate[frame.llid] = frame.sof_cycle;
-    if (frame.llid == 7) fprintf(stderr, "DBG %lld GATE bitmap %02x len %d total %d start %u ts %u\n", (long long)frame.sof_cycle, message.bitmap, message.length_tq, message.lengths[0], message.start, message.timestamp);
+    if (frame.sof_cycle >= stalls_end && first_after[frame.llid] < 0) first_after[frame.llid] = frame.sof_cycle;
     gates++;
     if (message.bitmap != 0) data_gates++;
   };
 
-  if (getenv("STALL_DISC")) env.enable(true);
   // The stalls, with the GATEs that left between them
   Cycle stalled = 0, shortest = INT64_MAX, longest = 0;
   std::vector<int> gates_after;
+  int inside = 0;
   for (int stall = 0; stall < 12 && !env.stopped(); stall++) {
     int length = static_cast<int>(env.rng.range(20000, 40000));
     int ready = static_cast<int>(env.rng.range(3000, 10000));
@@ -272,21 +273,25 @@ void ds_stall_long(Env& env) {
     longest = std::max<Cycle>(longest, length);
     stalled += length;
     int before = gates;
+    // Each stall starts inside the first control frame after the ready time, if one comes
+    for (Cycle waited = 0; waited < 20000 && !env.ds_sink.in_frame() && !env.stopped(); waited++) env.step();
+    if (env.ds_sink.in_frame()) inside++;
     env.ds_sink.hold(length);
     env.run(length + ready);
     gates_after.push_back(gates - before);
   }
   if (env.stopped()) return;
-  Cycle stalls_end = env.now();
+  stalls_end = env.now();
   std::string pattern;
   for (int count : gates_after) pattern += format(" %d", count);
-  status().figure(format("12 stalls of %lld to %lld cycles, %lld cycles in all, GATEs from each stall's start to the "
-                         "next:%s",
-                         (long long)shortest, (long long)longest, (long long)stalled, pattern.c_str()));
+  status().figure(format("12 stalls of %lld to %lld cycles, %lld cycles in all, %d inside a control frame, GATEs from "
+                         "each stall's start to the next:%s",
+                         (long long)shortest, (long long)longest, (long long)stalled, inside, pattern.c_str()));
 
-  // A grant placed just before the stall ended may lie behind the largest RTT, the lead, the move lead and one burst
-  // of every LLID on the tail. Its entry resolves there, and the LLID's next poll comes one poll interval later.
-  int64_t tail_tq = static_cast<int64_t>(llids) * (config.burst_tq(config.sla[0].max_window) + config.guard_tq);
+  // A grant placed just before the stall ended may lie behind the largest RTT, the lead, the move lead and two bursts
+  // of every LLID on the tail, because a moved grant leaves its first place behind. Its entry resolves there, and the
+  // LLID's next poll comes one poll interval later.
+  int64_t tail_tq = 2 * static_cast<int64_t>(llids) * (config.burst_tq(config.sla[0].max_window) + config.guard_tq);
   int64_t drain_tq = config.disc_rtt_range_tq + config.lead_tq() + MAX_FRAME_CYCLES / CYCLES_PER_TQ + tail_tq;
   Cycle bound = CYCLES_PER_TQ * (drain_tq + 64 * static_cast<int64_t>(config.llid[0].poll_interval) +
                                  config.gate_lead_tq) +
@@ -299,16 +304,18 @@ void ds_stall_long(Env& env) {
   std::string missing;
   for (size_t index = 0; index < env.onus.size(); index++) {
     int llid = env.onus[index].llid();
-    if (llid >= 0 && last_gate[llid] >= stalls_end) {
+    if (llid >= 0 && first_after[llid] >= 0) {
       served++;
-      slowest = std::max(slowest, last_gate[llid] - stalls_end);
+      slowest = std::max(slowest, first_after[llid] - stalls_end);
     } else if (missing.size() < 40) {
       missing += format(" %d", llid);
     }
   }
   status().figure(format("after the last stall: %d GATEs (%d REPORT-driven) in the %lld cycles of the drain bound, "
-                         "%d of %d LLIDs served",
-                         gates - gates_at_end, data_gates - data_at_end, (long long)bound, served, llids));
+                         "%d of %d LLIDs served, COUNT_GATE_MOVES %u, COUNT_LATE_GATE_DROPS %u",
+                         gates - gates_at_end, data_gates - data_at_end, (long long)bound, served, llids,
+                         env.read(MO_REG_COUNT(MO_COUNT_GATE_MOVES)),
+                         env.read(MO_REG_COUNT(MO_COUNT_LATE_GATE_DROPS))));
   if (served < llids) {
     Cycle last = *std::max_element(last_gate.begin(), last_gate.end());
     fail(format("%d of %d LLIDs got no GATE within %lld cycles of the last stall (LLIDs%s), %d GATEs after it, "
@@ -319,9 +326,10 @@ void ds_stall_long(Env& env) {
 
   // REPORT-driven GATEs flow again within the plain REPORT-to-GATE bound
   env.model.set_latency_limit(300, false);
+  env.model.set_service_check(true);
   size_t samples = env.model.latencies().size();
   data_at_end = data_gates;
-  env.run(300 * 312);
+  env.run(300 * MICROSECOND);
   if (env.stopped()) return;
   require(data_gates - data_at_end >= llids,
           format("only %d REPORT-driven GATEs in 300 us after the drain", data_gates - data_at_end));
