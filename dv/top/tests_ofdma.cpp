@@ -44,6 +44,15 @@ OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_dept
   return env.onus.add(settings);
 }
 
+bool start(OfdmaEnv& env, Cycle registration_timeout) {
+  env.reset(16);
+  if (!env.bring_up(true)) return false;
+  if (!env.register_onus(registration_timeout)) return false;
+  env.enable(false);
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
+  return !env.stopped();
+}
+
 bool register_watched_first(OfdmaEnv& env, int watched) {
   for (int index = 0; index < watched; index++) env.onus[index].set_discovery(true);
   env.run_until([&] { return env.model.active_llids() == watched; }, 3000000, "the watched ONUs to register");
@@ -85,6 +94,26 @@ void frame_figures(OfdmaEnv& env) {
   status().figure(format("grants %d from REPORTs and %d from pending, polls %d, trims %d refunding %lld bytes",
                          figures.grants_from_reports, figures.grants_from_pending, figures.polls, figures.trims,
                          (long long)figures.refunded));
+}
+
+void onu_figures(OfdmaEnv& env) {
+  int frames = 0, reports = 0, attempts = 0, missed = 0;
+  Cycle slack = INT64_MAX;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    frames += env.onus[index].frames_sent();
+    reports += env.onus[index].reports_sent();
+    attempts += env.onus[index].attempts();
+    missed += env.onus[index].windows_missed();
+    slack = std::min(slack, env.onus[index].shortest_slack());
+  }
+  status().figure(format("ONUs %zu, frames sent %d, REPORTs %d, REGISTER_REQs %d, discovery windows %d, windows missed "
+                         "while processing %d, least slack after processing %lld cycles",
+                         env.onus.size(), frames, reports, attempts, env.model.discovery_windows(), missed,
+                         slack == INT64_MAX ? -1LL : (long long)slack));
+  status().figure(format("upstream payload frames checked %d, downstream data frames %d, control frames %d, "
+                         "brx_reset_o strobes checked %d",
+                         env.us_sink.payload_checked(), env.data_frames(), env.control_frames(),
+                         env.us_source.strobes_seen()));
 }
 
 void fixed_class(OfdmaConfig& config, int fixed) {
@@ -181,15 +210,6 @@ void reference_settings(OfdmaConfig& config) {
   config.disc_rtt_range_tq = 12500;
 }
 
-bool start(OfdmaEnv& env, Cycle registration_timeout = 3000000) {
-  env.reset(16);
-  if (!env.bring_up(true)) return false;
-  if (!env.register_onus(registration_timeout)) return false;
-  env.enable(false);
-  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
-  return !env.stopped();
-}
-
 // The allocator keeps a frame open only while the tail is ahead of now + frame lead, so ONUs whose REPORTs come a
 // few blocks apart share frames only on a busy upstream. Backlogged ONUs on service level 2 keep it busy, and they
 // register after the ONUs a test watches, so those get the lowest LLIDs. Their grants are trimmed to 64 blocks and
@@ -216,26 +236,6 @@ bool start_watched_first(OfdmaEnv& env, int watched) {
 
 void start_load(OfdmaEnv& env, double load) {
   for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_load(load, env.now());
-}
-
-void onu_figures(OfdmaEnv& env) {
-  int frames = 0, reports = 0, attempts = 0, missed = 0;
-  Cycle slack = INT64_MAX;
-  for (size_t index = 0; index < env.onus.size(); index++) {
-    frames += env.onus[index].frames_sent();
-    reports += env.onus[index].reports_sent();
-    attempts += env.onus[index].attempts();
-    missed += env.onus[index].windows_missed();
-    slack = std::min(slack, env.onus[index].shortest_slack());
-  }
-  status().figure(format("ONUs %zu, frames sent %d, REPORTs %d, REGISTER_REQs %d, discovery windows %d, windows missed "
-                         "while processing %d, least slack after processing %lld cycles",
-                         env.onus.size(), frames, reports, attempts, env.model.discovery_windows(), missed,
-                         slack == INT64_MAX ? -1LL : (long long)slack));
-  status().figure(format("upstream payload frames checked %d, downstream data frames %d, control frames %d, "
-                         "brx_reset_o strobes checked %d",
-                         env.us_sink.payload_checked(), env.data_frames(), env.control_frames(),
-                         env.us_source.strobes_seen()));
 }
 
 void wait_figures(OfdmaEnv& env) {

@@ -19,6 +19,8 @@ const OfdmaTestCase* find_ofdma_test(const std::string& name);
 const OfdmaTestCase* find_ofdma_twin_test(const std::string& name);
 // Settings that meet the calendar swap, and frames longer than the service cycle
 const OfdmaTestCase* find_ofdma_calendar_release_test(const std::string& name);
+// Moved member GATEs behind a data frame
+const OfdmaTestCase* find_ofdma_release_test(const std::string& name);
 void run_ofdma_test(const OfdmaTestCase& test, VerilatedContext* context, uint64_t seed);
 
 }  // namespace tb

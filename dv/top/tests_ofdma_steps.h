@@ -11,10 +11,13 @@ constexpr uint8_t FIXED_SLA = 3;
 // Enabled entries on two assured service levels whose buckets never limit a grant
 void ofdma_tables(OfdmaConfig& config, int llids);
 OfdmaOnu& add_onu(OfdmaEnv& env, Cycle rtt_cycles, double load, int pending_depth = 4);
+// Reset, software bring-up and registration of every ONU, then discovery off
+bool start(OfdmaEnv& env, Cycle registration_timeout = 3000000);
 // The first ONUs register before the rest, which then take a full load
 bool register_watched_first(OfdmaEnv& env, int watched);
 void latency_figures(OfdmaEnv& env);
 void frame_figures(OfdmaEnv& env);
+void onu_figures(OfdmaEnv& env);
 
 // Reservation frames
 void fixed_class(OfdmaConfig& config, int fixed);
