@@ -442,6 +442,18 @@ the requirements, and DR and R2 are the findings of the design review.
      - A jumbo frame makes a GATE late. The grant moves once and completes
        once.
      - corner case 3, DR-2
+   * - ``moved_gate_one_frame``
+     - One ONU at an RTT of 3,954 cycles, a processing margin of 600 TQ
+       and an idle PCS. For each REPORT two 9,600-byte frames are queued
+       back to back, the first ending at a swept offset from -30 to +90
+       cycles (step 3) around the latest egress of the REPORT's GATE, run
+       with a GATE lead of 64 TQ and again at the reset value (128 TQ).
+       Every REPORT-to-GATE latency is at most 300 cycles plus what was
+       left of the data frame on ``ds_out`` at the REPORT's last beat, so
+       a GATE moved as the frame ends must leave before the frame queued
+       behind it. At least one GATE must move at each lead. It prints the
+       largest latency, its bound and the moves.
+     - UC1, corner case 3
    * - ``report_all_bits_zero``
      - A REPORT with all eight bitmap bits set and zero lengths marks the
        LLID idle and it is polled later.
@@ -460,6 +472,28 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``ds_backpressure``
      - PCS ready low at random, inside frames and at phase 0.
      - mux
+   * - ``ds_stall_long``
+     - 20 ONUs within an RTT range of 800 TQ, assured LLIDs with a
+       3,000-byte window polled every 256 TQ and a light load, a
+       processing margin of 2,000 TQ, a GATE lead of 64 TQ and the release
+       lead 64 TQ above its minimum. The PCS holds ready low twelve times
+       for 20,000 to 40,000 cycles, with 3,000 to 10,000 ready cycles
+       between, and each stall starts inside the first control frame after
+       the ready time. No GATE leaves after its latest egress and no bursts
+       overlap. Within the drain bound after the last stall (the RTT
+       range, the lead, the 480 TQ move lead and two longest bursts of
+       every LLID on the tail, then one poll interval and the GATE lead,
+       plus 300 cycles, 55,460 cycles here) every LLID gets a GATE, and
+       REPORT-driven GATEs then leave within 300 cycles. Moves and late
+       drops are counted: ``COUNT_GATE_MOVES`` is nonzero and at least
+       ``COUNT_LATE_GATE_DROPS``, ``IRQ_CAUSE.GATE_LATE`` is set, and the
+       ``STAT_BURSTS_BAD`` counts above the model add up to the late drops
+       plus the missing bursts the model did not expect. The model retires
+       a grant whose GATE never comes as dropped and does not judge how
+       late a burst is placed, because a dropped grant keeps its place on
+       the timeline. A GATE held inside its frame past its start time is
+       ignored by its ONU, and its burst may go missing.
+     - mux, GATE builder
    * - ``two_reports_one_burst``
      - An ONU sends two REPORTs in one burst, and exactly one new grant
        follows.
@@ -882,6 +916,12 @@ the requirements, and DR and R2 are the findings of the design review.
        moved member's completion to carry the grant's own tag. The move and
        the missing frame are counted.
      - corner case 3, R2-4
+   * - ``ofdma_moved_gate_one_frame``
+     - As ``moved_gate_one_frame`` on the OFDMA build, with the RTT range
+       at 800 TQ so that a member GATE has about the GATE lead before its
+       latest egress. The latency bound and the required move are the
+       same.
+     - UC1, UC5, corner case 3
    * - ``ofdma_deregistration_outstanding``
      - Six loaded ONUs. Software deregisters one LLID whose member GATE is
        out and whose ONU sends in it before hearing the deregistering
@@ -1098,6 +1138,50 @@ the requirements, and DR and R2 are the findings of the design review.
        ONU's members. Every drop reason is counted, and the global and
        per-LLID counters equal the model's.
      - parser errors, OFDMA
+   * - ``swap_settings_change``
+     - Two fixed LLIDs registered under an empty calendar, then the
+       scheduler stopped. A calendar of LLID 0 at phase 1,000 and LLID 1 at
+       phase 1,041, 64 bytes each, is swapped in 10 cycles after a boundary
+       of a 30,000 TQ period. With laser on, laser off, sync and guard of
+       8 TQ each the bursts are 32 TQ, so the entries are exactly the
+       spacing rule apart. 3,000 cycles later the checks have passed and
+       ``SWAP_PENDING`` is still set, and the laser on time is raised to
+       108 TQ (bursts of 132 TQ) and the scheduler enabled, both before the
+       boundary. The documents do not yet say which outcome the design
+       gives, so the test accepts the swap refused, the enable refused or
+       the overhead write refused, each with the error bits of the register
+       document. It fails when two bursts overlap at the receiver, when two
+       fixed bursts arrive closer than the spacing rule of the overheads in
+       force, or when the swap neither becomes active nor is refused. The
+       test prints what happened.
+     - fixed-grant calendar, swap checks, locked registers
+   * - ``long_request``
+     - A coding multiplier of 0x10000 (1 TQ a byte), a period of 4,096 TQ
+       and an empty calendar. An ONU at 15 km reports 21,280 bytes with a
+       30,000-byte window, a burst of 21,388 TQ, while another reports
+       small amounts. The enable may refuse the settings as a
+       configuration error. Otherwise the long grant's GATE must carry the
+       model's size and leave, and every LLID must be granted again within
+       the long burst plus its service interval (170,940 cycles). A long
+       request with no GATE and no refusal within that bound fails.
+     - UC4, bytes-to-TQ, placement
+   * - ``ofdma_swap_settings_change``
+     - ``swap_settings_change`` on the OFDMA build, with two groups 649 TQ
+       apart in frames of 64 symbols of 10 TQ, and ``OFDMA_FRAME`` raised
+       from 64 to 128 symbols after the checks. Reservation frames must
+       never arrive closer than a frame, the guard and 1 TQ of the frame
+       length in force.
+     - fixed-grant calendar, swap checks, OFDMA
+   * - ``ofdma_long_frame``
+     - Frames of 255 symbols of 64 TQ (16,320 TQ), first with a period of
+       4,096 TQ and then with the reset value of 7,812.5 TQ. The enable may
+       refuse the settings as a configuration error. Otherwise both ONUs
+       must register within 1,000,000 cycles, each through a REGISTER_ACK
+       frame of that length, the first GATE after a REGISTER_ACK (the poll
+       at activation) must leave within 3,000 cycles, and both LLIDs must be
+       granted at least twice in two frames and service intervals of light
+       load.
+     - UC4, OFDMA allocator, placement
 
 Each counterexample of the protocol models is a directed case in the
 ``registration`` or ``dba_cases`` unit test, listed with the models in the
@@ -1140,6 +1224,11 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
        ``+verilator+rand+reset+2``) with assertions on.
    * - ``ds_backpressure``
      - ``ofdma_ds_backpressure``.
+   * - ``moved_gate_one_frame``
+     - ``ofdma_moved_gate_one_frame``.
+   * - ``ds_stall_long``
+     - Not run, no OFDMA twin is written. The mux is the same RTL in both
+       builds, but long PCS stalls are not run on the OFDMA GATE builder.
    * - ``two_reports_one_burst``
      - ``ofdma_two_reports_one_burst``.
    * - ``fast_grant_256``
@@ -1193,7 +1282,8 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
      - ``ofdma_jumbo_fixed_release``, for 2 ms instead of 3.
    * - ``calendar_swap_mid_period``, ``second_swap_calendar``
      - Not run. The calendar hand-over is the same RTL in both builds, and
-       the OFDMA calendar model follows only a swap to an empty bank.
+       the OFDMA calendar model follows only a swap to or from an empty
+       bank.
    * - ``trim_and_refund``
      - Not run. The OFDMA timeline trims nothing. The allocator's trim to
        64 blocks and its refund are checked in ``ofdma_saturated``.
@@ -1206,8 +1296,14 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
        starts of the OFDMA check walk.
    * - ``discovery_after_swap``
      - Not run. The walker's block ends come from the same RTL in both
-       builds, and the OFDMA calendar model follows only a swap to an empty
-       bank.
+       builds, and the OFDMA calendar model follows only a swap to or from
+       an empty bank.
+   * - ``swap_settings_change``
+     - ``ofdma_swap_settings_change``, with the frame length changed
+       instead of the laser on time.
+   * - ``long_request``
+     - ``ofdma_long_frame``, where a frame longer than the period is the
+       long request.
 
 Cover points
 ============

@@ -21,6 +21,13 @@ void OnuBase::flush_queues() {
   }
 }
 
+void OnuBase::add_frames(int queue, int length, int count) {
+  for (int frame = 0; frame < count && queue_bytes_[queue] + length + FRAME_GAP_BYTES <= queue_limit_bytes_; frame++) {
+    queues_[queue].push_back(length);
+    queue_bytes_[queue] += length + FRAME_GAP_BYTES;
+  }
+}
+
 void OnuBase::clear_registration() {
   state_ = State::UNREGISTERED;
   clock_valid_ = false;
@@ -57,6 +64,14 @@ void OnuBase::tick(Cycle now) {
     windows_to_skip_ = static_cast<int>(rng_.range(0, spread - 1));
     state_ = State::UNREGISTERED;
   }
+}
+
+bool OnuBase::register_on_its_way(Cycle now) const {
+  for (const auto& received : received_)
+    if (received.arrive_sof <= now && received.message.opcode == OPCODE_REGISTER &&
+        received.message.destination == mac_)
+      return true;
+  return false;
 }
 
 void OnuBase::process(const Received& received, Cycle now) {

@@ -29,6 +29,8 @@ class OnuBase {
 
   void tick(Cycle now);
   void flush_queues();
+  // Frames of one length put in a queue at once, up to the queue limit, so that the next REPORT carries them
+  void add_frames(int queue, int length, int count);
   void set_discovery(bool enable) { discovery_enabled_ = enable; }
   // A step in the upstream fiber delay, which the next RTT measurement shows
   void add_upstream_delay(Cycle cycles) { up_cycles_ += cycles; }
@@ -66,13 +68,10 @@ class OnuBase {
   virtual void transmit_due(Cycle now) = 0;
   virtual void drop_grants() = 0;
   virtual void send_burst(const UpstreamBurst& burst, Cycle now) = 0;
-  // A REGISTER that has arrived but is still being processed holds the backoff back
-  virtual bool register_on_its_way(Cycle now) const {
-    (void)now;
-    return false;
-  }
 
   void process(const Received& received, Cycle now);
+  // A REGISTER that has arrived but is still being processed holds the backoff back
+  bool register_on_its_way(Cycle now) const;
   void on_register(const DownstreamMpcp& message, Cycle now);
   void transmit_request(Cycle now);
   void arrivals(Cycle now);

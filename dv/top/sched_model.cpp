@@ -305,6 +305,9 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
   // A poll GATE waits downstream like any other, so the race is judged on the time the downstream let through
   Cycle race = 300;
   if (llid.expected && latency_adds_data_ && data_blocking) race += data_blocking(llid.expected->issued, now);
+  // With drops a poll after a grant is either such a race or follows the grant's drop. We take it as the race,
+  // because the request held as pending is then either served next or replaced by the one the design sized.
+  if (drops_allowed_) race = INT64_MAX;
   if (llid.state == Llid::State::ACTIVE && llid.expected && llid.expected->bitmap != 0 && poll_shape &&
       now - llid.expected->issued < race && !report_only_fits(index, *llid.expected, message, frame.sof_cycle)) {
     // A sweep visit that reached the DBA just ahead of the REPORT: the poll goes out and the REPORT waits as the
@@ -331,6 +334,10 @@ void SchedulerModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp&
     llid.in_service = false;
     llid.expected.reset();
     llid.alternative.reset();
+  }
+  if (drops_allowed_ && llid.state == Llid::State::ACTIVE && llid.expected && !fits_expected(*llid.expected, message)) {
+    retire_dropped(index, now);
+    if (llid.expected && !fits_expected(*llid.expected, message)) retire_dropped(index, now);
   }
   if (llid.state == Llid::State::REGISTERING) {
     kind = Kind::REG_ACK;
@@ -513,6 +520,34 @@ void SchedulerModel::judge_move(int index, Cycle sized_from, Cycle sized_until, 
   moves_++;
 }
 
+// With buckets that never limit a grant, a GATE for the expected grant carries exactly its window part
+bool SchedulerModel::fits_expected(const Expected& expected, const DownstreamMpcp& message) const {
+  int64_t total = 0;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
+  if (total != expected.total || message.force_report != expected.force_report) return false;
+  GrantSplit split = split_grant(expected.report, total);
+  bool same = message.bitmap == split.bitmap;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == split.lengths[queue];
+  return same;
+}
+
+// The grant's GATE was dropped late, and its completion served the pending request. The design counted the grant's
+// bytes when it sized it, so they stay counted.
+void SchedulerModel::retire_dropped(int index, Cycle now) {
+  Llid& llid = llids_[index];
+  tokens_.cancel(llid.expected->pool_handle);
+  llid.expected.reset();
+  llid.alternative.reset();
+  llid.in_service = false;
+  llid.completed = now;
+  dropped_grants_seen_++;
+  if (llid.has_pending && !stopped_) {
+    llid.has_pending = false;
+    report_counts_.served++;
+    issue(index, llid.pending, now, false, 0, now);
+  }
+}
+
 void SchedulerModel::add_slot(const Slot& input) {
   Slot slot = input;
   slot.lead = CYCLES_PER_TQ * static_cast<int64_t>(config_.lead_tq());
@@ -617,8 +652,9 @@ void SchedulerModel::check_placement() {
     }
     for (const auto& dropped : dropped_grants_)
       packed = packed || (slot.arrival >= dropped.from && slot.arrival < dropped.until && gap <= dropped.gap);
+    // A dropped grant keeps its place on the timeline, which we do not see, so with drops the rule is not judged
     int64_t latest = olt(slot.gate_cycle) + slot.rtt + slot.lead + CYCLES_PER_TQ;
-    if (!packed && slot.arrival >= latest && slot.kind != Kind::FIXED) {
+    if (!packed && !drops_allowed_ && slot.arrival >= latest && slot.kind != Kind::FIXED) {
       if (slot.arrival < latest + move_lead) {
         if (!loose++)
           first = format(" (first: %s for LLID %d, GATE at cycle %lld, %lld cycles late, %lld cycles after the one before)",
@@ -1089,6 +1125,8 @@ void SchedulerModel::tick(Cycle now) {
       llid.expected.reset();
       llid.alternative.reset();
       stop_discards_++;
+    } else if (overdue && drops_allowed_) {
+      retire_dropped(index, now);
     } else if (overdue) {
       fail(format("no GATE for LLID %d within %d cycles of its grant (sized at cycle %lld)", index, gate_timeout_,
                   (long long)llid.expected->issued));
