@@ -72,7 +72,7 @@ TDMA build unless the test name starts with `ofdma_`:
 | MPCPDUs back to back through parser, registration and ranging | one every 16 cycles without loss | 30,000 slots filled, none lost, every RTT exact | `us_path` (unit test) |
 | Scheduler enable cleared while fixed and REPORT-driven grants are out, 24 stops from 9 cycles before to 15 after a release | no overlap at the receiver, no grant over a reservation | no overlap, 893 fixed bursts within 2 cycles of schedule, REPORT-to-GATE max 46 cycles over 4,359 REPORTs | `sched_stop_fixed` |
 | Random mix of 19 kinds of event, 20 ONUs, on seeds 122 to 125 | every event reached, and on every seed a GATE move, a missing burst, an ACK timeout and a nack | every event reached on each seed in 5.49 to 7.18 ms of mix, each seed with 1 GATE move (on the first frame placed), 2 or 3 missing bursts, 1 ACK timeout and 1 nack | `random_mix`, `random_mix_2`, `random_mix_3`, `random_mix_4` |
-| Calendar hand-over under full load, 3 swaps, from the boundary | `STATUS.SWAP_PENDING` clear within two periods plus the tail's distance beyond `now + release_lead_tq` at the swap | 152,461, 425,899 and 386,834 cycles (max 10.90 service cycles), tail 112,428 to 361,286 cycles beyond, margins 38,095, 13,515 and 18,716 cycles | `calendar_handover_loaded` |
+| Calendar hand-over under full load, 3 swaps, from the boundary | `STATUS.SWAP_PENDING` clear within two periods plus the tail's distance beyond `now + release_lead_tq` once the requests in the timeline at the swap are placed | 152,461, 425,899 and 386,834 cycles (max 10.90 service cycles), tail 112,428 to 361,286 cycles beyond, margins 38,095, 13,515 and 18,716 cycles | `calendar_handover_loaded` |
 | Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
 | A discovery window right after each of 8 swaps between two 32-entry calendars of one block, 256 LLIDs reporting | at most 300 cycles | 8 windows, REPORT-to-GATE max 49 cycles, mean 31.7 over 2,183 REPORTs (max 49, mean 31.8 before the block starts came with the bank) | `discovery_after_swap` |
 | Calendar of 32 entries whose only gap is at the swap check's minimum (122 TQ), 8 LLIDs backlogged | a dynamic burst in the gap in every period, no overlap at the receiver | 51 dynamic bursts, one in the gap in 44 of 44 periods, REPORT-to-GATE max 47 cycles (before the gap rule was shared, LLID 16 went ungranted past its service interval) | `calendar_gap_at_minimum` |
@@ -243,12 +243,6 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   swaps did a REPORT reach the timeline while the walker read the new
   bank's block. The wait itself is measured only by the `timeline_directed`
   unit case (56 cycles before, 22 after, against 38).
-- The block starts of a bank are those of its last passed check. A swap
-  that passed its checks while the scheduler was stopped and waits for its
-  boundary is not checked again, so if the burst settings change before
-  that boundary and the scheduler is enabled first, the walker takes block
-  ends found with the old settings. A wrong end costs time and never
-  space, and the next swap or enable corrects it (found by reading).
 - `placement_ahead_a`, which replaced the cover point `step_held_c`, held
   in every test that contains the timeline (the four timeline runs,
   `timeline_ofdma`, the Verilator runs of the running overlap check and
@@ -257,9 +251,11 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   specification and not proved.
 - A calendar whose last reservation lies within the join distance of the
   next period's first gives two blocks, so a placement can pass both where
-  one gap would have held it. On an empty calendar bank a grant whose burst
-  and guard are longer than one period waits for `now + release_lead_tq`
-  to move on, as the specification allows.
+  one gap would have held it.
+- A moved grant is placed again at its full size and is not trimmed, so a
+  move longer than every gap of a calendar swapped in after its first
+  placement would pass block after block, and the requests behind it would
+  wait (found by reading, not tested).
 - A member cancel names its slot with a 4-bit generation, so a stale cancel
   is recognised only while the member ring has wrapped fewer than 16 times
   since its GATE (8,192 members, at least 16,384 cycles).
@@ -305,6 +301,22 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   changes while one of its grants waits in the output queue. An 8-bit
   epoch that wraps would make such a stale grant look current (found by
   reading, not tested).
+- A late head that must move while its own queue holds up the timeline is
+  dropped when its move cannot go out in that cycle, so a GATE can be
+  dropped that would have moved had the timeline's input freed a cycle
+  later (found by reading).
+- The mux starts no data frame while a moved GATE is on its way back, for
+  at most 255 cycles after the move. A GATE that comes back behind a late
+  head waiting for the move register is not offered when the hold ends, so
+  a data frame can still go first, and after a refused cancel data waits
+  2 cycles with no GATE coming (found by reading, not tested).
+- Upstream fragments that start closer than 16 cycles apart can fill the
+  parser's statistics FIFO, and a counter event that finds it full is lost,
+  as the interface document says. No test sends them.
+- `ds_stall_long` keeps discovery off during its stalls. Early runs with
+  discovery on showed a `brx_reset_o` strobe with no burst expected, before
+  the harness allowed for GATEs held inside a frame, and that setting was
+  not run again.
 
 Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
 This version lists none.
