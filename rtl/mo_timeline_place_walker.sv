@@ -562,7 +562,8 @@ module mo_timeline_place_walker
 
   // Period bound
   // Every period is started less than AHEAD_LIMIT_TQ beyond the later of the
-  // tail and now + release_lead_tq.
+  // tail and now + release_lead_tq, and only once that has reached the one
+  // before it unless a waiting request runs the walker ahead.
   time_t reach;
   time_t entered;
 
@@ -571,6 +572,7 @@ module mo_timeline_place_walker
 
   `MO_ASSERT_KNOWN(run_known_a, {run_i, start_i})
   `MO_ASSERT(period_bound_a, step |-> time_before(entered, plus_tq(reach, AHEAD_LIMIT_TQ)))
+  `MO_ASSERT(period_reached_a, step && !ahead_q |-> !time_before(reach, period_cycle_q))
   `MO_ASSERT(jump_forward_a, jump |-> 32'(jump_index_q) < 32'(count))
   `MO_ASSERT(learned_range_a, emit_entry && learned_skip |-> 32'(learned_last) < 32'(count))
   `MO_ASSERT(forced_joins_a, item_valid_q && item_forced_q |-> joins)
