@@ -159,15 +159,13 @@ build, and `TOP=<unit>` for one unit):
 
 | Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| TDMA `mo_top` | 261,370 | 1,243.8 ps | 1,966.6 ps |
-| OFDMA `mo_top` | 291,062 | 1,163.9 ps | 1,973.7 ps |
+| TDMA `mo_top` | 259,371 | 1,095.8 ps | 1,943.8 ps |
+| OFDMA `mo_top` | 290,955 | 1,246.5 ps | 1,952.1 ps |
 
-Both rows are the final RTL of this version. On the RTL before the two calendar fixes
-of the walkers' start and the swap spacing, the same runs gave 254,185 and 285,679
-cells. The OFDMA top gained the allocator's 256-member reservation ring,
-and its netlist holds 23 macros where it held 19 before. In both builds
-the worst path at the slow corner runs from the read data of a timed-queue
-macro of the GATE builder back into that queue.
+Both rows are the current RTL and constraints. The TDMA netlist holds 17
+macros and the OFDMA netlist 23. In both builds the worst path at the slow
+corner runs from the read data of a timed-queue macro of the GATE builder
+back into that queue.
 
 `syn/README.rst` has every unit's row, with the RTL version each was
 measured on. `mo_ram_sp` now keeps stores of up to 4,096 bits in flops and
