@@ -86,6 +86,10 @@ TDMA build unless the test name starts with `ofdma_`:
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
 | Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles (37.7 before) | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
+| GATE moved behind a 9,600-byte frame with a second data frame queued, frame ends swept from 30 cycles before to 90 after the GATE's latest egress, `GATE_LEAD` 64 and 128 TQ | 300 cycles plus the rest of the one frame in flight | 31 moves at each lead, 0 REPORTs over the bound, max 444 and 764 cycles against bounds of 739 and 1,059 there | `moved_gate_one_frame` |
+| PCS holding `ds_out_ready_i` low 12 times for 25,603 to 38,661 cycles, each hold starting inside a control frame, 20 ONUs | GATEs, polls and windows go on after the holds, late GATEs moved or dropped and counted, none sent late | 18 to 21 GATEs between the starts of consecutive holds, all 20 LLIDs served within the 55,460-cycle drain bound, 243 moves and 212 late drops counted, 68 REPORT-to-GATE samples after the drain all at most 300 cycles | `ds_stall_long` |
+| Swap checked while the scheduler is stopped, laser on time then raised from 8 to 108 TQ and the scheduler enabled before the boundary | no overlap at the receiver | the swap checked again and refused as a configuration error at the enable, no fixed burst placed from it | `swap_settings_change` |
+| REPORT of 21,280 bytes at 1 TQ a byte, a burst of 21,388 TQ against a period of 4,096 TQ, beside a second ONU | the long grant placed and its GATE sent, the other ONU granted within the long burst plus its service interval | the long GATE sent with the model's size, REPORT-to-GATE max 34 cycles, longest time without a GATE 156,460 cycles against 170,940 | `long_request` |
 | OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 224 frames | `ofdma_three_onu` |
 | OFDMA ONUs with equal RTTs | wait times differ by exactly the GATE spacing | equal to the spacing in 4 of 4 shared frames (spacing 8 to 648 TQ) | `ofdma_equal_rtt` |
 | OFDMA member GATE made late by a 9,600-byte frame | other members complete, the moved grant is served in a later frame | 5 moves, 0 late drops, arrivals within 2 cycles | `ofdma_shared_frame_move` |
@@ -104,6 +108,9 @@ TDMA build unless the test name starts with `ofdma_`:
 | OFDMA malformed MPCPDUs in members | every drop reason counted, counters equal the model's | 12 frames in 2 members: FCS 1, length 1, truncated 2, opcode 2, fields 3, LLID 2 | `ofdma_malformed_mpcpdus` |
 | OFDMA corner cases | timestamp wrap, all-zero REPORT, jumbo move with its tag, deregistration with members out, reset in traffic, live swap, rogue burst | each passes with the model's checks | `ofdma_timestamp_wrap_frame`, `ofdma_report_all_bits_zero`, `ofdma_jumbo_move_tag`, `ofdma_deregistration_outstanding`, `ofdma_reset_mid_traffic`, `ofdma_live_reconfiguration`, `ofdma_rogue_burst` |
 | OFDMA enable checks | each bad OFDMA setting refused, a 65,535 TQ frame taken | 6 refused with nothing sent, the 65,535 TQ frame running 265 cycles after its enable | `ofdma_enable_refused` |
+| OFDMA member GATE moved behind a 9,600-byte frame with a second data frame queued, `GATE_LEAD` 64 and 128 TQ | 300 cycles plus the rest of the one frame in flight | 31 moves at each lead, 0 REPORTs over the bound, max 499 and 819 cycles against bounds of 794 and 1,114 there | `ofdma_moved_gate_one_frame` |
+| OFDMA swap checked while stopped, frame then doubled from 64 to 128 symbols | no overlap at the receiver | the swap checked again and refused as a configuration error at the enable | `ofdma_swap_settings_change` |
+| OFDMA frames of 16,320 TQ with periods of 4,096 and 7,812.5 TQ | every ONU registers and is granted | both ONUs registered in 169,300 and 172,803 cycles, every member within 2 cycles of its frame time, REPORT-to-GATE max 61 cycles | `ofdma_long_frame` |
 
 `make formal` runs in CI at four LLIDs, and `formal/README.rst` has every
 task's limits and what it leaves out.
