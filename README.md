@@ -183,12 +183,15 @@ macro as one cell) and put the burst monitor's cancel words in flops.
 (`make -C syn synth TOP=mo_timeline`, 833.3 ps of slack at the slow corner).
 
 Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
-top is past 40,000 cells. On the current RTL `mo_time_base`, `mo_us_parser`,
-`mo_ranging`, `mo_registers` and `mo_ds_mux` route every net with no router
-DRC violation and positive setup and hold slack at both corners.
-`mo_statistics` ends 0.6 ps short of hold at the fast corner, and the other
-units have no routed row on the current RTL (see the known issues).
-`syn/README.rst` has the figures.
+top is past 40,000 cells. Every port of a unit carries a 10 fF load and a
+`BUFx2` driver, and the unit's `rst_ni` is timed as the output of the top's
+reset synchronizer, so recovery and removal are checked at every
+asynchronous pin. On the current RTL and constraints `mo_time_base`,
+`mo_ds_mux`, `mo_registers`, `mo_statistics` and the timeline's placement
+stage `mo_timeline_place` route every net with no router DRC violation and
+positive setup, hold, recovery and removal slack at both corners. The other
+units have no routed row on them (see the known issues). `syn/README.rst`
+has the figures.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
@@ -210,18 +213,16 @@ on it. `syn/README.rst` has the build and run figures.
 ## Known issues
 
 Features and figures not reached yet, so this version is not released:
-- Layout: of the units of both builds, `mo_time_base`, `mo_us_parser`,
-  `mo_ranging`, `mo_registers` and `mo_ds_mux` have a clean routed row on
-  the current RTL. `mo_statistics` routed every net with no DRC violation
-  but ended 0.6 ps short of hold at the fast corner with hold repair aiming
-  20 ps past zero. The config now aims 40 ps past zero, and the unit was not
-  routed again. The routing of `mo_registration` (34,079 cells) was stopped
-  in its first optimization pass after 1 h 45 min at 12 GB, with 8,839
-  violations left, to free the machine for CI. The timeline (67,074 cells),
-  the tables (48,416), the DBA, the GATE builder, the burst monitor and the
-  OFDMA allocator have not been through layout on the current RTL, and
-  `mo_timeline` and `mo_config_tables` are past the 40,000 cells at which a
-  unit is to run at a reduced size.
+- Layout: on the current RTL and constraints only `mo_time_base`,
+  `mo_ds_mux`, `mo_registers`, `mo_statistics` and `mo_timeline_place` have
+  a clean routed row. `mo_us_parser`, `mo_ranging`, `mo_registration`,
+  `mo_dba`, `mo_burst_monitor`, `mo_gate_builder`, `mo_ofdma_allocator`, the
+  other stages of the timeline (67,074 cells as a whole) and the tables
+  (48,416 cells) have not been routed on them. The timeline's placement
+  walker needs a core utilization below 40% for its 4,023 ports, and the
+  tables are past 40,000 cells with no split into units. The buffer tree
+  from the reset synchronizer to the units is timed in no run, because the
+  whole top is not placed, and rests on each unit's 640 ps input budget.
 - Formal: non-overlap with the scheduler running is bounded: the whole
   timeline to depth 14, the walkers against their contract to depth 8 and
   the placement against that contract to depth 10, none of which reaches a
