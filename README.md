@@ -131,11 +131,9 @@ task's limits and what it leaves out.
 The token bound with nonzero refill rates does not close (its induction
 with the cuts above did not finish in 20 minutes with three solvers) and
 runs in the Verilator runs of the same properties only. Every property is
-also concurrent SVA run in Verilator on two seeds. The walker proof found
-the two calendar faults that this version fixes (a phase-0 reservation at
-the walkers' start and the spacing across a bank swap). In the last `.ci/run`
-of this version the whole target took 236 s, its tasks running side by
-side, the slowest `timeline_overlap` at 233 s.
+also concurrent SVA run in Verilator on two seeds. In the last `.ci/run`
+the whole target took 443 s on a loaded machine, its tasks running side by
+side, the slowest `timeline_overlap` at 439 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -145,14 +143,10 @@ error and every cover reached. `doc/protocol_models.rst` says what each
 configuration leaves out to fit five minutes.
 
 `make coverage` runs in CI on the data of the instrumented test run: 98.9%
-of the 2,233 line and branch points of `rtl/`, 96.7% for the TDMA build's
+of the 2,252 line and branch points of `rtl/`, 96.7% for the TDMA build's
 files and 95.5% for the OFDMA build's, every cover point hit with no known
 miss, the exclusions of `dv/coverage/exclusions` each with its reason, and
-all 71 of the test plan's cover points collected. The eight points that no
-test reached in the previous version are now reached by directed unit
-cases (six) or shown unreachable and turned into assertions (two, one of
-them proved in `registers_derive`), and `step_held_c` became the assertion
-`placement_ahead_a`.
+all 73 of the test plan's cover points collected.
 
 `make mutants` runs the 51 deliberate faults of `dv/mutants/mutants.tsv`
 against their unit tests: 47 are killed, two (m003 and m058) are proved
@@ -237,9 +231,10 @@ Features and figures not reached yet, so this version is not released:
   and gap tests). The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again, because the
   OFDMA model gives a REGISTER_REQ only an LLID that was never used.
-- CI time on a smaller machine: `.ci/run` used 251 CPU-minutes on 8 cores
-  (2,901 s of wall time), so on a machine with two cores it cannot finish
-  inside CI's 120 minutes. It has not been run pinned to two cores, and the
+- CI time on a smaller machine: `.ci/run` took 5,274 s of wall time on 8
+  cores shared with layouts and gate-level builds, and an earlier version
+  used 251 CPU-minutes, so on a machine with two cores it cannot finish
+  inside two hours. It has not been run pinned to two cores, and the
   instrumented test builds and the mutant runs, which take most of that
   time, have not been cut yet.
 
@@ -352,11 +347,10 @@ tests once with coverage instrumentation, elab, formal, the coverage report
 and mutants, each as its own make, printing each part's time. The
 top-level tests of both builds share one pool of processes, the longest
 first, and the summary ends with the twelve longest and their times. On a
-clean clone of this version, on 8 cores shared with two synthesis runs
-of the whole top, it passed in 2,901 s: tests 2,114 s (99 passed, 0 failed),
-formal 236 s, mutants 536 s. It used 251 CPU-minutes in all, so on a
-machine with two cores it would need at least two hours, beyond CI's
-limit. It has not been run pinned to two cores.
+clean clone of the current RTL, on 8 cores shared with three layouts and
+two gate-level builds, it passed in 5,274 s: tests 3,720 s (106 passed,
+0 failed), formal 443 s, coverage 6 s, mutants 1,088 s (47 killed, 2
+equivalent, 2 waived). It has not been run pinned to two cores.
 Tests expected to fail are listed in `dv/known_issues.txt` as `name: reason`;
 they still run and print `XFAIL`. Simulations use
 `--x-assign unique --x-initial unique` and a fixed seed (`SIM_SEED=1`).
