@@ -181,8 +181,8 @@ top is past 40,000 cells. Every port of a unit carries a 10 fF load and a
 `BUFx2` driver, and the unit's `rst_ni` is timed as the output of the top's
 reset synchronizer, so recovery and removal are checked at every
 asynchronous pin. On the current RTL and constraints `mo_time_base`,
-`mo_ds_mux`, `mo_registers`, `mo_statistics` and the timeline's placement
-stage `mo_timeline_place` route every net with no router DRC violation and
+`mo_ds_mux`, `mo_us_parser`, `mo_registers`, `mo_statistics` and the
+timeline's placement stage `mo_timeline_place` route every net with no router DRC violation and
 positive setup, hold, recovery and removal slack at both corners. The other
 units have no routed row on them (see the known issues). `syn/README.rst`
 has the figures.
@@ -208,8 +208,8 @@ on it. `syn/README.rst` has the build and run figures.
 
 Features and figures not reached yet, so this version is not released:
 - Layout: on the current RTL and constraints only `mo_time_base`,
-  `mo_ds_mux`, `mo_registers`, `mo_statistics` and `mo_timeline_place` have
-  a clean routed row. `mo_us_parser`, `mo_ranging`, `mo_registration`,
+  `mo_ds_mux`, `mo_us_parser`, `mo_registers`, `mo_statistics` and
+  `mo_timeline_place` have a clean routed row. `mo_ranging`, `mo_registration`,
   `mo_dba`, `mo_burst_monitor`, `mo_gate_builder`, `mo_ofdma_allocator`, the
   other stages of the timeline (67,074 cells as a whole) and the tables
   (48,416 cells) have not been routed on them. The timeline's placement
