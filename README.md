@@ -191,18 +191,19 @@ has the figures.
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
 the OFDMA build) Yosys builds the cells from their Liberty functions and
 flattens the netlist into one module, which Verilator builds with the
-harness of `dv/top`. On the netlists of the final RTL, `one_onu_end_to_end`
-(TDMA, 550,417 cycles) and `ofdma_three_onu` (OFDMA, 1,588,885 cycles)
-pass with the checks of the RTL run, and every figure they print is the
-same as in the CI run of the RTL with the same seed. The builds took 720 s
-and 794 s and peaked at 3.8 GB. The run from X in Icarus (`make gate
-GATE_RUNS=x`) passes on both final netlists: over 4,448 cycles after reset
-every control output is known from the first cycle, with
+harness of `dv/top`. On the netlists of the current RTL,
+`one_onu_end_to_end` (TDMA, 550,417 cycles) and `ofdma_three_onu` (OFDMA,
+1,588,885 cycles) pass with the checks of the RTL run, and every figure
+they print is the same as in the CI run of the RTL with the same seed.
+The builds took 2,088 s and 2,179 s on a loaded machine and peaked at
+3.8 GB. The run from X in Icarus (`make gate GATE_RUNS=x`) passes on both netlists: over 4,448 cycles
+after reset every control output is known from the first cycle, with
 `STATUS.INIT_DONE` read at cycle 259 and six downstream frames passed
 through. The upstream start, end and FCS-error outputs are unknown for 3
-to 4 cycles inside reset only. Both runs are without delays,
-on the netlist before placement, and one top-level test per build has run
-on it. `syn/README.rst` has the build and run figures.
+to 4 cycles inside reset only.
+Both runs are without delays, on the netlist before placement, and one
+top-level test per build has run on it. `syn/README.rst` has the build and
+run figures.
 
 ## Known issues
 
