@@ -55,6 +55,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN ?= 40
 
 # Floorplan and placement
+# The placement walker of the timeline has 4,023 ports, which do not fit the
+# pins of the die at 40% utilization
+ifeq ($(TOP),mo_timeline_place_walker)
+export CORE_UTILIZATION ?= 28
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
