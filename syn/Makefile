@@ -31,8 +31,8 @@ endef
 # Timing runs outside the flow take its variables from the file that make vars
 # writes. That file gives SCRIPTS_DIR relative to the flow folder, so it is
 # made absolute again.
-FLOW_ENV = $(FLOW) vars >/dev/null && set -a && source $(BUILD)/objects/vars.sh && set +a && \
-  export SCRIPTS_DIR=$(FLOW_HOME)/scripts
+FLOW_ENV = $(FLOW) vars >$(BUILD)/logs/vars.log 2>&1 || { tail -n 20 $(BUILD)/logs/vars.log; exit 1; }; \
+  set -a; source $(BUILD)/objects/vars.sh; set +a; export SCRIPTS_DIR=$(FLOW_HOME)/scripts
 
 .PHONY: help synth pnr check-flow
 
@@ -47,6 +47,10 @@ check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME must point at the flow folder of OpenROAD-flow-scripts"; exit 1; }
 	@mkdir -p $(BUILD)/logs
+	@first=$(BUILD)/results/1_1_yosys_canonicalize.rtlil; \
+	if [ -e $$first ] && [ $(SYN_DIR)/config.mk -nt $$first ]; then \
+	  echo "config.mk changed after the run in build/syn/$(notdir $(BUILD)); remove that folder first"; exit 1; \
+	fi
 
 # Yosys keeps the frontend messages out of its log, so slang reads the same
 # files first and shows any elaboration error in full

@@ -1,10 +1,12 @@
-# Checks on the routed design: open nets, router DRC and timing at every corner
+# Checks on the routed design: open nets, router DRC, slew, load and timing at
+# both corners
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
 
 set summary [open $::env(REPORTS_DIR)/route_check.txt w]
+file delete $::env(REPORTS_DIR)/route_timing.rpt
 set failed 0
 
 # Nets without routing
@@ -28,7 +30,8 @@ if { $checked == 0 || $unrouted != 0 } {
   set failed 1
 }
 
-# Router DRC count from the detailed-route metrics
+# Router DRC count from the detailed-route metrics. The flow writes a count
+# after every router pass, so the last one is the result.
 set metrics_file $::env(LOG_DIR)/5_2_route.json
 if { ![file exists $metrics_file] } {
   puts $summary "no detailed-route metrics in $metrics_file"
@@ -37,7 +40,9 @@ if { ![file exists $metrics_file] } {
   set stream [open $metrics_file r]
   set metrics [read $stream]
   close $stream
-  if { [regexp {"detailedroute__route__drc_errors":\s*([0-9]+)} $metrics -> drc] } {
+  set counts [regexp -all -inline {"detailedroute__route__drc_errors":\s*([0-9]+)} $metrics]
+  if { [llength $counts] > 0 } {
+    set drc [lindex $counts end]
     puts $summary "router DRC violations: $drc"
     if { $drc != 0 } {
       set failed 1
@@ -60,8 +65,16 @@ if { ![check_setup -verbose] } {
   set failed 1
 }
 
+# Slew and load limits of the libraries
+set slew_violations [sta::max_slew_violation_count]
+set cap_violations [sta::max_capacitance_violation_count]
+puts $summary "max slew violations: $slew_violations, max capacitance violations: $cap_violations"
+if { $slew_violations != 0 || $cap_violations != 0 } {
+  set failed 1
+}
+
 # Setup and hold slack per corner
-foreach corner $::env(CORNERS) {
+foreach corner {WC BC} {
   foreach {check path_delay} {setup max hold min} {
     set slack [worst_slack -corner $corner -$path_delay]
     if { ![string is double -strict $slack] || abs($slack) > 1e20 } {
@@ -83,7 +96,7 @@ foreach corner $::env(CORNERS) {
 # above include, on a line of their own
 set async_pins [all_registers -async_pins]
 if { [llength $async_pins] > 0 } {
-  foreach corner $::env(CORNERS) {
+  foreach corner {WC BC} {
     foreach {check path_delay} {recovery max removal min} {
       set paths [find_timing_paths -to $async_pins -path_delay $path_delay -corner $corner \
                    -group_path_count 1 -sort_by_slack]
