@@ -8,9 +8,8 @@ under ``dv/unit/<name>``, and the whole block is tested through its ports by
 a C++ Verilator harness under ``dv/top``. Expected values come from the
 reference model, the ONU population model or an independent calculation in
 the test, never from the design. The models and the tests are written from
-the specification and the interface document by someone who has not read the
-RTL, and where a test and the RTL disagree, the specification decides which
-one is fixed.
+the specification and the interface document, not from the RTL, and where a
+test and the RTL disagree, the specification decides which one is fixed.
 
 This plan lists the tests. Which of them run and pass is stated in the
 README's results, and a test that fails stays in the suite and is listed
@@ -1280,7 +1279,8 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
        provoked, because the OFDMA ONUs keep their requests clear of them.
    * - ``jumbo_fixed_release``
      - ``ofdma_jumbo_fixed_release``, for 2 ms instead of 3.
-   * - ``calendar_swap_mid_period``, ``second_swap_calendar``
+   * - ``calendar_swap_mid_period``, ``second_swap_calendar``,
+       ``calendar_handover_loaded``
      - Not run. The calendar hand-over is the same RTL in both builds, and
        the OFDMA calendar model follows only a swap to or from an empty
        bank.
@@ -1290,6 +1290,26 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``deregistration_fixed``
      - Not run, no OFDMA twin is written. Reservation members whose LLID
        is not active are checked in the ``timeline_ofdma`` unit test.
+   * - ``deregistration_fixed_rogue``
+     - Not run, no OFDMA twin is written. In the OFDMA build a reservation
+       frame with no live member is judged by the allocator's verdict, and
+       a start in it counts as a stale burst.
+       ``ofdma_reservation_deregistered`` checks that such a frame raises
+       no missing-burst or damaged-fixed event, but no OFDMA test sends a
+       rogue burst into its slot.
+   * - ``sched_stop_fixed``
+     - Not run, no OFDMA twin is written. The OFDMA calendar model follows
+       the enable and swaps to and from an empty bank, but not a scheduler
+       stop and restart.
+   * - ``discovery_full_calendar``
+     - Not run, no OFDMA twin is written. ``ofdma_discovery_reservations``
+       runs discovery windows over the reservation frames of a small
+       calendar, and ``ofdma_fast_grant_256`` checks the 300-cycle bound
+       with 256 LLIDs, but no OFDMA test runs windows over a full calendar
+       while 256 LLIDs report.
+   * - ``watchdog_under_load``
+     - Not run, no OFDMA twin is written. The watchdog is in registration,
+       which is the same RTL in both builds.
    * - ``calendar_gap_at_minimum``
      - ``ofdma_reservation_spacing`` runs a calendar whose only dynamic
        gap is the OFDMA minimum, and ``config_tables`` checks the block
@@ -1462,26 +1482,22 @@ exclusion follows its line when the file above it changes.
    * - Figure
      - Value
    * - measured by
-     - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in
-       ``.ci/run`` on a clean clone of this version
+     - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in the
+       last run of ``.ci/run``, on a clean clone of the current RTL
    * - lines and branches of ``rtl/``
-     - 2,109 of 2,138 points (98.6%), both builds together
+     - 98.9% of 2,252 points, both builds together
    * - lines and branches per build
-     - not yet measured in a full run, since the per-build figures were
-       added after it
-   * - ``MO_COVER`` points
-     - every point hit but the 7 known misses and the excluded ones
+     - 96.7% for the TDMA build's files and 95.5% for the OFDMA build's
+   * - ``MO_COVER`` points and cover records
+     - every one hit but the excluded ones, with no known miss
    * - exclusions
      - 9 (``dv/coverage/exclusions``)
    * - test plan cover points
-     - 51 of 71 collected in that run, every collected one hit but the
-       excluded ones. The other 20 have been collected as testbench cover
-       records since. In a run of the eight unit tests that make them and
-       the ``one_onu_end_to_end`` top-level test with coverage, all 71 were
-       collected and every record was hit. No full coverage run has been
-       made since.
+     - all 73 of ``dv/coverage/plan`` collected
    * - tests in the data
-     - every unit test and the 35 TDMA and 16 OFDMA top-level tests
+     - the 27 unit test runs (the four ``timeline`` runs and the two
+       ``ram_sp`` variants counted apart) and the 48 TDMA and 31 OFDMA
+       top-level tests of ``dv/top/Makefile``, 106 in all
 
 Every unit test now runs instrumented, and ``dv/coverage/uninstrumented``
 is empty. The timeline unit test used to fail only in its instrumented
@@ -1505,55 +1521,24 @@ list. A known miss of a testbench cover record names the testbench file
 Formal checks
 =============
 
-``make formal`` runs the SymbiYosys proofs of ``formal/`` at
-``NUM_LLIDS`` = 4 and, for each, the same properties as concurrent SVA in a
+``make formal`` runs the proof task of each of the ten ``.sby`` files of
+``formal/`` at ``NUM_LLIDS`` = 4, and the cover task named ``reach`` where a
+file has one, and for each proof the same properties as concurrent SVA in a
 Verilator run with random legal inputs (seeds 1 and 2). It prints every
 property with its mode, depth and result, and fails on a property that does
 not reach the result its proof states. ``formal/README.rst`` describes the
-wrappers, their assumptions and what each proof leaves out.
+wrappers, their assumptions and what each proof leaves out. The README's
+results list every proof with its result and the run time of ``make
+formal`` in the last CI run.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 38 20 20
-
-   * - Proof
-     - Properties
-     - Result
-     - Run time
-   * - ``timeline_overlap`` (scheduler stopped)
-     - ``apart_a``, ``no_overlap_a``, ``after_now_a``, ``fixed_order_a`` and
-       19 helper invariants
-     - proved by k-induction, depth 16
-     - 163 s
-   * - ``timeline_overlap_calendar`` (scheduler running, 3 calendar entries
-       a bank)
-     - the same four and 16 of the helpers
-     - no counterexample to depth 14
-     - 63 s
-   * - ``dba_grant`` (4 LLIDs)
-     - ``within_window_a``, ``poll_empty_a``, ``grant_legal_a``,
-       ``one_in_service_a``, ``within_tokens_a``
-     - no counterexample to depth 25 (ABC ``bmc3``)
-     - 121 s
-   * - Verilator runs of the three wrappers
-     - every property above, and ``within_request_a`` of the DBA
-     - pass with seeds 1 and 2
-     - included above
-
-The figures come from ``make formal`` in ``.ci/run`` on a clean clone of
-this version, with the proofs running side by side on 8 cores. The whole
-target took 164 s. The stopped proof has a helper invariant that keeps releases
-and frames out of the request pipeline, which holds since releases got a
-path of their own. The DBA's netlist keeps some x constants
-after techmap, which the AIGER writer refuses, so ``dba_grant.sby`` turns
-them into free inputs, which covers every value they could take. The running
-timeline check reaches the walkers' start and bank swaps but no fixed
-burst, pass or trim, and the DBA check reaches the grants that leave in
-steps 23 and 24, so those events are checked in the Verilator runs only.
-
-``registers_derive``, added after that run, proves by k-induction at depth 4
-that the walk over the active tables is never done before the derived
-values of the scheduler enable (``derive_first_a``). It took 3 s on its own.
+The DBA's netlist keeps some x constants after techmap, which the AIGER
+writer refuses, so ``dba_grant.sby`` turns them into free inputs, which
+covers every value they could take. The running timeline check reaches the
+walkers' start and bank swaps but no fixed burst, pass or trim, and the DBA
+check reaches the grants that leave in steps 23 and 24, so those events are
+checked in the Verilator runs only. ``registers_derive`` proves that the
+walk over the active tables is never done before the derived values of the
+scheduler enable (``derive_first_a``).
 
 CI targets
 ==========
@@ -1594,13 +1579,16 @@ CI targets
        the calendar.
    * - ``mutants``
      - every landing
-     - 30 one-line RTL faults drawn once across the units, half in control
-       logic, kept in ``dv/mutants/mutants.tsv`` with the unit test that
-       catches each. Each runs on its own copy of the tree, and a kill
+     - the 51 one-line RTL faults of ``dv/mutants/mutants.tsv``, drawn
+       across the units with 25 in control logic, each with the unit test
+       that catches it. Each runs on its own copy of the tree, and a kill
        counts only when the same test passes without the fault. A survivor
        gets a new test or an equivalence proof, and at most two are waived
-       with a reason.
+       with a reason. In the last CI run ``make mutants`` killed 47, and 2
+       were proved equivalent and 2 waived.
    * - ``synth``, ``pnr``
      - release
-     - synthesis and timing of the full design, and layout on ASAP7 at
-       312.5 MHz at both corners
+     - synthesis and timing before placement of the whole top
+       (``make synth``), and layout unit by unit
+       (``make -C syn pnr TOP=<unit>``), on ASAP7 at 312.5 MHz at both
+       corners

@@ -42,13 +42,15 @@ Two builds come from one source tree: TDMA (`rtl/mo_tdma.f`) and OFDMA
 
 The software register header is `sw/mo_regs.h`. The documents are in `doc/`:
 the specification, the interface (ports, messages, registers and the outcome
-wherever two requests meet), the design review table, the test plan and the
-protocol models.
+wherever two requests meet), the register map, the design review table, the
+test plan and the protocol models.
 
 ## Results
 
-Figures printed by `make test` (top-level tests in `dv/top`, fixed seeds),
-TDMA build unless the test name starts with `ofdma_`:
+The top-level tests (in `dv/top`, each with its own fixed seed) print their
+figures in the output of `make test`. A unit test prints its figures to its
+log, `build/unit/<test>/run.log`. The build is TDMA unless the test name
+starts with `ofdma_`.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -74,17 +76,16 @@ TDMA build unless the test name starts with `ofdma_`:
 | Random mix of 19 kinds of event, 20 ONUs, on seeds 122 to 125 | every event reached, and on every seed a GATE move, a missing burst, an ACK timeout and a nack | every event reached on each seed in 5.49 to 7.18 ms of mix, each seed with 1 GATE move (on the first frame placed), 2 or 3 missing bursts, 1 ACK timeout and 1 nack | `random_mix`, `random_mix_2`, `random_mix_3`, `random_mix_4` |
 | Calendar hand-over under full load, 3 swaps, from the boundary | `STATUS.SWAP_PENDING` clear within two periods plus the tail's distance beyond `now + release_lead_tq` once the requests in the timeline at the swap are placed | 152,461, 425,899 and 386,834 cycles (max 10.90 service cycles), tail 112,428 to 361,286 cycles beyond, margins 38,095, 13,515 and 18,716 cycles | `calendar_handover_loaded` |
 | Discovery windows over a full 32-entry calendar while 256 LLIDs report | at most 300 cycles | 5 windows, REPORT-to-GATE max 45 cycles, mean 39.1 over 801 REPORTs | `discovery_full_calendar` |
-| A discovery window right after each of 8 swaps between two 32-entry calendars of one block, 256 LLIDs reporting | at most 300 cycles | 8 windows, REPORT-to-GATE max 49 cycles, mean 31.7 over 2,183 REPORTs (max 49, mean 31.8 before the block starts came with the bank) | `discovery_after_swap` |
-| Calendar of 32 entries whose only gap is at the swap check's minimum (122 TQ), 8 LLIDs backlogged | a dynamic burst in the gap in every period, no overlap at the receiver | 51 dynamic bursts, one in the gap in 44 of 44 periods, REPORT-to-GATE max 47 cycles (before the gap rule was shared, LLID 16 went ungranted past its service interval) | `calendar_gap_at_minimum` |
-| Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles (78 before the walker change) | `timeline_directed` (unit test) |
-| Same, window placed right after each of 8 swaps to a full bank | within the same 38 cycles | 22 cycles (56 before the block starts came with the bank) | `timeline_directed` (unit test) |
-| Calendar whose only gap is at the swap check's minimum | a grant in the gap in every period | 36 of 36 periods (before the gap rule was shared, the first request was still not placed after the test's 5,000-cycle stall limit) | `timeline_directed` (unit test) |
-| Reservation at phase 0 of the walkers' first period, tail far ahead at the enable | a grant whose burst and guard would end at the first boundary is trimmed or passes the block, and a tail 1 cycle before a boundary moves the start one period on | both hold in 4 rounds, no overlap at the receiver (before the fix the grant was placed untrimmed against a frontier at the boundary, and the walkers started at the boundary just after the tail) | `timeline_directed` (unit test, case `phase0`) |
-| Swap whose first reservation is closer to the active bank's last one, one period earlier, than the spacing rule | refused, and taken at exactly the spacing | refused 1 TQ closer and taken at the spacing, TDMA and OFDMA check (both taken before the fix) | `config_tables` (unit test) |
+| A discovery window right after each of 8 swaps between two 32-entry calendars of one block, 256 LLIDs reporting | at most 300 cycles | 8 windows, REPORT-to-GATE max 49 cycles, mean 31.7 over 2,183 REPORTs | `discovery_after_swap` |
+| Calendar of 32 entries whose only gap is at the swap check's minimum (122 TQ), 8 LLIDs backlogged | a dynamic burst in the gap in every period, no overlap at the receiver | 51 dynamic bursts, one in the gap in 44 of 44 periods, REPORT-to-GATE max 47 cycles | `calendar_gap_at_minimum` |
+| Request behind a 60,000 TQ discovery window over a full 32-entry calendar | within the 20-cycle allowance of the cycle budget (38 cycles in that test) | 22 cycles | `timeline_directed` (unit test) |
+| Same, window placed right after each of 8 swaps to a full bank | within the same 38 cycles | 22 cycles | `timeline_directed` (unit test) |
+| Calendar whose only gap is at the swap check's minimum | a grant in the gap in every period | 36 of 36 periods | `timeline_directed` (unit test) |
+| Reservation at phase 0 of the walkers' first period, tail far ahead at the enable | a grant whose burst and guard would end at the first boundary is trimmed or passes the block, and a tail 1 cycle before a boundary moves the start one period on | both hold in 4 rounds, no overlap at the receiver | `timeline_directed` (unit test, case `phase0`) |
+| Swap whose first reservation is closer to the active bank's last one, one period earlier, than the spacing rule | refused, and taken at exactly the spacing | refused 1 TQ closer and taken at the spacing, TDMA and OFDMA check | `config_tables` (unit test) |
 | Release to push with the refund port held not ready behind a trim | at most 24 cycles | 17 cycles | `timeline_directed` (unit test) |
-| Timeline unit test as four runs, on a machine with about 20 jobs in its run queue | each well inside the 600 s simulation limit | simulation CPU time 3.5 s, 22.5 s, 17.0 s and 28.1 s, build and run 84 s to 154 s of wall time each | `timeline_basic`, `timeline_directed`, `timeline_calendar`, `timeline_calendar_windows` (unit tests) |
 | Deregistered fixed LLID whose slot is hit by a rogue burst | a rogue event, no damaged-fixed and no missing event from the stale entry | 2 rounds, each rogue +1, stale +1, missing +0, damaged-fixed +0 | `deregistration_fixed_rogue` |
-| Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles (37.7 before) | `watchdog_under_load` |
+| Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
 | GATE moved behind a 9,600-byte frame with a second data frame queued, frame ends swept from 30 cycles before to 90 after the GATE's latest egress, `GATE_LEAD` 64 and 128 TQ | 300 cycles plus the rest of the one frame in flight | 31 moves at each lead, 0 REPORTs over the bound, max 444 and 764 cycles against bounds of 739 and 1,059 there | `moved_gate_one_frame` |
 | PCS holding `ds_out_ready_i` low 12 times for 25,603 to 38,661 cycles, each hold starting inside a control frame, 20 ONUs | GATEs, polls and windows go on after the holds, late GATEs moved or dropped and counted, none sent late | 18 to 21 GATEs between the starts of consecutive holds, all 20 LLIDs served within the 55,460-cycle drain bound, 243 moves and 212 late drops counted, 68 REPORT-to-GATE samples after the drain all at most 300 cycles | `ds_stall_long` |
@@ -120,7 +121,7 @@ task's limits and what it leaves out.
 | Burst non-overlap, guard and order, main and reservation streams | `mo_timeline`, scheduler stopped | proved, k-induction at depth 16 | `timeline_overlap` |
 | The same, scheduler running | whole `mo_timeline` with a small calendar | bounded, depth 14 | `timeline_overlap_calendar` |
 | The walkers' block stream meets its contract (blocks in order, every reservation covered by what placement saw, releases in order) | placement and release walkers alone | bounded, depth 8; covers reach a release and a swap by step 6 | `timeline_walkers` |
-| The four non-overlap properties and about 35 invariants, placement against the contract | `mo_timeline` with the walkers cut to free outputs under the contract | bounded, depth 10; covers reach a pass, a fixed burst and a trim at steps 12, 18 and 21; the induction does not close | `timeline_cut` |
+| The four non-overlap properties and about 35 invariants, placement against the contract | `mo_timeline` with the walkers cut to free outputs under the contract | bounded, depth 10; covers reach a pass, a fixed burst and a trim at steps 12, 18 and 21 | `timeline_cut` |
 | Every grant within its window, legal, and empty if a poll | `mo_dba` with refill rates, context RAM cut to one watched LLID, refill unit cut to its contract | proved, k-induction at depth 4 | `dba_pipeline` |
 | One grant in service per LLID (`one_in_service_a`) | same | proved, k-induction at depth 4 | `dba_service` |
 | Refills credit no more time than has passed, within 2^21 TQ of an activation | same | proved, k-induction at depth 4 | `dba_refill_time` |
@@ -128,12 +129,9 @@ task's limits and what it leaves out.
 | No dynamic grant above its tokens (`within_tokens_a`), with the other DBA properties | whole `mo_dba`, refill rates of zero | bounded, depth 25 | `dba_grant` |
 | The enable's table walk never finishes before the derived values | `mo_config_check` and `mo_registers_derive` | proved, k-induction at depth 4 | `registers_derive` |
 
-The token bound with nonzero refill rates does not close (its induction
-with the cuts above did not finish in 20 minutes with three solvers) and
-runs in the Verilator runs of the same properties only. Every property is
-also concurrent SVA run in Verilator on two seeds. In the last `.ci/run`
-the whole target took 443 s on a loaded machine, its tasks running side by
-side, the slowest `timeline_overlap` at 439 s.
+Every property is also concurrent SVA run in Verilator on two seeds. In
+the last `.ci/run` the whole target took 443 s on a shared machine, its
+tasks running side by side, the slowest `timeline_overlap` at 439 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -151,8 +149,7 @@ all 73 of the test plan's cover points collected.
 `make mutants` runs the 51 deliberate faults of `dv/mutants/mutants.tsv`
 against their unit tests: 47 are killed, two (m003 and m058) are proved
 equivalent by SymbiYosys miters, and two (m026 and m031) survive, each
-waived with its reason in the table. Rows that named the `timeline` unit
-test now name the run of the split test that kills them.
+waived with its reason in the table.
 
 Synthesis with the OpenROAD flow on ASAP7 at 3.2 ns, before placement and
 without wire delay (`make synth`, `make synth LIST=ofdma` for the OFDMA
@@ -221,30 +218,34 @@ Features and figures not reached yet, so this version is not released:
 - Formal: non-overlap with the scheduler running is bounded: the whole
   timeline to depth 14, the walkers against their contract to depth 8 and
   the placement against that contract to depth 10, none of which reaches a
-  fixed burst, trim or pass. The cut proof's induction does not close, and
-  the cut proof assumes the tail stays within 2^25 TQ of `now` and a
-  release leaves the release path within 2^23 TQ. The DBA's token bound
-  with refill rates is not proved (its induction does not finish), so it
-  rests on a bounded check to depth 25 with rates of zero and on the
-  Verilator run.
-- OFDMA: some TDMA top-level tests have no OFDMA twin (`restart_poll`, the
-  random mixes, the token tests and the calendar swap, trim, deregistration
-  and gap tests). The test plan gives each one's reason.
-  `ofdma_drift_alarm` does not register the drifted ONU again, because the
-  OFDMA model gives a REGISTER_REQ only an LLID that was never used.
-- CI time on a smaller machine: `.ci/run` took 5,274 s of wall time on 8
-  cores shared with layouts and gate-level builds, and an earlier version
-  used 251 CPU-minutes, so on a machine with two cores it cannot finish
-  inside two hours. It has not been run pinned to two cores, and the
-  instrumented test builds and the mutant runs, which take most of that
-  time, have not been cut yet.
+  fixed burst, trim or pass. The cut proof's induction, the `induction`
+  task of `formal/timeline_cut.sby`, is outside CI and does not close. The
+  cut proof assumes the tail stays within 2^25 TQ of `now` and a release
+  leaves the release path within 2^23 TQ. The DBA's token bound with refill
+  rates is not proved. Its induction is outside CI
+  (`sby -f formal/open/dba_tokens.sby`) and has not finished in any run, so
+  the bound rests on a bounded check to depth 25 with rates of zero and on
+  the Verilator run.
+- OFDMA: these TDMA top-level tests have no OFDMA twin:
+  `one_onu_end_to_end`, `ds_stall_long`, `restart_poll`, the four random
+  mixes, the three token tests (`low_rate_tokens`, `token_conformance`,
+  `excess_redistribution`), `trim_and_refund`, `deregistration_fixed`,
+  `deregistration_fixed_rogue`, `sched_stop_fixed`, `watchdog_under_load`,
+  `discovery_full_calendar`, `discovery_after_swap` and the calendar swap
+  tests (`calendar_swap_mid_period`, `second_swap_calendar`,
+  `calendar_handover_loaded`). `ofdma_enable_refused` runs only the OFDMA
+  rules of `enable_refused`. The test plan gives each one's reason.
+  `ofdma_drift_alarm` does not register the drifted ONU again.
+- CI time: `.ci/run` prints the wall time of each part. The last run took
+  5,274 s of wall time on 8 shared cores, most of it in the tests (3,720 s)
+  and the mutants (1,088 s). It has not been run on a two-core machine,
+  where it is expected to take well over that.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
-- `discovery_after_swap` gives the same REPORT-to-GATE figures on the RTL
-  before the block starts came with the bank, because in none of its eight
-  swaps did a REPORT reach the timeline while the walker read the new
-  bank's block. The wait itself is measured only by the `timeline_directed`
-  unit case (56 cycles before, 22 after, against 38).
+- In none of the eight swaps of `discovery_after_swap` did a REPORT reach
+  the timeline while the walker read the new bank's block, so the wait
+  behind that read is measured only by the `timeline_directed` unit case
+  in the results.
 - `placement_ahead_a`, which replaced the cover point `step_held_c`, held
   in every test that contains the timeline (the four timeline runs,
   `timeline_ofdma`, the Verilator runs of the running overlap check and
@@ -320,8 +321,8 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   the harness allowed for GATEs held inside a frame, and that setting was
   not run again.
 
-Tests that fail are listed in `dv/known_issues.txt` and run as `XFAIL`.
-This version lists none.
+Tests expected to fail are listed in `dv/known_issues.txt` as
+`name: reason`. They still run and print `XFAIL`. This version lists none.
 
 ## Building and testing
 
@@ -342,16 +343,21 @@ Every check runs from the repository root and writes to `build/`.
 | `make pnr` | the flow through detailed routing with the routed checks, `TOP=<unit>` (not run in CI) |
 | `make gate` | the synthesized `mo_top` in the top-level harness (Verilator) and from X (Icarus), `LIST=ofdma` for the OFDMA build, synthesizing first when the netlist is older than the sources (not run in CI) |
 
-`.ci/run` is what CI runs: it installs missing Debian packages, checks that
-Verilator, slang, Yosys and SymbiYosys are on the path, and runs lint, the
-tests once with coverage instrumentation, elab, formal, the coverage report
-and mutants, each as its own make, printing each part's time. The
-top-level tests of both builds share one pool of processes, the longest
-first, and the summary ends with the twelve longest and their times. On a
-clean clone of the current RTL, on 8 cores shared with three layouts and
-two gate-level builds, it passed in 5,274 s: tests 3,720 s (106 passed,
-0 failed), formal 443 s, coverage 6 s, mutants 1,088 s (47 killed, 2
-equivalent, 2 waived). It has not been run pinned to two cores.
-Tests expected to fail are listed in `dv/known_issues.txt` as `name: reason`;
-they still run and print `XFAIL`. Simulations use
-`--x-assign unique --x-initial unique` and a fixed seed (`SIM_SEED=1`).
+`.ci/run` is what CI runs. It installs make, g++, python3, perl, mawk and
+coreutils from Debian when they are missing, and ccache if it can, and
+stops unless `verilator`, `verilator_coverage`, `slang`, `yosys`,
+`yosys-abc`, `sby`, `yices-smt2` and `bitwuzla` are on the path. It then
+runs lint, the tests once with coverage instrumentation, elab, formal, the
+coverage report and mutants, each as its own make. The last run, on a clean
+clone of the current RTL, passed every part, with 106 tests passed and none
+failed.
+
+The top-level tests of both builds share one pool of processes, the longest
+first. `make test` prints the figure lines of the top-level tests and a
+line with the twelve longest of them and their times, then a result line
+for every test (`PASS`, `FAIL`, `XFAIL` or `XPASS`), and ends with
+`N passed, N failed`.
+
+Simulations use `--x-assign unique --x-initial unique`. The unit tests take
+their seed from `SIM_SEED` (1 by default), and each top-level test has its
+own fixed seed in `dv/top/Makefile`.
