@@ -55,11 +55,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN ?= 40
 
 # Floorplan and placement
-# The placement walker of the timeline has 4,023 ports, which do not fit the
-# pins of the die at 40% utilization
-ifeq ($(TOP),mo_timeline_place_walker)
-export CORE_UTILIZATION ?= 28
-endif
-export CORE_UTILIZATION ?= 40
+# Units with many ports for their area get a larger die, so that their pins
+# fit at about 9.5 per um of edge
+MO_UTILIZATION_mo_timeline_place_walker = 28
+MO_UTILIZATION_mo_timeline_release_walker = 8
+MO_UTILIZATION_mo_timeline_release_path = 15
+MO_UTILIZATION_mo_timeline_input = 25
+export CORE_UTILIZATION ?= $(or $(MO_UTILIZATION_$(TOP)),40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
