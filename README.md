@@ -130,8 +130,8 @@ task's limits and what it leaves out.
 | The enable's table walk never finishes before the derived values | `mo_config_check` and `mo_registers_derive` | proved, k-induction at depth 4 | `registers_derive` |
 
 Every property is also concurrent SVA run in Verilator on two seeds. In
-the last `.ci/run` the whole target took 443 s on a shared machine, its
-tasks running side by side, the slowest `timeline_overlap` at 439 s.
+the last `.ci/run` the whole target took 284 s on a shared machine, its
+tasks running side by side, the slowest `timeline_overlap` at 280 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -177,12 +177,15 @@ Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
 top is past 40,000 cells. Every port of a unit carries a 10 fF load and a
 `BUFx2` driver, and the unit's `rst_ni` is timed as the output of the top's
 reset synchronizer, so recovery and removal are checked at every
-asynchronous pin. On the current RTL and constraints `mo_time_base`,
-`mo_ds_mux`, `mo_us_parser`, `mo_registers`, `mo_statistics` and the
-timeline's placement stage `mo_timeline_place` route every net with no router DRC violation and
-positive setup, hold, recovery and removal slack at both corners. The other
-units have no routed row on them (see the known issues). `syn/README.rst`
-has the figures.
+asynchronous pin. On the current RTL and constraints 14 units route every
+net with no router DRC violation and positive setup, hold, recovery and
+removal slack at both corners: the GATE builder, seven stages of the
+timeline (placement walker, placement, release walker, release path, lead,
+input and the length stage), ranging, registers, statistics, the upstream
+parser, the downstream mux and the time base. The tightest is the GATE
+builder, with 80.3 ps of setup slack at the slow corner on a path from
+`rst_ni`. The other units have no routed row (see the known issues).
+`syn/README.rst` has the figures.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
@@ -205,16 +208,17 @@ run figures.
 ## Known issues
 
 Features and figures not reached yet, so this version is not released:
-- Layout: on the current RTL and constraints only `mo_time_base`,
-  `mo_ds_mux`, `mo_us_parser`, `mo_registers`, `mo_statistics` and
-  `mo_timeline_place` have a clean routed row. `mo_ranging`, `mo_registration`,
-  `mo_dba`, `mo_burst_monitor`, `mo_gate_builder`, `mo_ofdma_allocator`, the
-  other stages of the timeline (67,074 cells as a whole) and the tables
-  (48,416 cells) have not been routed on them. The timeline's placement
-  walker needs a core utilization below 40% for its 4,023 ports, and the
-  tables are past 40,000 cells with no split into units. The buffer tree
-  from the reset synchronizer to the units is timed in no run, because the
-  whole top is not placed, and rests on each unit's 640 ps input budget.
+- Layout: `mo_config_tables` (53,913 cells, past 40,000 and routed whole)
+  has no routed row, because its detailed routing was killed for memory at
+  a peak of 18.2 GB, and a split at the calendar still leaves 45,595
+  cells. The timeline's output stage was stopped in detailed routing, and
+  `mo_registration`, `mo_dba`, `mo_burst_monitor` and `mo_ofdma_allocator`
+  have not been run on the current constraints. Six routed rows predate
+  the slew and capacitance count of the routed checks. Sign-off is at zero
+  slack with no clock uncertainty, and both corners read the same nominal
+  parasitics. The buffer tree from the reset synchronizer to the units is
+  timed in no run, because the whole top is not placed, and rests on each
+  unit's 640 ps input budget.
 - Formal: non-overlap with the scheduler running is bounded: the whole
   timeline to depth 14, the walkers against their contract to depth 8 and
   the placement against that contract to depth 10, none of which reaches a
@@ -237,8 +241,8 @@ Features and figures not reached yet, so this version is not released:
   rules of `enable_refused`. The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again.
 - CI time: `.ci/run` prints the wall time of each part. The last run took
-  5,274 s of wall time on 8 shared cores, most of it in the tests (3,720 s)
-  and the mutants (1,088 s). It has not been run on a two-core machine,
+  3,618 s of wall time on 8 shared cores, most of it in the tests (2,459 s)
+  and the mutants (842 s). It has not been run on a two-core machine,
   where it is expected to take well over that.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
