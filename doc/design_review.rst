@@ -513,8 +513,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - critical
      - A late head that must move is dropped and counted in
        ``late_gate_drop`` when its own queue is blocked and its move cannot
-       go out, that is when the register holds a move the mover does not
-       take in that cycle or another queue is blocked too. The
+       go out while it stays (see RD-52 for when that is). The
        specification argues why every wait then ends, and
        ``late_blocked_head_leaves_a`` bounds how long a late head of a
        blocked queue stays in it.
@@ -579,3 +578,21 @@ written yet. Which tests run and pass is stated in the README's results.
        tail ahead of now and a swap to an empty bank while it waits, each
        with six grants behind it), ``timeline_ofdma`` (a frame of 16,320 TQ with periods of
        4,096 TQ and 7,812.5 TQ, six frames behind it), ``timeline_walkers``
+   * - RD-52
+     - Late poll dropped a cycle before its move could go out. The fix of
+       RD-48 dropped a held head whenever the mover did not take the move
+       in the register in that one cycle. While a 9,600-byte frame kept
+       the small queue full of late polls, the timeline's input was busy
+       for one cycle when the first poll's move reached it, and the next
+       late poll was dropped although the timeline took the move a cycle
+       later with the small queue still full. An LLID whose first poll
+       after activation was dropped that way was not polled again for a
+       whole poll interval.
+     - major
+     - A held head is dropped only after the move has been stuck for the
+       32-cycle drop wait, which starts again whenever a blocked queue
+       pops, or when every blocked queue has a held head.
+       ``drop_wait_long_enough_a`` checks that no mover takes a move after
+       the drop wait is over.
+     - ``jumbo_late_polls``, ``gate_builder`` unit test (a stuck move
+       that frees within the drop wait, one that does not)

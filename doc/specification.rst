@@ -1614,16 +1614,45 @@ holds a GATE for it and it is full.
 A late head that must move waits while the move register is busy. It also
 waits while a queue other than its own is blocked, because the mover takes
 the move only after that push, and the head's own queue could fill up
-behind it. A late head of a blocked queue may be what the move in the
-register waits for, so it waits only while the register frees itself. It
-is dropped instead, with a drop cancel and a count in ``late_gate_drop``,
-when its move cannot go out in that cycle:
+behind it. We call a late head that must move *held* while its own queue is
+blocked. A held head may be the very push that the move in the register
+waits for, but the mover also keeps its input busy for a few cycles while
+the gaps in its pipeline close, and then the move goes out while the head
+stays. A held head is therefore dropped, with a drop cancel and a count in
+``late_gate_drop``, only when its move cannot go out while it stays:
 
-* the register holds a move (``MOVE_OFFER``) that the mover does not take
-  in that cycle, or
-* another queue is blocked too, which happens only in the OFDMA build, where
-  the timeline and the allocator can each hold a GATE for a different full
-  queue.
+* the register holds a move (``MOVE_OFFER``) that the mover has not taken
+  for 32 counted cycles, the drop wait, and the head's queue is one the
+  move can wait for, or
+* the register is idle, another queue is blocked too, and the head of every
+  blocked queue is held, so each waits for the other. This happens only in
+  the OFDMA build, where the timeline and the allocator can each hold a
+  GATE for a different full queue.
+
+A move can wait for the queue that holds up the allocator's output, when
+there is one. Otherwise it can wait for any blocked queue, because the
+timeline's input frees only as its output pushes, and the allocator's can
+wait for a frame from the timeline. The drop wait counts the cycles of
+``MOVE_OFFER`` in which the mover does not take the move and some head is
+held in a queue the move can wait for, in a register. With the move stuck
+from its first ``MOVE_OFFER`` cycle s and a head held throughout, cycles s
+to s + 31 are counted and the held head can be dropped from cycle s + 32
+on. The count starts again from zero when the mover takes the move and in
+any cycle in which a blocked queue pops, so after a drop the mover's
+pipeline moves up into the freed slot before a second head is given up.
+For example, while a 9,600-byte frame keeps the small queue full of late
+polls, the first late poll's move can find the timeline's input busy for a
+cycle. The next late poll waits that cycle out and is moved, where a drop
+would leave its LLID unpolled for a whole poll interval.
+
+The timeline closes the gaps ahead of its input within about six cycles
+and the allocator's sizer within one, and the assertion
+``drop_wait_long_enough_a`` checks that no mover takes a move once the
+count has reached 32. The allocator can also hold a move for a reason of
+its own, a refund to the DBA for example. If that lasts past the drop wait
+while its output is free and the timeline holds up a queue with a held
+head, that head is dropped although the move would have gone out, and the
+assertion fails.
 
 Without the drop the builder can stall for good. For example, after a long
 PCS stall a late dynamic head takes the register while no queue is blocked.
@@ -1631,8 +1660,8 @@ The timeline's input, multiply and placement stages are full, and its
 output stage then takes a poll for the small queue, which is full. The move
 waits for the timeline's input, the timeline waits for room in the small
 queue, and the small queue's head is a late poll. With the rule the poll is
-dropped, the held poll goes into its slot, the pipeline moves up and the
-timeline takes the move a few cycles later.
+dropped after the drop wait, the held poll goes into its slot, the pipeline
+moves up and the timeline takes the move a few cycles later.
 
 The builder cannot stall for good, because every wait in the loop ends.
 
@@ -1642,17 +1671,23 @@ The builder cannot stall for good, because every wait in the loop ends.
   a push into a blocked queue, for the burst monitor, which never waits for
   the builder, and for placement work that ends on its own.
 * A blocked queue's head leaves it. It is sent, or dropped as stale, or
-  once it is late it is dropped or moved within a few cycles, because a late
-  head of a blocked queue waits for the register only while the register
-  frees itself.
+  once it is late it is dropped or moved, because a held head waits at most
+  the drop wait for a stuck register, and a held head whose move is held
+  back by another blocked queue waits only until that queue's head leaves
+  or is held too.
 * A head that is not late turns late at its latest egress TQ whatever the
   PCS does, and a fixed head is released by its release time.
 
 The assertion ``late_blocked_head_leaves_a`` checks the third step. A late,
-released head of a blocked queue leaves within 256 cycles. A late head of a
-queue that is not blocked can still wait for the register while another
-queue holds the mover up, until that queue's head leaves. The refused
-cancel covers a head that waits past its window.
+released head of a blocked queue leaves within 256 counted cycles. Cycles
+in which a held head waits for the head of another blocked queue to leave
+on its own are not counted, which happens only in the OFDMA build. There
+the move in the register can wait for the allocator's queue, or an idle
+register can be held back by a blocked queue whose head is not late yet,
+and that head is sent when the mux takes it or is held once it turns late.
+A late head of a queue that is not blocked can likewise wait for the
+register while another queue holds the mover up. The refused cancel covers
+a head that waits past its window.
 
 Frame format and sending
 ------------------------

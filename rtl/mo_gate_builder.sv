@@ -86,6 +86,12 @@ module mo_gate_builder
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
+  // Cycles a stuck move waits before a late head of a blocked queue is
+  // dropped. Either mover fills the gaps in its pipeline ahead of its input
+  // well within this, so a move still stuck after it waits for that head.
+  localparam int unsigned DROP_WAIT_CYCLES = 32;
+  localparam int unsigned DROP_WAIT_W = $clog2(DROP_WAIT_CYCLES + 1);
+
   // Longest hold on data after a move, and moves counted on their way back
   localparam int unsigned RETURN_CYCLES = 255;
   localparam int unsigned RETURN_TIMER_W = $clog2(RETURN_CYCLES + 1);
@@ -232,8 +238,14 @@ module mo_gate_builder
   logic        [NUM_GATE_QUEUES-1:0] move_dropped;
   logic        [NUM_GATE_QUEUES-1:0] eligible;
   logic        [NUM_GATE_QUEUES-1:0] blocked;
+  logic        [NUM_GATE_QUEUES-1:0] member_blocked;
+  logic        [NUM_GATE_QUEUES-1:0] mover_blocked;
+  logic        [NUM_GATE_QUEUES-1:0] held;
+  logic                              all_blocked_held;
   logic                              timeline_blocked;
   logic                              move_stuck;
+  logic        [    DROP_WAIT_W-1:0] drop_wait_q;
+  logic                              drop_wait_over;
   move_state_e                       move_state_q;
 
   // The timeline or the allocator holds a GATE it cannot push because the
@@ -243,11 +255,17 @@ module mo_gate_builder
 
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
-      blocked[queue] = !push_ready[queue] &&
-                       ((gate_waiting_i && target == queue_e'(queue)) ||
-                        (member_waiting_i && member_target == queue_e'(queue)));
+      member_blocked[queue] = !push_ready[queue] && member_waiting_i &&
+                              member_target == queue_e'(queue);
+      blocked[queue] = member_blocked[queue] ||
+                       (!push_ready[queue] && gate_waiting_i && target == queue_e'(queue));
     end
   end
+
+  // The queues a stuck move can wait for. A mover whose own output is held
+  // waits for that queue alone. The allocator may otherwise wait for a frame
+  // from the timeline, and so for the queue that holds the timeline up.
+  assign mover_blocked = (member_blocked != '0) ? member_blocked : blocked;
 
   // The move in the register waits for an input that is not free
   assign move_stuck = move_state_q == MOVE_OFFER && !move_ready_i;
@@ -261,16 +279,27 @@ module mo_gate_builder
       late[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq);
       must_move[queue] = late[queue] && movable(head[queue].kind, head[queue].moved);
       other_blocked[queue] = (blocked & ~(NUM_GATE_QUEUES'(1) << queue)) != '0;
+      held[queue] = head_valid[queue] && must_move[queue] && blocked[queue];
       // A head that must move waits for the move register. It also waits while
       // the timeline is blocked on another queue, because the timeline takes
       // the move only after that push, and the head's own queue could then
       // fill up behind it for good.
       move_allowed[queue] = move_state_q == MOVE_IDLE && !other_blocked[queue];
-      // A head whose own queue holds up the timeline is dropped instead when
-      // its move cannot go out, because the move in the register or the other
-      // blocked queue may be waiting for this very slot
-      move_dropped[queue] = must_move[queue] && blocked[queue] &&
-                            (move_stuck || other_blocked[queue]);
+    end
+  end
+
+  // A held head may be the push that a stuck move waits for. It is dropped
+  // only once its move cannot go out while it stays, which is when the move
+  // in the register has stayed stuck past the drop wait, or when every
+  // blocked queue has a held head and so each waits for the other. Only the
+  // OFDMA build can block two queues at once.
+  assign all_blocked_held = OFDMA && (blocked & ~held) == '0;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
+      move_dropped[queue] = held[queue] &&
+                            ((mover_blocked[queue] && move_stuck && drop_wait_over) ||
+                             (move_state_q == MOVE_IDLE && other_blocked[queue] && all_blocked_held));
       eligible[queue] = head_valid[queue] && released[queue] &&
                         (!must_move[queue] || move_allowed[queue] || move_dropped[queue]);
     end
@@ -643,6 +672,23 @@ module mo_gate_builder
     end
   end
 
+  // Drop wait
+  // It counts the cycles a stuck move spends with a held head in a queue it
+  // can wait for, and starts again whenever a blocked queue pops, so the
+  // pipeline can move up into the freed slot before the next held head is
+  // given up.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_wait_q <= '0;
+    end else if (!move_stuck || (pop & blocked) != '0) begin
+      drop_wait_q <= '0;
+    end else if ((held & mover_blocked) != '0 && !drop_wait_over) begin
+      drop_wait_q <= drop_wait_q + 1'b1;
+    end
+  end
+
+  assign drop_wait_over = drop_wait_q == DROP_WAIT_W'(DROP_WAIT_CYCLES);
+
   always_ff @(posedge clk_i) begin
     if (move) begin
       move_check_q <= selected_gate;
@@ -771,16 +817,31 @@ module mo_gate_builder
   localparam int unsigned LATE_WAIT_LIMIT = 256;
 
   logic        [NUM_GATE_QUEUES-1:0] late_blocked;
+  logic        [NUM_GATE_QUEUES-1:0] bounded;
   int unsigned                       late_wait_q;
 
   assign late_blocked = blocked & head_valid & released & late;
+
+  // A held head can also wait for a head of another blocked queue that
+  // leaves on its own, being sent when the mux takes it or held once it turns
+  // late. That is the case when the move in the register waits for another
+  // queue, or when an idle register is held back by another blocked queue
+  // whose head is not held. Only the other late heads wait a bounded time.
+  always_comb begin
+    for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
+      bounded[queue] = late_blocked[queue] &&
+                       (!held[queue] ||
+                        (move_state_q != MOVE_IDLE && mover_blocked[queue]) ||
+                        (move_state_q == MOVE_IDLE && (!other_blocked[queue] || all_blocked_held)));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_wait_q <= 0;
     end else if (late_blocked == '0 || (late_blocked & pop) != '0) begin
       late_wait_q <= 0;
-    end else begin
+    end else if (bounded != '0) begin
       late_wait_q <= late_wait_q + 1;
     end
   end
@@ -860,8 +921,9 @@ module mo_gate_builder
   `MO_ASSERT(move_only_when_idle_a, move |-> move_state_q == MOVE_IDLE)
 
   // A late head of a queue the timeline or the allocator waits for leaves it
-  // within a bounded time, so the move register and the timeline can never
-  // wait on each other for good
+  // within a bounded time, so the move register and the movers can never
+  // wait on each other for good. Cycles in which it waits for another
+  // blocked queue's head to leave on its own are not counted.
   `MO_ASSERT(late_blocked_head_leaves_a, late_wait_q < LATE_WAIT_LIMIT)
 
   // Only the allocator pushes moved GATEs in the OFDMA build, so the count
@@ -869,6 +931,11 @@ module mo_gate_builder
   `MO_ASSERT(one_moved_push_a,
              !(gate_valid_i && gate_ready_o && gate_i.moved && member_push && member_i.moved))
   `MO_ASSERT(fixed_never_moved_a, move |-> selected_gate.kind != GRANT_FIXED)
+
+  // A move still stuck after the drop wait can only go out once a blocked
+  // queue pops, so the wait is long enough to drop no head needlessly
+  `MO_ASSERT(drop_wait_long_enough_a,
+             move_state_q == MOVE_OFFER && move_ready_i |-> !drop_wait_over)
 
   // A move reaches the timeline only after the monitor took its cancel, and
   // the monitor answers only cancels
@@ -904,6 +971,9 @@ module mo_gate_builder
   `MO_COVER(refused_then_moved_c, ctl_refused_i && move)
   `MO_COVER(late_head_dropped_for_timeline_c,
             drop && selected != QUEUE_REGISTER && move_dropped[selected[1:0]])
+  `MO_COVER(stuck_move_freed_for_held_head_c,
+            move_state_q == MOVE_OFFER && move_ready_i && held != '0 && drop_wait_q != '0)
+  `MO_COVER(held_head_moved_c, move && held[selected[1:0]])
   `MO_COVER(data_held_for_return_c, ctl_coming_o && !ctl_valid_o && move_state_q == MOVE_IDLE)
   `MO_COVER(late_gate_drop_c, late_gate_drop_o)
   `MO_COVER(fixed_gate_drop_c, fixed_gate_drop_o)
