@@ -137,7 +137,7 @@ module tb_gate_builder;
   end
 
   // A third build, OFDMA, that takes member GATEs from an allocator in the
-  // directed case at the end. It is idle until then.
+  // directed cases at the end. It is idle until then.
   logic       member_gate_valid;
   gate_desc_t member_gate;
   logic       member_gate_ready;
@@ -149,6 +149,14 @@ module tb_gate_builder;
   logic       member_ctl_sof;
   wire_llid_t member_ctl_llid;
   logic       member_ctl_started;
+  logic       ofdma_gate_waiting;
+  logic       ofdma_member_waiting;
+  logic       ofdma_move_valid;
+  gate_desc_t ofdma_move;
+  logic       ofdma_cancel_valid;
+  logic       ofdma_member_cancel_valid;
+  cancel_t    ofdma_cancel;
+  logic       ofdma_late_drop;
 
   mo_gate_builder #(
       .NUM_LLIDS(NUM_LLIDS),
@@ -161,11 +169,11 @@ module tb_gate_builder;
       .gate_valid_i           (member_gate_valid),
       .gate_ready_o           (member_gate_ready),
       .gate_i                 (member_gate),
-      .gate_waiting_i         (1'b0),
+      .gate_waiting_i         (ofdma_gate_waiting),
       .member_valid_i         (member_valid),
       .member_ready_o         (member_ready),
       .member_i               (member),
-      .member_waiting_i       (1'b0),
+      .member_waiting_i       (ofdma_member_waiting),
       .register_valid_i       (1'b0),
       .register_ready_o       (),
       .register_i             ('0),
@@ -173,14 +181,14 @@ module tb_gate_builder;
       .disc_random_range_i    (random_range),
       .active_i               (active),
       .epoch_i                (epoch),
-      .move_valid_o           (),
+      .move_valid_o           (ofdma_move_valid),
       .move_ready_i           (1'b1),
-      .move_o                 (),
+      .move_o                 (ofdma_move),
       .move_pending_o         (),
-      .cancel_valid_o         (),
-      .cancel_o               (),
+      .cancel_valid_o         (ofdma_cancel_valid),
+      .cancel_o               (ofdma_cancel),
       .cancel_refused_i       (1'b0),
-      .member_cancel_valid_o  (),
+      .member_cancel_valid_o  (ofdma_member_cancel_valid),
       .member_cancel_refused_i(1'b0),
       .ctl_valid_o            (member_ctl_valid),
       .ctl_ready_i            (member_ctl_ready),
@@ -197,7 +205,7 @@ module tb_gate_builder;
       .stat_o                 (),
       .gate_move_o            (),
       .fixed_gate_drop_o      (),
-      .late_gate_drop_o       ()
+      .late_gate_drop_o       (ofdma_late_drop)
   );
 
   // Failure reporting
@@ -410,20 +418,39 @@ module tb_gate_builder;
     item_t   item;
   } choice_t;
 
-  // A head that must move waits for the move register, and while the timeline
-  // is blocked on another full queue. When the timeline is blocked on the
-  // head's own queue and the move in the register is not taken in this cycle,
-  // the head is dropped instead.
-  queue_e blocked_queue;
-  bit     timeline_blocked;
-  bit     move_stuck;
+  // Held heads and the drop wait
+  // A late head that must move is held while the timeline holds a GATE for
+  // its full queue. It moves only from an idle register while no other queue
+  // is blocked, and it is dropped when the move in the register has been
+  // stuck for the drop wait, or when every one of two or more blocked queues
+  // has a held head. Only the timeline pushes into these two builds, so the
+  // second case is checked on the third build (test_blocked_pair).
+  //
+  // drop_wait is the count as seen in each cycle. With the register stuck
+  // from its first MOVE_OFFER cycle s and a head held throughout, cycles s to
+  // s + 31 are counted, the held head is dropped in cycle s + 32, and its
+  // cancel shows in s + 33.
+  localparam int unsigned DROP_WAIT = 32;
+
+  bit [3:0] blocked;
+  bit [3:0] held;
+  int       drop_wait;
+  bit       drop_held;
+  longint   late_drop_cycle;
 
   function automatic bit move_allowed(queue_e queue, bit move_busy);
-    return !move_busy && !(timeline_blocked && blocked_queue != queue);
+    return !move_busy && (blocked & ~(4'b1 << queue)) == 0;
   endfunction
 
   function automatic bit move_dropped(queue_e queue);
-    return timeline_blocked && blocked_queue == queue && move_stuck;
+    return held[queue] && drop_held;
+  endfunction
+
+  function automatic bit head_held(queue_e queue, longint at);
+    item_t item;
+    if (!blocked[queue] || queue_size(queue) == 0) return 1'b0;
+    item = queue_head(queue);
+    return item.visible <= at && is_late(item.desc, at) && movable(item.desc);
   endfunction
 
   function automatic bit eligible(queue_e queue, longint at, bit move_busy);
@@ -1018,6 +1045,7 @@ module tb_gate_builder;
     bit move_busy;
     bit expect_coming;
     bit moved_push;
+    bit blocked_pop;
 
     if (predicted) check_prediction();
     expect_coming = return_timer != 0 && (move_state != MOVE_IDLE || returns != 0 || returned);
@@ -1076,10 +1104,16 @@ module tb_gate_builder;
     eof_accept = ctl_valid[0] && ctl_ready && ctl_eof[0];
     in_flight = ctl_valid[0] && !ctl_sof[0];
     move_busy = move_state != MOVE_IDLE;
-    move_stuck = move_state == MOVE_OFFER && !move_ready;
-    timeline_blocked = gate_valid &&
-        queue_size(queue_of(pending_gates[0])) >= queue_capacity(queue_of(pending_gates[0]));
-    blocked_queue = gate_valid ? queue_of(pending_gates[0]) : Q_REGISTER;
+    blocked = '0;
+    if (gate_valid) begin
+      queue_e target;
+      target = queue_of(pending_gates[0]);
+      blocked[target] = queue_size(target) >= queue_capacity(target);
+    end
+    held = '0;
+    for (int q = 0; q < 4; q++) held[q] = head_held(queue_e'(q), cycle);
+    drop_held = (move_state == MOVE_OFFER && !move_ready && drop_wait == DROP_WAIT) ||
+                (move_state == MOVE_IDLE && $countones(blocked) > 1 && held == blocked);
     expect_choice = choose(cycle, move_busy);
     is_stale_at_choice = expect_choice.action != ACT_NONE && !expect_choice.item.is_register &&
                          is_stale(expect_choice.item.desc);
@@ -1126,6 +1160,14 @@ module tb_gate_builder;
     if (expect_choice.action == ACT_MOVE) return_timer = RETURN_CYCLES;
     else if (return_timer != 0) return_timer--;
     returned = moved_push;
+
+    // Drop wait as seen in the next cycle
+    blocked_pop = (expect_choice.action inside {ACT_DROP, ACT_MOVE} &&
+                   blocked[expect_choice.queue]) ||
+                  (ctl_started && blocked[queue_of(frame_item)]);
+    if (move_state != MOVE_OFFER || move_ready || blocked_pop) drop_wait = 0;
+    else if (held != 0 && drop_wait < int'(DROP_WAIT)) drop_wait++;
+    if (expect_late_drop) late_drop_cycle = cycle;
 
     move_state  = expect_move_state;
     cancel_last = cancel_seen[0];
@@ -1241,6 +1283,7 @@ module tb_gate_builder;
     refuse_next_move = 1'b0;
     timeline_bubbles = 0;
     bubble_at.delete();
+    drop_wait = 0;
     return_timer = 0;
     returns = 0;
     returned = 1'b0;
@@ -1747,12 +1790,29 @@ module tb_gate_builder;
     wait_idle(1000);
   endtask
 
+  // Cycles from the first cycle with a held head to the next late drop
+  task automatic held_until_drop(string test, int limit, output int held_cycles);
+    longint first_held;
+    int drops;
+    int waited;
+    first_held = -1;
+    drops = late_drops_seen;
+    waited = 0;
+    while (late_drops_seen == drops) begin
+      @(posedge clk);
+      if (held != 0 && first_held < 0) first_held = cycle;
+      if (++waited > limit) fail($sformatf("%s: no late drop", test));
+    end
+    if (first_held < 0) fail($sformatf("%s: late drop without a held head", test));
+    held_cycles = int'(late_drop_cycle - first_held);
+  endtask
+
   // The late dynamic head takes the move register while the timeline is not
   // blocked yet, and the timeline's input stays busy. Then the timeline's
   // output holds a poll for the full small queue, whose head turns late, as
   // does the next dynamic head. The move waits for the timeline, and the
-  // timeline for the small queue, so the late poll is dropped and counted.
-  // The held poll then goes in and the move goes out.
+  // timeline for the small queue, so once the drop wait is over the late poll
+  // is dropped and counted. The held poll then goes in and the move goes out.
   task automatic test_move_register_loop();
     item_t first_dynamic;
     item_t second_dynamic;
@@ -1760,6 +1820,7 @@ module tb_gate_builder;
     item_t held;
     int late_drops;
     int waited;
+    int held_cycles;
 
     ctl_mode  = READY_ALWAYS;
     move_mode = READY_ALWAYS;
@@ -1781,7 +1842,7 @@ module tb_gate_builder;
       @(posedge clk);
       if (++waited > 500) fail("move register loop: the late dynamic head did not move");
     end
-    if (moved_ids[$] != first_dynamic.id || timeline_blocked) begin
+    if (moved_ids[$] != first_dynamic.id || blocked != 0) begin
       fail("move register loop: the move did not take the register before the timeline blocked");
     end
     timeline_bubbles = 0;
@@ -1789,10 +1850,15 @@ module tb_gate_builder;
     timeline_model = 1'b1;
     submit(held);
 
+    held_until_drop("move register loop", 2000, held_cycles);
+    if (held_cycles != int'(DROP_WAIT)) begin
+      fail($sformatf("move register loop: late poll dropped %0d cycles after it was held",
+                     held_cycles));
+    end
     waited = 0;
     while (pending_gates.size() != 0) begin
       @(posedge clk);
-      if (++waited > 2000) begin
+      if (++waited > 100) begin
         fail("move register loop: the poll for the full small queue is never taken");
       end
     end
@@ -1814,6 +1880,127 @@ module tb_gate_builder;
     end
     timeline_model = 1'b0;
     move_mode = READY_ALWAYS;
+    ctl_mode = READY_ALWAYS;
+    moved_items.delete();
+    wait_idle(1000);
+  endtask
+
+  // Four polls fill the small queue, and a late dynamic head's move waits in
+  // MOVE_OFFER before the small queue blocks
+  task automatic stuck_move_setup(output item_t first_dynamic, output item_t polls[$]);
+    int waited;
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    ctl_mode = READY_NEVER;
+    move_mode = READY_NEVER;
+    moved_items.delete();
+    polls.delete();
+    for (int i = 0; i < 4; i++) polls.push_back(new_gate(GRANT_POLL, 40 + i));
+    first_dynamic = new_gate(GRANT_DYNAMIC, 8);
+    foreach (polls[i]) submit(polls[i]);
+    submit(first_dynamic);
+    waited = 0;
+    while (move_state != MOVE_OFFER) begin
+      @(posedge clk);
+      if (++waited > 500) fail("stuck move: the late dynamic head did not move");
+    end
+    if (moved_ids[$] != first_dynamic.id || blocked != 0) begin
+      fail("stuck move: the move did not take the register before the small queue blocked");
+    end
+  endtask
+
+  task automatic stuck_move_taken(string test, int stuck_cycles);
+    item_t first_dynamic;
+    item_t polls[$];
+    int late_drops;
+    int waited;
+
+    stuck_move_setup(first_dynamic, polls);
+    late_drops = late_drops_seen;
+    submit(new_gate(GRANT_POLL, 3000));
+    waited = 0;
+    while (drop_wait != stuck_cycles) begin
+      @(posedge clk);
+      if (++waited > 2000) fail($sformatf("%s: drop wait never reached %0d", test, stuck_cycles));
+    end
+    if (!held[Q_SMALL] || late_drops_seen != late_drops) begin
+      fail($sformatf("%s: the late poll is not held, or was dropped", test));
+    end
+
+    // The mover takes the move in the next cycle
+    move_mode = READY_ALWAYS;
+    waited = 0;
+    while (!contains(moved_ids, polls[0].id)) begin
+      @(posedge clk);
+      if (++waited > 20) fail($sformatf("%s: the held poll did not move", test));
+    end
+    if (late_drops_seen != late_drops || contains(dropped_ids, polls[0].id)) begin
+      fail($sformatf("%s: the held poll was dropped", test));
+    end
+    if (moved_items.size() == 0 ||
+        moved_items[0].desc.expect_index != first_dynamic.desc.expect_index) begin
+      fail($sformatf("%s: the stuck move did not go out", test));
+    end
+    ctl_mode = READY_ALWAYS;
+    wait_idle(1000);
+    if (late_drops_seen != late_drops) fail($sformatf("%s: late drop after the move", test));
+    moved_items.delete();
+  endtask
+
+  // The timeline holds a poll for the full small queue, whose head turns late
+  // and is held behind a move stuck in the register. The mover takes the move
+  // after 20 counted cycles, and then in the last cycle of the drop wait,
+  // because a take after it fails drop_wait_long_enough_a. Both times the
+  // held poll stays and moves once the register is idle. Then the move stays
+  // stuck with two polls waiting for the small queue, and each late head is
+  // dropped exactly when the drop wait is over. The wait starts again after
+  // the first drop.
+  task automatic test_stuck_move_frees();
+    item_t first_dynamic;
+    item_t polls[$];
+    item_t waiting[$];
+    int late_drops;
+    int waited;
+    int held_cycles;
+
+    stuck_move_taken("stuck move taken", 20);
+    stuck_move_taken("stuck move taken at the end of the wait", DROP_WAIT - 1);
+
+    // The move stays stuck
+    stuck_move_setup(first_dynamic, polls);
+    late_drops = late_drops_seen;
+    for (int i = 0; i < 2; i++) begin
+      waiting.push_back(new_gate(GRANT_POLL, 3000));
+      submit(waiting[i]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      held_until_drop("stuck move", 2000, held_cycles);
+      if (held_cycles != int'(DROP_WAIT) || dropped_ids[$] != polls[i].id) begin
+        fail($sformatf("stuck move: poll %0d dropped %0d cycles after it was held, expected %0d",
+                       dropped_ids[$], held_cycles, DROP_WAIT));
+      end
+    end
+    waited = 0;
+    while (pending_gates.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 100) fail("stuck move: a waiting poll did not go into the small queue");
+    end
+    run(2 * DROP_WAIT);
+    if (late_drops_seen != late_drops + 2 || moved_items.size() != 0) begin
+      fail("stuck move: a late head was dropped without a blocked queue, or the move went out");
+    end
+
+    // The mover takes the move, and the late polls move
+    move_mode = READY_ALWAYS;
+    waited = 0;
+    while (!contains(moved_ids, polls[3].id)) begin
+      @(posedge clk);
+      if (++waited > 2000) fail("stuck move: the late polls did not move after the register freed");
+    end
+    if (!contains(moved_ids, polls[2].id) || late_drops_seen != late_drops + 2) begin
+      fail("stuck move: a late poll was dropped after the register freed");
+    end
     ctl_mode = READY_ALWAYS;
     moved_items.delete();
     wait_idle(1000);
@@ -2065,6 +2252,136 @@ module tb_gate_builder;
     $display("member %s GATE waited a cycle for the timeline's and left after it", kind.name());
   endtask
 
+  // One GATE into the third build, from the timeline or the allocator
+  task automatic push_ofdma(bit from_allocator, gate_desc_t desc);
+    int waited;
+    @(negedge clk);
+    if (from_allocator) begin
+      member_valid = 1'b1;
+      member = desc;
+    end else begin
+      member_gate_valid = 1'b1;
+      member_gate = desc;
+    end
+    waited = 0;
+    #1;
+    while (!(from_allocator ? member_ready : member_gate_ready)) begin
+      @(negedge clk);
+      #1;
+      if (++waited > 20) fail("blocked pair: a push into a queue with room waited");
+    end
+    @(negedge clk);
+    member_valid = 1'b0;
+    member_gate_valid = 1'b0;
+  endtask
+
+  // In the OFDMA build the timeline holds a dynamic GATE for the full
+  // immediate queue and the allocator a poll for the full small queue. The
+  // small queue's head turns late first and is held, but the immediate head
+  // is not late yet, so nothing is dropped or moved. In the cycle the
+  // immediate head turns late as well each blocked queue waits for the other,
+  // and the late poll, the earlier deadline, is dropped and counted. The
+  // immediate head then moves, and both waiting GATEs go in.
+  task automatic test_blocked_pair();
+    item_t dynamics[$];
+    item_t polls[$];
+    item_t dynamic_waiting;
+    item_t poll_waiting;
+    longint poll_late;
+    longint both_late;
+    longint dropped_at;
+    bit timeline_taken;
+    bit allocator_taken;
+    bit move_cancelled;
+    bit moved;
+    int waited;
+
+    for (int i = 0; i < 8; i++) dynamics.push_back(new_gate(GRANT_DYNAMIC, i == 0 ? 60 : 3000));
+    for (int i = 0; i < 4; i++) polls.push_back(new_gate(GRANT_POLL, i == 0 ? 30 : 3000));
+    dynamic_waiting = new_gate(GRANT_DYNAMIC, 3000);
+    poll_waiting = new_gate(GRANT_POLL, 3000);
+    foreach (dynamics[i]) push_ofdma(1'b0, dynamics[i].desc);
+    foreach (polls[i]) push_ofdma(1'b1, polls[i].desc);
+
+    // Both pushes wait on full queues
+    @(negedge clk);
+    member_gate_valid = 1'b1;
+    member_gate = dynamic_waiting.desc;
+    ofdma_gate_waiting = 1'b1;
+    member_valid = 1'b1;
+    member = poll_waiting.desc;
+    ofdma_member_waiting = 1'b1;
+    poll_late = -1;
+    both_late = -1;
+    dropped_at = -1;
+    timeline_taken = 1'b0;
+    allocator_taken = 1'b0;
+    move_cancelled = 1'b0;
+    moved = 1'b0;
+    waited = 0;
+    forever begin
+      #2;
+      if (ofdma_late_drop) begin
+        if (dropped_at >= 0) fail("blocked pair: a second late drop");
+        if (both_late < 0 || cycle != both_late + 1) begin
+          fail($sformatf("blocked pair: late drop at cycle %0d, both heads held from cycle %0d",
+                         cycle, both_late));
+        end
+        if (!ofdma_member_cancel_valid || !ofdma_cancel.drop ||
+            ofdma_cancel.index !== polls[0].desc.expect_index ||
+            ofdma_cancel.generation !== polls[0].desc.generation) begin
+          fail("blocked pair: the late drop is not the poll's drop cancel");
+        end
+        dropped_at = cycle;
+      end else if (ofdma_cancel_valid || ofdma_member_cancel_valid) begin
+        if (dropped_at < 0 || move_cancelled || !ofdma_member_cancel_valid || ofdma_cancel.drop ||
+            ofdma_cancel.index !== dynamics[0].desc.expect_index) begin
+          fail($sformatf("blocked pair: cancel {%0d, %b} at cycle %0d", ofdma_cancel.index,
+                         ofdma_cancel.drop, cycle));
+        end
+        move_cancelled = 1'b1;
+      end
+      if (ofdma_move_valid) begin
+        if (!move_cancelled || moved || ofdma_move.expect_index !== dynamics[0].desc.expect_index ||
+            !ofdma_move.moved) begin
+          fail("blocked pair: the move is not the immediate head's");
+        end
+        moved = 1'b1;
+      end
+      if (dropped_at < 0 && (member_gate_ready || member_ready)) begin
+        fail("blocked pair: a push into a full queue");
+      end
+      timeline_taken = member_gate_valid && member_gate_ready;
+      allocator_taken = member_valid && member_ready;
+      if (poll_late < 0 && is_late(polls[0].desc, cycle)) poll_late = cycle;
+      if (both_late < 0 && is_late(dynamics[0].desc, cycle)) both_late = cycle;
+      if (moved && !member_gate_valid && !member_valid) break;
+      if (++waited > 1000) fail("blocked pair: the deadlock was not broken");
+
+      @(negedge clk);
+      if (timeline_taken) begin
+        member_gate_valid  = 1'b0;
+        ofdma_gate_waiting = 1'b0;
+      end
+      if (allocator_taken) begin
+        member_valid = 1'b0;
+        ofdma_member_waiting = 1'b0;
+      end
+    end
+    if (both_late - poll_late < 50) fail("blocked pair: the late poll was not held alone first");
+
+    // Nothing more leaves, because the rest is far from late
+    repeat (40) begin
+      @(negedge clk);
+      #2;
+      if (ofdma_cancel_valid || ofdma_member_cancel_valid || ofdma_move_valid) begin
+        fail("blocked pair: a cancel or a move after the deadlock was broken");
+      end
+    end
+    $display("blocked pair: late poll held alone for %0d cycles, then dropped",
+             both_late - poll_late);
+  endtask
+
   task automatic run_seed(int seed_index);
     rng_state = SEEDS[seed_index];
     // Time is loaded while the block is in reset
@@ -2107,6 +2424,7 @@ module tb_gate_builder;
     test_move_answer();
     test_stall_loop();
     test_move_register_loop();
+    test_stuck_move_frees();
     test_move_return();
     test_epoch();
     test_registers();
@@ -2145,6 +2463,7 @@ module tb_gate_builder;
     store_busy = 1'b0;
     refuse_next_move = 1'b0;
     timeline_bubbles = 0;
+    drop_wait = 0;
     return_timer = 0;
     returns = 0;
     returned = 1'b0;
@@ -2164,11 +2483,14 @@ module tb_gate_builder;
     member = '0;
     member_ctl_ready = 1'b0;
     member_ctl_started = 1'b0;
+    ofdma_gate_waiting = 1'b0;
+    ofdma_member_waiting = 1'b0;
     for (int s = 0; s < 3; s++) begin
       run_seed(s);
     end
     test_member_waits(GRANT_DYNAMIC);
     test_member_waits(GRANT_POLL);
+    test_blocked_pair();
     if (moves_seen == 0 || fixed_drops_seen == 0 || late_drops_seen == 0 || register_frames == 0 ||
         refusals_seen == 0 || moves_refused == 0) begin
       fail("random traffic missed a case");
