@@ -197,7 +197,8 @@ Unit tests
        held for the monitor's answer and dropped after a refusal, random
        traffic with refused cancels, the stall between a full queue and the
        move register, a late poll of the blocked small queue dropped and
-       counted while the move register waits for the timeline,
+       counted once the move has waited out the drop wait, and moved when
+       the timeline takes the move within it,
        ``ctl_coming_o`` every cycle against the testbench's count of moves
        out (held from a move until the moved GATE is offered again, 255
        cycles for a lost move, 2 for a refused cancel), every frame field
@@ -493,6 +494,32 @@ the requirements, and DR and R2 are the findings of the design review.
        the timeline. A GATE held inside its frame past its start time is
        ignored by its ONU, and its burst may go missing.
      - mux, GATE builder
+   * - ``jumbo_late_polls``
+     - 16 ONUs at RTTs of 0 to 3,906 cycles, idle assured LLIDs polled
+       every 16 x 64 TQ, a processing margin of 128 TQ, a GATE lead of
+       64 TQ, an RTT range of 800 TQ, a release lead of 1,596 TQ and a
+       period of 4,096 TQ, with the PCS always ready. The MAC sends data
+       frames back to back for 6 ms, four in five of 9,600 bytes and the
+       rest of 64 to 9,600 bytes, and every 500 to 3,000 cycles one ONU
+       gets one to four upstream frames. Behind a 9,600-byte frame the
+       polls fill the small queue and turn late, and every late poll must
+       be moved: ``COUNT_LATE_GATE_DROPS`` stays 0, ``COUNT_GATE_MOVES``
+       is nonzero, ``STAT_BURSTS_BAD`` matches the model for every LLID,
+       and each LLID gets its next GATE within 7,163 cycles of the later
+       of its last GATE plus the poll interval and the start of its last
+       burst (one sweep pass, a data frame holding the sweep, 300 cycles,
+       the data frame in flight and the move). The model judges neither
+       moves nor placement, because polls placed ahead of a REPORT-driven
+       grant can leave after it and a moved grant leaves its first place
+       on the tail.
+     - GATE builder
+   * - ``jumbo_late_polls_near``
+     - ``jumbo_late_polls`` on another seed, where LLID 4 (RTT 246 cycles)
+       reports while a 9,600-byte frame is on ``ds_out`` and its grant is
+       placed with a burst inside that frame. It is a known issue and
+       fails, because the late GATE waits for its move while the small
+       queue holds up the timeline and its grant is lost.
+     - GATE builder
    * - ``two_reports_one_burst``
      - An ONU sends two REPORTs in one burst, and exactly one new grant
        follows.
@@ -1228,6 +1255,8 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``ds_stall_long``
      - Not run, no OFDMA twin is written. The mux is the same RTL in both
        builds, but long PCS stalls are not run on the OFDMA GATE builder.
+   * - ``jumbo_late_polls``, ``jumbo_late_polls_near``
+     - Not run, no OFDMA twin is written.
    * - ``two_reports_one_burst``
      - ``ofdma_two_reports_one_burst``.
    * - ``fast_grant_256``
@@ -1366,7 +1395,8 @@ testbench, and the coverage target reports every one that is never hit.
    * - GATE builder
      - each queue offered, an urgent head jumping the order, each late
        action, a move refused by the monitor, a stale drop, every queue
-       full, a late head dropped because its move cannot go out
+       full, a late head dropped because its move cannot go out, a stuck
+       move freed while a head waits and that head moved
    * - mux
      - a control frame waiting for the data frame in flight, a first beat
        withdrawn, ready low inside a control frame, a data frame waiting

@@ -56,7 +56,9 @@ TESTS := \
   swap_settings_change:143 \
   long_request:144 \
   ds_stall_long:147 \
-  moved_gate_one_frame:145
+  moved_gate_one_frame:145 \
+  jumbo_late_polls:148 \
+  jumbo_late_polls_near:303
 
 OFDMA_TESTS := \
   ofdma_three_onu:201 \
@@ -152,7 +154,7 @@ LONG_TESTS := \
   calendar_handover_loaded token_conformance low_rate_tokens random_mix_4 random_mix \
   discovery_after_swap discovery_full_calendar random_mix_3 excess_redistribution \
   drift_alarm random_mix_2 fast_grant_256 ofdma_reservation_spacing mpcpdu_flood_ds_stall \
-  calendar_gap_at_minimum ofdma_discovery_reservations ofdma_fast_grant_256 saturated_upstream
+  jumbo_late_polls jumbo_late_polls_near calendar_gap_at_minimum ofdma_discovery_reservations ofdma_fast_grant_256 saturated_upstream
 
 REPORT = \
   for entry in $(1); do \

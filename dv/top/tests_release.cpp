@@ -376,12 +376,170 @@ void ds_stall_long(Env& env) {
   traffic_figures(env);
 }
 
+// Sixteen idle assured LLIDs at RTTs of 0 to 3,906 cycles polled every 1,024 TQ, with a GATE lead of 64 TQ, while
+// the MAC sends data frames back to back, four in five of them 9,600 bytes. Behind such a frame the polls that come
+// due fill the small queue and turn late, and each late poll must be moved, also when its move finds the timeline's
+// input busy for a cycle. No late GATE is dropped, no entry ends dropped or missing, and every LLID gets its next
+// GATE within its poll interval and the waits a moved poll may see.
+void jumbo_late_polls(Env& env) {
+  OltConfig& config = env.config;
+  const int llids = 16;
+  default_tables(config, llids);
+  for (int index = 0; index < llids; index++) {
+    config.llid[index].sla_index = 0;
+    config.llid[index].poll_interval = 16;
+  }
+  config.proc_margin_tq = 128;
+  config.gate_lead_tq = 64;
+  config.disc_rtt_range_tq = 800;
+  config.release_lead_tq = 1596;
+  config.cycle_period = 4096u << 8;
+  // Within the 800 TQ range: 1.25 km of fiber each way is an RTT of 3,906 cycles
+  add_onus(env, llids, 0.0, 1.25);
+  if (!start(env)) return;
+  Cycle low_rtt = INT64_MAX, high_rtt = 0;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    low_rtt = std::min(low_rtt, env.onus[index].rtt_cycles());
+    high_rtt = std::max(high_rtt, env.onus[index].rtt_cycles());
+  }
+
+  // Polls placed ahead of a REPORT-driven grant may leave after its GATE, and a moved grant leaves its first place
+  // behind on the tail. The model sees neither, so it judges neither moves nor the placement, and the test counts
+  // the moves itself. With drops allowed the model would retire a grant whose GATE never comes, so the test requires
+  // that it retired none. A REPORT-driven GATE still leaves within 300 cycles plus the data frame in flight, and the
+  // per-LLID STAT_BURSTS_BAD, which counts dropped and missing entries, must match the model at the end.
+  env.model.data_spanning = nullptr;
+  env.model.allow_drops(true);
+  env.free_global_counter(MO_COUNT_GATE_MOVES);
+  env.model.set_latency_limit(300, true);
+
+  // An LLID's next poll is due one poll interval after its last grant, which was sized before its GATE left, or when
+  // that grant completes at the start of its burst, if later. From there the sweep reaches the LLID within one pass
+  // of 256 visits of 8 cycles, and pauses at most while one data frame holds the small queue full. The poll then
+  // waits up to 300 cycles on the path and behind control frames, the data frame in flight, and its move, which is
+  // back in its queue 10 cycles later and starts at the next phase 0. A dropped poll instead leaves the LLID without
+  // a GATE until a whole poll interval after that poll was sized.
+  const Cycle interval = 64 * CYCLES_PER_TQ * static_cast<Cycle>(config.llid[0].poll_interval);
+  const Cycle allowance = 256 * 8 + MAX_FRAME_CYCLES + 300 + MAX_FRAME_CYCLES + 10 + CYCLES_PER_TQ;
+  Cycle begin = env.now();
+  std::vector<Cycle> last_gate(NUM_LLIDS, begin), due(NUM_LLIDS, -1);
+  std::vector<int> polls(NUM_LLIDS, 0);
+  Cycle worst_wait = INT64_MIN;
+  int worst_llid = -1, gates = 0, late = 0;
+  std::string first_late;
+  auto over = [&](int llid, Cycle at) {
+    if (late++ == 0)
+      first_late = format("LLID %d got no GATE from cycle %lld, when its poll was due, to cycle %lld (%lld cycles, "
+                          "allowed %lld)",
+                          llid, (long long)due[llid], (long long)at, (long long)(at - due[llid]),
+                          (long long)allowance);
+    due[llid] = -1;
+  };
+  env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) {
+    if (burst.discovery || burst.onu < 0 || burst.llid >= NUM_LLIDS) return;
+    due[burst.llid] = std::max(last_gate[burst.llid] + interval, now);
+  };
+  Cycle frame_end = -1;
+  int after_frame = 0, held_frames = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
+    int llid = frame.llid;
+    if (due[llid] >= 0) {
+      Cycle wait = frame.sof_cycle - due[llid];
+      if (wait > worst_wait) {
+        worst_wait = wait;
+        worst_llid = llid;
+      }
+      if (wait > allowance) over(llid, frame.sof_cycle);
+    }
+    due[llid] = -1;
+    last_gate[llid] = frame.sof_cycle;
+    gates++;
+    if (message.bitmap == 0 && message.force_report == 0xFF && message.length_tq == config.burst_tq(0)) polls[llid]++;
+    // A run of GATEs right behind a 9,600-byte frame shows that the frame held the small queue full
+    const auto& spans = env.data_spans();
+    if (spans.empty() || spans.back().second >= frame.sof_cycle) return;
+    if (spans.back().second != frame_end) {
+      frame_end = spans.back().second;
+      after_frame = 0;
+    }
+    if (spans.back().second - spans.back().first + 1 == MAX_FRAME_CYCLES && ++after_frame == 4) held_frames++;
+  };
+  auto check_due = [&](Cycle now) {
+    for (int llid = 0; llid < NUM_LLIDS; llid++)
+      if (due[llid] >= 0 && now - due[llid] > allowance) over(llid, now);
+  };
+
+  // Data frames back to back, and now and then a few upstream frames for one ONU, which its next REPORT carries
+  int jumbos = 0, others = 0, reported = 0;
+  Cycle next_data = begin + env.rng.range(500, 3000);
+  env.cycle_hook = [&](Cycle now) {
+    if (!env.ds_source.busy()) {
+      bool jumbo = env.rng.chance(0.8);
+      env.ds_source.queue_frame(jumbo ? MAX_FRAME_BYTES : static_cast<int>(env.rng.range(64, MAX_FRAME_BYTES)));
+      (jumbo ? jumbos : others)++;
+    }
+    if ((now & 63) == 0) check_due(now);
+    if (now < next_data) return;
+    Onu& onu = env.onus[static_cast<size_t>(env.rng.range(0, llids - 1))];
+    // Whole words with their gap, so that a grant of the reported bytes carries every frame and the LLID turns idle
+    onu.add_frames(static_cast<int>(env.rng.range(0, NUM_QUEUES - 1)), 4 * static_cast<int>(env.rng.range(16, 379)),
+                   static_cast<int>(env.rng.range(1, 4)));
+    reported++;
+    next_data = now + env.rng.range(500, 3000);
+  };
+  // Late polls were dropped on the old rule from about 100 us into the traffic, a few times per 2 ms
+  env.run(6000 * MICROSECOND);
+  env.cycle_hook = nullptr;
+  if (env.stopped()) return;
+
+  // The frames end and the OLT settles before the counters are read
+  env.run(20000);
+  check_due(env.now());
+  env.burst_hook = nullptr;
+  env.downstream_hook = nullptr;
+  if (env.stopped()) return;
+  uint32_t moves = env.read(MO_REG_COUNT(MO_COUNT_GATE_MOVES));
+  uint32_t drops = env.read(MO_REG_COUNT(MO_COUNT_LATE_GATE_DROPS));
+  int sent = 0, least = INT32_MAX;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    int llid = env.onus[index].llid();
+    sent += polls[llid];
+    least = std::min(least, polls[llid]);
+  }
+  status().figure(format("%d ONUs at RTTs of %lld to %lld cycles, traffic from cycle %lld to %lld: %d data frames of "
+                         "9,600 bytes and %d shorter, %d upstream frame batches, %d 9,600-byte frames followed by 4 "
+                         "or more GATEs",
+                         llids, (long long)low_rtt, (long long)high_rtt, (long long)begin, (long long)env.now(),
+                         jumbos, others, reported, held_frames));
+  status().figure(format("COUNT_GATE_MOVES %u, COUNT_LATE_GATE_DROPS %u, %d GATEs, %d polls (at least %d per LLID), "
+                         "longest wait from a due poll to the LLID's GATE %lld cycles (LLID %d), allowed %lld",
+                         moves, drops, gates, sent, least, (long long)worst_wait, worst_llid, (long long)allowance));
+  require(drops == 0, format("COUNT_LATE_GATE_DROPS is %u with discovery off: late GATEs were dropped instead of "
+                             "moved (%u moves)",
+                             drops, moves));
+  require(late == 0, format("%s, %d waits over", first_late.c_str(), late));
+  require(env.model.dropped_grants() == 0,
+          format("the model retired %d REPORT-driven grants whose GATE never came", env.model.dropped_grants()));
+  require(moves > 0, "no GATE was moved, so no data frame held a poll past its latest egress");
+  require(held_frames > 0, "no 9,600-byte frame was followed by 4 GATEs, so none held the small queue full");
+  if (env.stopped()) return;
+
+  // The model takes the moves counted, so that IRQ_CAUSE.GATE_LATE is expected set
+  for (uint32_t move = 0; move < moves; move++) env.model.count(MO_COUNT_GATE_MOVES);
+  env.finish();
+  latency_figures(env);
+  traffic_figures(env);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& release_test_cases() {
   static const std::vector<TestCase> cases = {
       {"ds_stall_long", 4000000, ds_stall_long},
       {"moved_gate_one_frame", 4000000, moved_gate_one_frame},
+      {"jumbo_late_polls", 8000000, jumbo_late_polls},
+      {"jumbo_late_polls_near", 8000000, jumbo_late_polls},
   };
   return cases;
 }
