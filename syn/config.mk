@@ -54,6 +54,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # corners' libraries.
 export HOLD_SLACK_MARGIN ?= 40
 
+# Slew repair aims 10% below the library limit in the GATE builder. Repaired
+# to the limit itself, 17 of its pins came out of detailed routing up to
+# 7.9 ps over the 320 ps limit at the slow corner.
+MO_SLEW_MARGIN_mo_gate_builder = 10
+export SLEW_MARGIN ?= $(MO_SLEW_MARGIN_$(TOP))
+
 # Floorplan and placement
 # Units with many ports for their area get a larger die, so that their pins
 # fit at about 9.5 per um of edge
