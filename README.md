@@ -88,7 +88,8 @@ starts with `ofdma_`.
 | Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
 | GATE moved behind a 9,600-byte frame with a second data frame queued, frame ends swept from 30 cycles before to 90 after the GATE's latest egress, `GATE_LEAD` 64 and 128 TQ | 300 cycles plus the rest of the one frame in flight | 31 moves at each lead, 0 REPORTs over the bound, max 444 and 764 cycles against bounds of 739 and 1,059 there | `moved_gate_one_frame` |
-| PCS holding `ds_out_ready_i` low 12 times for 25,603 to 38,661 cycles, each hold starting inside a control frame, 20 ONUs | GATEs, polls and windows go on after the holds, late GATEs moved or dropped and counted, none sent late | 18 to 21 GATEs between the starts of consecutive holds, all 20 LLIDs served within the 55,460-cycle drain bound, 243 moves and 212 late drops counted, 68 REPORT-to-GATE samples after the drain all at most 300 cycles | `ds_stall_long` |
+| PCS holding `ds_out_ready_i` low 12 times for 21,203 to 39,424 cycles, each hold starting inside a control frame, 20 ONUs | GATEs, polls and windows go on after the holds, late GATEs moved or dropped and counted, none sent late | 18 to 21 GATEs between the starts of consecutive holds, all 20 LLIDs served within the 55,460-cycle drain bound, 261 moves and 168 late drops counted, 81 REPORT-to-GATE samples after the drain all at most 300 cycles | `ds_stall_long` |
+| 16 idle assured LLIDs at RTTs of 0 to 3,906 cycles polled every 16 x 64 TQ, GATE lead 64 TQ, data frames back to back (four in five of 9,600 bytes) for 6 ms | every late poll moved, none dropped | 436 moves and 0 late drops counted, 3,134 polls (at least 175 per LLID), 467 frames of 9,600 bytes each followed by 4 or more GATEs, longest wait from a due poll to its GATE 4,408 cycles against 7,163 | `jumbo_late_polls` |
 | Swap checked while the scheduler is stopped, laser on time then raised from 8 to 108 TQ and the scheduler enabled before the boundary | no overlap at the receiver | the swap checked again and refused as a configuration error at the enable, no fixed burst placed from it | `swap_settings_change` |
 | REPORT of 21,280 bytes at 1 TQ a byte, a burst of 21,388 TQ against a period of 4,096 TQ, beside a second ONU | the long grant placed and its GATE sent, the other ONU granted within the long burst plus its service interval | the long GATE sent with the model's size, REPORT-to-GATE max 34 cycles, longest time without a GATE 156,460 cycles against 170,940 | `long_request` |
 | OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 224 frames | `ofdma_three_onu` |
@@ -157,8 +158,8 @@ build, and `TOP=<unit>` for one unit):
 
 | Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| TDMA `mo_top` | 259,371 | 1,095.8 ps | 1,943.8 ps |
-| OFDMA `mo_top` | 290,955 | 1,246.5 ps | 1,952.1 ps |
+| TDMA `mo_top` | 262,049 | 1,198.8 ps | 1,940.7 ps |
+| OFDMA `mo_top` | 291,012 | 1,189.6 ps | 1,953.4 ps |
 
 Both rows are the current RTL and constraints. The TDMA netlist holds 17
 macros and the OFDMA netlist 23. In both builds the worst path at the slow
@@ -166,12 +167,10 @@ corner runs from the read data of a timed-queue macro of the GATE builder
 back into that queue.
 
 `syn/README.rst` has every unit's row, with the RTL version each was
-measured on. `mo_ram_sp` now keeps stores of up to 4,096 bits in flops and
-tiles larger ones from the platform macro of least area, which took the
-GATE builder from 8,271 to 4,839 um2 (32,262 cells, as the flow counts a
-macro as one cell) and put the burst monitor's cancel words in flops.
-`mo_timeline` grew to 67,074 cells with the walker changes of this version
-(`make -C syn synth TOP=mo_timeline`, 833.3 ps of slack at the slow corner).
+measured on. `mo_ram_sp` keeps stores of up to 4,096 bits in flops and
+tiles larger ones from the platform macro of least area. `mo_timeline` is
+67,074 cells, measured on earlier RTL (`make -C syn synth
+TOP=mo_timeline`, 833.3 ps of slack at the slow corner).
 
 Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
 top is past 40,000 cells. Every port of a unit carries a 10 fF load and a
@@ -194,8 +193,8 @@ flattens the netlist into one module, which Verilator builds with the
 harness of `dv/top`. On the netlists of the current RTL,
 `one_onu_end_to_end` (TDMA, 550,417 cycles) and `ofdma_three_onu` (OFDMA,
 1,588,885 cycles) pass with the checks of the RTL run, and every figure
-they print is the same as in the CI run of the RTL with the same seed.
-The builds took 2,088 s and 2,179 s on a loaded machine and peaked at
+they print is the same as in a run of the RTL with the same seed.
+The builds took 523 s and 569 s on a loaded machine and peaked at
 3.8 GB. The run from X in Icarus (`make gate GATE_RUNS=x`) passes on both netlists: over 4,448 cycles
 after reset every control output is known from the first cycle, with
 `STATUS.INIT_DONE` read at cycle 259 and six downstream frames passed
@@ -308,10 +307,25 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   changes while one of its grants waits in the output queue. An 8-bit
   epoch that wraps would make such a stale grant look current (found by
   reading, not tested).
-- A late head that must move while its own queue holds up the timeline is
-  dropped when its move cannot go out in that cycle, so a GATE can be
-  dropped that would have moved had the timeline's input freed a cycle
-  later (found by reading).
+- A late dynamic GATE waits for its move while another queue holds up the
+  timeline. When the small queue stays blocked by polls that are not late
+  yet, the GATE can pass its monitor window, its cancel is refused and the
+  grant is lost, counted as a missing burst and not as a drop. It hits near
+  ONUs whose burst falls inside the 9,600-byte frame that held the GATE
+  (`jumbo_late_polls_near`, and seed 308 of the same test).
+- In the OFDMA build the allocator can hold a move for a reason of its own,
+  a refund to the DBA for example. If it holds it past the 32-cycle drop
+  wait while the timeline holds up a queue whose late head waits, that head
+  is dropped although the move would have gone out, and
+  `drop_wait_long_enough_a` fails. A directed case on the builder alone
+  shows it, and no top-level test reaches a waiting late head in the OFDMA
+  build (found by a directed run and by reading).
+- `jumbo_late_polls` leaves moves and placement to its own checks, because
+  the model takes a poll placed ahead of a REPORT-driven grant and sent
+  after its GATE for a late GATE that was not moved. The ONU model rounds
+  each upstream frame up to 4 bytes while it is granted the reported bytes,
+  so a last frame whose length plus 20 is not a multiple of 4 never leaves
+  and its LLID never turns idle. The test sends only lengths that leave.
 - The mux starts no data frame while a moved GATE is on its way back, for
   at most 255 cycles after the move. A GATE that comes back behind a late
   head waiting for the move register is not offered when the hold ends, so
@@ -326,7 +340,8 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   not run again.
 
 Tests expected to fail are listed in `dv/known_issues.txt` as
-`name: reason`. They still run and print `XFAIL`. This version lists none.
+`name: reason`. They still run and print `XFAIL`. This version lists
+`jumbo_late_polls_near`.
 
 ## Building and testing
 
