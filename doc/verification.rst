@@ -1515,19 +1515,19 @@ exclusion follows its line when the file above it changes.
      - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in the
        last run of ``.ci/run``, on a clean clone of the current RTL
    * - lines and branches of ``rtl/``
-     - 98.9% of 2,252 points, both builds together
+     - 99.0% of 2,264 points, both builds together
    * - lines and branches per build
-     - 96.7% for the TDMA build's files and 95.5% for the OFDMA build's
+     - 96.9% for the TDMA build's files and 95.6% for the OFDMA build's
    * - ``MO_COVER`` points and cover records
      - every one hit but the excluded ones, with no known miss
    * - exclusions
      - 9 (``dv/coverage/exclusions``)
    * - test plan cover points
-     - all 73 of ``dv/coverage/plan`` collected
+     - all 74 of ``dv/coverage/plan`` collected
    * - tests in the data
      - the 27 unit test runs (the four ``timeline`` runs and the two
-       ``ram_sp`` variants counted apart) and the 48 TDMA and 31 OFDMA
-       top-level tests of ``dv/top/Makefile``, 106 in all
+       ``ram_sp`` variants counted apart) and the 50 TDMA and 31 OFDMA
+       top-level tests of ``dv/top/Makefile``, 108 in all
 
 Every unit test now runs instrumented, and ``dv/coverage/uninstrumented``
 is empty. The timeline unit test used to fail only in its instrumented

@@ -131,8 +131,8 @@ task's limits and what it leaves out.
 | The enable's table walk never finishes before the derived values | `mo_config_check` and `mo_registers_derive` | proved, k-induction at depth 4 | `registers_derive` |
 
 Every property is also concurrent SVA run in Verilator on two seeds. In
-the last `.ci/run` the whole target took 284 s on a shared machine, its
-tasks running side by side, the slowest `timeline_overlap` at 280 s.
+the last `.ci/run` the whole target took 241 s on a shared machine, its
+tasks running side by side, the slowest `timeline_overlap` at 239 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -141,14 +141,14 @@ registration and DBA pipelines: registration with one LLID (39,044 states,
 error and every cover reached. `doc/protocol_models.rst` says what each
 configuration leaves out to fit five minutes.
 
-`make coverage` runs in CI on the data of the instrumented test run: 98.9%
-of the 2,252 line and branch points of `rtl/`, 96.7% for the TDMA build's
-files and 95.5% for the OFDMA build's, every cover point hit with no known
+`make coverage` runs in CI on the data of the instrumented test run: 99.0%
+of the 2,264 line and branch points of `rtl/`, 96.9% for the TDMA build's
+files and 95.6% for the OFDMA build's, every cover point hit with no known
 miss, the exclusions of `dv/coverage/exclusions` each with its reason, and
-all 73 of the test plan's cover points collected.
+all 74 of the test plan's cover points collected.
 
-`make mutants` runs the 51 deliberate faults of `dv/mutants/mutants.tsv`
-against their unit tests: 47 are killed, two (m003 and m058) are proved
+`make mutants` runs the 50 deliberate faults of `dv/mutants/mutants.tsv`
+against their unit tests: 46 are killed, two (m003 and m058) are proved
 equivalent by SymbiYosys miters, and two (m026 and m031) survive, each
 waived with its reason in the table.
 
@@ -182,8 +182,9 @@ removal slack at both corners: the GATE builder, seven stages of the
 timeline (placement walker, placement, release walker, release path, lead,
 input and the length stage), ranging, registers, statistics, the upstream
 parser, the downstream mux and the time base. The tightest is the GATE
-builder, with 80.3 ps of setup slack at the slow corner on a path from
-`rst_ni`. The other units have no routed row (see the known issues).
+builder, with 125.0 ps of setup slack at the slow corner on a path from
+`now_i` into its move register. The other units have no routed row (see
+the known issues).
 `syn/README.rst` has the figures.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
@@ -240,8 +241,8 @@ Features and figures not reached yet, so this version is not released:
   rules of `enable_refused`. The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again.
 - CI time: `.ci/run` prints the wall time of each part. The last run took
-  3,618 s of wall time on 8 shared cores, most of it in the tests (2,459 s)
-  and the mutants (842 s). It has not been run on a two-core machine,
+  2,342 s of wall time on 8 cores shared with a layout run, most of it in
+  the tests (1,471 s) and the mutants (611 s). It has not been run on a two-core machine,
   where it is expected to take well over that.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
@@ -368,8 +369,8 @@ stops unless `verilator`, `verilator_coverage`, `slang`, `yosys`,
 `yosys-abc`, `sby`, `yices-smt2` and `bitwuzla` are on the path. It then
 runs lint, the tests once with coverage instrumentation, elab, formal, the
 coverage report and mutants, each as its own make. The last run, on a clean
-clone of the current RTL, passed every part, with 106 tests passed and none
-failed.
+clone of the current RTL, passed every part, with 107 tests passed, the one
+known failure reported as `XFAIL` and none failed.
 
 The top-level tests of both builds share one pool of processes, the longest
 first. `make test` prints the figure lines of the top-level tests and a
