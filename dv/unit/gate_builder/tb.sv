@@ -1822,29 +1822,9 @@ module tb_gate_builder;
     int waited;
     int held_cycles;
 
-    ctl_mode  = READY_ALWAYS;
-    move_mode = READY_ALWAYS;
-    wait_idle(400);
-    ctl_mode = READY_NEVER;
-    move_mode = READY_NEVER;
-    moved_items.delete();
+    stuck_move_setup("move register loop", 45, first_dynamic, second_dynamic, polls);
     late_drops = late_drops_seen;
-    for (int i = 0; i < 4; i++) polls.push_back(new_gate(GRANT_POLL, 40 + i));
-    first_dynamic = new_gate(GRANT_DYNAMIC, 8);
-    second_dynamic = new_gate(GRANT_DYNAMIC, 45);
     held = new_gate(GRANT_POLL, 3000);
-    foreach (polls[i]) submit(polls[i]);
-    submit(first_dynamic);
-    submit(second_dynamic);
-
-    waited = 0;
-    while (move_state != MOVE_OFFER) begin
-      @(posedge clk);
-      if (++waited > 500) fail("move register loop: the late dynamic head did not move");
-    end
-    if (moved_ids[$] != first_dynamic.id || blocked != 0) begin
-      fail("move register loop: the move did not take the register before the timeline blocked");
-    end
     timeline_bubbles = 0;
     bubble_at.delete();
     timeline_model = 1'b1;
@@ -1886,8 +1866,10 @@ module tb_gate_builder;
   endtask
 
   // Four polls fill the small queue, and a late dynamic head's move waits in
-  // MOVE_OFFER before the small queue blocks
-  task automatic stuck_move_setup(output item_t first_dynamic, output item_t polls[$]);
+  // MOVE_OFFER before the small queue blocks. A second dynamic head follows
+  // when its deadline is given.
+  task automatic stuck_move_setup(string test, int second_deadline, output item_t first_dynamic,
+                                  output item_t second_dynamic, output item_t polls[$]);
     int waited;
     ctl_mode  = READY_ALWAYS;
     move_mode = READY_ALWAYS;
@@ -1900,23 +1882,28 @@ module tb_gate_builder;
     first_dynamic = new_gate(GRANT_DYNAMIC, 8);
     foreach (polls[i]) submit(polls[i]);
     submit(first_dynamic);
+    if (second_deadline >= 0) begin
+      second_dynamic = new_gate(GRANT_DYNAMIC, second_deadline);
+      submit(second_dynamic);
+    end
     waited = 0;
     while (move_state != MOVE_OFFER) begin
       @(posedge clk);
-      if (++waited > 500) fail("stuck move: the late dynamic head did not move");
+      if (++waited > 500) fail($sformatf("%s: the late dynamic head did not move", test));
     end
     if (moved_ids[$] != first_dynamic.id || blocked != 0) begin
-      fail("stuck move: the move did not take the register before the small queue blocked");
+      fail($sformatf("%s: the move did not take the register before the small queue blocked", test));
     end
   endtask
 
   task automatic stuck_move_taken(string test, int stuck_cycles);
     item_t first_dynamic;
+    item_t second_dynamic;
     item_t polls[$];
     int late_drops;
     int waited;
 
-    stuck_move_setup(first_dynamic, polls);
+    stuck_move_setup(test, -1, first_dynamic, second_dynamic, polls);
     late_drops = late_drops_seen;
     submit(new_gate(GRANT_POLL, 3000));
     waited = 0;
@@ -1958,6 +1945,7 @@ module tb_gate_builder;
   // the first drop.
   task automatic test_stuck_move_frees();
     item_t first_dynamic;
+    item_t second_dynamic;
     item_t polls[$];
     item_t waiting[$];
     int late_drops;
@@ -1968,7 +1956,7 @@ module tb_gate_builder;
     stuck_move_taken("stuck move taken at the end of the wait", DROP_WAIT - 1);
 
     // The move stays stuck
-    stuck_move_setup(first_dynamic, polls);
+    stuck_move_setup("stuck move", -1, first_dynamic, second_dynamic, polls);
     late_drops = late_drops_seen;
     for (int i = 0; i < 2; i++) begin
       waiting.push_back(new_gate(GRANT_POLL, 3000));
