@@ -131,8 +131,8 @@ task's limits and what it leaves out.
 | The enable's table walk never finishes before the derived values | `mo_config_check` and `mo_registers_derive` | proved, k-induction at depth 4 | `registers_derive` |
 
 Every property is also concurrent SVA run in Verilator on two seeds. In
-the last `.ci/run` the whole target took 241 s on a shared machine, its
-tasks running side by side, the slowest `timeline_overlap` at 239 s.
+the last `.ci/run` the whole target took 178 s, its tasks running side
+by side, the slowest `timeline_overlap` at 175 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -241,8 +241,8 @@ Features and figures not reached yet, so this version is not released:
   rules of `enable_refused`. The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again.
 - CI time: `.ci/run` prints the wall time of each part. The last run took
-  2,342 s of wall time on 8 cores shared with a layout run, most of it in
-  the tests (1,471 s) and the mutants (611 s). It has not been run on a two-core machine,
+  1,614 s of wall time on 8 cores, most of it in the tests (1,015 s) and
+  the mutants (410 s). It has not been run on a two-core machine,
   where it is expected to take well over that.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
