@@ -221,9 +221,10 @@ written yet. Which tests run and pass is stated in the README's results.
        late poll at that queue's head waits for the register. The builder
        deadlocks.
      - critical
-     - A late head that must move waits while the move register is busy or
-       while the timeline holds a GATE for another full queue, and a move
-       waiting for the monitor's answer holds the timeline input.
+     - A move waiting for the monitor's answer holds the timeline input.
+       A held late poll takes the move queue's entry kept for it, and is
+       dropped only when the queue is full and stuck (RD-48, RD-52,
+       RD-53).
      - ``gate_builder`` unit test (``test_stall_loop``)
    * - RD-3
      - In the OFDMA build a reservation group is one frame. A per-member
@@ -513,7 +514,7 @@ written yet. Which tests run and pass is stated in the README's results.
      - critical
      - A late head that must move is dropped and counted in
        ``late_gate_drop`` when its own queue is blocked and its move cannot
-       go out while it stays (see RD-52 for when that is). The
+       go out while it stays (see RD-52 and RD-53 for when that is). The
        specification argues why every wait then ends, and
        ``late_blocked_head_leaves_a`` bounds how long a late head of a
        blocked queue stays in it.
@@ -589,10 +590,30 @@ written yet. Which tests run and pass is stated in the README's results.
        after activation was dropped that way was not polled again for a
        whole poll interval.
      - major
-     - A held head is dropped only after the move has been stuck for the
-       32-cycle drop wait, which starts again whenever a blocked queue
-       pops, or when every blocked queue has a held head.
+     - A held head is dropped only after the oldest move has been stuck
+       for the 32-cycle drop wait, which starts again whenever a blocked
+       queue pops, and only while the move queue is full (RD-53).
        ``drop_wait_long_enough_a`` checks that no mover takes a move after
        the drop wait is over.
      - ``jumbo_late_polls``, ``gate_builder`` unit test (a stuck move
        that frees within the drop wait, one that does not)
+   * - RD-53
+     - Late GATE held back by another blocked queue. A late head that must
+       move waited while any other queue was blocked. While a 9,600-byte
+       frame kept the small queue full of polls that were not late, a
+       REPORT-driven GATE that the frame made late waited with the move
+       register idle until the frame ended. For a near ONU the receiver
+       reset fired for a burst whose GATE was never sent, the late window
+       passed, the cancel was refused, and the grant was lost as a missing
+       burst. In the OFDMA build a held head waited the same way for
+       another blocked queue's head.
+     - critical
+     - A late head that must move is moved as soon as no cancel is out and
+       the move queue is empty, whatever the other queues do, so its entry
+       is cancelled within a few cycles. Moves whose cancel was taken wait
+       for the mover in a queue of two entries, and the second entry is
+       kept for a held head, whose move lets the mover go on. A second late
+       head of a queue that is not blocked still waits for the first move,
+       which the specification lists as a limit.
+     - ``jumbo_late_polls_near``, ``jumbo_late_polls``, ``gate_builder``
+       unit test

@@ -1095,7 +1095,7 @@ DBA, timeline and builder
      - The first one wins in the monitor. If the burst was matched or the
        window ended first, or in the same cycle, the cancel is refused and
        no move is made, and the entry completes with its own result. A late
-       head that waited for the move register, or a stray burst matched
+       head that waited for the move queue, or a stray burst matched
        early, leads here.
    * - burst start in the windows of both list heads
      - The head it is on time for wins. If it is on time for both or for

@@ -1528,7 +1528,7 @@ The payload RAM has one port, and it is read in two cases.
        cycles after it at the earliest. After a refused start the next
        offer reads its own row.
    * - cycle after a move (``MOVE_CANCEL``)
-     - The moved GATE's row is read, and the move register takes it in
+     - The moved GATE's row is read, and the move queue takes it in
        ``MOVE_ANSWER``, before the move is offered to the timeline. The
        row cannot be overwritten before that read, because pushes wait
        in the read cycle.
@@ -1611,83 +1611,92 @@ when its input is free, and its input frees only as its pipeline pushes
 into the builder. A queue is blocked while the timeline or the allocator
 holds a GATE for it and it is full.
 
-A late head that must move waits while the move register is busy. It also
-waits while a queue other than its own is blocked, because the mover takes
-the move only after that push, and the head's own queue could fill up
-behind it. We call a late head that must move *held* while its own queue is
-blocked. A held head may be the very push that the move in the register
-waits for, but the mover also keeps its input busy for a few cycles while
-the gaps in its pipeline close, and then the move goes out while the head
-stays. A held head is therefore dropped, with a drop cancel and a count in
-``late_gate_drop``, only when its move cannot go out while it stays:
+One move at a time sends its cancel (``MOVE_CANCEL``) and gets the
+monitor's answer (``MOVE_ANSWER``). A move whose cancel was taken then
+waits in a move queue of two entries until the mover takes it, oldest
+first. We call a late head that must move *held* while its own queue is
+blocked. A late head that must move is moved as soon as no cancel is out
+and either the move queue is empty or the head is held and the move queue
+has a free entry.
 
-* the register holds a move (``MOVE_OFFER``) that the mover has not taken
-  for 32 counted cycles, the drop wait, and the head's queue is one the
-  move can wait for, or
-* the register is idle, another queue is blocked too, and the head of every
-  blocked queue is held, so each waits for the other. This happens only in
-  the OFDMA build, where the timeline and the allocator can each hold a
-  GATE for a different full queue.
+A late head is therefore cancelled within a few cycles of turning late,
+also while the mover waits for a blocked queue, and the receiver reset for
+its burst does not fire. For example, while a 9,600-byte frame keeps the
+small queue full of polls that are not late yet and the timeline holds one
+more poll for it, a REPORT-driven GATE that the frame makes late is
+cancelled at once. Its move waits in the queue until the frame ends, the
+small queue's head goes out and the timeline pushes its poll, and the
+GATE is then placed again and sent within the loaded REPORT-to-GATE bound.
+The second entry is kept for a held head, because the move ahead of it may
+wait for the very slot that the held head takes up. The held head moves
+into it, its queue pops, the mover's pipeline pushes into the freed slot,
+and the mover then takes the older move. While a 9,600-byte frame keeps the
+small queue full of late polls, each late poll is moved this way.
 
-A move can wait for the queue that holds up the allocator's output, when
-there is one. Otherwise it can wait for any blocked queue, because the
-timeline's input frees only as its output pushes, and the allocator's can
-wait for a frame from the timeline. The drop wait counts the cycles of
-``MOVE_OFFER`` in which the mover does not take the move and some head is
-held in a queue the move can wait for, in a register. With the move stuck
-from its first ``MOVE_OFFER`` cycle s and a head held throughout, cycles s
-to s + 31 are counted and the held head can be dropped from cycle s + 32
-on. The count starts again from zero when the mover takes the move and in
-any cycle in which a blocked queue pops, so after a drop the mover's
-pipeline moves up into the freed slot before a second head is given up.
-For example, while a 9,600-byte frame keeps the small queue full of late
-polls, the first late poll's move can find the timeline's input busy for a
-cycle. The next late poll waits that cycle out and is moved, where a drop
-would leave its LLID unpolled for a whole poll interval.
+A held head is dropped, with a drop cancel and a count in
+``late_gate_drop``, only when its move cannot go out while it stays. That
+is when the move queue is full, the oldest move has not been taken for 32
+counted cycles (the drop wait), and the head's queue is one the move can
+wait for. A move can wait for the queue that holds up the allocator's
+output, when there is one. Otherwise it can wait for any blocked queue,
+because the timeline's input frees only as its output pushes, and the
+allocator's can wait for a frame from the timeline. The drop wait counts
+the cycles in which the oldest move is offered and not taken and some head
+is held in a queue the move can wait for, in a register. With the oldest
+move stuck from cycle s and a head held throughout, cycles s to s + 31 are
+counted, and the held head can be dropped from cycle s + 32 on if the
+queue is full then. The count starts again from zero in any cycle in which
+the oldest move is not stuck and in any cycle in which a blocked queue
+pops, so after a drop the mover's pipeline moves up into the freed slot
+before a second head is given up.
 
 The timeline closes the gaps ahead of its input within about six cycles
 and the allocator's sizer within one, and the assertion
 ``drop_wait_long_enough_a`` checks that no mover takes a move once the
 count has reached 32. The allocator can also hold a move for a reason of
 its own, a refund to the DBA for example. If that lasts past the drop wait
-while its output is free and the timeline holds up a queue with a held
-head, that head is dropped although the move would have gone out, and the
-assertion fails.
+while its output is free, the move queue is full and the timeline holds up
+a queue with a held head, that head is dropped although the move would
+have gone out, and the assertion fails.
 
-Without the drop the builder can stall for good. For example, after a long
-PCS stall a late dynamic head takes the register while no queue is blocked.
-The timeline's input, multiply and placement stages are full, and its
-output stage then takes a poll for the small queue, which is full. The move
-waits for the timeline's input, the timeline waits for room in the small
-queue, and the small queue's head is a late poll. With the rule the poll is
-dropped after the drop wait, the held poll goes into its slot, the pipeline
-moves up and the timeline takes the move a few cycles later.
+Without the drop the builder can stall for good. For example, a mover
+whose output waits on a full queue does not take the two moves in the move
+queue, and the head of that full queue is a late poll. The poll waits for
+an entry, the moves for the mover's input and the mover for room in the
+poll's queue. With the rule the poll is dropped after the drop wait, the
+mover pushes into its slot, and its pipeline moves up and takes the oldest
+move a few cycles later.
 
 The builder cannot stall for good, because every wait in the loop ends.
 
-* The register leaves ``MOVE_CANCEL`` and ``MOVE_ANSWER`` on its own, and
-  ``MOVE_OFFER`` as soon as the mover's input is free.
+* The move leaves ``MOVE_CANCEL`` and ``MOVE_ANSWER`` on its own, and the
+  oldest move leaves the move queue as soon as the mover's input is free.
 * The mover's input waits only for its pipeline, and the pipeline only for
   a push into a blocked queue, for the burst monitor, which never waits for
   the builder, and for placement work that ends on its own.
 * A blocked queue's head leaves it. It is sent, or dropped as stale, or
-  once it is late it is dropped or moved, because a held head waits at most
-  the drop wait for a stuck register, and a held head whose move is held
-  back by another blocked queue waits only until that queue's head leaves
-  or is held too.
+  once it is late it is dropped or moved, because a held head moves while
+  the move queue has a free entry and waits at most the drop wait for a
+  full queue whose oldest move is stuck. In the OFDMA build a held head can
+  also wait while the oldest move waits for the allocator's own blocked
+  queue, whose head is sent when the mux takes it or held once it turns
+  late.
 * A head that is not late turns late at its latest egress TQ whatever the
   PCS does, and a fixed head is released by its release time.
 
 The assertion ``late_blocked_head_leaves_a`` checks the third step. A late,
 released head of a blocked queue leaves within 256 counted cycles. Cycles
-in which a held head waits for the head of another blocked queue to leave
-on its own are not counted, which happens only in the OFDMA build. There
-the move in the register can wait for the allocator's queue, or an idle
-register can be held back by a blocked queue whose head is not late yet,
-and that head is sent when the mux takes it or is held once it turns late.
-A late head of a queue that is not blocked can likewise wait for the
-register while another queue holds the mover up. The refused cancel covers
-a head that waits past its window.
+in which a held head waits while the oldest move waits for the allocator's
+blocked queue are not counted.
+
+A late head of a queue that is not blocked waits while another cancel is
+out or a move is already in the move queue. If that move waits for a
+blocked queue whose head is not late, for example the small queue behind a
+9,600-byte frame, the wait can last until the frame ends, and the head can
+pass its burst's window meanwhile. The monitor then refuses its cancel,
+the grant is not moved, and the entry ends as a missing burst. This needs
+two late heads of queues that are not blocked within one such wait, for
+example two REPORT-driven GATEs that one frame makes late.
 
 Frame format and sending
 ------------------------
@@ -1720,7 +1729,7 @@ and meanwhile the builder offers no control frame for it. So that it does
 not wait behind a whole data frame, the builder raises ``ctl_coming`` from
 the move until the cycle after the moved GATE is pushed back into a queue,
 and the mux starts no data frame while it is high. The builder counts the
-moves that the mover took and the moved GATEs pushed back, and drops
+moves whose cancel was taken and the moved GATEs pushed back, and drops
 ``ctl_coming`` 255 cycles after the last move at the latest. A move held up
 while the timeline is stopped or blocked, or one that never comes back,
 therefore delays data by 255 cycles at most. A GATE that is dropped instead

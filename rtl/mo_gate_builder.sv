@@ -10,7 +10,10 @@
 // back past its deadline is moved or dropped instead of sent late. A move goes
 // to the timeline only once the burst monitor has taken its cancel, because a
 // refused cancel means the entry already has its result and the grant has
-// completed. While a moved GATE is on its way back we tell the mux to start
+// completed. Taken moves wait for the timeline in a two-entry queue, whose
+// second entry is kept for a late head of a queue the timeline waits on, so
+// such a head is moved also while an earlier move waits for the timeline.
+// While a moved GATE is on its way back we tell the mux to start
 // no data frame, so the GATE does not wait behind one. In the OFDMA build the
 // allocator sends the member GATEs, and it takes their cancels and moves in
 // place of the monitor and the timeline.
@@ -86,11 +89,15 @@ module mo_gate_builder
   localparam int unsigned LLID_INDEX_W = (NUM_LLIDS > 1) ? $clog2(NUM_LLIDS) : 1;
   localparam logic OFDMA = VARIANT == VARIANT_OFDMA;
 
-  // Cycles a stuck move waits before a late head of a blocked queue is
-  // dropped. Either mover fills the gaps in its pipeline ahead of its input
-  // well within this, so a move still stuck after it waits for that head.
+  // Cycles a stuck move waits before a late head of a blocked queue that
+  // finds the move queue full is dropped. Either mover fills the gaps in its
+  // pipeline ahead of its input well within this.
   localparam int unsigned DROP_WAIT_CYCLES = 32;
   localparam int unsigned DROP_WAIT_W = $clog2(DROP_WAIT_CYCLES + 1);
+
+  // Moves waiting for the mover
+  localparam int unsigned MOVE_QUEUE_DEPTH = 2;
+  localparam int unsigned MOVE_COUNT_W = $clog2(MOVE_QUEUE_DEPTH + 1);
 
   // Longest hold on data after a move, and moves counted on their way back
   localparam int unsigned RETURN_CYCLES = 255;
@@ -115,13 +122,11 @@ module mo_gate_builder
     ACTION_MOVE  = 2'd3
   } action_e;
 
-  // A move register holds the moved GATE while its cancel goes out and the
-  // monitor answers, and then while the timeline takes it
+  // One move at a time sends its cancel and waits for the answer
   typedef enum logic [1:0] {
     MOVE_IDLE   = 2'd0,
     MOVE_CANCEL = 2'd1,
-    MOVE_ANSWER = 2'd2,
-    MOVE_OFFER  = 2'd3
+    MOVE_ANSWER = 2'd2
   } move_state_e;
 
   // First beat that carries payload fields
@@ -233,7 +238,6 @@ module mo_gate_builder
   logic        [NUM_GATE_QUEUES-1:0] urgent;
   logic        [NUM_GATE_QUEUES-1:0] late;
   logic        [NUM_GATE_QUEUES-1:0] must_move;
-  logic        [NUM_GATE_QUEUES-1:0] other_blocked;
   logic        [NUM_GATE_QUEUES-1:0] move_allowed;
   logic        [NUM_GATE_QUEUES-1:0] move_dropped;
   logic        [NUM_GATE_QUEUES-1:0] eligible;
@@ -241,12 +245,12 @@ module mo_gate_builder
   logic        [NUM_GATE_QUEUES-1:0] member_blocked;
   logic        [NUM_GATE_QUEUES-1:0] mover_blocked;
   logic        [NUM_GATE_QUEUES-1:0] held;
-  logic                              all_blocked_held;
   logic                              timeline_blocked;
   logic                              move_stuck;
   logic        [    DROP_WAIT_W-1:0] drop_wait_q;
   logic                              drop_wait_over;
   move_state_e                       move_state_q;
+  logic        [   MOVE_COUNT_W-1:0] move_count;
 
   // The timeline or the allocator holds a GATE it cannot push because the
   // builder queue for it is full. A push held for a store read is not counted,
@@ -267,8 +271,8 @@ module mo_gate_builder
   // from the timeline, and so for the queue that holds the timeline up.
   assign mover_blocked = (member_blocked != '0) ? member_blocked : blocked;
 
-  // The move in the register waits for an input that is not free
-  assign move_stuck = move_state_q == MOVE_OFFER && !move_ready_i;
+  // The oldest waiting move finds the mover's input busy
+  assign move_stuck = move_valid_o && !move_ready_i;
 
   // The urgency threshold comes from the head alone, so only one compare
   // waits for now
@@ -278,28 +282,25 @@ module mo_gate_builder
       urgent[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq - URGENCY_MARGIN_TQ);
       late[queue] = !tq_before(now_i.tq, head[queue].latest_egress_tq);
       must_move[queue] = late[queue] && movable(head[queue].kind, head[queue].moved);
-      other_blocked[queue] = (blocked & ~(NUM_GATE_QUEUES'(1) << queue)) != '0;
       held[queue] = head_valid[queue] && must_move[queue] && blocked[queue];
-      // A head that must move waits for the move register. It also waits while
-      // the timeline is blocked on another queue, because the timeline takes
-      // the move only after that push, and the head's own queue could then
-      // fill up behind it for good.
-      move_allowed[queue] = move_state_q == MOVE_IDLE && !other_blocked[queue];
     end
   end
 
-  // A held head may be the push that a stuck move waits for. It is dropped
-  // only once its move cannot go out while it stays, which is when the move
-  // in the register has stayed stuck past the drop wait, or when every
-  // blocked queue has a held head and so each waits for the other. Only the
-  // OFDMA build can block two queues at once.
-  assign all_blocked_held = OFDMA && (blocked & ~held) == '0;
-
+  // A late head that must move is cancelled as soon as no other cancel is
+  // out and the move queue is empty, also while the mover waits on a blocked
+  // queue, so its burst's entry is gone long before the receiver reset. A
+  // held head may take the last entry, because the move ahead of it may wait
+  // for the very slot it holds. It is dropped only when the queue is full and
+  // the oldest move has stayed stuck past the drop wait. Both terms count
+  // only for a head that must move, so they read blocked in place of held to
+  // keep now off their path.
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
-      move_dropped[queue] = held[queue] &&
-                            ((mover_blocked[queue] && move_stuck && drop_wait_over) ||
-                             (move_state_q == MOVE_IDLE && other_blocked[queue] && all_blocked_held));
+      move_allowed[queue] = move_state_q == MOVE_IDLE &&
+                            (blocked[queue] ? move_count != MOVE_COUNT_W'(MOVE_QUEUE_DEPTH) :
+                                              move_count == '0);
+      move_dropped[queue] = blocked[queue] && !move_allowed[queue] && mover_blocked[queue] &&
+                            move_stuck && drop_wait_over;
       eligible[queue] = head_valid[queue] && released[queue] &&
                         (!must_move[queue] || move_allowed[queue] || move_dropped[queue]);
     end
@@ -504,11 +505,9 @@ module mo_gate_builder
   logic  frame_read_q;
   logic  frame_capture_q;
   logic  move_read;
-  logic  move_capture;
   slot_t move_slot_q;
 
   assign move_read = move_state_q == MOVE_CANCEL;
-  assign move_capture = move_state_q == MOVE_ANSWER;
   assign store_busy = frame_read_q || move_read;
   assign store_read = store_busy;
   assign store_slot = frame_read_q ? out_slot_q : move_slot_q;
@@ -611,7 +610,8 @@ module mo_gate_builder
 
   // Moves, cancels and events
   gate_check_t   move_check_q;
-  gate_payload_t move_payload_q;
+  gate_desc_t    move_desc;
+  logic          move_queue_ready;
   move_state_e   move_state_d;
   logic          move_taken;
   logic          cancel_valid_q;
@@ -639,12 +639,7 @@ module mo_gate_builder
         end
       end
       MOVE_CANCEL: move_state_d = MOVE_ANSWER;
-      MOVE_ANSWER: move_state_d = cancel_refused ? MOVE_IDLE : MOVE_OFFER;
-      default: begin
-        if (move_ready_i) begin
-          move_state_d = MOVE_IDLE;
-        end
-      end
+      default: move_state_d = MOVE_IDLE;
     endcase
   end
 
@@ -694,9 +689,6 @@ module mo_gate_builder
       move_check_q <= selected_gate;
       move_slot_q  <= selected_slot;
     end
-    if (move_capture) begin
-      move_payload_q <= store_rdata;
-    end
     if (drop || move) begin
       cancel_q.index      <= selected_gate.expect_index;
       cancel_q.generation <= selected_gate.generation;
@@ -707,8 +699,43 @@ module mo_gate_builder
     end
   end
 
-  assign move_valid_o   = move_state_q == MOVE_OFFER;
-  assign move_pending_o = move_state_q inside {MOVE_CANCEL, MOVE_ANSWER};
+  assign move_pending_o = move_state_q != MOVE_IDLE;
+
+  // The moved GATE's payload is the store's read data in MOVE_ANSWER
+  always_comb begin
+    move_desc.kind             = move_check_q.kind;
+    move_desc.llid             = move_check_q.llid;
+    move_desc.epoch            = move_check_q.epoch;
+    move_desc.tag              = store_rdata.tag;
+    move_desc.bitmap           = store_rdata.bitmap;
+    move_desc.force_report     = store_rdata.force_report;
+    move_desc.lengths          = store_rdata.lengths;
+    move_desc.total_bytes      = store_rdata.total_bytes;
+    move_desc.start_tq         = store_rdata.start_tq;
+    move_desc.length_tq        = store_rdata.length_tq;
+    move_desc.arrival          = store_rdata.arrival;
+    move_desc.latest_egress_tq = move_check_q.latest_egress_tq;
+    move_desc.expect_index     = move_check_q.expect_index;
+    move_desc.generation       = move_check_q.generation;
+    move_desc.moved            = 1'b1;
+    move_desc.block_first      = store_rdata.block_first;
+    move_desc.block_last       = store_rdata.block_last;
+  end
+
+  mo_fifo #(
+    .WIDTH($bits(gate_desc_t)),
+    .DEPTH(MOVE_QUEUE_DEPTH)
+  ) u_move_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(move_taken),
+    .push_ready_o(move_queue_ready),
+    .push_data_i (move_desc),
+    .pop_valid_o (move_valid_o),
+    .pop_ready_i (move_ready_i),
+    .pop_data_o  (move_o),
+    .count_o     (move_count)
+  );
 
   // Moved GATEs on their way back
   // We count the moves the timeline or the allocator took and the moved GATEs
@@ -754,27 +781,7 @@ module mo_gate_builder
   end
 
   assign ctl_coming_o = return_timer_q != '0 &&
-                        (move_state_q != MOVE_IDLE || returns_q != '0 || returned_q);
-
-  always_comb begin
-    move_o.kind             = move_check_q.kind;
-    move_o.llid             = move_check_q.llid;
-    move_o.epoch            = move_check_q.epoch;
-    move_o.tag              = move_payload_q.tag;
-    move_o.bitmap           = move_payload_q.bitmap;
-    move_o.force_report     = move_payload_q.force_report;
-    move_o.lengths          = move_payload_q.lengths;
-    move_o.total_bytes      = move_payload_q.total_bytes;
-    move_o.start_tq         = move_payload_q.start_tq;
-    move_o.length_tq        = move_payload_q.length_tq;
-    move_o.arrival          = move_payload_q.arrival;
-    move_o.latest_egress_tq = move_check_q.latest_egress_tq;
-    move_o.expect_index     = move_check_q.expect_index;
-    move_o.generation       = move_check_q.generation;
-    move_o.moved            = 1'b1;
-    move_o.block_first      = move_payload_q.block_first;
-    move_o.block_last       = move_payload_q.block_last;
-  end
+                        (move_state_q != MOVE_IDLE || move_valid_o || returns_q != '0 || returned_q);
 
   assign cancel_valid_o = cancel_valid_q && !cancel_member_q;
   assign member_cancel_valid_o = cancel_valid_q && cancel_member_q;
@@ -798,7 +805,7 @@ module mo_gate_builder
                         out_check_q.generation,
                         out_check_q.moved, out_payload_q.tag, out_payload_q.total_bytes,
                         out_payload_q.arrival};
-  assign unused_move = ^{move_check_q.moved, move_check_q.start_tq};
+  assign unused_move = ^{move_check_q.moved, move_check_q.start_tq, move_queue_ready};
   assign unused_register_count = ^register_count;
 
   // Assertions
@@ -822,17 +829,13 @@ module mo_gate_builder
 
   assign late_blocked = blocked & head_valid & released & late;
 
-  // A held head can also wait for a head of another blocked queue that
-  // leaves on its own, being sent when the mux takes it or held once it turns
-  // late. That is the case when the move in the register waits for another
-  // queue, or when an idle register is held back by another blocked queue
-  // whose head is not held. Only the other late heads wait a bounded time.
+  // A held head can also wait while the oldest move waits for the
+  // allocator's own blocked queue, whose head leaves on its own, being sent
+  // when the mux takes it or held once it turns late
   always_comb begin
     for (int queue = 0; queue < NUM_GATE_QUEUES; queue++) begin
       bounded[queue] = late_blocked[queue] &&
-                       (!held[queue] ||
-                        (move_state_q != MOVE_IDLE && mover_blocked[queue]) ||
-                        (move_state_q == MOVE_IDLE && (!other_blocked[queue] || all_blocked_held)));
+                       (!held[queue] || move_allowed[queue] || mover_blocked[queue]);
     end
   end
 
@@ -935,15 +938,15 @@ module mo_gate_builder
   // A move still stuck after the drop wait can only go out once a blocked
   // queue pops, so the wait is long enough to drop no head needlessly
   `MO_ASSERT(drop_wait_long_enough_a,
-             move_state_q == MOVE_OFFER && move_ready_i |-> !drop_wait_over)
+             move_valid_o && move_ready_i |-> !drop_wait_over)
 
   // A move reaches the timeline only after the monitor took its cancel, and
   // the monitor answers only cancels
-  `MO_ASSERT(move_after_answer_a, $rose(move_valid_o) |-> $past(move_state_q)
-                                  == MOVE_ANSWER && !$past(cancel_refused_i))
+  `MO_ASSERT(move_after_answer_a, $rose(move_valid_o) |-> $past(move_taken))
+  `MO_ASSERT(move_queue_room_a, move_taken |-> move_queue_ready)
   `MO_ASSERT(answer_for_cancel_a, cancel_refused_i |-> $past(cancel_valid_o))
   `MO_ASSERT(one_answer_a, !(cancel_refused_i && member_cancel_refused_i))
-  `MO_ASSERT(gate_move_on_offer_a, gate_move_o |-> $rose(move_valid_o))
+  `MO_ASSERT(gate_move_on_offer_a, gate_move_o |-> move_valid_o)
   `MO_ASSERT(late_drop_is_drop_a,
              late_gate_drop_o || fixed_gate_drop_o |-> cancel_valid_q && cancel_o.drop)
 
@@ -966,14 +969,18 @@ module mo_gate_builder
   `MO_COVER(member_push_c, member_push)
   `MO_COVER(member_waits_for_timeline_c,
             member_valid_i && gate_valid_i && target == member_target && push_ready[target])
-  `MO_COVER(move_held_for_timeline_c,
-            move_state_q == MOVE_IDLE && timeline_blocked && |(must_move & head_valid & ~eligible))
+  `MO_COVER(move_while_blocked_c, move && timeline_blocked && !held[selected[1:0]])
+  `MO_COVER(late_head_waits_for_move_queue_c,
+            move_state_q == MOVE_IDLE && move_stuck && |(must_move & head_valid & ~eligible))
+  `MO_COVER(move_queue_full_c, move_count == MOVE_COUNT_W'(MOVE_QUEUE_DEPTH))
   `MO_COVER(refused_then_moved_c, ctl_refused_i && move)
   `MO_COVER(late_head_dropped_for_timeline_c,
-            drop && selected != QUEUE_REGISTER && move_dropped[selected[1:0]])
+            drop && selected != QUEUE_REGISTER && held[selected[1:0]] &&
+            move_dropped[selected[1:0]])
   `MO_COVER(stuck_move_freed_for_held_head_c,
-            move_state_q == MOVE_OFFER && move_ready_i && held != '0 && drop_wait_q != '0)
+            move_valid_o && move_ready_i && held != '0 && drop_wait_q != '0)
   `MO_COVER(held_head_moved_c, move && held[selected[1:0]])
+  `MO_COVER(held_head_moved_behind_stuck_c, move && held[selected[1:0]] && move_stuck)
   `MO_COVER(data_held_for_return_c, ctl_coming_o && !ctl_valid_o && move_state_q == MOVE_IDLE)
   `MO_COVER(late_gate_drop_c, late_gate_drop_o)
   `MO_COVER(fixed_gate_drop_c, fixed_gate_drop_o)
