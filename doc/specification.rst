@@ -1620,8 +1620,10 @@ and either the move queue is empty or the head is held and the move queue
 has a free entry.
 
 A late head is therefore cancelled within a few cycles of turning late,
-also while the mover waits for a blocked queue, and the receiver reset for
-its burst does not fire. For example, while a 9,600-byte frame keeps the
+also while the mover waits for a blocked queue. That is at least
+``proc_margin_tq`` ahead of its burst's arrival, so the receiver reset for
+the burst does not fire unless the margin is within a few cycles of the
+reset lead. For example, while a 9,600-byte frame keeps the
 small queue full of polls that are not late yet and the timeline holds one
 more poll for it, a REPORT-driven GATE that the frame makes late is
 cancelled at once. Its move waits in the queue until the frame ends, the

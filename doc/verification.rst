@@ -516,9 +516,11 @@ the requirements, and DR and R2 are the findings of the design review.
    * - ``jumbo_late_polls_near``
      - ``jumbo_late_polls`` on another seed, where LLID 4 (RTT 246 cycles)
        reports while a 9,600-byte frame is on ``ds_out`` and its grant is
-       placed with a burst inside that frame. It is a known issue and
-       fails, because the late GATE waits for its move while the small
-       queue holds up the timeline and its grant is lost.
+       placed with a burst inside that frame. Its GATE turns late while
+       the small queue, full of polls that are not late, holds up the
+       timeline. It must be cancelled and moved before ``brx_reset_o``
+       fires for its burst, and the harness fails a strobe for a burst
+       whose GATE no ONU received.
      - GATE builder
    * - ``two_reports_one_burst``
      - An ONU sends two REPORTs in one burst, and exactly one new grant

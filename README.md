@@ -88,8 +88,9 @@ starts with `ofdma_`.
 | Watchdog among 256 LLIDs, every one flooding REPORTs at the line's rate (84 bytes each, one every 25 cycles back to back) | deregistered within `WATCHDOG_TIMEOUT` plus the walk bound with the MPCPDUs taken, 4 x 256 + 2 + 2 x A and at most 1,174 cycles | 502, 659 and 966 cycles after the timeout against bounds of 1,122, 1,122 and 1,120 cycles (A of 47 to 48), at one MPCPDU every 26.48 cycles | `watchdog_under_load` |
 | Watchdog under a REPORT flood at one MPCPDU every 16 cycles, 256 LLIDs | within the timeout plus 1,174 cycles | 320 cycles after the timeout | `registration` (unit test) |
 | GATE moved behind a 9,600-byte frame with a second data frame queued, frame ends swept from 30 cycles before to 90 after the GATE's latest egress, `GATE_LEAD` 64 and 128 TQ | 300 cycles plus the rest of the one frame in flight | 31 moves at each lead, 0 REPORTs over the bound, max 444 and 764 cycles against bounds of 739 and 1,059 there | `moved_gate_one_frame` |
-| PCS holding `ds_out_ready_i` low 12 times for 21,203 to 39,424 cycles, each hold starting inside a control frame, 20 ONUs | GATEs, polls and windows go on after the holds, late GATEs moved or dropped and counted, none sent late | 18 to 21 GATEs between the starts of consecutive holds, all 20 LLIDs served within the 55,460-cycle drain bound, 261 moves and 168 late drops counted, 81 REPORT-to-GATE samples after the drain all at most 300 cycles | `ds_stall_long` |
-| 16 idle assured LLIDs at RTTs of 0 to 3,906 cycles polled every 16 x 64 TQ, GATE lead 64 TQ, data frames back to back (four in five of 9,600 bytes) for 6 ms | every late poll moved, none dropped | 436 moves and 0 late drops counted, 3,134 polls (at least 175 per LLID), 467 frames of 9,600 bytes each followed by 4 or more GATEs, longest wait from a due poll to its GATE 4,408 cycles against 7,163 | `jumbo_late_polls` |
+| PCS holding `ds_out_ready_i` low 12 times for 20,110 to 39,955 cycles, each hold starting inside a control frame, 20 ONUs | GATEs, polls and windows go on after the holds, late GATEs moved or dropped and counted, none sent late | 17 to 21 GATEs between the starts of consecutive holds, all 20 LLIDs served within the 55,460-cycle drain bound, 256 moves and 168 late drops counted, 81 REPORT-to-GATE samples after the drain all at most 300 cycles | `ds_stall_long` |
+| 16 idle assured LLIDs at RTTs of 0 to 3,906 cycles polled every 16 x 64 TQ, GATE lead 64 TQ, data frames back to back (four in five of 9,600 bytes) for 6 ms | every late poll moved, none dropped, every `brx_reset_o` strobe for a burst whose GATE was sent, REPORT to GATE within 300 cycles plus the frame in flight | 446 moves and 0 late drops counted, 3,206 polls (at least 189 per LLID), 470 frames of 9,600 bytes each followed by 4 or more GATEs, longest wait from a due poll to its GATE 4,598 cycles against 7,163, REPORT to GATE at most 2,447 cycles | `jumbo_late_polls` |
+| The same on another seed, with ONUs at RTTs of 246 to 3,519 cycles | as above | 367 moves and 0 late drops counted, 3,225 polls (at least 182 per LLID), longest wait 4,428 cycles against 7,163, REPORT to GATE at most 2,451 cycles | `jumbo_late_polls_near` |
 | Swap checked while the scheduler is stopped, laser on time then raised from 8 to 108 TQ and the scheduler enabled before the boundary | no overlap at the receiver | the swap checked again and refused as a configuration error at the enable, no fixed burst placed from it | `swap_settings_change` |
 | REPORT of 21,280 bytes at 1 TQ a byte, a burst of 21,388 TQ against a period of 4,096 TQ, beside a second ONU | the long grant placed and its GATE sent, the other ONU granted within the long burst plus its service interval | the long GATE sent with the model's size, REPORT-to-GATE max 34 cycles, longest time without a GATE 156,460 cycles against 170,940 | `long_request` |
 | OFDMA three-ONU example (use case 5), with 29 other backlogged ONUs | wait times equal the model's, symbols within two cycles of the frame time | the example's waits of 9,098, 5,978 and 2,858 TQ reproduced, every GATE's wait equal to the model's, arrivals within 2 cycles over 224 frames | `ofdma_three_onu` |
@@ -308,19 +309,18 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   changes while one of its grants waits in the output queue. An 8-bit
   epoch that wraps would make such a stale grant look current (found by
   reading, not tested).
-- A late dynamic GATE waits for its move while another queue holds up the
-  timeline. When the small queue stays blocked by polls that are not late
-  yet, the GATE can pass its monitor window, its cancel is refused and the
-  grant is lost, counted as a missing burst and not as a drop. It hits near
-  ONUs whose burst falls inside the 9,600-byte frame that held the GATE
-  (`jumbo_late_polls_near`, and seed 308 of the same test).
+- A late head of a builder queue that is not blocked waits while a move is
+  already in the move queue. If that move waits for the small queue held
+  full by polls that are not late, behind a 9,600-byte frame, the second
+  late head can pass its monitor window, its cancel is refused and its
+  grant is lost, counted as a missing burst. It needs two REPORT-driven
+  GATEs that one frame makes late (found by reading, no test reaches it).
 - In the OFDMA build the allocator can hold a move for a reason of its own,
   a refund to the DBA for example. If it holds it past the 32-cycle drop
-  wait while the timeline holds up a queue whose late head waits, that head
-  is dropped although the move would have gone out, and
-  `drop_wait_long_enough_a` fails. A directed case on the builder alone
-  shows it, and no top-level test reaches a waiting late head in the OFDMA
-  build (found by a directed run and by reading).
+  wait while the move queue is full and the timeline holds up a queue whose
+  late head waits, that head is dropped although the move would have gone
+  out, and `drop_wait_long_enough_a` fails. No top-level test reaches a
+  full move queue in the OFDMA build (found by reading).
 - `jumbo_late_polls` leaves moves and placement to its own checks, because
   the model takes a poll placed ahead of a REPORT-driven grant and sent
   after its GATE for a late GATE that was not moved. The ONU model rounds
@@ -329,7 +329,7 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
   and its LLID never turns idle. The test sends only lengths that leave.
 - The mux starts no data frame while a moved GATE is on its way back, for
   at most 255 cycles after the move. A GATE that comes back behind a late
-  head waiting for the move register is not offered when the hold ends, so
+  head waiting for the move queue is not offered when the hold ends, so
   a data frame can still go first, and after a refused cancel data waits
   2 cycles with no GATE coming (found by reading, not tested).
 - Upstream fragments that start closer than 16 cycles apart can fill the
@@ -342,7 +342,7 @@ Weaknesses found by the tests or by reading the design, not yet fixed:
 
 Tests expected to fail are listed in `dv/known_issues.txt` as
 `name: reason`. They still run and print `XFAIL`. This version lists
-`jumbo_late_polls_near`.
+none.
 
 ## Building and testing
 
