@@ -195,10 +195,12 @@ Unit tests
      - queue priority and the urgency margin, epoch and active checks,
        lateness and the action for every kind, moves and cancels, a move
        held for the monitor's answer and dropped after a refusal, random
-       traffic with refused cancels, the stall between a full queue and the
-       move register, a late poll of the blocked small queue dropped and
-       counted once the move has waited out the drop wait, and moved when
-       the timeline takes the move within it,
+       traffic with refused cancels, a late dynamic head moved at once
+       while the small queue holds up the timeline and a second one waiting
+       for that move, the stall between a full queue and the move queue, a
+       held late poll moved into the move queue's second entry, dropped and
+       counted when both entries are stuck past the drop wait, and moved
+       when the timeline takes the oldest move within it,
        ``ctl_coming_o`` every cycle against the testbench's count of moves
        out (held from a move until the moved GATE is offered again, 255
        cycles for a lost move, 2 for a refused cancel), every frame field

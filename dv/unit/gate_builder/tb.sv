@@ -418,19 +418,32 @@ module tb_gate_builder;
     item_t   item;
   } choice_t;
 
+  // Moves as the testbench follows them. move_desc is the move whose cancel
+  // is out, and move_entries the move queue, oldest first.
+  typedef enum int {
+    MOVE_IDLE,
+    MOVE_CANCEL,
+    MOVE_ANSWER
+  } move_state_e;
+
+  move_state_e move_state;
+  gate_desc_t  move_desc;
+  gate_desc_t  move_entries[$];
+
   // Held heads and the drop wait
   // A late head that must move is held while the timeline holds a GATE for
-  // its full queue. It moves only from an idle register while no other queue
-  // is blocked, and it is dropped when the move in the register has been
-  // stuck for the drop wait, or when every one of two or more blocked queues
-  // has a held head. Only the timeline pushes into these two builds, so the
-  // second case is checked on the third build (test_blocked_pair).
+  // its full queue. A move is made only while no cancel is out, into an empty
+  // move queue, or for a held head into a free second entry. A held head is
+  // dropped instead when both entries are taken and the oldest move has been
+  // stuck for the drop wait. Only the timeline pushes into these two builds,
+  // so a move can wait for any blocked queue.
   //
-  // drop_wait is the count as seen in each cycle. With the register stuck
-  // from its first MOVE_OFFER cycle s and a head held throughout, cycles s to
-  // s + 31 are counted, the held head is dropped in cycle s + 32, and its
-  // cancel shows in s + 33.
+  // drop_wait is the count as seen in each cycle. With the oldest move stuck
+  // from cycle s and a head held throughout, cycles s to s + 31 are counted,
+  // the held head is dropped in cycle s + 32 if the move queue is full, and
+  // its cancel shows in s + 33.
   localparam int unsigned DROP_WAIT = 32;
+  localparam int unsigned MOVE_ENTRIES = 2;
 
   bit [3:0] blocked;
   bit [3:0] held;
@@ -438,8 +451,9 @@ module tb_gate_builder;
   bit       drop_held;
   longint   late_drop_cycle;
 
-  function automatic bit move_allowed(queue_e queue, bit move_busy);
-    return !move_busy && (blocked & ~(4'b1 << queue)) == 0;
+  function automatic bit move_allowed(queue_e queue);
+    if (move_state != MOVE_IDLE) return 1'b0;
+    return move_entries.size() == 0 || (held[queue] && move_entries.size() < MOVE_ENTRIES);
   endfunction
 
   function automatic bit move_dropped(queue_e queue);
@@ -453,7 +467,7 @@ module tb_gate_builder;
     return item.visible <= at && is_late(item.desc, at) && movable(item.desc);
   endfunction
 
-  function automatic bit eligible(queue_e queue, longint at, bit move_busy);
+  function automatic bit eligible(queue_e queue, longint at);
     item_t item;
     if (queue_size(queue) == 0) return 1'b0;
     item = queue_head(queue);
@@ -464,7 +478,7 @@ module tb_gate_builder;
         ) && movable(
             item.desc
         ) && !move_allowed(
-            queue, move_busy
+            queue
         ) && !move_dropped(
             queue
         )) begin
@@ -473,7 +487,7 @@ module tb_gate_builder;
     return 1'b1;
   endfunction
 
-  function automatic choice_t choose(longint at, bit move_busy);
+  function automatic choice_t choose(longint at);
     choice_t choice;
     bit found;
     queue_e order[3];
@@ -483,7 +497,7 @@ module tb_gate_builder;
     found = 1'b0;
     // Urgent heads first, the earliest latest egress TQ first
     foreach (order[i]) begin
-      if (eligible(order[i], at, move_busy) && is_urgent(queue_head(order[i]).desc, at)) begin
+      if (eligible(order[i], at) && is_urgent(queue_head(order[i]).desc, at)) begin
         if (!found || tq_diff(
                 queue_head(
                     order[i]
@@ -497,7 +511,7 @@ module tb_gate_builder;
       end
     end
     foreach (order[i]) begin
-      if (!found && eligible(order[i], at, move_busy)) begin
+      if (!found && eligible(order[i], at)) begin
         found = 1'b1;
         choice.queue = order[i];
       end
@@ -513,8 +527,7 @@ module tb_gate_builder;
     if (is_stale(choice.item.desc)) begin
       choice.action = ACT_DROP;
     end else if (is_late(choice.item.desc, at)) begin
-      choice.action = movable(choice.item.desc) && move_allowed(choice.queue, move_busy) ?
-          ACT_MOVE : ACT_DROP;
+      choice.action = movable(choice.item.desc) && move_allowed(choice.queue) ? ACT_MOVE : ACT_DROP;
     end else begin
       choice.action = ACT_OFFER;
     end
@@ -681,20 +694,12 @@ module tb_gate_builder;
   ready_mode_e move_mode;
   int unsigned ctl_percent;
 
-  // Move register as the testbench follows it, and the burst monitor's
-  // answers. With timeline_model set, move_ready stands for a timeline whose
-  // pipeline the DBA keeps full. Each push frees its input a few cycles later,
-  // and that cycle goes to a move only if one is held or offered by then.
-  typedef enum int {
-    MOVE_IDLE,
-    MOVE_CANCEL,
-    MOVE_ANSWER,
-    MOVE_OFFER
-  } move_state_e;
-
+  // Timeline model and the burst monitor's answers. With timeline_model set,
+  // move_ready stands for a timeline whose pipeline the DBA keeps full. Each
+  // push frees its input a few cycles later, and that cycle goes to a move
+  // only if one is pending or offered by then.
   localparam int unsigned TIMELINE_REFILL = 5;
 
-  move_state_e        move_state;
   bit                 cancel_last;
 
   // Moved GATEs on their way back, which hold data at the mux for at most
@@ -1042,13 +1047,14 @@ module tb_gate_builder;
     bit sof_accept;
     bit eof_accept;
     bit in_flight;
-    bit move_busy;
+    bit oldest_stuck;
     bit expect_coming;
     bit moved_push;
     bit blocked_pop;
 
     if (predicted) check_prediction();
-    expect_coming = return_timer != 0 && (move_state != MOVE_IDLE || returns != 0 || returned);
+    expect_coming = return_timer != 0 && (move_state != MOVE_IDLE || move_entries.size() != 0 ||
+                                          returns != 0 || returned);
     for (int v = 0; v < VARIANTS; v++) begin
       if (ctl_coming[v] !== expect_coming) begin
         fail($sformatf(
@@ -1103,7 +1109,7 @@ module tb_gate_builder;
     sof_accept = ctl_valid[0] && ctl_ready && ctl_sof[0];
     eof_accept = ctl_valid[0] && ctl_ready && ctl_eof[0];
     in_flight = ctl_valid[0] && !ctl_sof[0];
-    move_busy = move_state != MOVE_IDLE;
+    oldest_stuck = move_entries.size() != 0 && !move_ready;
     blocked = '0;
     if (gate_valid) begin
       queue_e target;
@@ -1112,9 +1118,8 @@ module tb_gate_builder;
     end
     held = '0;
     for (int q = 0; q < 4; q++) held[q] = head_held(queue_e'(q), cycle);
-    drop_held = (move_state == MOVE_OFFER && !move_ready && drop_wait == DROP_WAIT) ||
-                (move_state == MOVE_IDLE && $countones(blocked) > 1 && held == blocked);
-    expect_choice = choose(cycle, move_busy);
+    drop_held = oldest_stuck && move_entries.size() == MOVE_ENTRIES && drop_wait == DROP_WAIT;
+    expect_choice = choose(cycle);
     is_stale_at_choice = expect_choice.action != ACT_NONE && !expect_choice.item.is_register &&
                          is_stale(expect_choice.item.desc);
     // From the take of a first beat until its start is refused, the offered head is still
@@ -1131,15 +1136,9 @@ module tb_gate_builder;
     case (move_state)
       MOVE_IDLE:   expect_move_state = expect_choice.action == ACT_MOVE ? MOVE_CANCEL : MOVE_IDLE;
       MOVE_CANCEL: expect_move_state = MOVE_ANSWER;
-      MOVE_ANSWER: expect_move_state = cancel_refused ? MOVE_IDLE : MOVE_OFFER;
-      default:     expect_move_state = move_ready ? MOVE_IDLE : MOVE_OFFER;
+      default:     expect_move_state = MOVE_IDLE;
     endcase
-    expect_move_valid = expect_move_state == MOVE_OFFER;
-    expect_gate_move  = move_state == MOVE_ANSWER && !cancel_refused;
-    if (expect_choice.action == ACT_MOVE) begin
-      expect_move = expect_choice.item.desc;
-      expect_move.moved = 1'b1;
-    end
+    expect_gate_move = move_state == MOVE_ANSWER && !cancel_refused;
     expect_stat = eof_accept && unicast_gate(frame_item_at_eof());
     expect_stat_llid = frame_item_at_eof().desc.llid;
     expect_register_sent = eof_accept && frame_item_at_eof().is_register;
@@ -1151,8 +1150,8 @@ module tb_gate_builder;
       timeline_bubbles--;
     end
 
-    // Moves taken count up, moved GATEs pushed back count down, and the count
-    // clears when the timer from the last move runs out
+    // Moves with a taken cancel count up, moved GATEs pushed back count down,
+    // and the count clears when the timer from the last move runs out
     moved_push = gate_push && pending_gates[0].desc.moved;
     if (return_timer == 1 && expect_choice.action != ACT_MOVE) returns = 0;
     if (move_state == MOVE_ANSWER && !cancel_refused && returns != RETURN_COUNT_MAX) returns++;
@@ -1165,9 +1164,19 @@ module tb_gate_builder;
     blocked_pop = (expect_choice.action inside {ACT_DROP, ACT_MOVE} &&
                    blocked[expect_choice.queue]) ||
                   (ctl_started && blocked[queue_of(frame_item)]);
-    if (move_state != MOVE_OFFER || move_ready || blocked_pop) drop_wait = 0;
+    if (!oldest_stuck || blocked_pop) drop_wait = 0;
     else if (held != 0 && drop_wait < int'(DROP_WAIT)) drop_wait++;
     if (expect_late_drop) late_drop_cycle = cycle;
+
+    // Move queue as seen in the next cycle
+    if (move_entries.size() != 0 && move_ready) void'(move_entries.pop_front());
+    if (move_state == MOVE_ANSWER && !cancel_refused) move_entries.push_back(move_desc);
+    if (expect_choice.action == ACT_MOVE) begin
+      move_desc = expect_choice.item.desc;
+      move_desc.moved = 1'b1;
+    end
+    expect_move_valid = move_entries.size() != 0;
+    if (expect_move_valid) expect_move = move_entries[0];
 
     move_state  = expect_move_state;
     cancel_last = cancel_seen[0];
@@ -1261,7 +1270,7 @@ module tb_gate_builder;
     while (pending_gates.size() != 0 || pending_registers.size() != 0 ||
            queue_immediate.size() != 0 || queue_timed.size() != 0 ||
            queue_small.size() != 0 || queue_register.size() != 0 || frame_open ||
-           start_wait || move_state != MOVE_IDLE) begin
+           start_wait || move_state != MOVE_IDLE || move_entries.size() != 0) begin
       @(posedge clk);
       if (++waited > limit) fail("queues did not drain");
     end
@@ -1277,6 +1286,7 @@ module tb_gate_builder;
     start_wait = 1'b0;
     refuse_left = 0;
     move_state = MOVE_IDLE;
+    move_entries.delete();
     cancel_last = 1'b0;
     frame_read = 1'b0;
     store_busy = 1'b0;
@@ -1689,7 +1699,7 @@ module tb_gate_builder;
     ctl_mode = READY_ALWAYS;
   endtask
 
-  // A late head can wait for the move register for as long as the timeline
+  // A late head can wait for the move queue for as long as the timeline
   // leaves the move there, so its cancel can reach the monitor after the entry
   // already has its result. The move then waits for the monitor's answer, and
   // a refused cancel ends it without a move.
@@ -1714,10 +1724,10 @@ module tb_gate_builder;
       fail("first late head did not move");
     end
     if (queue_immediate.size() != 1 || queue_immediate[0].id != second_try.id) begin
-      fail("second late head did not wait for the move register");
+      fail("second late head did not wait for the move queue");
     end
 
-    // The register frees, the second head moves and its cancel is refused
+    // The move queue empties, the second head moves and its cancel is refused
     refuse_next_move = 1'b1;
     move_mode = READY_ALWAYS;
     run(20);
@@ -1743,10 +1753,10 @@ module tb_gate_builder;
   endtask
 
   // The timeline holds a poll for the full small queue, and its pipeline is
-  // full, so it takes a move only after that poll is pushed. A late dynamic
-  // head that took the move register then would leave the small queue with a
-  // late head and no register for good. It waits, the late poll moves first,
-  // and everything drains.
+  // full, so it takes a move only after that poll is pushed. The late dynamic
+  // head moves at once beside the blocked small queue, and its move waits in
+  // the move queue. The late poll is held and takes the second entry, the
+  // waiting poll goes in, and the timeline takes both moves in order.
   task automatic test_stall_loop();
     item_t dynamic_item;
     item_t polls[$];
@@ -1770,6 +1780,11 @@ module tb_gate_builder;
     submit(held);
 
     waited = 0;
+    while (!contains(moved_ids, dynamic_item.id)) begin
+      @(posedge clk);
+      if (++waited > 400) fail("stall loop: the late dynamic head did not move");
+    end
+    if (!blocked[Q_SMALL]) fail("stall loop: the small queue was not blocked at the move");
     while (pending_gates.size() != 0) begin
       @(posedge clk);
       if (++waited > 2000)
@@ -1779,9 +1794,13 @@ module tb_gate_builder;
       @(posedge clk);
       if (++waited > 3000) fail("stall loop: moves stopped");
     end
-    if (moved_ids.size() != moves + 5 || moved_ids[moves] != polls[0].id ||
-        moved_ids[moves+1] != dynamic_item.id) begin
-      fail("the late poll did not move ahead of the late dynamic head");
+    if (moved_ids.size() != moves + 5 || moved_ids[moves] != dynamic_item.id ||
+        moved_ids[moves+1] != polls[0].id) begin
+      fail("stall loop: the late dynamic head and the late poll did not move in that order");
+    end
+    if (moved_items[0].desc.expect_index != dynamic_item.desc.expect_index ||
+        moved_items[1].desc.expect_index != polls[0].desc.expect_index) begin
+      fail("stall loop: the timeline did not take the oldest move first");
     end
     timeline_model = 1'b0;
     move_mode = READY_ALWAYS;
@@ -1790,7 +1809,8 @@ module tb_gate_builder;
     wait_idle(1000);
   endtask
 
-  // Cycles from the first cycle with a held head to the next late drop
+  // Cycles from the start of the last unbroken run of held heads to the next
+  // late drop
   task automatic held_until_drop(string test, int limit, output int held_cycles);
     longint first_held;
     int drops;
@@ -1800,41 +1820,55 @@ module tb_gate_builder;
     waited = 0;
     while (late_drops_seen == drops) begin
       @(posedge clk);
-      if (held != 0 && first_held < 0) first_held = cycle;
+      if (held == 0) first_held = -1;
+      else if (first_held < 0) first_held = cycle;
       if (++waited > limit) fail($sformatf("%s: no late drop", test));
     end
     if (first_held < 0) fail($sformatf("%s: late drop without a held head", test));
     held_cycles = int'(late_drop_cycle - first_held);
   endtask
 
-  // The late dynamic head takes the move register while the timeline is not
-  // blocked yet, and the timeline's input stays busy. Then the timeline's
-  // output holds a poll for the full small queue, whose head turns late, as
-  // does the next dynamic head. The move waits for the timeline, and the
-  // timeline for the small queue, so once the drop wait is over the late poll
-  // is dropped and counted. The held poll then goes in and the move goes out.
+  // The late dynamic head moves while no queue is blocked, and the mover
+  // takes no move, as one whose output waits on a full queue. The timeline
+  // then holds polls for the full small queue. Its late head is held and
+  // moves into the second entry, and the next late poll is held with the
+  // move queue full. Once the drop wait is over that poll is dropped and
+  // counted, the timeline pushes into the freed slot and then takes the
+  // oldest move. The second dynamic head turns late meanwhile and waits for
+  // the move queue to empty.
   task automatic test_move_register_loop();
     item_t first_dynamic;
     item_t second_dynamic;
     item_t polls[$];
-    item_t held;
+    item_t waiting[$];
     int late_drops;
     int waited;
     int held_cycles;
 
     stuck_move_setup("move register loop", 45, first_dynamic, second_dynamic, polls);
     late_drops = late_drops_seen;
-    held = new_gate(GRANT_POLL, 3000);
+    for (int i = 0; i < 2; i++) begin
+      waiting.push_back(new_gate(GRANT_POLL, 3000));
+      submit(waiting[i]);
+    end
+
+    held_until_drop("move register loop", 2000, held_cycles);
+    if (!contains(moved_ids, polls[0].id) || moved_items.size() != 0 ||
+        move_entries.size() != MOVE_ENTRIES) begin
+      fail("move register loop: the first late poll did not move into the second entry");
+    end
+    if (held_cycles != int'(DROP_WAIT) || dropped_ids[$] != polls[1].id) begin
+      fail($sformatf("move register loop: item %0d dropped %0d cycles after it was held",
+                     dropped_ids[$], held_cycles));
+    end
+    if (!is_late(second_dynamic.desc, cycle) || contains(moved_ids, second_dynamic.id)) begin
+      fail("move register loop: the second dynamic head did not wait late for the move queue");
+    end
+
+    // The timeline pushes into the freed slot and then takes the moves
     timeline_bubbles = 0;
     bubble_at.delete();
     timeline_model = 1'b1;
-    submit(held);
-
-    held_until_drop("move register loop", 2000, held_cycles);
-    if (held_cycles != int'(DROP_WAIT)) begin
-      fail($sformatf("move register loop: late poll dropped %0d cycles after it was held",
-                     held_cycles));
-    end
     waited = 0;
     while (pending_gates.size() != 0) begin
       @(posedge clk);
@@ -1842,21 +1876,20 @@ module tb_gate_builder;
         fail("move register loop: the poll for the full small queue is never taken");
       end
     end
-    while (moved_items.size() == 0) begin
+    while (moved_items.size() < 2) begin
       @(posedge clk);
-      if (++waited > 2100) fail("move register loop: the move in the register never went out");
+      if (++waited > 200) fail("move register loop: the moves in the move queue never went out");
     end
-    if (moved_items[0].desc.expect_index != first_dynamic.desc.expect_index) begin
-      fail("move register loop: the move that went out is not the dynamic head's");
+    if (moved_items[0].desc.expect_index != first_dynamic.desc.expect_index ||
+        moved_items[1].desc.expect_index != polls[0].desc.expect_index) begin
+      fail("move register loop: the moves did not go out oldest first");
     end
-    if (!contains(dropped_ids, polls[0].id) || late_drops_seen != late_drops + 1) begin
-      fail("move register loop: the late poll was not dropped and counted");
+    while (!contains(moved_ids, second_dynamic.id)) begin
+      @(posedge clk);
+      if (++waited > 3000) fail("move register loop: the second dynamic head never moved");
     end
-    if (!contains(moved_ids, second_dynamic.id)) begin
-      while (!contains(moved_ids, second_dynamic.id)) begin
-        @(posedge clk);
-        if (++waited > 3000) fail("move register loop: the second dynamic head never moved");
-      end
+    if (late_drops_seen != late_drops + 1) begin
+      fail("move register loop: the late poll was not dropped and counted once");
     end
     timeline_model = 1'b0;
     move_mode = READY_ALWAYS;
@@ -1866,8 +1899,8 @@ module tb_gate_builder;
   endtask
 
   // Four polls fill the small queue, and a late dynamic head's move waits in
-  // MOVE_OFFER before the small queue blocks. A second dynamic head follows
-  // when its deadline is given.
+  // the move queue before the small queue blocks. A second dynamic head
+  // follows when its deadline is given.
   task automatic stuck_move_setup(string test, int second_deadline, output item_t first_dynamic,
                                   output item_t second_dynamic, output item_t polls[$]);
     int waited;
@@ -1887,12 +1920,12 @@ module tb_gate_builder;
       submit(second_dynamic);
     end
     waited = 0;
-    while (move_state != MOVE_OFFER) begin
+    while (move_entries.size() == 0) begin
       @(posedge clk);
       if (++waited > 500) fail($sformatf("%s: the late dynamic head did not move", test));
     end
     if (moved_ids[$] != first_dynamic.id || blocked != 0) begin
-      fail($sformatf("%s: the move did not take the register before the small queue blocked", test));
+      fail($sformatf("%s: the dynamic head did not move before the small queue blocked", test));
     end
   endtask
 
@@ -1905,29 +1938,32 @@ module tb_gate_builder;
 
     stuck_move_setup(test, -1, first_dynamic, second_dynamic, polls);
     late_drops = late_drops_seen;
-    submit(new_gate(GRANT_POLL, 3000));
+    repeat (2) submit(new_gate(GRANT_POLL, 3000));
     waited = 0;
     while (drop_wait != stuck_cycles) begin
       @(posedge clk);
       if (++waited > 2000) fail($sformatf("%s: drop wait never reached %0d", test, stuck_cycles));
     end
+    if (!contains(moved_ids, polls[0].id) || move_entries.size() != MOVE_ENTRIES) begin
+      fail($sformatf("%s: the first late poll did not move into the second entry", test));
+    end
     if (!held[Q_SMALL] || late_drops_seen != late_drops) begin
-      fail($sformatf("%s: the late poll is not held, or was dropped", test));
+      fail($sformatf("%s: the next late poll is not held, or was dropped", test));
     end
 
-    // The mover takes the move in the next cycle
+    // The mover takes the oldest move in the next cycle
     move_mode = READY_ALWAYS;
     waited = 0;
-    while (!contains(moved_ids, polls[0].id)) begin
+    while (!contains(moved_ids, polls[1].id) || moved_items.size() < 2) begin
       @(posedge clk);
       if (++waited > 20) fail($sformatf("%s: the held poll did not move", test));
     end
-    if (late_drops_seen != late_drops || contains(dropped_ids, polls[0].id)) begin
+    if (late_drops_seen != late_drops || contains(dropped_ids, polls[1].id)) begin
       fail($sformatf("%s: the held poll was dropped", test));
     end
-    if (moved_items.size() == 0 ||
-        moved_items[0].desc.expect_index != first_dynamic.desc.expect_index) begin
-      fail($sformatf("%s: the stuck move did not go out", test));
+    if (moved_items[0].desc.expect_index != first_dynamic.desc.expect_index ||
+        moved_items[1].desc.expect_index != polls[0].desc.expect_index) begin
+      fail($sformatf("%s: the stuck moves did not go out oldest first", test));
     end
     ctl_mode = READY_ALWAYS;
     wait_idle(1000);
@@ -1935,14 +1971,15 @@ module tb_gate_builder;
     moved_items.delete();
   endtask
 
-  // The timeline holds a poll for the full small queue, whose head turns late
-  // and is held behind a move stuck in the register. The mover takes the move
-  // after 20 counted cycles, and then in the last cycle of the drop wait,
-  // because a take after it fails drop_wait_long_enough_a. Both times the
-  // held poll stays and moves once the register is idle. Then the move stays
-  // stuck with two polls waiting for the small queue, and each late head is
-  // dropped exactly when the drop wait is over. The wait starts again after
-  // the first drop.
+  // The timeline holds polls for the full small queue while a move is stuck
+  // in the move queue. The first late poll is held and moves into the second
+  // entry, and the next one is held with the move queue full. The mover takes
+  // the oldest move after 20 counted cycles, and then in the last cycle of
+  // the drop wait, because a take after it fails drop_wait_long_enough_a.
+  // Both times the held poll stays and moves into the freed entry. Then the
+  // moves stay stuck with three polls waiting for the small queue, and each
+  // late head held with the move queue full is dropped exactly when the drop
+  // wait is over. The wait starts again after the first drop.
   task automatic test_stuck_move_frees();
     item_t first_dynamic;
     item_t second_dynamic;
@@ -1955,19 +1992,22 @@ module tb_gate_builder;
     stuck_move_taken("stuck move taken", 20);
     stuck_move_taken("stuck move taken at the end of the wait", DROP_WAIT - 1);
 
-    // The move stays stuck
+    // The moves stay stuck
     stuck_move_setup("stuck move", -1, first_dynamic, second_dynamic, polls);
     late_drops = late_drops_seen;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < 3; i++) begin
       waiting.push_back(new_gate(GRANT_POLL, 3000));
       submit(waiting[i]);
     end
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 1; i < 3; i++) begin
       held_until_drop("stuck move", 2000, held_cycles);
       if (held_cycles != int'(DROP_WAIT) || dropped_ids[$] != polls[i].id) begin
-        fail($sformatf("stuck move: poll %0d dropped %0d cycles after it was held, expected %0d",
+        fail($sformatf("stuck move: item %0d dropped %0d cycles after it was held, expected %0d",
                        dropped_ids[$], held_cycles, DROP_WAIT));
       end
+    end
+    if (!contains(moved_ids, polls[0].id)) begin
+      fail("stuck move: the first late poll did not move into the second entry");
     end
     waited = 0;
     while (pending_gates.size() != 0) begin
@@ -1976,20 +2016,99 @@ module tb_gate_builder;
     end
     run(2 * DROP_WAIT);
     if (late_drops_seen != late_drops + 2 || moved_items.size() != 0) begin
-      fail("stuck move: a late head was dropped without a blocked queue, or the move went out");
+      fail("stuck move: a late head was dropped without a blocked queue, or a move went out");
     end
 
-    // The mover takes the move, and the late polls move
+    // The mover takes the moves, and the last late poll moves
     move_mode = READY_ALWAYS;
     waited = 0;
     while (!contains(moved_ids, polls[3].id)) begin
       @(posedge clk);
-      if (++waited > 2000) fail("stuck move: the late polls did not move after the register freed");
+      if (++waited > 2000) fail("stuck move: the last late poll did not move after the moves left");
     end
-    if (!contains(moved_ids, polls[2].id) || late_drops_seen != late_drops + 2) begin
-      fail("stuck move: a late poll was dropped after the register freed");
+    if (late_drops_seen != late_drops + 2) begin
+      fail("stuck move: a late poll was dropped after the moves left");
     end
     ctl_mode = READY_ALWAYS;
+    moved_items.delete();
+    wait_idle(1000);
+  endtask
+
+  // A data frame keeps the mux busy while the small queue is full of polls
+  // that are not late, and the timeline holds one more poll for it and takes
+  // no move before that push. A late dynamic head is cancelled in the cycle
+  // after it turns late, and its move waits in the move queue. A second late
+  // dynamic head waits without a cancel while that move is stuck. The frame
+  // ends, the small queue's head goes out, the timeline pushes its poll and
+  // takes the move, and the second head moves. Nothing is dropped.
+  task automatic test_late_beside_blocked();
+    item_t dynamics[$];
+    longint late_cycle;
+    longint taken_cycle;
+    int moves;
+    int drops;
+    int waited;
+
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    ctl_mode = READY_NEVER;
+    move_mode = READY_NEVER;
+    timeline_bubbles = 0;
+    bubble_at.delete();
+    timeline_model = 1'b1;
+    moved_items.delete();
+    moves = moved_ids.size();
+    drops = dropped_ids.size();
+    for (int i = 0; i < 2; i++) dynamics.push_back(new_gate(GRANT_DYNAMIC, 20 + 10 * i));
+    foreach (dynamics[i]) submit(dynamics[i]);
+    repeat (5) submit(new_gate(GRANT_POLL, 3000));
+
+    // The first head is cancelled as it turns late
+    late_cycle = -1;
+    waited = 0;
+    while (!contains(moved_ids, dynamics[0].id)) begin
+      @(posedge clk);
+      if (late_cycle < 0 && is_late(dynamics[0].desc, cycle)) late_cycle = cycle;
+      if (++waited > 400) fail("late beside blocked: the late dynamic head did not move");
+    end
+    if (late_cycle != cycle || !blocked[Q_SMALL]) begin
+      fail($sformatf("late beside blocked: moved at cycle %0d, late from %0d, blocked %b", cycle,
+                     late_cycle, blocked));
+    end
+
+    // The second head waits while the move is stuck
+    while (!is_late(dynamics[1].desc, cycle)) begin
+      @(posedge clk);
+      if (++waited > 800) fail("late beside blocked: the second dynamic head did not turn late");
+    end
+    run(40);
+    if (contains(moved_ids, dynamics[1].id) || queue_immediate.size() != 1 ||
+        queue_immediate[0].id != dynamics[1].id) begin
+      fail("late beside blocked: the second late head did not wait for the move queue");
+    end
+    if (!move_valid[0] || moved_items.size() != 0 || pending_gates.size() != 1) begin
+      fail("late beside blocked: the move did not wait for the timeline");
+    end
+
+    // The frame ends, and the timeline takes the move after its push
+    ctl_mode = READY_ALWAYS;
+    taken_cycle = -1;
+    waited = 0;
+    while (!contains(moved_ids, dynamics[1].id)) begin
+      @(posedge clk);
+      if (taken_cycle < 0 && moved_items.size() != 0) taken_cycle = cycle;
+      if (++waited > 400) fail("late beside blocked: the second late head never moved");
+    end
+    if (taken_cycle < 0 || taken_cycle >= cycle || pending_gates.size() != 0 ||
+        moved_items[0].desc.expect_index != dynamics[0].desc.expect_index) begin
+      fail("late beside blocked: the second head moved before the timeline took the first move");
+    end
+    if (moved_ids.size() != moves + 2 || dropped_ids.size() != drops) begin
+      fail("late beside blocked: a head was dropped, or an extra move was made");
+    end
+    timeline_model = 1'b0;
+    move_mode = READY_ALWAYS;
     moved_items.delete();
     wait_idle(1000);
   endtask
@@ -1998,8 +2117,8 @@ module tb_gate_builder;
   // moves. From the move until the moved GATE is offered again the builder
   // offers a frame or reports one coming in every cycle, so the mux starts
   // no data frame in between. A move whose GATE never comes back holds data
-  // for RETURN_CYCLES, and a move whose cancel is refused only while the
-  // register holds it.
+  // for RETURN_CYCLES, and a move whose cancel is refused only until the
+  // answer.
   task automatic test_move_return();
     item_t gate_item;
     item_t back;
@@ -2265,23 +2384,23 @@ module tb_gate_builder;
 
   // In the OFDMA build the timeline holds a dynamic GATE for the full
   // immediate queue and the allocator a poll for the full small queue. The
-  // small queue's head turns late first and is held, but the immediate head
-  // is not late yet, so nothing is dropped or moved. In the cycle the
-  // immediate head turns late as well each blocked queue waits for the other,
-  // and the late poll, the earlier deadline, is dropped and counted. The
-  // immediate head then moves, and both waiting GATEs go in.
+  // small queue's head turns late first and is held. No cancel is out and the
+  // move queue is empty, so it moves at once although the immediate queue is
+  // blocked too. The immediate head turns late later and moves the same way.
+  // Each cancel shows in the cycle after its head turns late and each move
+  // two cycles after that, nothing is dropped, and both waiting GATEs go in.
   task automatic test_blocked_pair();
     item_t dynamics[$];
     item_t polls[$];
     item_t dynamic_waiting;
     item_t poll_waiting;
+    item_t expected;
     longint poll_late;
-    longint both_late;
-    longint dropped_at;
+    longint dynamic_late;
+    longint late_at;
     bit timeline_taken;
     bit allocator_taken;
-    bit move_cancelled;
-    bit moved;
+    int moves;
     int waited;
 
     for (int i = 0; i < 8; i++) dynamics.push_back(new_gate(GRANT_DYNAMIC, i == 0 ? 60 : 3000));
@@ -2300,51 +2419,49 @@ module tb_gate_builder;
     member = poll_waiting.desc;
     ofdma_member_waiting = 1'b1;
     poll_late = -1;
-    both_late = -1;
-    dropped_at = -1;
+    dynamic_late = -1;
     timeline_taken = 1'b0;
     allocator_taken = 1'b0;
-    move_cancelled = 1'b0;
-    moved = 1'b0;
+    moves = 0;
     waited = 0;
     forever begin
       #2;
-      if (ofdma_late_drop) begin
-        if (dropped_at >= 0) fail("blocked pair: a second late drop");
-        if (both_late < 0 || cycle != both_late + 1) begin
-          fail($sformatf("blocked pair: late drop at cycle %0d, both heads held from cycle %0d",
-                         cycle, both_late));
-        end
-        if (!ofdma_member_cancel_valid || !ofdma_cancel.drop ||
-            ofdma_cancel.index !== polls[0].desc.expect_index ||
-            ofdma_cancel.generation !== polls[0].desc.generation) begin
-          fail("blocked pair: the late drop is not the poll's drop cancel");
-        end
-        dropped_at = cycle;
-      end else if (ofdma_cancel_valid || ofdma_member_cancel_valid) begin
-        if (dropped_at < 0 || move_cancelled || !ofdma_member_cancel_valid || ofdma_cancel.drop ||
-            ofdma_cancel.index !== dynamics[0].desc.expect_index) begin
+      expected = moves == 0 ? polls[0] : dynamics[0];
+      late_at = moves == 0 ? poll_late : dynamic_late;
+      if (ofdma_late_drop) fail($sformatf("blocked pair: late drop at cycle %0d", cycle));
+      if (ofdma_cancel_valid || ofdma_member_cancel_valid) begin
+        if (late_at < 0 || cycle != late_at + 1 || !ofdma_member_cancel_valid ||
+            ofdma_cancel.drop || ofdma_cancel.index !== expected.desc.expect_index ||
+            ofdma_cancel.generation !== expected.desc.generation) begin
           fail($sformatf("blocked pair: cancel {%0d, %b} at cycle %0d", ofdma_cancel.index,
                          ofdma_cancel.drop, cycle));
         end
-        move_cancelled = 1'b1;
+      end else if (late_at >= 0 && cycle == late_at + 1) begin
+        fail($sformatf("blocked pair: no cancel for item %0d in the cycle after it turned late",
+                       expected.id));
       end
       if (ofdma_move_valid) begin
-        if (!move_cancelled || moved || ofdma_move.expect_index !== dynamics[0].desc.expect_index ||
-            !ofdma_move.moved) begin
-          fail("blocked pair: the move is not the immediate head's");
+        if (late_at < 0 || cycle != late_at + 3 ||
+            ofdma_move.expect_index !== expected.desc.expect_index || !ofdma_move.moved) begin
+          fail($sformatf("blocked pair: move of index %0d at cycle %0d", ofdma_move.expect_index,
+                         cycle));
         end
-        moved = 1'b1;
+        moves++;
+      end else if (late_at >= 0 && cycle == late_at + 3) begin
+        fail($sformatf("blocked pair: no move for item %0d", expected.id));
       end
-      if (dropped_at < 0 && (member_gate_ready || member_ready)) begin
-        fail("blocked pair: a push into a full queue");
+      if (member_ready && (poll_late < 0 || cycle <= poll_late)) begin
+        fail("blocked pair: the allocator's push went into the full small queue");
+      end
+      if (member_gate_ready && (dynamic_late < 0 || cycle <= dynamic_late)) begin
+        fail("blocked pair: the timeline's push went into the full immediate queue");
       end
       timeline_taken = member_gate_valid && member_gate_ready;
       allocator_taken = member_valid && member_ready;
       if (poll_late < 0 && is_late(polls[0].desc, cycle)) poll_late = cycle;
-      if (both_late < 0 && is_late(dynamics[0].desc, cycle)) both_late = cycle;
-      if (moved && !member_gate_valid && !member_valid) break;
-      if (++waited > 1000) fail("blocked pair: the deadlock was not broken");
+      if (dynamic_late < 0 && is_late(dynamics[0].desc, cycle)) dynamic_late = cycle;
+      if (moves == 2 && !member_gate_valid && !member_valid) break;
+      if (++waited > 1000) fail("blocked pair: the late heads did not move");
 
       @(negedge clk);
       if (timeline_taken) begin
@@ -2356,18 +2473,19 @@ module tb_gate_builder;
         ofdma_member_waiting = 1'b0;
       end
     end
-    if (both_late - poll_late < 50) fail("blocked pair: the late poll was not held alone first");
+    if (dynamic_late - poll_late < 50) fail("blocked pair: the poll did not turn late well ahead");
 
     // Nothing more leaves, because the rest is far from late
     repeat (40) begin
       @(negedge clk);
       #2;
-      if (ofdma_cancel_valid || ofdma_member_cancel_valid || ofdma_move_valid) begin
-        fail("blocked pair: a cancel or a move after the deadlock was broken");
+      if (ofdma_cancel_valid || ofdma_member_cancel_valid || ofdma_move_valid || ofdma_late_drop)
+      begin
+        fail("blocked pair: a cancel, move or drop after both heads moved");
       end
     end
-    $display("blocked pair: late poll held alone for %0d cycles, then dropped",
-             both_late - poll_late);
+    $display("blocked pair: late poll moved %0d cycles ahead of the late immediate head",
+             dynamic_late - poll_late);
   endtask
 
   task automatic run_seed(int seed_index);
@@ -2411,6 +2529,7 @@ module tb_gate_builder;
     test_refused();
     test_move_answer();
     test_stall_loop();
+    test_late_beside_blocked();
     test_move_register_loop();
     test_stuck_move_frees();
     test_move_return();
