@@ -1802,6 +1802,11 @@ module tb_gate_builder;
         moved_items[1].desc.expect_index != polls[0].desc.expect_index) begin
       fail("stall loop: the timeline did not take the oldest move first");
     end
+    release_mover();
+  endtask
+
+  // The mover and the mux take everything again, and the builder drains
+  task automatic release_mover();
     timeline_model = 1'b0;
     move_mode = READY_ALWAYS;
     ctl_mode = READY_ALWAYS;
@@ -1891,11 +1896,7 @@ module tb_gate_builder;
     if (late_drops_seen != late_drops + 1) begin
       fail("move register loop: the late poll was not dropped and counted once");
     end
-    timeline_model = 1'b0;
-    move_mode = READY_ALWAYS;
-    ctl_mode = READY_ALWAYS;
-    moved_items.delete();
-    wait_idle(1000);
+    release_mover();
   endtask
 
   // Four polls fill the small queue, and a late dynamic head's move waits in
