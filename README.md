@@ -159,13 +159,14 @@ build, and `TOP=<unit>` for one unit):
 
 | Build | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| TDMA `mo_top` | 262,049 | 1,198.8 ps | 1,940.7 ps |
-| OFDMA `mo_top` | 291,012 | 1,189.6 ps | 1,953.4 ps |
+| TDMA `mo_top` | 265,032 | 1,166.3 ps | 1,967.2 ps |
+| OFDMA `mo_top` | 293,429 | 1,266.5 ps | 1,942.5 ps |
 
 Both rows are the current RTL and constraints. The TDMA netlist holds 17
-macros and the OFDMA netlist 23. In both builds the worst path at the slow
-corner runs from the read data of a timed-queue macro of the GATE builder
-back into that queue.
+macros and the OFDMA netlist 23. At the slow corner the TDMA build's worst
+path runs from a read pointer of the GATE builder's immediate queue to the
+enable of its timed-queue macros, and the OFDMA build's from `us_in_sof_i`
+into the upstream parser's FCS check.
 
 `syn/README.rst` has every unit's row, with the RTL version each was
 measured on. `mo_ram_sp` keeps stores of up to 4,096 bits in flops and
@@ -196,7 +197,7 @@ harness of `dv/top`. On the netlists of the current RTL,
 `one_onu_end_to_end` (TDMA, 550,417 cycles) and `ofdma_three_onu` (OFDMA,
 1,588,885 cycles) pass with the checks of the RTL run, and every figure
 they print is the same as in a run of the RTL with the same seed.
-The builds took 523 s and 569 s on a loaded machine and peaked at
+The builds took 541 s and 589 s on a loaded machine and peaked at
 3.8 GB. The run from X in Icarus (`make gate GATE_RUNS=x`) passes on both netlists: over 4,448 cycles
 after reset every control output is known from the first cycle, with
 `STATUS.INIT_DONE` read at cycle 259 and six downstream frames passed
