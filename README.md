@@ -33,7 +33,7 @@ Two builds come from one source tree: TDMA (`rtl/mo_tdma.f`) and OFDMA
 | Ranging | `mo_ranging` | RTT in cycles from every MPCPDU, reference RTT, drift alarm, RTT look-up |
 | DBA | `mo_dba` and its submodules | committed and peak token buckets with exact lazy refill, assured and best-effort sizing, minimum grant, excess pool cleared at each boundary, refunds, the fixed class polled only without calendar entries, limited service, strict-priority split, one grant in service with its tag, pending requests, output credits, idle polling and the restart poll pass |
 | Timeline | `mo_timeline` and its stage modules (`_input`, `_lead`, `_place`, `_output`, `_release_path`), the walkers `mo_timeline_place_walker` and `mo_timeline_release_walker`, `mo_timeline_length`, `mo_timeline_trim` | bytes to TQ, burst overheads, placement on the tail, the fixed-grant calendar's placement and release walkers with blocks and bank hand-over, releases on a path of their own to the output stage, trimming before a block with a refund, discovery windows over reservations, moves; in the OFDMA build, frame placement against the reservation blocks and reservations sent as OFDMA frames (block ranges in entry order, wait-time targets, one expected entry per frame) |
-| GATE builder | `mo_gate_builder` and its submodules | descriptor queues with the check fields in flops, the payload store in flops and a 32-entry timed queue for fixed GATEs in 32 x 46 macros, epoch and latest-egress checks, moves and drops, GATE, discovery GATE and REGISTER frames; in the OFDMA build, member GATEs from the allocator and reservation members |
+| GATE builder | `mo_gate_builder` and its submodules | descriptor queues with the check fields in flops, the payload store in flops and a 32-entry timed queue for fixed GATEs in 32 x 46 macros, epoch and latest-egress checks, moves through a two-entry move queue and drops, GATE, discovery GATE and REGISTER frames; in the OFDMA build, member GATEs from the allocator and reservation members |
 | Downstream mux | `mo_ds_mux` | frame-boundary insertion at phase 0, timestamp and wait-time fill, CRC-32 and FCS |
 | Burst monitor | `mo_burst_monitor` and its submodules | main and reservation expected-burst lists with cancel bits in RAM, on-time, early, late, missing, rogue and stale bursts, damaged fixed bursts of live entries only, discovery windows and collisions, cancels taken or refused, `brx_reset_o` for both lists; in the OFDMA build, frame entries, dynamic and reservation, judged by the allocator's verdict on their members |
 | Statistics | `mo_statistics` | per-LLID counters in RAM with one read-modify-write pipeline; in the OFDMA build the allocator's member results are a seventh source, which waits for ready and takes the slots the others leave |
@@ -184,8 +184,8 @@ removal slack at both corners: the GATE builder, seven stages of the
 timeline (placement walker, placement, release walker, release path, lead,
 input and the length stage), ranging, registers, statistics, the upstream
 parser, the downstream mux and the time base. The tightest is the GATE
-builder, with 125.0 ps of setup slack at the slow corner on a path from
-`now_i` into its move register. The other units have no routed row (see
+builder, with 77.6 ps of setup slack at the slow corner on a path from
+`now_i` to the enable of its timed-queue macros. The other units have no routed row (see
 the known issues).
 `syn/README.rst` has the figures.
 
