@@ -1519,9 +1519,9 @@ exclusion follows its line when the file above it changes.
      - ``make test COVERAGE=1`` and ``make coverage COVERAGE=1`` in the
        last run of ``.ci/run``, on a clean clone of the current RTL
    * - lines and branches of ``rtl/``
-     - 99.0% of 2,264 points, both builds together
+     - 99.0% of 2,257 points, both builds together
    * - lines and branches per build
-     - 96.9% for the TDMA build's files and 95.6% for the OFDMA build's
+     - 96.8% for the TDMA build's files and 95.5% for the OFDMA build's
    * - ``MO_COVER`` points and cover records
      - every one hit but the excluded ones, with no known miss
    * - exclusions

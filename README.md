@@ -132,8 +132,8 @@ task's limits and what it leaves out.
 | The enable's table walk never finishes before the derived values | `mo_config_check` and `mo_registers_derive` | proved, k-induction at depth 4 | `registers_derive` |
 
 Every property is also concurrent SVA run in Verilator on two seeds. In
-the last `.ci/run` the whole target took 178 s, its tasks running side
-by side, the slowest `timeline_overlap` at 175 s.
+the last `.ci/run` the whole target took 172 s, its tasks running side
+by side, the slowest `timeline_overlap` at 168 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -143,8 +143,8 @@ error and every cover reached. `doc/protocol_models.rst` says what each
 configuration leaves out to fit five minutes.
 
 `make coverage` runs in CI on the data of the instrumented test run: 99.0%
-of the 2,264 line and branch points of `rtl/`, 96.9% for the TDMA build's
-files and 95.6% for the OFDMA build's, every cover point hit with no known
+of the 2,257 line and branch points of `rtl/`, 96.8% for the TDMA build's
+files and 95.5% for the OFDMA build's, every cover point hit with no known
 miss, the exclusions of `dv/coverage/exclusions` each with its reason, and
 all 74 of the test plan's cover points collected.
 
@@ -243,8 +243,8 @@ Features and figures not reached yet, so this version is not released:
   rules of `enable_refused`. The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again.
 - CI time: `.ci/run` prints the wall time of each part. The last run took
-  1,614 s of wall time on 8 cores, most of it in the tests (1,015 s) and
-  the mutants (410 s). It has not been run on a two-core machine,
+  1,838 s of wall time on 8 cores, most of it in the tests (1,235 s) and
+  the mutants (411 s). It has not been run on a two-core machine,
   where it is expected to take well over that.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
@@ -370,8 +370,8 @@ stops unless `verilator`, `verilator_coverage`, `slang`, `yosys`,
 `yosys-abc`, `sby`, `yices-smt2` and `bitwuzla` are on the path. It then
 runs lint, the tests once with coverage instrumentation, elab, formal, the
 coverage report and mutants, each as its own make. The last run, on a clean
-clone of the current RTL, passed every part, with 107 tests passed, the one
-known failure reported as `XFAIL` and none failed.
+clone of the current RTL, passed every part, with 108 tests passed, no
+known failure and none failed.
 
 The top-level tests of both builds share one pool of processes, the longest
 first. `make test` prints the figure lines of the top-level tests and a
