@@ -1764,11 +1764,7 @@ module tb_gate_builder;
     int moves;
     int waited;
 
-    ctl_mode  = READY_ALWAYS;
-    move_mode = READY_ALWAYS;
-    wait_idle(400);
-    ctl_mode = READY_NEVER;
-    move_mode = READY_NEVER;
+    stop_mux_and_mover();
     timeline_model = 1'b1;
     moved_items.delete();
     moves = moved_ids.size();
@@ -1803,6 +1799,15 @@ module tb_gate_builder;
       fail("stall loop: the timeline did not take the oldest move first");
     end
     release_mover();
+  endtask
+
+  // The builder drains, and then the mux and the mover take nothing
+  task automatic stop_mux_and_mover();
+    ctl_mode  = READY_ALWAYS;
+    move_mode = READY_ALWAYS;
+    wait_idle(400);
+    ctl_mode  = READY_NEVER;
+    move_mode = READY_NEVER;
   endtask
 
   // The mover and the mux take everything again, and the builder drains
@@ -1905,11 +1910,7 @@ module tb_gate_builder;
   task automatic stuck_move_setup(string test, int second_deadline, output item_t first_dynamic,
                                   output item_t second_dynamic, output item_t polls[$]);
     int waited;
-    ctl_mode  = READY_ALWAYS;
-    move_mode = READY_ALWAYS;
-    wait_idle(400);
-    ctl_mode = READY_NEVER;
-    move_mode = READY_NEVER;
+    stop_mux_and_mover();
     moved_items.delete();
     polls.delete();
     for (int i = 0; i < 4; i++) polls.push_back(new_gate(GRANT_POLL, 40 + i));
@@ -2050,11 +2051,7 @@ module tb_gate_builder;
     int drops;
     int waited;
 
-    ctl_mode  = READY_ALWAYS;
-    move_mode = READY_ALWAYS;
-    wait_idle(400);
-    ctl_mode = READY_NEVER;
-    move_mode = READY_NEVER;
+    stop_mux_and_mover();
     timeline_bubbles = 0;
     bubble_at.delete();
     timeline_model = 1'b1;
