@@ -2031,9 +2031,7 @@ module tb_gate_builder;
     if (late_drops_seen != late_drops + 2) begin
       fail("stuck move: a late poll was dropped after the moves left");
     end
-    ctl_mode = READY_ALWAYS;
-    moved_items.delete();
-    wait_idle(1000);
+    release_mover();
   endtask
 
   // A data frame keeps the mux busy while the small queue is full of polls
@@ -2105,10 +2103,7 @@ module tb_gate_builder;
     if (moved_ids.size() != moves + 2 || dropped_ids.size() != drops) begin
       fail("late beside blocked: a head was dropped, or an extra move was made");
     end
-    timeline_model = 1'b0;
-    move_mode = READY_ALWAYS;
-    moved_items.delete();
-    wait_idle(1000);
+    release_mover();
   endtask
 
   // A GATE offered to a mux that a data frame keeps busy turns late and
