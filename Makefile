@@ -71,7 +71,7 @@ help:
 	@echo "  format  verible-verilog-format in place on rtl/ with the house settings"
 	@echo "  model  run the protocol models in model/ (outside CI)"
 	@echo "  synth  synthesis and pre-layout timing, TOP=<unit> for one unit (outside CI)"
-	@echo "  pnr    layout through detailed routing, TOP=<unit> (outside CI)"
+	@echo "  pnr    layout through detailed routing unit by unit, TOP=<unit> for one unit (outside CI)"
 	@echo "  gate   top-level test and run from X on the synthesized mo_top, LIST=ofdma for the OFDMA build (outside CI)"
 	@echo "  all    lint, test, elab and mutants"
 	@echo "  clean  remove $(BUILD_DIR)/"

@@ -9,6 +9,8 @@ ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 TOP ?= mo_top
 JOBS ?= 4
+# Units laid out side by side by make pnr without a unit
+PNR_PARALLEL ?= 1
 # LIST picks the build: tdma (rtl/mo_tdma.f) or ofdma (rtl/mo_ofdma.f)
 LIST ?= tdma
 BUILD := $(ROOT)/build/syn/$(TOP)$(if $(filter-out tdma,$(LIST)),_$(LIST))
@@ -34,13 +36,27 @@ endef
 FLOW_ENV = $(FLOW) vars >$(BUILD)/logs/vars.log 2>&1 || { tail -n 20 $(BUILD)/logs/vars.log; exit 1; }; \
   set -a; source $(BUILD)/objects/vars.sh; set +a; export SCRIPTS_DIR=$(FLOW_HOME)/scripts
 
+# Layout partition. The whole top is past 250,000 cells, so it is laid out
+# unit by unit, and the timeline (67,074 cells) stage by stage. The OFDMA
+# build adds the allocator and its RTT arbiter and lays out again every unit
+# whose VARIANT parameter changes its logic.
+PNR_UNITS_tdma := mo_config_tables mo_gate_builder mo_registration mo_dba mo_burst_monitor \
+  mo_timeline_place_walker mo_timeline_output mo_timeline_release_path mo_timeline_lead \
+  mo_timeline_release_walker mo_timeline_place mo_timeline_length mo_timeline_input \
+  mo_statistics mo_registers mo_us_parser mo_ranging mo_ds_mux mo_time_base
+PNR_UNITS_ofdma := mo_ofdma_allocator mo_ofdma_rtt_arbiter \
+  $(shell grep -l -E 'parameter +variant_e +VARIANT' $(addprefix $(ROOT)/rtl/,$(addsuffix .sv,$(PNR_UNITS_tdma))) \
+  | xargs -r -n1 basename | sed 's/\.sv$$//')
+
 .PHONY: help synth pnr check-flow
 
 help:
 	@echo "Targets:"
 	@echo "  synth  synthesis, then timing at the WC and BC corners before placement"
-	@echo "  pnr    the flow through detailed routing, then the routed checks (outside CI)"
+	@echo "  pnr    the flow through detailed routing, then the routed checks, for one unit or"
+	@echo "         for every unit of the layout partition when TOP is mo_top (outside CI)"
 	@echo "Variables: TOP=$(TOP) (mo_top or one unit) LIST=$(LIST) (tdma or ofdma) JOBS=$(JOBS)"
+	@echo "  PNR_PARALLEL=$(PNR_PARALLEL) (units laid out side by side for TOP=mo_top)"
 	@echo "Everything is written to build/syn/<TOP>/, or build/syn/<TOP>_ofdma/ for LIST=ofdma"
 
 check-flow:
@@ -56,7 +72,8 @@ check-flow:
 # files first and shows any elaboration error in full
 synth: check-flow
 	@$(FLOW_ENV); \
-	if ! slang -q $$VERILOG_DEFINES --top $(TOP) $$(printf -- '-I %s ' $$VERILOG_INCLUDE_DIRS) \
+	params=$${VERILOG_TOP_PARAMS:+$$(printf -- '-G %s=%s ' $$VERILOG_TOP_PARAMS)}; \
+	if ! slang -q $$VERILOG_DEFINES $$params --top $(TOP) $$(printf -- '-I %s ' $$VERILOG_INCLUDE_DIRS) \
 	    $$VERILOG_FILES $(MACRO_MODELS) >$(BUILD)/logs/slang.log 2>&1; then \
 	  head -n 40 $(BUILD)/logs/slang.log; echo "synth $(TOP): elaboration FAILED"; exit 1; \
 	fi
@@ -77,6 +94,28 @@ synth: check-flow
 	fi; \
 	echo "synth $(TOP): passed"
 
+ifeq ($(TOP),mo_top)
+# Every unit runs even when another fails. Each unit's output goes to
+# build/syn/pnr_<list>/<unit>.log, whose last line is its result.
+PNR_LOGS := $(ROOT)/build/syn/pnr_$(LIST)
+
+pnr:
+	@test -n "$(PNR_UNITS_$(LIST))" || { echo "pnr: no layout partition for LIST=$(LIST)"; exit 1; }
+	@mkdir -p $(PNR_LOGS)
+	@$(MAKE) --no-print-directory -j$(PNR_PARALLEL) $(addprefix pnr-unit/,$(PNR_UNITS_$(LIST)))
+	@failed=0; \
+	for unit in $(PNR_UNITS_$(LIST)); do \
+	  result=$$(tail -n 1 $(PNR_LOGS)/$$unit.log 2>/dev/null || true); \
+	  [ "$$result" = "pnr $$unit: passed" ] || failed=1; \
+	  echo "$${result:-pnr $$unit: FAILED (no result)}"; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "pnr $(LIST): FAILED"; exit 1; fi; \
+	echo "pnr $(LIST): every unit passed"
+
+pnr-unit/%:
+	@$(MAKE) --no-print-directory TOP=$* LIST=$(LIST) JOBS=$(JOBS) pnr >$(PNR_LOGS)/$*.log 2>&1 || true
+	@echo "$$(tail -n 1 $(PNR_LOGS)/$*.log)"
+else
 pnr: check-flow
 	@$(call run_flow,route,pnr)
 	@rm -f $(BUILD)/reports/route_check.txt
@@ -90,3 +129,4 @@ pnr: check-flow
 	  echo "pnr $(TOP): FAILED (log in build/syn/$(TOP)/logs/route_check.log)"; exit 1; \
 	fi; \
 	echo "pnr $(TOP): passed"
+endif

@@ -28,6 +28,12 @@ export VERILOG_INCLUDE_DIRS = $(MO_ROOT)/rtl/pkg
 export VERILOG_DEFINES = -D SYNTHESIS $(MO_LIST_DEFINES)
 export SDC_FILE = $(MO_SYN_DIR)/constraint.sdc
 
+# A unit of the OFDMA build gets its variant as a parameter, because only
+# mo_top reads the define of the file list
+MO_VARIANT_UNIT := $(if $(filter-out mo_top,$(TOP)),$(shell \
+  grep -l -E 'parameter +variant_e +VARIANT' $(MO_ROOT)/rtl/$(TOP).sv 2>/dev/null))
+export VERILOG_TOP_PARAMS = $(if $(and $(filter ofdma,$(LIST)),$(MO_VARIANT_UNIT)),VARIANT mo_pkg::VARIANT_OFDMA)
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
