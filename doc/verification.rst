@@ -1613,12 +1613,12 @@ CI targets
        the calendar.
    * - ``mutants``
      - every landing
-     - the 51 one-line RTL faults of ``dv/mutants/mutants.tsv``, drawn
-       across the units with 25 in control logic, each with the unit test
+     - the 50 one-line RTL faults of ``dv/mutants/mutants.tsv``, drawn
+       across the units with 24 in control logic, each with the unit test
        that catches it. Each runs on its own copy of the tree, and a kill
        counts only when the same test passes without the fault. A survivor
        gets a new test or an equivalence proof, and at most two are waived
-       with a reason. In the last CI run ``make mutants`` killed 47, and 2
+       with a reason. In the last CI run ``make mutants`` killed 46, and 2
        were proved equivalent and 2 waived.
    * - ``synth``, ``pnr``
      - release
