@@ -1212,6 +1212,80 @@ the requirements, and DR and R2 are the findings of the design review.
        granted at least twice in two frames and service intervals of light
        load.
      - UC4, OFDMA allocator, placement
+   * - ``ofdma_ds_stall_long``
+     - ``ds_stall_long`` on the OFDMA build: 20 ONUs within an RTT range
+       of 800 TQ, assured LLIDs with a 3,000-byte window polled every
+       256 TQ and a light load, a processing margin of 2,000 TQ, a GATE
+       lead of 64 TQ and the release lead 64 TQ above the OFDMA minimum,
+       which gives a frame lead of 3,498 TQ (17,490 cycles). The PCS holds
+       ready low twelve times for 20,000 to 40,000 cycles, each stall longer
+       than the frame lead and starting inside the first control frame after
+       the ready time, with 3,000 to 10,000 ready cycles between. In a stall
+       every member GATE the builder offers turns late. The allocator holds
+       a poll for the full small queue, so the move of a late dynamic head
+       waits in the move queue and the next late poll's move fills it, and a
+       moved GATE that turns late again is dropped. No GATE leaves after its
+       latest egress and no frames overlap, and a GATE held inside its frame
+       past its start time is ignored by its ONU. Within the drain bound
+       after the last stall (the frame lead, the 480 TQ move lead and two
+       frames of every LLID on the tail, then one poll interval and the GATE
+       lead, plus 300 cycles, 151,590 cycles here) every LLID gets a GATE.
+       For 300 us after that the model judges moves and placement again,
+       and every REPORT-driven GATE, and every GATE for a pending request
+       counted from its frame's start, leaves within 300 cycles.
+       ``COUNT_GATE_MOVES`` is nonzero, ``IRQ_CAUSE.GATE_LATE`` is set, no
+       LLID's ``STAT_BURSTS_OK`` or ``STAT_BURSTS_BAD`` is below the
+       model's, and what they add above it over all LLIDs equals
+       ``COUNT_LATE_GATE_DROPS``. The two counters are read every 50 cycles
+       or so through each stall. A drop beyond the moves counted 2,600
+       cycles earlier must be of a held head dropped from a full move queue,
+       because a moved GATE turns late again no sooner than 543 TQ after its
+       move, and the test prints how many there were. The move queue itself
+       is not visible at the ports.
+     - mux, GATE builder, OFDMA allocator
+   * - ``ofdma_deregistration_fixed``
+     - LLIDs 0 and 1 fixed, LLID 0 at 12 km alone in a group at phase 1,000
+       and first in a group with LLID 1 at phase 5,000 (blocks 0 to 7 and 8
+       to 15), LLID 1 alone at phase 3,000, and six loaded ONUs. A 9,600-byte
+       frame is queued 100 cycles before the shared group's release, and
+       software deregisters LLID 0 300 cycles after it, while the group's
+       two member GATEs wait in the timed queue and earlier reservation
+       GATEs of LLID 0 are out. No GATE leaves for the old epoch, LLID 1's
+       GATE leaves with its own blocks, and for 600 us the group of LLID 0
+       alone sends nothing and gives no strobe, at least two of its
+       reservations pass unsent and at least two shared frames arrive with
+       blocks 0 to 7 unused. The ONU then registers again and must get
+       LLID 0, with a new epoch, and at least 8 reservation GATEs in 1 ms.
+       The calendar checks of ``ofdma_fixed_frames`` apply throughout.
+     - corner case 4, UC3, OFDMA
+   * - ``ofdma_discovery_full_calendar``
+     - 256 ONUs within 5 km (an RTT range of 3,200 TQ), 32 fixed LLIDs with
+       one 200-byte entry each in a full calendar of six groups of 6, 6, 5,
+       5, 5 and 5 entries, 1,302 TQ apart, so that each gap just holds the
+       1,299 TQ of one dynamic frame, and the other 224 LLIDs loaded at
+       0.002 bytes a cycle. The ONUs register under an empty calendar, and
+       the full calendar is swapped in after. Then 1.2 million cycles with
+       windows of 4,256 TQ due every 20,000 TQ. Each discovery GATE must
+       leave after the window before it has closed at the receiver and less
+       than a period after it was due, every window must hold reservation
+       frames, and every REPORT-to-GATE latency, idle downstream, must be at
+       most 300 cycles. The calendar checks of ``ofdma_fixed_frames`` apply
+       to every reservation frame, inside a window or not. The test prints
+       the max and mean latency, the windows and the reservation frames
+       they held, and how far ahead of its GATE each window opened.
+     - UC1, UC5, discovery windows over reservations
+   * - ``ofdma_jumbo_late_polls``
+     - ``jumbo_late_polls`` on the OFDMA build, with the release lead 64 TQ
+       above the OFDMA minimum. Every late poll must be moved through the
+       allocator to a later frame: ``COUNT_LATE_GATE_DROPS`` stays 0,
+       ``COUNT_GATE_MOVES`` is nonzero, no grant's GATE is lost or reaches
+       the PCS after its frame's time, every REPORT-driven GATE leaves
+       within 300 cycles plus the data frame in flight, the burst counters
+       of every LLID equal the model's, and each LLID gets its next GATE
+       within 7,173 cycles of the later of its last GATE plus the poll
+       interval and the start of the frame its last grant was in (the TDMA
+       allowance with the 20 cycles an OFDMA move takes to come back).
+     - GATE builder, OFDMA allocator
 
 Each counterexample of the protocol models is a directed case in the
 ``registration`` or ``dba_cases`` unit test, listed with the models in the
@@ -1257,10 +1331,28 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
    * - ``moved_gate_one_frame``
      - ``ofdma_moved_gate_one_frame``.
    * - ``ds_stall_long``
-     - Not run, no OFDMA twin is written. The mux is the same RTL in both
-       builds, but long PCS stalls are not run on the OFDMA GATE builder.
+     - ``ofdma_ds_stall_long``. Its stalls are longer than the frame lead,
+       so every GATE of a stall turns late and moves through the
+       allocator, which holds a poll for the full small queue, and the
+       drain bound counts frames on the tail instead of bursts. A member
+       dropped late counts ``STAT_BURSTS_BAD`` when the allocator takes its
+       cancel and its frame's result when it refuses it, so the burst
+       results above the model must add up to the late drops, where the
+       TDMA test adds the missing bursts. ``COUNT_GATE_MOVES`` need not
+       reach ``COUNT_LATE_GATE_DROPS``, because a held head is dropped
+       without a move once the move queue is full and stuck. With a poll
+       interval shorter than the loop most grants are served from a
+       pending REPORT, so the 300-cycle bound after the drain covers those
+       from their frame's start too.
    * - ``jumbo_late_polls``, ``jumbo_late_polls_near``
-     - Not run, no OFDMA twin is written.
+     - ``ofdma_jumbo_late_polls`` for ``jumbo_late_polls``, with the 20
+       cycles an OFDMA move takes to come back in the allowance and each
+       poll completed at its frame's start. The model takes a poll-shaped
+       GATE as the poll that raced the LLID's REPORT however late it leaves,
+       so the test checks the REPORT-driven latency itself.
+       ``jumbo_late_polls_near`` is not run. The frame a moved member leaves
+       keeps its entry and strobe in the OFDMA build, so the strobe check it
+       aims at does not apply.
    * - ``two_reports_one_burst``
      - ``ofdma_two_reports_one_burst``.
    * - ``fast_grant_256``
@@ -1321,8 +1413,11 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
      - Not run. The OFDMA timeline trims nothing. The allocator's trim to
        64 blocks and its refund are checked in ``ofdma_saturated``.
    * - ``deregistration_fixed``
-     - Not run, no OFDMA twin is written. Reservation members whose LLID
-       is not active are checked in the ``timeline_ofdma`` unit test.
+     - ``ofdma_deregistration_fixed``. LLID 0 shares a group with LLID 1,
+       so the frame of the held GATE is still sent by LLID 1 at its own
+       blocks, while LLID 0's group of its own must send nothing. The model
+       gives the returning ONU the lowest free LLID, as the pool does, where
+       the other OFDMA tests give a new ONU only an LLID never used.
    * - ``deregistration_fixed_rogue``
      - Not run, no OFDMA twin is written. In the OFDMA build a reservation
        frame with no live member is judged by the allocator's verdict, and
@@ -1335,11 +1430,15 @@ registration, DBA, statistics, mux) are the same RTL in both builds.
        the enable and swaps to and from an empty bank, but not a scheduler
        stop and restart.
    * - ``discovery_full_calendar``
-     - Not run, no OFDMA twin is written. ``ofdma_discovery_reservations``
-       runs discovery windows over the reservation frames of a small
-       calendar, and ``ofdma_fast_grant_256`` checks the 300-cycle bound
-       with 256 LLIDs, but no OFDMA test runs windows over a full calendar
-       while 256 LLIDs report.
+     - ``ofdma_discovery_full_calendar``. A reservation frame takes 649 TQ
+       of the receiver whatever its bytes, and dynamic frames fit only in
+       the gaps between groups, so the full calendar is 32 entries in six
+       groups with one dynamic frame's gap between neighbours. The ONUs are
+       within 5 km, so that the windows take 4,256 TQ instead of 13,656 TQ
+       of every 20,000, and the 224 LLIDs are loaded lightly rather than
+       backlogged. Each grant takes at least one block, and with TDMA's
+       load and windows the tail, and the windows placed on it, would run
+       many periods ahead of ``now``.
    * - ``watchdog_under_load``
      - Not run, no OFDMA twin is written. The watchdog is in registration,
        which is the same RTL in both builds.

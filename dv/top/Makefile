@@ -91,7 +91,11 @@ OFDMA_TESTS := \
   ofdma_reservation_group_deregistered:223 \
   ofdma_swap_settings_change:236 \
   ofdma_long_frame:237 \
-  ofdma_moved_gate_one_frame:238
+  ofdma_moved_gate_one_frame:238 \
+  ofdma_ds_stall_long:239 \
+  ofdma_deregistration_fixed:240 \
+  ofdma_discovery_full_calendar:241 \
+  ofdma_jumbo_late_polls:242
 
 SOURCES := $(wildcard $(ROOT)/dv/top/*.cpp)
 HEADERS := $(wildcard $(ROOT)/dv/top/*.h) $(ROOT)/sw/mo_regs.h

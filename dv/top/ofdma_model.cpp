@@ -22,10 +22,12 @@ constexpr Cycle POLL_LOOKUP = 20;
 void OfdmaModel::reset() {
   for (auto& llid : llids_) llid = Llid();
   frames_.clear();
+  outcomes_.clear();
   frame_gates_.clear();
   window_spans_.clear();
   tail_ = INT64_MIN;
   windows_.clear();
+  closes_ = 0;
   exponent_ = 0;
   registers_.clear();
   retired_.clear();
@@ -226,6 +228,8 @@ void OfdmaModel::deregister(int index, Cycle now, DeregCause cause) {
   tokens_.deactivate(index, olt(now));
   llid.state = Llid::State::FREE;
   llid.epoch++;
+  llid.held = !windows_.empty() || llid.allocated_closes == closes_;
+  llid.freed_closes = closes_;
   llid.expected.reset();
   if (llid.has_pending) report_counts_.dropped++;
   llid.has_pending = false;
@@ -337,6 +341,13 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
   Cycle trigger = -1;
   Cycle sized_at = frame.sof_cycle - POLL_LOOKUP;
   bool poll_shape = message.bitmap == 0 && message.force_report == 0xFF && total == 0;
+  // A grant served from a pending REPORT whose GATE was lost: the DBA polls the LLID once the drop completes
+  if (late_gates_allowed_ && llid.state == Llid::State::ACTIVE && llid.expected && poll_shape &&
+      !llid.expected->from_report) {
+    tokens_.cancel(llid.expected->pool_handle);
+    llid.expected.reset();
+    figures_.lost++;
+  }
   if (llid.state == Llid::State::REGISTERING) {
     kind = Kind::REG_ACK;
     if (llid.ack_grant_seen)
@@ -346,7 +357,8 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
       fail(format("REGISTER_ACK GATE for LLID %d: bitmap %02x and %lld bytes, expected an empty grant", index,
                   message.bitmap, (long long)total));
     trigger = llid.register_sent;
-  } else if (llid.expected && poll_shape && llid.expected->from_report && now - llid.expected->issued < POLL_RACE) {
+  } else if (llid.expected && poll_shape && llid.expected->from_report &&
+             (late_gates_allowed_ || now - llid.expected->issued < POLL_RACE)) {
     kind = Kind::POLL;
     tokens_.cancel(llid.expected->pool_handle);
     if (!llid.has_pending) llid.pending = llid.expected->report;
@@ -359,6 +371,24 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
     figures_.polls++;
   } else if (llid.expected) {
     kind = Kind::DYNAMIC;
+    // The expected grant's GATE was lost, its drop served the pending REPORT, and this GATE carries that one
+    const LlidEntry& entry = config_.llid[index];
+    uint8_t pending_force = entry.force_report ? entry.force_report : 0xFF;
+    if (late_gates_allowed_ && llid.has_pending && requested_bytes(llid.pending) > 0 &&
+        !fits_split(llid.expected->report, llid.expected->force, message, total) &&
+        fits_split(llid.pending, pending_force, message, total)) {
+      tokens_.cancel(llid.expected->pool_handle);
+      llid.expected.reset();
+      llid.has_pending = false;
+      report_counts_.served++;
+      figures_.lost++;
+      if (!issue(index, llid.pending, now, false, now)) {
+        fail(format("LLID %d: the pending REPORT of a lost grant sizes no grant", index));
+        return;
+      }
+      // The DBA sized it when the lost grant's drop completed, at a time we do not know
+      llid.expected->trigger = -1;
+    }
     trigger = llid.expected->trigger;
     sized_at = llid.expected->issued;
     tokens_.first_gate(index, olt(frame.sof_cycle));
@@ -367,8 +397,9 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
       Cycle limit = latency_limit_;
       if (latency_adds_data_ && data_blocking) limit += data_blocking(llid.expected->trigger, frame.sof_cycle);
       if (llid.expected->from_report) latencies_.push_back(latency);
-      if (llid.expected->from_report || completion_latency_) worst_excess_ = std::max(worst_excess_, latency - limit);
-      if (!llid.expected->from_report && completion_latency_) {
+      if ((llid.expected->from_report || completion_latency_) && trigger >= 0)
+        worst_excess_ = std::max(worst_excess_, latency - limit);
+      if (!llid.expected->from_report && completion_latency_ && trigger >= 0) {
         completion_latencies_.push_back(latency);
         if (latency > limit)
           fail(format("frame-start-to-GATE latency %lld cycles for LLID %d (frame start at %lld), limit %lld",
@@ -393,7 +424,9 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
       fail(format("unexpected GATE for LLID %d at cycle %lld: bitmap %02x force %02x, %lld bytes, with no REPORT to "
                   "explain it, and not a poll",
                   index, (long long)frame.sof_cycle, message.bitmap, message.force_report, (long long)total));
-    else if (in_service(llid) || llid.has_pending)
+    // A late poll may have been sized before the pending REPORT reached the DBA, which serves it at the poll's
+    // completion
+    else if (in_service(llid) || (llid.has_pending && !late_gates_allowed_))
       fail(format("poll GATE for LLID %d at cycle %lld while a grant is %s", index, (long long)frame.sof_cycle,
                   in_service(llid) ? "in service" : "pending"));
     else if (!llid.poll_due && now - llid.last_grant < interval - POLL_SLACK)
@@ -435,6 +468,28 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
                 (long long)shared->arrival));
     return;
   }
+  // A GATE held inside its frame by a stall until after the frame started or went missing
+  if (late_gates_allowed_ && !(shared && !shared->started)) {
+    Outcome* outcome = nullptr;
+    if (shared) {
+      auto known = outcomes_.find(shared->arrival);
+      if (known == outcomes_.end())
+        known = outcomes_.emplace(shared->arrival, Outcome{shared->result, shared->live, shared->reserved}).first;
+      outcome = &known->second;
+    } else {
+      int64_t reach = config_.frame_cycles() / 2;
+      auto done = outcomes_.lower_bound(arrival - reach);
+      if (done != outcomes_.end() && std::llabs(done->first - arrival) < reach) outcome = &done->second;
+    }
+    if (outcome) {
+      resolve_held(index, message.epoch, kind, *outcome, now);
+      if (shared) {
+        shared->live = outcome->live;
+        shared->members.push_back({kind, index, block_first, block_last, frame.sof_cycle, message.epoch, rtt});
+      }
+      return;
+    }
+  }
   Frame& member_frame = shared ? *shared : place_frame(arrival);
   member_frame.first_gate = std::min(member_frame.first_gate, frame.sof_cycle);
 
@@ -470,6 +525,49 @@ void OfdmaModel::on_gate(const DownstreamFrame& frame, const DownstreamMpcp& mes
   llid.last_gate = now;
   if (kind != Kind::REG_ACK && llid.outstanding.size() > 1)
     fail(format("LLID %d holds %zu grants at cycle %lld", index, llid.outstanding.size(), (long long)now));
+
+  // A GATE held inside its frame past the frame's time: no start can come for the frame any more
+  if (late_gates_allowed_ &&
+      member_frame.arrival + config_.late_window_cycles + 200 < olt(now) - PCS_RX_LATENCY_CYCLES) {
+    figures_.held_gates++;
+    expire(member_frame, now);
+    // The DBA served the pending REPORT when the frame went missing, long before we could tell
+    if (llid.expected && !llid.expected->from_report && llid.expected->issued == now) llid.expected->trigger = -1;
+  }
+}
+
+// The member of a GATE decoded after its frame completed takes the frame's result, as the allocator's walk gave
+// it. When it is the frame's only live member, the frame's event is the one the walk raised for it.
+void OfdmaModel::resolve_held(int index, uint8_t epoch, Kind kind, Outcome& outcome, Cycle now) {
+  Llid& llid = llids_[index];
+  figures_.held_gates++;
+  llid.last_gate = now;
+  bool live = llid.state != Llid::State::FREE && llid.epoch == epoch;
+  if (live) counts_.llid[index][outcome.result == Result::ON_TIME ? MO_STAT_BURSTS_OK : MO_STAT_BURSTS_BAD]++;
+  if (live && !outcome.live) {
+    outcome.live = true;
+    if (outcome.result != Result::MISSING) counts_.global[MO_COUNT_STALE_BURSTS]--;
+    if (outcome.result == Result::MISSING) counts_.global[MO_COUNT_MISSING_BURSTS]++;
+    if (outcome.result == Result::EARLY_LATE) early_late_++;
+    if (outcome.result != Result::ON_TIME && outcome.reserved) counts_.global[MO_COUNT_DAMAGED_FIXED]++;
+  }
+  if (kind == Kind::FIXED || kind == Kind::REG_ACK || llid.state != Llid::State::ACTIVE) return;
+  if (!in_service(llid) && llid.has_pending) {
+    llid.has_pending = false;
+    report_counts_.served++;
+    if (issue(index, llid.pending, now, false, now)) {
+      figures_.grants_from_pending++;
+      llid.expected->trigger = -1;
+    }
+  }
+}
+
+bool OfdmaModel::fits_split(const ReportFields& report, uint8_t force, const DownstreamMpcp& message,
+                            int64_t total) const {
+  GrantSplit split = split_grant(report, total);
+  bool same = message.bitmap == split.bitmap && message.force_report == force;
+  for (int queue = 0; queue < NUM_QUEUES; queue++) same = same && message.lengths[queue] == split.lengths[queue];
+  return same;
 }
 
 bool OfdmaModel::check_size(int index, const DownstreamMpcp& message, const DownstreamFrame& frame, int64_t total) {
@@ -606,9 +704,14 @@ void OfdmaModel::on_request(const UpstreamFrame& frame, Cycle now) {
     return;
   }
   uint64_t mac = get48(frame.bytes, OFS_SA);
+  // A freed LLID is held out of the pool while the window it was freed or taken in is open
   int free_llid = -1;
-  for (int index = 0; index < NUM_LLIDS && free_llid < 0; index++)
-    if (llids_[index].state == Llid::State::FREE && llids_[index].epoch == 0) free_llid = index;
+  for (int index = 0; index < NUM_LLIDS && free_llid < 0; index++) {
+    const Llid& candidate = llids_[index];
+    if (candidate.state != Llid::State::FREE) continue;
+    bool pooled = reuse_llids_ ? !candidate.held || closes_ > candidate.freed_closes : candidate.epoch == 0;
+    if (pooled) free_llid = index;
+  }
   if (free_llid < 0) {
     counts_.global[MO_COUNT_REGISTER_REFUSALS]++;
     registers_.push_back({mac, LLID_BROADCAST, 0, REG_FLAG_REFUSE, 0, now + 4000});
@@ -616,9 +719,11 @@ void OfdmaModel::on_request(const UpstreamFrame& frame, Cycle now) {
   }
   Llid& llid = llids_[free_llid];
   int64_t stamp = unwrap_tq(get32(frame.bytes, OFS_TIMESTAMP), arrival / CYCLES_PER_TQ);
+  uint8_t epoch = llid.epoch;
   llid = Llid();
   llid.state = Llid::State::REGISTERING;
-  llid.epoch = 1;
+  llid.epoch = static_cast<uint8_t>(epoch + 1);
+  llid.allocated_closes = closes_;
   llid.mac = mac;
   llid.rtt = arrival - stamp * CYCLES_PER_TQ;
   llid.reference_rtt = llid.rtt;
@@ -801,6 +906,10 @@ void OfdmaModel::complete(Frame& frame, Cycle now, Result result) {
     if (frame.reserved) counts_.global[MO_COUNT_DAMAGED_FIXED]++;
   }
   if (!missing && !any_live) counts_.global[MO_COUNT_STALE_BURSTS]++;
+  frame.result = result;
+  frame.live = any_live;
+  outcomes_[frame.arrival] = {result, any_live, frame.reserved};
+  while (outcomes_.size() > 4096) outcomes_.erase(outcomes_.begin());
   for (const auto& member : frame.members) {
     if (member.kind == Kind::FIXED) continue;
     Llid& llid = llids_[member.llid];
@@ -814,6 +923,17 @@ void OfdmaModel::complete(Frame& frame, Cycle now, Result result) {
       if (issue(member.llid, llid.pending, now, false, now)) figures_.grants_from_pending++;
     }
   }
+}
+
+void OfdmaModel::expire(Frame& frame, Cycle now) {
+  bool excused = missing_allowed_;
+  for (const auto& member : frame.members) excused = excused && llids_[member.llid].state != Llid::State::ACTIVE;
+  bool silent = true;
+  for (const auto& member : frame.members) silent = silent && (!live(member) || llids_[member.llid].missing_allowed);
+  excused = excused || silent;
+  if (!excused) fail(format("no burst start for the %s frame at %lld", frame.reserved ? "reservation" : "dynamic",
+                            (long long)frame.arrival));
+  complete(frame, now, Result::MISSING);
 }
 
 void OfdmaModel::on_receiver_burst(const ReceiverBurst& burst) {
@@ -832,6 +952,7 @@ void OfdmaModel::close_windows(int64_t before) {
       exponent_ = std::max(exponent_ - 1, 0);
     }
     windows_.pop_front();
+    closes_++;
   }
 }
 
@@ -843,14 +964,7 @@ void OfdmaModel::tick(Cycle now) {
   for (auto& entry : frames_) {
     Frame& frame = entry.second;
     if (frame.started || frame.arrival + config_.late_window_cycles + 200 >= olt_now - PCS_RX_LATENCY_CYCLES) continue;
-    bool excused = missing_allowed_;
-    for (const auto& member : frame.members) excused = excused && llids_[member.llid].state != Llid::State::ACTIVE;
-    bool silent = true;
-    for (const auto& member : frame.members) silent = silent && (!live(member) || llids_[member.llid].missing_allowed);
-    excused = excused || silent;
-    if (!excused) fail(format("no burst start for the %s frame at %lld", frame.reserved ? "reservation" : "dynamic",
-                                       (long long)frame.arrival));
-    complete(frame, now, Result::MISSING);
+    expire(frame, now);
   }
   while (frames_.size() > 64 && frames_.begin()->second.started) frames_.erase(frames_.begin());
   while (frame_gates_.size() > 4096) frame_gates_.erase(frame_gates_.begin());

@@ -81,6 +81,13 @@ class OfdmaModel {
   void allow_missing_frames(bool allow) { missing_allowed_ = allow; }
   // An ONU the test keeps from sending: frames whose live members are all such LLIDs may go missing
   void allow_missing_llid(int llid, bool allow) { llids_[llid].missing_allowed = allow; }
+  // A REGISTER_REQ takes the lowest free LLID the pool holds, instead of one never used, so that an ONU can register
+  // again on the LLID it lost
+  void reuse_llids(bool enable) { reuse_llids_ = enable; }
+  // GATEs held downstream far beyond the 300-cycle path, by moves or PCS stalls: a poll may leave any time after the
+  // REPORT it raced, a grant's GATE may be lost, and a GATE held inside its frame may be decoded after its own frame
+  // has started
+  void allow_late_gates(bool enable) { late_gates_allowed_ = enable; }
 
   // A member of the reservation frame at A, whose group is scheduled at A* (OLT cycles)
   void reserve_member(int64_t arrival, int64_t scheduled, int llid, int block_first, int block_last, Cycle gate_cycle);
@@ -120,6 +127,8 @@ class OfdmaModel {
     int late_placed = 0;
     int slow_gates = 0;  // REPORT-driven GATEs beyond the latency bound, allowed only with moves
     int dropped = 0;  // grants whose GATE never came, allowed only with moves
+    int lost = 0;     // grants replaced by the pending REPORT's, allowed only with late GATEs
+    int held_gates = 0;  // GATEs decoded after their frame had started or gone missing
     int64_t discovery_lead_low = INT64_MAX;  // discovery GATE timestamp to window open, TQ
   };
   struct WaitRange {
@@ -186,6 +195,13 @@ class OfdmaModel {
     std::vector<Member> members;
     Cycle first_gate = INT64_MAX;
     bool started = false;
+    Result result = Result::ON_TIME;
+    bool live = false;
+  };
+  struct Outcome {
+    Result result;
+    bool live;
+    bool reserved;
   };
   struct Llid {
     enum class State { FREE, REGISTERING, ACTIVE } state = State::FREE;
@@ -206,6 +222,10 @@ class OfdmaModel {
     Cycle last_grant = 0;
     Cycle last_gate = 0;
     bool missing_allowed = false;
+    // Window closes counted when the LLID was taken and when it was freed, for the pool's hold rule
+    int64_t allocated_closes = -1;
+    int64_t freed_closes = -1;
+    bool held = false;
   };
   struct Window {
     int64_t open, close;
@@ -237,17 +257,22 @@ class OfdmaModel {
   void check_overlap(const Frame& frame);
   void check_placement(const Frame& frame);
   void complete(Frame& frame, Cycle now, Result result);
+  void expire(Frame& frame, Cycle now);
+  void resolve_held(int index, uint8_t epoch, Kind kind, Outcome& outcome, Cycle now);
+  bool fits_split(const ReportFields& report, uint8_t force, const DownstreamMpcp& message, int64_t total) const;
   void close_windows(int64_t before);
 
   const OfdmaConfig& config_;
   int64_t offset_ = 0;
   Llid llids_[NUM_LLIDS];
   std::map<int64_t, Frame> frames_;
+  std::map<int64_t, Outcome> outcomes_;  // completed frames, kept longer than the frames
   std::map<int64_t, std::vector<MemberGate>> frame_gates_;
   int64_t tail_ = INT64_MIN;  // OLT cycles
   std::deque<Window> windows_;
   std::deque<std::pair<int64_t, int64_t>> window_spans_;  // open, and close plus guard
   int windows_seen_ = 0;
+  int64_t closes_ = 0;
   int exponent_ = 0;
   std::deque<ExpectedRegister> registers_;
   ModelCounts counts_;
@@ -279,6 +304,8 @@ class OfdmaModel {
   }
   bool missing_allowed_ = false;
   bool drift_allowed_ = false;
+  bool reuse_llids_ = false;
+  bool late_gates_allowed_ = false;
   int early_late_ = 0;
   // A grant sized from the REPORT that raised a drift alarm may still take a frame that the model never sees
   int64_t unseen_frame_until_ = INT64_MIN;

@@ -190,6 +190,11 @@ void OfdmaOnu::on_gate(const Received& received, Cycle now) {
   grant.transmit_at = grant.start_tq * CYCLES_PER_TQ - offset_;
 
   Cycle slack = grant.transmit_at - now;
+  // The frame left in time, but a stall inside it kept the GATE from the ONU until after its start time
+  if (slack < 0 && ignore_held_ && received.frame.eof_cycle - received.frame.sof_cycle >= MPCPDU_BEATS) {
+    gates_ignored_++;
+    return;
+  }
   shortest_slack_ = std::min(shortest_slack_, slack);
   if (slack < 0) {
     fail(format("ONU %d: GATE for LLID %d processed %lld cycles after its start time (wait %lld TQ)", index_, llid_,

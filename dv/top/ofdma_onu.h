@@ -79,6 +79,8 @@ class OfdmaOnu : public OnuBase {
   void set_load(double bytes_per_cycle, Cycle now);
   // Keeps its grants and sends nothing in them, so its frames may go without a start
   void set_mute(bool enable) { mute_ = enable; }
+  // Ignores a GATE that the PCS held inside its frame past the start time, as the TDMA ONU does, instead of failing
+  void set_ignore_held_gates(bool enable) { ignore_held_ = enable; }
   // Fills every member share with REPORTs, one every 4 TQ, and sends no data
   void set_report_flood(bool enable) { report_flood_ = enable; }
   // A second REPORT after the data of a member that carries data
@@ -115,6 +117,7 @@ class OfdmaOnu : public OnuBase {
 
   std::vector<Grant> grants_;
   bool mute_ = false;
+  bool ignore_held_ = false;
   bool report_flood_ = false;
   bool two_reports_ = false;
   std::deque<InjectedFrame> injected_;

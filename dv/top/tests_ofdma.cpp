@@ -1610,6 +1610,649 @@ void ofdma_rogue_burst(OfdmaEnv& env) {
   frame_figures(env);
 }
 
+// Twins of TDMA tests
+
+// Twelve PCS stalls of 20,000 to 40,000 cycles, each longer than the frame lead, on 20 ONUs polled every 256 TQ with
+// a light load. Every GATE the builder offers in a stall turns late. The allocator holds a poll for the full small
+// queue and takes no move meanwhile, so a late dynamic head's move waits and the next late poll's move fills the move
+// queue. A moved GATE that turns late again is dropped. None may leave late, and once the stalls end every LLID is
+// served again within the drain bound.
+void ofdma_ds_stall_long(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int llids = 20;
+  ofdma_tables(config, llids);
+  config.sla[0].max_window = 3000;
+  for (int index = 0; index < llids; index++) {
+    config.llid[index].sla_index = 0;
+    config.llid[index].poll_interval = 4;
+  }
+  config.disc_rtt_range_tq = 800;
+  config.proc_margin_tq = 2000;
+  config.gate_lead_tq = 64;
+  config.release_lead_tq = static_cast<uint32_t>(config.min_release_lead_tq() + config.eq_margin_tq + 64);
+  for (int index = 0; index < llids; index++)
+    add_onu(env, env.rng.range(0, 800 * CYCLES_PER_TQ - 10), 0.1, static_cast<int>(env.rng.range(2, 6)));
+  if (!start(env)) return;
+  env.run(200 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // The design alone counts moves and drops, so the model retires a grant whose GATE never comes and the test checks
+  // the drops against the per-LLID results itself
+  env.model.allow_moves(true);
+  env.model.allow_late_gates(true);
+  env.model.set_service_check(false);
+  env.model.set_latency_limit(1 << 30, true);
+  env.model.set_gate_timeout(60000);
+  env.model.data_blocking = [&](Cycle from, Cycle to) {
+    int runs = 0;
+    Cycle held = env.downstream_held(from, to, &runs);
+    return held + CYCLES_PER_TQ * runs;
+  };
+  env.free_global_counter(MO_COUNT_GATE_MOVES);
+  env.free_global_counter(MO_COUNT_LATE_GATE_DROPS);
+  env.free_global_counter(MO_COUNT_MISSING_BURSTS);
+  env.free_llid_counter(MO_STAT_BURSTS_OK);
+  env.free_llid_counter(MO_STAT_BURSTS_BAD);
+  env.free_llid_counter(MO_STAT_GRANT_BYTES);
+  // A GATE held inside its frame past its start time is ignored by its ONU, and its frame may go missing. A frame
+  // whose every member moved or was dropped keeps its entry and strobe.
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    env.onus[index].set_ignore_held_gates(true);
+    env.model.allow_missing_llid(env.onus[index].llid(), true);
+  }
+  env.us_source.allow_stray_strobes(true);
+
+  std::vector<Cycle> last_gate(NUM_LLIDS, -1), first_after(NUM_LLIDS, -1);
+  Cycle stalls_end = INT64_MAX;
+  int gates = 0, data_gates = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
+    last_gate[frame.llid] = frame.sof_cycle;
+    if (frame.sof_cycle >= stalls_end && first_after[frame.llid] < 0) first_after[frame.llid] = frame.sof_cycle;
+    gates++;
+    if (message.bitmap != 0) data_gates++;
+  };
+
+  // The stalls, each starting inside the first control frame after the ready time if one comes
+  Cycle stalled = 0, shortest = INT64_MAX, longest = 0;
+  std::vector<int> gates_after;
+  std::string counts;
+  int inside = 0;
+  // The two counters read through each stall, with the cycle of the reads
+  struct Sample {
+    Cycle at;
+    uint32_t moves, drops;
+  };
+  std::vector<Sample> samples;
+  uint32_t moves_before = env.read(MO_REG_COUNT(MO_COUNT_GATE_MOVES));
+  uint32_t drops_before = env.read(MO_REG_COUNT(MO_COUNT_LATE_GATE_DROPS));
+  for (int stall = 0; stall < 12 && !env.stopped(); stall++) {
+    int length = static_cast<int>(env.rng.range(20000, 40000));
+    int ready = static_cast<int>(env.rng.range(3000, 10000));
+    shortest = std::min<Cycle>(shortest, length);
+    longest = std::max<Cycle>(longest, length);
+    stalled += length;
+    int before = gates;
+    for (Cycle waited = 0; waited < 20000 && !env.ds_sink.in_frame() && !env.stopped(); waited++) env.step();
+    if (env.ds_sink.in_frame()) inside++;
+    env.ds_sink.hold(length);
+    Cycle stall_end = env.now() + length;
+    while (env.now() < stall_end && !env.stopped()) {
+      uint32_t moves = env.read(MO_REG_COUNT(MO_COUNT_GATE_MOVES));
+      uint32_t drops = env.read(MO_REG_COUNT(MO_COUNT_LATE_GATE_DROPS));
+      samples.push_back({env.now(), moves, drops});
+      env.run(40);
+    }
+    env.run(ready);
+    gates_after.push_back(gates - before);
+    uint32_t moves = env.read(MO_REG_COUNT(MO_COUNT_GATE_MOVES));
+    uint32_t drops = env.read(MO_REG_COUNT(MO_COUNT_LATE_GATE_DROPS));
+    counts += format(" %u/%u", moves - moves_before, drops - drops_before);
+    moves_before = moves;
+    drops_before = drops;
+  }
+  if (env.stopped()) return;
+  stalls_end = env.now();
+  std::string pattern;
+  for (int count : gates_after) pattern += format(" %d", count);
+  status().figure(format("12 stalls of %lld to %lld cycles, %lld cycles in all, %d inside a control frame, GATEs from "
+                         "each stall's start to the next:%s",
+                         (long long)shortest, (long long)longest, (long long)stalled, inside, pattern.c_str()));
+  status().figure("moves and late drops in each stall and the ready time after it:" + counts);
+
+  // A moved grant joins a frame that closes at least the move lead after the move, so its GATE turns late again no
+  // sooner than 543 TQ after it (the RTT range, 1 TQ, the GATE lead and the move lead, less the largest RTT and 2 TQ
+  // of rounding). Drops counted at a read beyond the moves counted 2,600 cycles before it were therefore of held
+  // heads that never moved, which the builder drops only while the move queue is full and its oldest move stuck.
+  const Cycle again = 2600;
+  int64_t held_drops = 0;
+  size_t reach = 0;
+  for (size_t index = 0; index < samples.size(); index++) {
+    while (reach < samples.size() && samples[reach].at < samples[index].at - again) reach++;
+    if (reach < samples.size())
+      held_drops = std::max<int64_t>(held_drops, static_cast<int64_t>(samples[index].drops) - samples[reach].moves);
+  }
+  status().figure(format("at least %lld late drops of held heads that never moved, from %zu reads of the counters in "
+                         "the stalls",
+                         (long long)held_drops, samples.size()));
+
+  // A grant placed just before the last stall ended may lie behind the frame lead, the move lead and two frames of
+  // every LLID on the tail, because a moved grant leaves its frame behind. Its frame completes there, and the LLID's
+  // next poll comes one poll interval later.
+  int64_t spacing_tq = config.frame_tq() + config.guard_tq + 1;
+  int64_t drain_tq = config.frame_lead_tq() + MOVE_LEAD_TQ + 2 * static_cast<int64_t>(llids) * spacing_tq;
+  Cycle bound = CYCLES_PER_TQ * (drain_tq + 64 * static_cast<int64_t>(config.llid[0].poll_interval) +
+                                 config.gate_lead_tq) +
+                300;
+  int gates_at_end = gates, data_at_end = data_gates;
+  env.run(bound);
+  if (env.stopped()) return;
+  int served = 0;
+  Cycle slowest = 0;
+  std::string missing;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    int llid = env.onus[index].llid();
+    if (llid >= 0 && first_after[llid] >= 0) {
+      served++;
+      slowest = std::max(slowest, first_after[llid] - stalls_end);
+    } else if (missing.size() < 40) {
+      missing += format(" %d", llid);
+    }
+  }
+  status().figure(format("after the last stall: %d GATEs (%d REPORT-driven) in the %lld cycles of the drain bound, "
+                         "%d of %d LLIDs served, the slowest %lld cycles after the stalls",
+                         gates - gates_at_end, data_gates - data_at_end, (long long)bound, served, llids,
+                         (long long)slowest));
+  if (served < llids) {
+    Cycle last = *std::max_element(last_gate.begin(), last_gate.end());
+    fail(format("%d of %d LLIDs got no GATE within %lld cycles of the last stall (LLIDs%s), %d GATEs after it, the "
+                "last GATE at cycle %lld",
+                llids - served, llids, (long long)bound, missing.c_str(), gates - gates_at_end, (long long)last));
+    return;
+  }
+
+  // REPORT-driven GATEs flow again within the plain REPORT-to-GATE bound, and the model judges every move again
+  const OfdmaModel::Figures drained = env.model.figures();
+  env.model.allow_moves(false);
+  env.model.set_latency_limit(300, false);
+  env.model.set_completion_latency(true);
+  env.model.set_service_check(true);
+  size_t reports = env.model.latencies().size();
+  size_t completions = env.model.completion_latencies().size();
+  data_at_end = data_gates;
+  env.run(300 * MICROSECOND);
+  if (env.stopped()) return;
+  require(data_gates - data_at_end >= llids,
+          format("only %d REPORT-driven GATEs in 300 us after the drain", data_gates - data_at_end));
+  status().figure(format("after the drain: %d REPORT-driven GATEs in 300 us, %zu REPORT-to-GATE and %zu "
+                         "frame-start-to-GATE samples for pending requests, each at most 300 cycles",
+                         data_gates - data_at_end, env.model.latencies().size() - reports,
+                         env.model.completion_latencies().size() - completions));
+  status().figure(format("model over the stalls and the drain: %d grants whose GATE never came, %d replaced by the "
+                         "pending REPORT's, %d GATEs decoded after their frame's time, %d frames placed beyond the "
+                         "plain lead, %d REPORT-driven GATEs beyond 300 cycles",
+                         drained.dropped, drained.lost, drained.held_gates, drained.late_placed, drained.slow_gates));
+
+  // Every GATE a stall made late was moved or dropped, and every dropped member shows in its LLID's results
+  uint32_t moves = env.read(MO_REG_COUNT(MO_COUNT_GATE_MOVES));
+  uint32_t cause = env.read(MO_REG_IRQ_CAUSE);
+  require(moves > 0, "no GATE was moved although the stalls held GATEs past their latest egress");
+  require(cause >> MO_IRQ_GATE_LATE & 1, "IRQ_CAUSE.GATE_LATE is clear after the stalls");
+  for (uint32_t move = 0; move < moves; move++) env.model.count(MO_COUNT_GATE_MOVES);
+  env.downstream_hook = nullptr;
+  env.finish();
+  if (env.stopped()) return;
+
+  uint32_t drops = env.read(MO_REG_COUNT(MO_COUNT_LATE_GATE_DROPS));
+  uint32_t missing_seen = env.read(MO_REG_COUNT(MO_COUNT_MISSING_BURSTS));
+  uint64_t missing_model = env.model.counts().global[MO_COUNT_MISSING_BURSTS];
+  int64_t bad_beyond = 0, ok_beyond = 0;
+  std::string negative;
+  for (size_t index = 0; index < env.onus.size() && !env.stopped(); index++) {
+    int llid = env.onus[index].llid();
+    const auto& model = env.model.counts().llid[llid];
+    int64_t bad = static_cast<int64_t>(env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_BAD)) -
+                  static_cast<int64_t>(model[MO_STAT_BURSTS_BAD]);
+    int64_t ok = static_cast<int64_t>(env.counter_read(static_cast<uint32_t>(llid), MO_STAT_BURSTS_OK)) -
+                 static_cast<int64_t>(model[MO_STAT_BURSTS_OK]);
+    if (bad < 0 || ok < 0) negative += format(" LLID %d (BAD %lld, OK %lld)", llid, (long long)bad, (long long)ok);
+    bad_beyond += bad;
+    ok_beyond += ok;
+  }
+  status().figure(format("COUNT_GATE_MOVES %u, COUNT_LATE_GATE_DROPS %u (%lld beyond the moves), STAT_BURSTS_BAD "
+                         "beyond the model %lld, STAT_BURSTS_OK beyond it %lld, COUNT_MISSING_BURSTS %u (model %llu)",
+                         moves, drops, (long long)std::max<int64_t>(0, static_cast<int64_t>(drops) - moves),
+                         (long long)bad_beyond, (long long)ok_beyond, missing_seen, (unsigned long long)missing_model));
+  require(negative.empty(), "burst results below the model for" + negative);
+  // A member dropped late counts STAT_BURSTS_BAD when its drop cancel is taken, and its frame's result when the
+  // allocator refuses the cancel, so every drop adds exactly one result the model cannot see
+  require(bad_beyond + ok_beyond == drops,
+          format("the burst results exceed the model's by %lld BAD and %lld OK over all LLIDs, but "
+                 "COUNT_LATE_GATE_DROPS gives %u dropped members",
+                 (long long)bad_beyond, (long long)ok_beyond, drops));
+  require(missing_seen >= missing_model, format("COUNT_MISSING_BURSTS %u below the model's %llu", missing_seen,
+                                                (unsigned long long)missing_model));
+  frame_figures(env);
+  onu_figures(env);
+}
+
+// A fixed LLID deregistered by software while its reservation GATEs are out and one waits in the timed queue behind
+// a 9,600-byte frame. LLID 0 has a frame of its own and shares a second group with LLID 1, whose member GATE waits
+// right behind LLID 0's. Nothing leaves for the old epoch, the group of its own sends nothing while LLID 0 is free,
+// LLID 1 keeps its blocks in the shared frame, and the reservations come back with the new epoch once the ONU
+// registers again on LLID 0.
+void ofdma_deregistration_fixed(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int fixed = 2;
+  ofdma_tables(config, 8);
+  fixed_class(config, fixed);
+  config.disc_random_base_tq = 0x2000;
+  for (int index = 0; index < 8; index++)
+    add_onu(env, index == 0 ? 7500 * CYCLES_PER_TQ + 2 : env.rng.range(0, 12500 * CYCLES_PER_TQ),
+            index < fixed ? 0.0 : 0.3, 8);
+  env.model.set_latency_limit(300, true);
+  env.model.reuse_llids(true);
+  CalendarBank bank = {{0, 1000, 1200}, {1, 3000, 1200}, {0, 5000, 1200}, {1, 5000, 1200}};
+  std::vector<OfdmaCalendar::Group> groups = OfdmaCalendar::groups(config, bank);
+  require(groups.size() == 3 && groups[2].members.size() == 2 && groups[2].members[1].block_first == 8,
+          "test error: the calendar does not give LLID 1 blocks 8 and up in the shared group");
+  if (env.stopped()) return;
+  const OfdmaCalendar::Group shared = groups[2];
+  OfdmaCalendar calendar(env);
+  if (!calendar_bring_up(env, calendar, bank)) return;
+  if (!register_in_order(env, fixed)) return;
+  for (int index = fixed; index < 8; index++) env.onus[index].set_load(0.3, env.now());
+
+  // Reservation GATEs of LLID 0, by the frame arrival their targets give
+  OfdmaOnu& onu = env.onus[0];
+  int llid = onu.llid();
+  std::vector<int64_t> arrivals;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid != llid || message.bitmap != 0x01) return;
+    int64_t egress = env.olt_time(frame.sof_cycle) / CYCLES_PER_TQ;
+    int64_t target = unwrap_tq(message.timestamp, egress) + static_cast<int32_t>(message.start);
+    arrivals.push_back(target * CYCLES_PER_TQ + env.model.rtt(llid));
+  };
+  env.run(500 * MICROSECOND);
+  if (env.stopped()) return;
+
+  // A 9,600-byte frame over the shared group's next release, and the deregistration while both GATEs wait
+  int64_t now = calendar.olt(env.now());
+  int64_t period = calendar.period_of(now);
+  while (calendar.release(period, shared) <= now + 3000) period++;
+  int64_t release = calendar.release(period, shared);
+  env.run(release - 100 - now);
+  env.ds_source.queue_frame(MAX_FRAME_BYTES);
+  env.run(400);
+  if (env.stopped()) return;
+  int64_t at = calendar.olt(env.now());
+  int out = static_cast<int>(std::count_if(arrivals.begin(), arrivals.end(), [&](int64_t arrival) {
+    return arrival > at;
+  }));
+  uint8_t old_epoch = env.model.epoch(llid);
+  env.write(MO_REG_DEREG_COMMAND, static_cast<uint32_t>(llid));
+  env.model.deregister(llid, env.now());
+  Cycle deregistered = env.now();
+  int gates_before = static_cast<int>(arrivals.size());
+  int unsent_before = calendar.unsent();
+  int holes_before = env.upstream.frames_with_holes();
+
+  // Its reservations stay unsent until the ONU registers again, and LLID 1 sends alone at blocks 8 and up
+  env.run(600 * MICROSECOND);
+  if (env.stopped()) return;
+  int unsent = calendar.unsent() - unsent_before;
+  int lost_blocks = env.upstream.frames_with_holes() - holes_before;
+  int while_free = static_cast<int>(arrivals.size()) - gates_before;
+  env.enable(true);
+  onu.set_discovery(true);
+  env.run_until([&] { return onu.state() == OfdmaOnu::State::ACTIVE && env.model.active(onu.llid()); }, 3000000,
+                "the deregistered ONU to register again");
+  env.enable(false);
+  onu.set_discovery(false);
+  if (env.stopped()) return;
+  int again = onu.llid();
+  int returned_before = static_cast<int>(arrivals.size());
+  env.run(1000 * MICROSECOND);
+  if (env.stopped()) return;
+  int returned = static_cast<int>(arrivals.size()) - returned_before;
+
+  const ModelCounts& counts = env.model.counts();
+  status().figure(format("LLID %d epoch %u deregistered at cycle %lld with %d reservation GATEs out, the shared "
+                         "group's GATE released at OLT cycle %lld, registered again as LLID %d epoch %u",
+                         llid, old_epoch, (long long)deregistered, out, (long long)release, again,
+                         env.model.epoch(again)));
+  status().figure(format("reservations kept unsent %d, frames with unused blocks %d, reservation GATEs while "
+                         "deregistered %d, in 1 ms after the return %d, stale bursts %llu",
+                         unsent, lost_blocks, while_free, returned,
+                         (unsigned long long)counts.global[MO_COUNT_STALE_BURSTS]));
+  require(out >= 1, "no reservation GATE of LLID 0 was out at the deregistration");
+  require(unsent >= 2, format("only %d reservations of the deregistered LLID passed unsent", unsent));
+  require(lost_blocks >= 2, format("only %d frames with LLID 0's blocks unused while it was free", lost_blocks));
+  require(again == llid, format("the ONU registered again as LLID %d, not as the LLID %d its calendar entries name",
+                                again, llid));
+  require(while_free == 0, format("%d reservation GATEs for LLID %d while it was deregistered", while_free, llid));
+  require(returned >= 8, format("LLID %d got only %d reservation GATEs in 1 ms after it registered again", llid,
+                                returned));
+  env.downstream_hook = nullptr;
+  calendar_finish(env, calendar);
+  calendar_figures(calendar);
+  frame_figures(env);
+}
+
+// Discovery windows due every 20,000 TQ over a full calendar, 32 entries in six groups with one dynamic frame's gap
+// between neighbours, while 224 LLIDs report. After each window the placement walker catches up over the
+// reservation frames it spans, and a REPORT that reaches the allocator then must still get its GATE within 300
+// cycles. A window is placed on the tail, which the releases keep about the release lead ahead of now, and the next
+// one waits for its close, so the windows follow each other's closes rather than the period.
+void ofdma_discovery_full_calendar(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int fixed = CAL_ENTRIES;
+  ofdma_tables(config, NUM_LLIDS);
+  fixed_class(config, fixed);
+  for (int index = 0; index < NUM_LLIDS; index++) {
+    config.llid[index].poll_interval = 500;
+    config.llid[index].service_interval = 2000;
+  }
+  // ONUs within 5 km keep the windows at 4,256 TQ, a fifth of the time between them
+  config.disc_rtt_range_tq = 3200;
+  config.disc_random_base_tq = 0xC000;
+  config.disc_max_exponent = 0;
+  for (int index = 0; index < NUM_LLIDS; index++) add_onu(env, env.rng.range(0, 3100 * CYCLES_PER_TQ), 0.0, 8);
+
+  // Six groups 1,302 TQ apart, each gap just above the 1,299 TQ a dynamic frame needs
+  CalendarBank bank;
+  const int group_sizes[] = {6, 6, 5, 5, 5, 5};
+  int entry = 0;
+  for (int group = 0; group < 6; group++)
+    for (int member = 0; member < group_sizes[group]; member++)
+      bank.push_back({entry++, 100 + static_cast<uint32_t>(group) * 1302, 200});
+  std::vector<OfdmaCalendar::Group> groups = OfdmaCalendar::groups(config, bank);
+  std::string violation = OfdmaCalendar::violation(config, bank);
+  require(violation.empty() && groups.size() == 6, "test error: the full calendar breaks a swap check: " + violation);
+  if (env.stopped()) return;
+
+  // Discovery GATEs with their windows, in OLT cycles
+  struct Window {
+    int64_t gate, open, close;
+  };
+  std::vector<Window> windows;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (!message.discovery()) return;
+    int64_t egress = env.olt_time(frame.sof_cycle);
+    int64_t open = unwrap_tq(message.start, egress / CYCLES_PER_TQ) * CYCLES_PER_TQ;
+    windows.push_back({egress, open, open + CYCLES_PER_TQ * static_cast<int64_t>(message.length_tq)});
+  };
+
+  // The ONUs register under an empty calendar, and the full calendar is swapped in after
+  OfdmaCalendar calendar(env);
+  if (!calendar_bring_up(env, calendar, CalendarBank())) return;
+  if (!env.register_onus(6000000)) return;
+  env.enable(false);
+  for (size_t index = 0; index < env.onus.size(); index++) env.onus[index].set_discovery(false);
+  status().figure(format("256 ONUs registered by cycle %lld through %zu discovery windows", (long long)env.now(),
+                         windows.size()));
+  env.run_until([&] { return windows.empty() || calendar.olt(env.now()) > windows.back().close + 2000; }, 600000,
+                "the last discovery window to close");
+  if (env.stopped()) return;
+  calendar.write_shadow(bank);
+  run_to_mid_period(env, calendar);
+  calendar.swap(bank, env.now());
+  if (!env.swap_tables()) return;
+
+  // Shorter windows, more often, while discovery is off
+  config.disc_random_base_tq = 1024;
+  config.disc_period_tq = 20000;
+  env.write(MO_REG_DISC_RANDOM, MO_FIELD_SET(MO_DISC_RANDOM_BASE, config.disc_random_base_tq) |
+                                    MO_FIELD_SET(MO_DISC_RANDOM_MAX_EXPONENT, config.disc_max_exponent));
+  env.write(MO_REG_DISC_PERIOD, config.disc_period_tq);
+  // Every sample is kept from the start of the load, and the bound is checked at the end
+  env.model.set_latency_limit(1000000, false);
+  size_t first_sample = env.model.latencies().size();
+  size_t first_window = windows.size();
+  int frames_before = calendar.frames_checked();
+  for (size_t index = 0; index < env.onus.size(); index++)
+    if (env.onus[index].llid() >= fixed) env.onus[index].set_load(0.002, env.now());
+  env.enable(true);
+  int64_t enabled = calendar.olt(env.now());
+  env.run(1200000);
+  int64_t ended = calendar.olt(env.now());
+  env.enable(false);
+
+  // The figures are printed for the samples taken so far, also when a check has stopped the run
+  std::vector<Cycle> samples(env.model.latencies().begin() + static_cast<long>(first_sample),
+                             env.model.latencies().end());
+  int count = static_cast<int>(windows.size() - first_window);
+  if (samples.empty()) {
+    fail("no REPORT-driven GATE during the discovery windows");
+    return;
+  }
+  Cycle slowest = *std::max_element(samples.begin(), samples.end());
+  double mean = std::accumulate(samples.begin(), samples.end(), 0.0) / samples.size();
+  int beyond = static_cast<int>(std::count_if(samples.begin(), samples.end(), [](Cycle value) { return value > 300; }));
+  status().figure(format("%d discovery windows over %d calendar entries in %zu groups: REPORT-to-GATE max %lld "
+                         "cycles, mean %.1f cycles over %zu REPORTs, %d beyond 300 cycles",
+                         count, CAL_ENTRIES, groups.size(), (long long)slowest, mean, samples.size(), beyond));
+
+  // Each window due a period after the last discovery GATE or once the last window has closed at the receiver,
+  // whichever is later, the first a period after the enable at the latest
+  const int64_t period = CYCLES_PER_TQ * static_cast<int64_t>(config.disc_period_tq);
+  int64_t due = enabled + period;
+  int64_t latest = INT64_MIN, nearest = INT64_MAX, farthest = 0;
+  int spanning = 0, spanned_frames = 0;
+  std::string early, skipped;
+  for (size_t index = first_window; index < windows.size(); index++) {
+    const Window& window = windows[index];
+    int64_t closed = index > first_window ? windows[index - 1].close + PCS_RX_LATENCY_CYCLES : enabled;
+    if (window.gate <= closed && early.empty())
+      early = format("discovery GATE at OLT cycle %lld, before the window ahead of it closed at the receiver in cycle "
+                     "%lld",
+                     (long long)window.gate, (long long)closed);
+    if (window.gate - due >= period && skipped.empty())
+      skipped = format("discovery GATE at OLT cycle %lld, %lld cycles after it was due", (long long)window.gate,
+                       (long long)(window.gate - due));
+    latest = std::max(latest, window.gate - due);
+    nearest = std::min(nearest, window.open - window.gate);
+    farthest = std::max(farthest, window.open - window.gate);
+    due = std::max(window.gate + period, window.close + PCS_RX_LATENCY_CYCLES);
+    int inside = 0;
+    for (int64_t candidate = calendar.period_of(window.open); candidate <= calendar.period_of(window.close);
+         candidate++)
+      for (const auto& group : groups) {
+        int64_t time = calendar.scheduled(candidate, group);
+        if (time >= window.open && time < window.close) inside++;
+      }
+    spanning += inside > 0;
+    spanned_frames += inside;
+  }
+  if (skipped.empty() && ended - due >= period)
+    skipped = format("no discovery window in the %lld cycles since one was due", (long long)(ended - due));
+  if (count > 0)
+    status().figure(format("discovery GATEs at most %lld cycles after due, windows opened %lld to %lld TQ after their "
+                           "GATEs, %d windows over %d reservation frames, %d reservation frames received",
+                           (long long)latest, (long long)(nearest / CYCLES_PER_TQ),
+                           (long long)(farthest / CYCLES_PER_TQ), spanning, spanned_frames,
+                           calendar.frames_checked() - frames_before));
+  if (env.stopped()) return;
+  require(count > 0, "no discovery window during the load");
+  require(spanning == count, format("only %d of %d discovery windows held reservation frames", spanning, count));
+  require(early.empty(), early);
+  require(skipped.empty(), skipped);
+  require(slowest <= 300, format("REPORT-to-GATE latency of %lld cycles beside discovery windows over a full calendar, "
+                                 "beyond 300 (%d of %zu REPORTs)",
+                                 (long long)slowest, beyond, samples.size()));
+  env.model.set_latency_limit(300, false);
+  env.downstream_hook = nullptr;
+  calendar_finish(env, calendar);
+  calendar_figures(calendar);
+  frame_figures(env);
+  onu_figures(env);
+}
+
+// Sixteen idle LLIDs at RTTs of 0 to 3,906 cycles polled every 1,024 TQ, with a GATE lead of 64 TQ, while the MAC
+// sends data frames back to back, four in five of them 9,600 bytes. Behind such a frame the polls that come due fill
+// the small queue and turn late, and each late poll must be moved, to a later frame, through the allocator. No late
+// GATE is dropped, and every LLID gets its next GATE within its poll interval and the waits a moved poll may see.
+void ofdma_jumbo_late_polls(OfdmaEnv& env) {
+  OfdmaConfig& config = env.config;
+  const int llids = 16;
+  ofdma_tables(config, llids);
+  for (int index = 0; index < llids; index++) {
+    config.llid[index].sla_index = 0;
+    config.llid[index].poll_interval = 16;
+  }
+  config.proc_margin_tq = 128;
+  config.gate_lead_tq = 64;
+  config.disc_rtt_range_tq = 800;
+  config.release_lead_tq = static_cast<uint32_t>(config.min_release_lead_tq() + config.eq_margin_tq + 64);
+  config.cycle_period = 4096u << 8;
+  for (int index = 0; index < llids; index++) add_onu(env, env.rng.range(0, 3906), 0.0);
+  // Moved polls leave their frames behind, with their entries and strobes. The model takes a frame placed with the
+  // move lead as a move, and a moved REPORT-driven GATE must still meet 300 cycles plus the data frame in flight,
+  // which the test checks from the model's figures. A poll sized ahead of a REPORT can leave long after it, behind a
+  // data frame and its move, and the model takes it as that race however late it comes.
+  env.model.allow_moves(true);
+  env.model.allow_late_gates(true);
+  env.model.set_latency_limit(300, true);
+  env.free_global_counter(MO_COUNT_GATE_MOVES);
+  env.us_source.allow_stray_strobes(true);
+  if (!start(env)) return;
+  Cycle low_rtt = INT64_MAX, high_rtt = 0;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    low_rtt = std::min(low_rtt, env.onus[index].rtt_cycles());
+    high_rtt = std::max(high_rtt, env.onus[index].rtt_cycles());
+  }
+
+  // An LLID's next poll is due one poll interval after its last grant, or when that grant completes at its frame's
+  // start, if later. The sweep reaches the LLID within one pass of 256 visits of 8 cycles and pauses at most while
+  // one data frame holds the small queue full. The poll then waits up to 300 cycles on the path and behind control
+  // frames, the data frame in flight, and its move, which the allocator places and pushes back 20 cycles later, to
+  // start at the next phase 0.
+  const Cycle interval = 64 * CYCLES_PER_TQ * static_cast<Cycle>(config.llid[0].poll_interval);
+  const Cycle allowance = 256 * 8 + MAX_FRAME_CYCLES + 300 + MAX_FRAME_CYCLES + 20 + CYCLES_PER_TQ;
+  Cycle begin = env.now();
+  std::vector<Cycle> last_gate(NUM_LLIDS, begin), due(NUM_LLIDS, -1);
+  std::vector<int> polls(NUM_LLIDS, 0);
+  Cycle worst_wait = INT64_MIN;
+  int worst_llid = -1, gates = 0, late = 0;
+  std::string first_late;
+  auto over = [&](int llid, Cycle at) {
+    if (late++ == 0)
+      first_late = format("LLID %d got no GATE from cycle %lld, when its poll was due, to cycle %lld (%lld cycles, "
+                          "allowed %lld)",
+                          llid, (long long)due[llid], (long long)at, (long long)(at - due[llid]),
+                          (long long)allowance);
+    due[llid] = -1;
+  };
+  // Every member of a frame completes at the frame's start
+  env.burst_hook = [&](const UpstreamBurst& burst, Cycle now) {
+    if (burst.onu != FRAME_BURST) return;
+    for (const auto& frame : burst.frames)
+      if (frame.llid < NUM_LLIDS) due[frame.llid] = std::max(last_gate[frame.llid] + interval, now);
+  };
+  Cycle frame_end = -1;
+  int after_frame = 0, held_frames = 0;
+  env.downstream_hook = [&](const DownstreamFrame& frame, const DownstreamMpcp& message) {
+    if (message.opcode != OPCODE_GATE || message.discovery() || frame.llid >= NUM_LLIDS) return;
+    int llid = frame.llid;
+    if (due[llid] >= 0) {
+      Cycle wait = frame.sof_cycle - due[llid];
+      if (wait > worst_wait) {
+        worst_wait = wait;
+        worst_llid = llid;
+      }
+      if (wait > allowance) over(llid, frame.sof_cycle);
+    }
+    due[llid] = -1;
+    last_gate[llid] = frame.sof_cycle;
+    gates++;
+    int64_t total = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) total += message.lengths[queue];
+    if (message.bitmap == 0 && message.force_report == 0xFF && total == 0) polls[llid]++;
+    // A run of GATEs right behind a 9,600-byte frame shows that the frame held the small queue full
+    const auto& spans = env.data_spans();
+    if (spans.empty() || spans.back().second >= frame.sof_cycle) return;
+    if (spans.back().second != frame_end) {
+      frame_end = spans.back().second;
+      after_frame = 0;
+    }
+    if (spans.back().second - spans.back().first + 1 == MAX_FRAME_CYCLES && ++after_frame == 4) held_frames++;
+  };
+  auto check_due = [&](Cycle now) {
+    for (int llid = 0; llid < NUM_LLIDS; llid++)
+      if (due[llid] >= 0 && now - due[llid] > allowance) over(llid, now);
+  };
+
+  // Data frames back to back, and now and then a few upstream frames for one ONU, which its next REPORT carries
+  int jumbos = 0, others = 0, reported = 0;
+  Cycle next_data = begin + env.rng.range(500, 3000);
+  env.cycle_hook = [&](Cycle now) {
+    if (!env.ds_source.busy()) {
+      bool jumbo = env.rng.chance(0.8);
+      env.ds_source.queue_frame(jumbo ? MAX_FRAME_BYTES : static_cast<int>(env.rng.range(64, MAX_FRAME_BYTES)));
+      (jumbo ? jumbos : others)++;
+    }
+    if ((now & 63) == 0) check_due(now);
+    if (now < next_data) return;
+    OfdmaOnu& onu = env.onus[static_cast<size_t>(env.rng.range(0, llids - 1))];
+    // Whole words with their gap, so that a grant of the reported bytes carries every frame and the LLID turns idle
+    onu.add_frames(static_cast<int>(env.rng.range(0, NUM_QUEUES - 1)), 4 * static_cast<int>(env.rng.range(16, 379)),
+                   static_cast<int>(env.rng.range(1, 4)));
+    reported++;
+    next_data = now + env.rng.range(500, 3000);
+  };
+  env.run(6000 * MICROSECOND);
+  env.cycle_hook = nullptr;
+  if (env.stopped()) return;
+
+  // The frames end and the OLT settles before the counters are read
+  env.run(20000);
+  check_due(env.now());
+  env.burst_hook = nullptr;
+  env.downstream_hook = nullptr;
+  if (env.stopped()) return;
+  uint32_t moves = env.read(MO_REG_COUNT(MO_COUNT_GATE_MOVES));
+  uint32_t drops = env.read(MO_REG_COUNT(MO_COUNT_LATE_GATE_DROPS));
+  int sent = 0, least = INT32_MAX;
+  for (size_t index = 0; index < env.onus.size(); index++) {
+    int llid = env.onus[index].llid();
+    sent += polls[llid];
+    least = std::min(least, polls[llid]);
+  }
+  const OfdmaModel::Figures& figures = env.model.figures();
+  status().figure(format("%d ONUs at RTTs of %lld to %lld cycles, traffic from cycle %lld to %lld: %d data frames of "
+                         "9,600 bytes and %d shorter, %d upstream frame batches, %d 9,600-byte frames followed by 4 "
+                         "or more GATEs",
+                         llids, (long long)low_rtt, (long long)high_rtt, (long long)begin, (long long)env.now(),
+                         jumbos, others, reported, held_frames));
+  status().figure(format("COUNT_GATE_MOVES %u, COUNT_LATE_GATE_DROPS %u, %d GATEs, %d polls (at least %d per LLID), "
+                         "longest wait from a due poll to the LLID's GATE %lld cycles (LLID %d), allowed %lld",
+                         moves, drops, gates, sent, least, (long long)worst_wait, worst_llid, (long long)allowance));
+  status().figure(format("frames placed beyond the plain lead %d, frames left with their strobe and no member %d, "
+                         "REPORT-driven GATEs beyond 300 cycles plus the frame in flight %d, grants never sent %d",
+                         figures.late_placed, env.us_source.stray_strobes(), figures.slow_gates, figures.dropped));
+  require(drops == 0, format("COUNT_LATE_GATE_DROPS is %u with discovery off: late GATEs were dropped instead of "
+                             "moved (%u moves)",
+                             drops, moves));
+  require(late == 0, format("%s, %d waits over", first_late.c_str(), late));
+  require(figures.dropped == 0 && figures.lost == 0,
+          format("the model retired %d grants whose GATE never came and replaced %d by a later REPORT's",
+                 figures.dropped, figures.lost));
+  require(figures.held_gates == 0, format("%d GATEs reached the PCS after their frame's time", figures.held_gates));
+  require(figures.slow_gates == 0,
+          format("%d REPORT-driven GATEs left later than 300 cycles plus the data frame in flight",
+                 figures.slow_gates));
+  require(moves > 0, "no GATE was moved, so no data frame held a poll past its latest egress");
+  require(held_frames > 0, "no 9,600-byte frame was followed by 4 GATEs, so none held the small queue full");
+  if (env.stopped()) return;
+
+  // The model takes the moves counted, so that IRQ_CAUSE.GATE_LATE is expected set
+  for (uint32_t move = 0; move < moves; move++) env.model.count(MO_COUNT_GATE_MOVES);
+  env.finish();
+  latency_figures(env);
+  frame_figures(env);
+  onu_figures(env);
+}
+
 const std::vector<OfdmaTestCase>& ofdma_test_cases() {
   static const std::vector<OfdmaTestCase> cases = {
       {"ofdma_three_onu", 6000000, ofdma_three_onu},
@@ -1635,6 +2278,10 @@ const std::vector<OfdmaTestCase>& ofdma_test_cases() {
       {"ofdma_reservation_deregistered", 9000000, ofdma_reservation_deregistered},
       {"ofdma_member_counters", 6000000, ofdma_member_counters},
       {"ofdma_reservation_group_deregistered", 9000000, ofdma_reservation_group_deregistered},
+      {"ofdma_ds_stall_long", 4000000, ofdma_ds_stall_long},
+      {"ofdma_deregistration_fixed", 8000000, ofdma_deregistration_fixed},
+      {"ofdma_discovery_full_calendar", 10000000, ofdma_discovery_full_calendar},
+      {"ofdma_jumbo_late_polls", 8000000, ofdma_jumbo_late_polls},
   };
   return cases;
 }

@@ -233,12 +233,12 @@ Features and figures not reached yet, so this version is not released:
   the bound rests on a bounded check to depth 25 with rates of zero and on
   the Verilator run.
 - OFDMA: these TDMA top-level tests have no OFDMA twin:
-  `one_onu_end_to_end`, `ds_stall_long`, `restart_poll`, the four random
-  mixes, the three token tests (`low_rate_tokens`, `token_conformance`,
-  `excess_redistribution`), `trim_and_refund`, `deregistration_fixed`,
-  `deregistration_fixed_rogue`, `sched_stop_fixed`, `watchdog_under_load`,
-  `discovery_full_calendar`, `discovery_after_swap` and the calendar swap
-  tests (`calendar_swap_mid_period`, `second_swap_calendar`,
+  `one_onu_end_to_end`, `restart_poll`, the four random mixes, the three
+  token tests (`low_rate_tokens`, `token_conformance`,
+  `excess_redistribution`), `trim_and_refund`, `deregistration_fixed_rogue`,
+  `sched_stop_fixed`, `watchdog_under_load`, `discovery_after_swap`,
+  `jumbo_late_polls_near` and the calendar swap tests
+  (`calendar_swap_mid_period`, `second_swap_calendar`,
   `calendar_handover_loaded`). `ofdma_enable_refused` runs only the OFDMA
   rules of `enable_refused`. The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again.
