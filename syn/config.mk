@@ -60,10 +60,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # corners' libraries.
 export HOLD_SLACK_MARGIN ?= 40
 
-# Slew repair aims 10% below the library limit in the GATE builder. Repaired
-# to the limit itself, 17 of its pins came out of detailed routing up to
-# 7.9 ps over the 320 ps limit at the slow corner.
+# Slew repair aims 10% below the library limit in the GATE builder and
+# registration. Repaired to the limit itself, pins of both came out of
+# detailed routing over the 320 ps limit at the slow corner (up to 7.9 ps on
+# 17 pins of the builder, 8.8 ps on one output buffer of registration).
 MO_SLEW_MARGIN_mo_gate_builder = 10
+MO_SLEW_MARGIN_mo_registration = 10
 export SLEW_MARGIN ?= $(MO_SLEW_MARGIN_$(TOP))
 
 # Floorplan and placement
