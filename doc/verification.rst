@@ -1722,6 +1722,6 @@ CI targets
    * - ``synth``, ``pnr``
      - release
      - synthesis and timing before placement of the whole top
-       (``make synth``), and layout unit by unit
-       (``make -C syn pnr TOP=<unit>``), on ASAP7 at 312.5 MHz at both
-       corners
+       (``make synth``), and layout unit by unit over the layout
+       partition (``make pnr``, or ``make -C syn pnr TOP=<unit>`` for
+       one unit), on ASAP7 at 312.5 MHz at both corners

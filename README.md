@@ -174,20 +174,21 @@ tiles larger ones from the platform macro of least area. `mo_timeline` is
 67,074 cells, measured on earlier RTL (`make -C syn synth
 TOP=mo_timeline`, 833.3 ps of slack at the slow corner).
 
-Layout (`make -C syn pnr TOP=<unit>`) runs unit by unit, because the whole
-top is past 40,000 cells. Every port of a unit carries a 10 fF load and a
-`BUFx2` driver, and the unit's `rst_ni` is timed as the output of the top's
-reset synchronizer, so recovery and removal are checked at every
-asynchronous pin. On the current RTL and constraints 14 units route every
-net with no router DRC violation and positive setup, hold, recovery and
-removal slack at both corners: the GATE builder, seven stages of the
-timeline (placement walker, placement, release walker, release path, lead,
-input and the length stage), ranging, registers, statistics, the upstream
-parser, the downstream mux and the time base. The tightest is the GATE
-builder, with 77.6 ps of setup slack at the slow corner on a path from
-`now_i` to the enable of its timed-queue macros. The other units have no routed row (see
-the known issues).
-`syn/README.rst` has the figures.
+Layout (`make pnr`, outside CI) runs unit by unit, because the whole top is
+over 250,000 cells: every unit of `mo_top`, with the timeline taken stage by
+stage, from one config and SDC (`make -C syn pnr TOP=<unit>` runs one unit,
+and `make pnr LIST=ofdma` the OFDMA build's own units). Every port of a unit
+carries a 10 fF load and a `BUFx2` driver, and the unit's `rst_ni` is timed
+as the output of the top's reset synchronizer, so recovery and removal are
+checked at every asynchronous pin. On the current RTL and constraints
+17 of the 19 units of the TDMA partition route every net with no router DRC
+violation, no slew or capacitance violation and positive setup, hold,
+recovery and removal slack at both corners, and so do the OFDMA allocator
+and its RTT arbiter. The tightest is the GATE builder, with 77.6 ps of
+setup slack at the slow corner on a path from `now_i` to the enable of its
+timed-queue macros. `mo_config_tables` routes clean but fails on six pins
+over the slew limit, and the statistics unit has not finished a run with
+slew counted, so `make pnr` does not pass yet (see the known issues). `syn/README.rst` has the figures.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
@@ -210,17 +211,23 @@ run figures.
 ## Known issues
 
 Features and figures not reached yet, so this version is not released:
-- Layout: `mo_config_tables` (53,913 cells, past 40,000 and routed whole)
-  has no routed row, because its detailed routing was killed for memory at
-  a peak of 18.2 GB, and a split at the calendar still leaves 45,595
-  cells. The timeline's output stage was stopped in detailed routing, and
-  `mo_registration`, `mo_dba`, `mo_burst_monitor` and `mo_ofdma_allocator`
-  have not been run on the current constraints. Six routed rows predate
-  the slew and capacitance count of the routed checks. Sign-off is at zero
+- Layout: `make pnr` fails on `mo_config_tables` (53,913 cells, routed
+  whole), whose routed run has every net routed, no router DRC violation
+  and positive slack at both corners, but six pins over the 320 ps slew
+  limit at the slow corner, the worst at 411.4 ps on a buffer that placement
+  inserted. A run with a wider slew margin was not made, because detailed
+  routing of this unit took 22.4 GB and about two hours. `mo_statistics`
+  routed on the current RTL before slew and capacitance were counted, and
+  its run with them did not finish in time. The OFDMA build's partition
+  has routed rows for the allocator, its RTT arbiter and the timeline's
+  input stage only, and the OFDMA variants of the configuration tables,
+  GATE builder, burst monitor, registers and four timeline stages have no
+  run. The whole partition has not run as one `make pnr`. Sign-off is at zero
   slack with no clock uncertainty, and both corners read the same nominal
-  parasitics. The buffer tree from the reset synchronizer to the units is
-  timed in no run, because the whole top is not placed, and rests on each
-  unit's 640 ps input budget.
+  parasitics. The wiring of `mo_top`, its reset synchronizer and the
+  registers of `mo_timeline` outside its stages are placed in no run, and
+  the buffer tree from the reset synchronizer to the units is timed in no
+  run, resting on each unit's 640 ps input budget.
 - Formal: non-overlap with the scheduler running is bounded: the whole
   timeline to depth 14, the walkers against their contract to depth 8 and
   the placement against that contract to depth 10, none of which reaches a
@@ -361,7 +368,7 @@ Every check runs from the repository root and writes to `build/`.
 | `make all` | lint, test, elab and mutants |
 | `make format` | Verible formatting of `rtl/` in place with the house settings |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and timing at the slow and fast corners before placement, `LIST=ofdma` for the OFDMA build, `TOP=<unit>` for one unit (not run in CI) |
-| `make pnr` | the flow through detailed routing with the routed checks, `TOP=<unit>` (not run in CI) |
+| `make pnr` | the flow through detailed routing with the routed checks, unit by unit over the layout partition, or `TOP=<unit>` (not run in CI) |
 | `make gate` | the synthesized `mo_top` in the top-level harness (Verilator) and from X (Icarus), `LIST=ofdma` for the OFDMA build, synthesizing first when the netlist is older than the sources (not run in CI) |
 
 `.ci/run` is what CI runs. It installs make, g++, python3, perl, mawk and
