@@ -181,14 +181,14 @@ and `make pnr LIST=ofdma` the OFDMA build's own units). Every port of a unit
 carries a 10 fF load and a `BUFx2` driver, and the unit's `rst_ni` is timed
 as the output of the top's reset synchronizer, so recovery and removal are
 checked at every asynchronous pin. On the current RTL and constraints
-17 of the 19 units of the TDMA partition route every net with no router DRC
+18 of the 19 units of the TDMA partition route every net with no router DRC
 violation, no slew or capacitance violation and positive setup, hold,
 recovery and removal slack at both corners, and so do the OFDMA allocator
 and its RTT arbiter. The tightest is the GATE builder, with 77.6 ps of
 setup slack at the slow corner on a path from `now_i` to the enable of its
 timed-queue macros. `mo_config_tables` routes clean but fails on six pins
-over the slew limit, and the statistics unit has not finished a run with
-slew counted, so `make pnr` does not pass yet (see the known issues). `syn/README.rst` has the figures.
+over the slew limit, so `make pnr` does not pass yet (see the known
+issues). `syn/README.rst` has the figures.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
@@ -212,19 +212,17 @@ run figures.
 
 Features and figures not reached yet, so this version is not released:
 - Layout: `make pnr` fails on `mo_config_tables` (53,913 cells, routed
-  whole), whose routed run has every net routed, no router DRC violation
-  and positive slack at both corners, but six pins over the 320 ps slew
-  limit at the slow corner, the worst at 411.4 ps on a buffer that placement
+  whole), whose routed run has every net routed, no router DRC violation and
+  positive slack at both corners, but six pins over the 320 ps slew limit at
+  the slow corner, the worst at 411.4 ps on a buffer that placement
   inserted. A run with a wider slew margin was not made, because detailed
-  routing of this unit took 22.4 GB and about two hours. `mo_statistics`
-  routed on the current RTL before slew and capacitance were counted, and
-  its run with them did not finish in time. The OFDMA build's partition
-  has routed rows for the allocator, its RTT arbiter and the timeline's
-  input stage only, and the OFDMA variants of the configuration tables,
-  GATE builder, burst monitor, registers and four timeline stages have no
-  run. The whole partition has not run as one `make pnr`. Sign-off is at zero
-  slack with no clock uncertainty, and both corners read the same nominal
-  parasitics. The wiring of `mo_top`, its reset synchronizer and the
+  routing of this unit took 22.4 GB and about two hours. The OFDMA build's
+  partition has routed rows for the allocator, its RTT arbiter and the
+  timeline's input stage only, and the OFDMA variants of the configuration
+  tables, GATE builder, burst monitor, registers and four timeline stages
+  have no run. The whole partition has not run as one `make pnr`. Sign-off
+  is at zero slack with no clock uncertainty, and both corners read the same
+  nominal parasitics. The wiring of `mo_top`, its reset synchronizer and the
   registers of `mo_timeline` outside its stages are placed in no run, and
   the buffer tree from the reset synchronizer to the units is timed in no
   run, resting on each unit's 640 ps input budget.
