@@ -1629,8 +1629,8 @@ exclusion follows its line when the file above it changes.
      - all 74 of ``dv/coverage/plan`` collected
    * - tests in the data
      - the 27 unit test runs (the four ``timeline`` runs and the two
-       ``ram_sp`` variants counted apart) and the 50 TDMA and 31 OFDMA
-       top-level tests of ``dv/top/Makefile``, 108 in all
+       ``ram_sp`` variants counted apart) and the 50 TDMA and 35 OFDMA
+       top-level tests of ``dv/top/Makefile``, 112 in all
 
 Every unit test now runs instrumented, and ``dv/coverage/uninstrumented``
 is empty. The timeline unit test used to fail only in its instrumented

@@ -132,8 +132,8 @@ task's limits and what it leaves out.
 | The enable's table walk never finishes before the derived values | `mo_config_check` and `mo_registers_derive` | proved, k-induction at depth 4 | `registers_derive` |
 
 Every property is also concurrent SVA run in Verilator on two seeds. In
-the last `.ci/run` the whole target took 136 s, its tasks running side
-by side, the slowest `timeline_overlap` at 133 s.
+the last `.ci/run` the whole target took 231 s, its tasks running side
+by side, the slowest `timeline_overlap` at 227 s.
 
 `make model` (outside CI) runs both protocol models on the reworked
 registration and DBA pipelines: registration with one LLID (39,044 states,
@@ -248,9 +248,11 @@ Features and figures not reached yet, so this version is not released:
   rules of `enable_refused`. The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again.
 - CI time: `.ci/run` prints the wall time of each part. The last run took
-  1,572 s of wall time on 8 cores, most of it in the tests (1,057 s) and
-  the mutants (369 s). It has not been run on a two-core machine,
-  where it is expected to take well over that.
+  2,714 s of wall time on 8 cores, most of it in the tests (1,817 s) and
+  the mutants (641 s). Layout runs shared the machine for its first ten
+  minutes. Earlier runs took 1,471 to 1,838 s. It has
+  not been run on a two-core machine, where it is expected to take well
+  over that.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
 - In none of the eight swaps of `discovery_after_swap` did a REPORT reach
@@ -375,7 +377,7 @@ stops unless `verilator`, `verilator_coverage`, `slang`, `yosys`,
 `yosys-abc`, `sby`, `yices-smt2` and `bitwuzla` are on the path. It then
 runs lint, the tests once with coverage instrumentation, elab, formal, the
 coverage report and mutants, each as its own make. The last run, on a clean
-clone of the current RTL, passed every part, with 108 tests passed, no
+clone of the current RTL, passed every part, with 112 tests passed, no
 known failure and none failed.
 
 The top-level tests of both builds share one pool of processes, the longest
