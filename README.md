@@ -180,15 +180,16 @@ stage, from one config and SDC (`make -C syn pnr TOP=<unit>` runs one unit,
 and `make pnr LIST=ofdma` the OFDMA build's own units). Every port of a unit
 carries a 10 fF load and a `BUFx2` driver, and the unit's `rst_ni` is timed
 as the output of the top's reset synchronizer, so recovery and removal are
-checked at every asynchronous pin. On the current RTL and constraints
-18 of the 19 units of the TDMA partition route every net with no router DRC
+checked at every asynchronous pin. On the current RTL and constraints 18 of
+the 19 units of the TDMA partition route every net with no router DRC
 violation, no slew or capacitance violation and positive setup, hold,
-recovery and removal slack at both corners, and so do the OFDMA allocator
-and its RTT arbiter. The tightest is the GATE builder, with 77.6 ps of
-setup slack at the slow corner on a path from `now_i` to the enable of its
-timed-queue macros. `mo_config_tables` routes clean but fails on six pins
-over the slew limit, so `make pnr` does not pass yet (see the known
-issues). `syn/README.rst` has the figures.
+recovery and removal slack at both corners, and so do the OFDMA allocator,
+its RTT arbiter and the OFDMA variant of the timeline's input stage. The
+tightest is the GATE builder, with 77.6 ps of setup slack at the slow corner
+on a path from `now_i` to the enable of its timed-queue macros.
+`mo_config_tables` routes clean but fails on six pins over the slew limit,
+so `make pnr` does not pass yet (see the known issues). `syn/README.rst` has
+the figures.
 
 `make gate` (outside CI) simulates the synthesized netlist of the whole top.
 For the top-level test (`make gate GATE_RUNS=top`, with `LIST=ofdma` for
@@ -248,11 +249,10 @@ Features and figures not reached yet, so this version is not released:
   rules of `enable_refused`. The test plan gives each one's reason.
   `ofdma_drift_alarm` does not register the drifted ONU again.
 - CI time: `.ci/run` prints the wall time of each part. The last run took
-  2,714 s of wall time on 8 cores, most of it in the tests (1,817 s) and
-  the mutants (641 s). Layout runs shared the machine for its first ten
-  minutes. Earlier runs took 1,471 to 1,838 s. It has
-  not been run on a two-core machine, where it is expected to take well
-  over that.
+  2,714 s of wall time on 8 cores, most of it in the tests (1,817 s) and the
+  mutants (641 s). Layout runs shared the machine for its first ten minutes.
+  Earlier runs took 1,471 to 1,838 s. It has not been run on a two-core
+  machine, where it is expected to take well over that.
 
 Weaknesses found by the tests or by reading the design, not yet fixed:
 - In none of the eight swaps of `discovery_after_swap` did a REPORT reach
